@@ -1,0 +1,40 @@
+export HWK_ROOT := $(CURDIR)
+BUILD := $(HWK_ROOT)/build
+TOP_F := rtl/hwk_top.f
+VLT := rtl/lint/verilator.vlt
+JOBS ?= 4
+
+VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 -j 2 +incdir+$(HWK_ROOT)/rtl/common \
+	+incdir+$(HWK_ROOT)/dv/env
+
+.PHONY: all lint test elab accept mutants clean
+
+all: lint test elab
+
+lint:
+	verilator --lint-only -Wall $(VLT) -f $(TOP_F) --top-module hwk_top
+	slang --quiet -Weverything -Wno-unused-def -Wno-unused-but-set-variable -f $(TOP_F) --top hwk_top
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	! grep -nE "[0-9]+'[01xz]*x" $(BUILD)/elab/hwk_top.il
+
+test:
+	JOBS=$(JOBS) BUILD=$(BUILD) dv/run_tests.sh ci
+
+accept:
+	JOBS=$(JOBS) BUILD=$(BUILD) dv/run_tests.sh accept
+
+mutants:
+	BUILD=$(BUILD) dv/mutants/run.sh
+
+# one test bench: make tb TB=name
+tb:
+	mkdir -p $(BUILD)/tests/$(TB)
+	verilator $(VERILATOR_TEST_FLAGS) -Mdir $(BUILD)/tests/$(TB)/obj -f dv/tests/$(TB).f \
+		--top-module tb_$(TB) -o $(BUILD)/tests/$(TB)/sim > $(BUILD)/tests/$(TB)/build.log 2>&1
+
+clean:
+	rm -rf $(BUILD)

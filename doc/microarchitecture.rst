@@ -1,0 +1,236 @@
+Hawick-GNSS microarchitecture
+=============================
+
+The block has two clock domains. The sample domain holds the capture
+registers and the write side of the sample FIFOs. Everything else runs on the
+core clock, including both AXI ports. Types and widths named here are defined
+in ``hwk_pkg``.
+
+.. code-block:: text
+
+   L1/L2 samples -> hwk_sp (FIFOs, rings, histograms) -> hwk_corr <-> hwk_sched (contexts)
+                                                            |            ^
+                                                            v            | control-context writes
+                                                         hwk_be (disc, loop, lock) --+
+                                                            |
+                    epoch latches ------------------> hwk_meas -> hwk_dma -> AXI4 master
+   AXI4-Lite -> hwk_regs -> local register bus to every unit      irq_o <- hwk_regs
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Top module
+     - Owns
+   * - Sample port
+     - ``hwk_sp_top``
+     - CDC FIFOs, sample rings, sample index, histograms, loss flags
+   * - Code generators
+     - ``hwk_code_*``
+     - no state; instantiated inside the correlator and the lock unit
+   * - Correlator engine
+     - ``hwk_corr_top``
+     - working registers of the visit in flight, carrier table
+   * - Scheduler and context store
+     - ``hwk_sched_top``
+     - rounds, staging, control and dynamic context RAMs, in-flight counts,
+       overrun flags, code generator settings
+   * - Back end
+     - ``hwk_be_top``
+     - back-end queue, dump buffer, discriminators (``hwk_disc_*``), loop
+       filters (``hwk_loop_*``), lock and sync (``hwk_lock_*``)
+   * - Measurement
+     - ``hwk_meas_top``
+     - epoch schedule, latch buffer, record assembly, record view
+   * - Register block
+     - ``hwk_regs_top``
+     - AXI4-Lite slave, address decode, interrupt status
+   * - DMA writer
+     - ``hwk_dma_top``
+     - record FIFOs, ring pointers, AXI4 write master
+
+Handshakes
+----------
+
+Every ``*_valid``/``*_ready`` pair follows the AXI rule: a transfer happens
+in a cycle where both are high, and a source that raises valid holds it and
+its payload until the transfer. Ports with a valid and no ready are
+single-cycle events that the receiver must take.
+
+Local register bus
+~~~~~~~~~~~~~~~~~~
+
+``hwk_regs_top`` decodes the address range and drives ``reg_req_t`` to one
+target for one cycle (``valid`` high). The target answers with ``reg_rsp_t``
+``ready`` high for one cycle, one or more cycles later, with ``error`` for
+SLVERR and ``rdata`` for a read. The register block issues no new request
+before the answer. A target that ignores a request hangs the port, so every
+target answers every request, including addresses it does not decode
+(``error`` set). Addresses on the bus are full 16-bit byte addresses.
+
+Sample port to correlator
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sample_index_o`` counts the samples written into both rings; block b is
+complete when ``sample_index_o`` >= 256(b+1). The correlator requests one
+block of one band with ``ring_req_t`` (band and block modulo 128). The sample
+port accepts one request while the previous stream is still running and
+starts the next stream after it. A stream is 128 beats of ``sample_duo_t``
+(two consecutive samples, ``first`` earlier) with ``ring_valid_o`` high on
+each beat. Beats may have gaps. There is no backpressure. Ring writes take
+priority over reads, and the read side prefetches words so that the stream
+runs at one beat per cycle whenever the core clock is at least four times
+the sample clock.
+
+Scheduler to correlator
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``visit_t`` carries one visit: channel, block, the epoch and snapshot events
+of the block (offset within the block), the control context and the dynamic
+context. A visit with ``marker`` set carries no channel. The correlator
+forwards it to the back-end queue as an ``EntryMarker`` after every entry of
+earlier visits, which tells the measurement unit that the round of that block
+is complete. The scheduler sends a marker after the last visit of every round
+that contains a measurement epoch, also when no channel is enabled.
+
+The correlator takes the next visit while the current one runs, so that
+consecutive visits are separated by at most 4 idle cycles. It requests the
+ring stream itself. At the end of the visit it returns ``writeback_t`` with
+the updated dynamic context and ``dumped`` set when the visit produced a dump.
+
+Correlator to back end
+~~~~~~~~~~~~~~~~~~~~~~
+
+``be_entry_t`` entries go to the back end in sample order within a visit and
+in visit order across visits. A dump entry comes with ``acc_t``. When a dump
+and an epoch fall on the same sample, the dump entry comes first. A visit
+produces at most one dump, because the shortest integration is longer than a
+block.
+
+Correlator to measurement
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``latch_t`` is a single-cycle event. Epoch latches go to the measurement
+unit's latch buffer, snapshot latches to the acquisition controller.
+
+Control context
+~~~~~~~~~~~~~~~
+
+``ctl_ctx_t`` is 512 bits. The scheduler writes it on install, and the back
+end reads and writes it for updates; nothing else writes it. ``cur`` holds
+the rates in force, ``pend`` the newest update with its effective block
+``pend_block`` (low 16 bits of the block index, compared with
+``block_at_or_after``). The correlator uses ``pend`` for a block at or after
+``pend_block`` when ``pend_valid`` is set, and ``cur`` otherwise.
+
+When the back end writes an update with effective block E:
+
+- if ``pend_valid`` is set and ``pend_block`` differs from E, ``pend`` moves
+  to ``cur`` first,
+- the new ``pend`` is the previous newest values (``pend`` if valid, else
+  ``cur``) with the back end's changes applied, and ``pend_block`` is E.
+
+``step`` holds one one-time action (carrier step and period adjustment) with
+its block. The correlator applies it at the first sample of the visit whose
+block equals ``step.block``. Only the channel's own dumps set it, so it has
+been applied before the next one replaces it.
+
+``cl_load`` holds the four CL search loads with the CM period count at which
+they load. The correlator loads the arms at the CM epoch whose period count
+equals ``cl_load.period``.
+
+Dynamic context
+~~~~~~~~~~~~~~~
+
+``dyn_ctx_t`` is 1024 bits. The correlator owns its layout apart from the
+install format. On install the scheduler writes ``fresh`` = 1, the staged NCO
+state in ``nco`` (``aid_rem`` = 0), ``acc`` = 0, and the staged generator
+states as ``staged_code_t`` in the low 54 bits of ``code_gen`` with the other
+bits zero. The correlator rebuilds its own generator layout from a fresh
+context on its first visit and writes back ``fresh`` = 0.
+
+In-flight count and interlock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler keeps one count per channel of dumps still in the back end. It
+increments the count of channel c when it accepts a write-back of c with
+``dumped`` set, and for c below 20 also the count of c+20, because an L1 dump
+may write the aiding terms of its L2 channel. The back end releases a dump by
+``release_valid_o`` with the dump's channel after its last control-context
+write for that dump (the aiding write included), and the scheduler then
+decrements the count of the channel and, for an L1 channel, of c+20.
+
+A visit starts with its prefetch. The scheduler prefetches channel c only
+when its count is zero, its previous write-back has been written into the
+context RAM, and no install of c is due before the block being visited.
+
+Install
+~~~~~~~
+
+An install of channel c for start block B happens after round B-1 has
+completed and before round B starts. It waits until the back end is idle
+(``be_idle_i``), writes both contexts of c, increments the generation, and
+offers ``install_t`` (channel, new generation, B, control context) to the
+back end. The back end clears its per-channel state and initializes its loop
+integrators from the installed rates. For an L1 channel i it also writes, as
+an update with effective block B, the aiding terms of channel 20+i from the
+new L1 rate, or the absorbing update that turns aiding off when channel i is
+switched off. The scheduler waits for ``be_idle_i`` again before round B
+starts.
+
+Back end to scheduler
+~~~~~~~~~~~~~~~~~~~~~
+
+The back end reads a control context with ``ctl_rd_valid_o`` and
+``ctl_rd_chan_o``; the context returns with ``ctl_rd_rsp_valid_i`` one or
+more cycles after the request transfer. It writes with ``ctl_wr_o``. The
+scheduler drops a write whose generation differs from the channel's current
+generation. Entries are processed in queue order. The back end accepts a new
+entry every 16 cycles or faster, and an entry's control-context read waits
+for every earlier entry's write to the same context.
+
+Back end to measurement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For each epoch token the back end sends ``epoch_fields_t`` (prompt of the
+newest dump at or before the epoch, lock flags, C/N0). For each marker it
+sends ``marker_block_o``, after the fields of every token before it.
+
+Measurement to scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``epoch_next_o`` is the sample index of the next measurement epoch while
+``epoch_next_valid_o`` is high. The scheduler pulses ``epoch_take_i`` when it
+starts the round of the block that contains it, and the measurement unit then
+advances to the next epoch.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words
+     - Wrapper
+   * - Sample ring, per band
+     - 8192 x 32
+     - ``hwk_ram_sp``
+   * - Dynamic context
+     - 160 x 256
+     - ``hwk_ram_sp``
+   * - Control context
+     - 80 x 256
+     - ``hwk_ram_sp``
+   * - Dump buffer
+     - 40 x 640
+     - ``hwk_ram_sp``
+   * - Latch buffer
+     - 40 entries
+     - ``hwk_ram_sp``
+
+Arrays of 4,096 bits or less use ``hwk_ram_1r1w``. The single-port wrapper has
+a read latency of one cycle and no write mask.

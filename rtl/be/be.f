@@ -1,0 +1,1 @@
+${HWK_ROOT}/rtl/be/hwk_be_top.sv

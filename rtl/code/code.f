@@ -1,0 +1,1 @@
+${HWK_ROOT}/rtl/code/hwk_code_pkg.sv

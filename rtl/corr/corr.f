@@ -1,0 +1,1 @@
+${HWK_ROOT}/rtl/corr/hwk_corr_top.sv

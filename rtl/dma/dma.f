@@ -1,0 +1,1 @@
+${HWK_ROOT}/rtl/dma/hwk_dma_top.sv

@@ -1,0 +1,5 @@
+`verilator_config
+// package constants serve many units, and each build uses a subset
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/hwk_pkg.sv"
+// assertion disable-iff terms sample the asynchronous reset synchronously
+lint_off -rule SYNCASYNCNET

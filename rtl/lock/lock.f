@@ -1,0 +1,1 @@
+${HWK_ROOT}/rtl/lock/hwk_lock_top.sv

@@ -1,0 +1,1 @@
+${HWK_ROOT}/rtl/meas/hwk_meas_top.sv

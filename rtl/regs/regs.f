@@ -1,0 +1,1 @@
+${HWK_ROOT}/rtl/regs/hwk_regs_top.sv

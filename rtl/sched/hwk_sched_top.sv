@@ -1,0 +1,43 @@
+module hwk_sched_top
+  import hwk_pkg::*;
+(
+  input  logic          clk_i,
+  input  logic          rst_ni,
+  input  sample_index_t sample_index_i,
+  input  logic          epoch_next_valid_i,
+  input  sample_index_t epoch_next_i,
+  output logic          epoch_take_o,
+  output logic          visit_valid_o,
+  input  logic          visit_ready_i,
+  output visit_t        visit_o,
+  input  logic          wb_valid_i,
+  output logic          wb_ready_o,
+  input  writeback_t    wb_i,
+  input  logic          ctl_rd_valid_i,
+  output logic          ctl_rd_ready_o,
+  input  channel_t      ctl_rd_chan_i,
+  output logic          ctl_rd_rsp_valid_o,
+  output ctl_ctx_t      ctl_rd_rsp_o,
+  input  logic          ctl_wr_valid_i,
+  output logic          ctl_wr_ready_o,
+  input  ctl_write_t    ctl_wr_i,
+  input  logic          release_valid_i,
+  input  channel_t      release_chan_i,
+  input  logic          be_idle_i,
+  output logic          install_valid_o,
+  input  logic          install_ready_i,
+  output install_t      install_o,
+  output lfsr_state_t   lfsr_poly_o,
+  output lfsr_state_t [LfsrW-1:0] jump_rows_o,
+  output carr_rate_t    l1_if_rate_o,
+  output block_t        round_o,
+  output chan_mode_e [NumChannels-1:0] chan_mode_o,
+  output generation_t [NumChannels-1:0] chan_gen_o,
+  output channel_mask_t overrun_o,
+  output logic          irq_overrun_o,
+  output logic          irq_commit_refused_o,
+  input  reg_req_t      reg_req_i,
+  output reg_rsp_t      reg_rsp_o
+);
+
+endmodule

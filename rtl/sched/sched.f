@@ -1,0 +1,1 @@
+${HWK_ROOT}/rtl/sched/hwk_sched_top.sv

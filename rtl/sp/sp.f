@@ -1,0 +1,1 @@
+${HWK_ROOT}/rtl/sp/hwk_sp_top.sv
