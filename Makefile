@@ -1,7 +1,7 @@
 export HWK_ROOT := $(CURDIR)
 BUILD := $(HWK_ROOT)/build
 TOP_F := rtl/hwk_top.f
-VLT := rtl/lint/verilator.vlt
+VLT := $(sort $(wildcard rtl/lint/*.vlt))
 JOBS ?= 4
 
 VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -14,12 +14,12 @@ all: lint test elab
 
 lint:
 	verilator --lint-only -Wall $(VLT) -f $(TOP_F) --top-module hwk_top
-	slang --quiet -Weverything -Wno-unused-def -Wno-unused-but-set-variable -f $(TOP_F) --top hwk_top
+	slang --quiet -Werror -f $(TOP_F) --top hwk_top
 
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	! grep -nE "[0-9]+'[01xz]*x" $(BUILD)/elab/hwk_top.il
+	awk -f syn/undriven.awk $(BUILD)/elab/hwk_top.il
 
 test:
 	JOBS=$(JOBS) BUILD=$(BUILD) dv/run_tests.sh ci

@@ -284,8 +284,9 @@ nominal value is 2^28, because 16.368 MHz is exactly 16 chips' worth of
     code_period(n+1) = (code_period(n) + wrap) mod M
 
 where wrap is 1 when code_chip wraps to 0. A code epoch is at sample s when
-the chip count wrapped between s-1 and s, so code_chip(s) = 0 and code_frac(s)
-< V.
+the chip count wrapped in the increment from s-1 to s, which uses the rate in
+force for sample s-1. There is no code epoch at the start sample 256B itself,
+whatever the staged phase. The code rate is limited to 2^27 <= V <= 2^29.
 
 Arms and code dither
 ~~~~~~~~~~~~~~~~~~~~
@@ -330,9 +331,19 @@ slot its slot (always the CM slot in C/A mode)::
     acc[a][slot].q += v yQ
 
 In CL search mode the four non-prompt arms use the prompt's chip index
-c_P(n) for timing, and their CL chips come from their own CL generators (see
-CL handover). CM-slot sums of these arms are still formed from the CM chips at
-c_P(n).
+c_P(n) for timing, and their CL chips come from their own CL generators. The
+generators of VE, E, L and VL take ``cl_load`` entries 0, 1, 2 and 3. An arm
+whose load bit is set loads its state at the CM epoch whose code_period equals
+the load's period, before that sample is used. Between loads an arm's CL
+generator steps on the prompt's CL chip edges. The handover sequencer loads
+every search arm at every CM epoch, so only CL-slot sums of CM periods that
+began with a load are defined, and the others must not be used. A loaded arm
+gives CL chip i of the new period from the loaded state stepped i times. A
+CL-slot sample of the arm that still falls on the last composite chip of the
+old period after the epoch, because the arm's dithered edge lags the epoch,
+keeps that old chip's value. CL verify
+behaves like CL search, with only the VE arm loaded. CM-slot sums of these
+arms are still formed from the CM chips at c_P(n).
 
 Dumps
 ~~~~~
@@ -342,7 +353,7 @@ which code_period(s) mod N = 0, where N is the integration length (1, 2, 4,
 5, 10 or 20 periods). In the L2 modes a dump is at every code epoch (20 ms).
 The dump reports the accumulators over the samples from the previous dump, or
 from the start sample 256B, up to s-1, and the accumulators restart from zero
-at s.
+at s. There is no dump at the start sample 256B.
 
 A dump is tagged with the channel, its generation, and the sample s (the block
 floor(s/256) and the offset s mod 256).
@@ -416,9 +427,11 @@ aiding terms in force for sample s. The latch is tagged with its kind, s and
 the channel's generation. A snapshot start at s latches the same fields for
 every L1 channel into the acquisition controller's snapshot latch store.
 
-Several events may fall on one sample, including the first sample of a block.
-Each follows the rules above: a dump at s contains samples up to s-1, and a
-latch at s records the state for sample s.
+Snapshot latches are taken for L1 channels only. Several events may fall on
+one sample, including the first sample of a block. Each follows the rules
+above: a dump at s contains samples up to s-1, and a latch at s records the
+state for sample s. Epoch and snapshot latches go to different units, and
+their order on one sample is free.
 
 Updates and effective blocks
 ----------------------------
@@ -428,7 +441,11 @@ length through updates. An update made from a dump in block d takes effect
 from block d+1: every sample of block d+1 and later uses it. Updates of one
 channel arrive in non-decreasing effective-block order. A one-time carrier
 step (a half-cycle correction) or a change of the period count (bit
-alignment) is applied once, at the first sample of its effective block.
+alignment) is applied once, to the state for the first sample 256E of its
+effective block E, before that sample is used: the step is added to Phi and
+the adjustment to code_period modulo M. A latch or dump test at 256E
+therefore sees the stepped state. Period adjustments are used in C/A mode
+only and are zero in the L2 modes.
 
 Register access
 ---------------
@@ -465,6 +482,11 @@ Register map
      - tracking loops, lock and sync
    * - 0x2000 to 0x29FF
      - measurement record view
+
+The arithmetic of the tracking loops, the lock indicators and C/N0, and the
+registers from 0x0800 to 0x0FFF are part of this specification and are given
+in the documents "Tracking back end" and "Lock and sync"
+of this manual. The C header ``sw/include/hwk_regs.h`` names every register.
 
 Identification, interrupts and time base
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -602,7 +624,7 @@ Staging, commit and channel status
    * - 0x011C
      - ``STG_CODE_RATE``
      - RW
-     - code rate V
+     - code rate V, 2^27 to 2^29
    * - 0x0120
      - ``STG_CODE_FRAC``
      - RW
@@ -779,8 +801,10 @@ Epoch schedule
      - epoch number of the set in the record view
 
 While enabled, epochs fall at the samples START + k PERIOD. Setting the
-enable, or writing ``EPOCH_START_HI`` while enabled, makes START the next
-epoch. Such a write is refused with SLVERR if the block of START has already
+enable while it is clear, or writing ``EPOCH_START_HI`` while enabled, makes
+START the next epoch. Writing the enable as one while it is set changes
+nothing. ``EPOCH_COUNT``, ``VIEW_SEQ`` and the record view are read only, and
+writes to them are refused with SLVERR. Such a write is refused with SLVERR if the block of START has already
 begun (floor(START/256) at or below the newest round started). A change of
 ``EPOCH_PERIOD`` takes effect after the next epoch. Clearing the enable drops
 epochs that have not yet been latched.
@@ -884,8 +908,13 @@ at the lowest address, each little endian.
      - 31:0
      - epoch number (``EPOCH_COUNT`` of this set)
 
-Unlisted bits are zero. A halted channel's record has valid clear, overrun
-set and zero in words 1 to 5.
+Unlisted bits are zero. The mode and generation of a record are those in
+force when the epoch's round starts, and a latch or back-end result of
+another generation is dropped, which leaves valid clear. A record with valid
+clear has zero in words 1 to 5 and zero lock flags. A halted channel's record
+has valid clear, and its overrun bit shows the channel's overrun flag, which
+the host may already have cleared. The first set after a reset has epoch
+number 1.
 
 Record view
 ~~~~~~~~~~~
@@ -950,22 +979,27 @@ DMA writer
      -
      - the same registers for the acquisition ring
 
-A ring's base, size and indices can be written only while the ring is
-disabled; such a write while enabled is refused with SLVERR. Enabling a ring
-sets the write index to the read index. Record i of a ring is written to base
+A ring's base and size can be written only while the ring is disabled, and
+such a write while enabled is refused with SLVERR. The read index can be
+written at any time with a value below the size. Enabling a ring sets the
+write index to the read index, and enabling is refused with SLVERR when the
+size is below 2 or the read index is not below the size. Disabling a ring
+drops the records in its FIFO (counted), while bursts already issued complete
+and move the write index. Record i of a ring is written to base
 + 64 i as one INCR burst of eight 64-bit beats with all strobes set, AXI ID 0
 for the measurement ring and 1 for the acquisition ring, ``awcache`` 0011 and
 ``awprot`` 000. Because the base is 64-byte aligned, no burst crosses a 4 KB
 boundary.
 
 The ring is full when the write index plus one, modulo the size, equals the
-read index. Each ring has up to four bursts outstanding, and the responses of
+read index, counting as written the records already in flight, so the host
+never finds an unread record overwritten. Each ring has up to four bursts outstanding, and the responses of
 one ID return in order. The write index advances by one on each OKAY response
 in order. The first SLVERR or DECERR response stops the ring: the stopped bit
 is set and the error cause raised, and later responses of that ring do not
 advance the index. The record of the failed burst and of every burst after it
-are lost and counted as dropped. Clearing the stopped bit resumes the ring at
-its write index.
+are lost and counted as dropped, and so are the records waiting in the ring's
+FIFO. Clearing the stopped bit resumes the ring at its write index.
 
 A record that meets a full ring, a full record FIFO, a disabled ring or a
 stopped ring is dropped, counted and raises ``MEAS_DROP`` or ``ACQ_DROP``.

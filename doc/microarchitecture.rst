@@ -105,7 +105,10 @@ Correlator to back end
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``be_entry_t`` entries go to the back end in sample order within a visit and
-in visit order across visits. A dump entry comes with ``acc_t``. When a dump
+in visit order across visits. A dump entry comes with ``acc_t``, and its
+``period`` is the prompt's code_period at the dump sample s (after the wrap),
+which the lock unit uses for bit synchronization. Other entries carry zero
+there. When a dump
 and an epoch fall on the same sample, the dump entry comes first. A visit
 produces at most one dump, because the shortest integration is longer than a
 block.
@@ -150,7 +153,10 @@ install format. On install the scheduler writes ``fresh`` = 1, the staged NCO
 state in ``nco`` (``aid_rem`` = 0), ``acc`` = 0, and the staged generator
 states as ``staged_code_t`` in the low 54 bits of ``code_gen`` with the other
 bits zero. The correlator rebuilds its own generator layout from a fresh
-context on its first visit and writes back ``fresh`` = 0.
+context on its first visit and writes back ``fresh`` = 0. In every write-back
+of block b, ``nco`` holds the NCO state for sample 256(b+1) (``code_chip``,
+``code_period`` and ``code_frac`` of the prompt, ``carr_int``, ``carr_frac``
+and ``aid_rem``), and ``acc`` holds the sums since the last dump.
 
 In-flight count and interlock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2,7 +2,6 @@ read_slang -D SYNTHESIS -f rtl/hwk_top.f --top hwk_top
 hierarchy -check -top hwk_top
 proc
 flatten
-opt_clean
 check -assert
 check -nolatches -assert
 write_rtlil build/elab/hwk_top.il

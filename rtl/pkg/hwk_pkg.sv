@@ -235,6 +235,7 @@ package hwk_pkg;
     generation_t    gen;
     block_t         block;
     offset_t        offset;
+    period_count_t  period;
   } be_entry_t;
 
   // latches

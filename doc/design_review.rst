@@ -1,0 +1,165 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second time later by reading the plan
+against the requirements. Each row below is a case that broke the plan, the
+fix now in the specification, and the test or run that covers it. A row
+whose test does not exist yet says so, and the open items are also in the
+known-issues list of the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - The code dither came from the sample index. With 16 samples per chip
+       every chip edge in a block has the same index modulo 16, so the
+       dither reached only a sixteenth of its range at the edges and left a
+       code bias of up to about 0.047 chip at zero code Doppler.
+     - missed target
+     - Each arm's dither is the bit-reversed low byte of its own chip count,
+       centred on zero. The carrier dither stays on the sample index.
+     - Bit-exact replica checks in ``tb_corr`` and the top-level open-loop
+       test. The noise-free bias sweep across sub-sample delays belongs to
+       the loop tests and is not written yet.
+   * - DR2
+     - The host could not know at which round a committed configuration
+       would be installed, so a handed-over acquisition result could land up
+       to 256 samples off.
+     - missed requirement
+     - The staging area carries a start block B and phases at sample 256B.
+       Install happens between rounds B-1 and B. A commit for a block that
+       has begun is refused with SLVERR.
+     - ``tb_top`` channel start at a chosen block, and the late-commit
+       refusal.
+   * - DR3
+     - An epoch early in a block and a dump later in the same block: the
+       record took prompt, lock and C/N0 from after the epoch.
+     - data corruption
+     - The correlator queues a per-channel epoch token in sample order, and
+       the back end copies the record fields when it reaches the token.
+     - Token ordering in ``tb_corr``. The record-level test needs the
+       measurement path at the top level and is listed with the end-to-end
+       tests.
+   * - DR4
+     - Snapshot-start and epoch latches shared one slot per channel and
+       overwrote each other.
+     - data corruption
+     - A separate 20-entry snapshot latch store in the acquisition
+       controller, latches tagged with kind, sample index and generation.
+     - Latch kinds are checked in ``tb_corr``. The acquisition controller is
+       not built, so the capture-and-epoch test is not written yet.
+   * - DR5
+     - The prefetch read a context before the guards, so with one or two
+       channels at a fast sample clock a visit could start from stale state
+       or apply an update a block late.
+     - data corruption
+     - The prefetch is the start of a visit and waits for zero dumps in
+       flight, a completed write-back and no pending install. The count
+       falls only after the last control write, the aiding write included.
+       Stale write-backs are dropped by generation.
+     - ``tb_top`` one- and two-channel runs at a fast sample clock, with the
+       phase-sum invariant; ``tb_sched`` interlock checks.
+   * - DR6
+     - CL hypotheses loaded the same state at every CM epoch while the
+       received CL phase advances one CM period per period, so 17 of the 75
+       phases could never match.
+     - missed requirement
+     - Hypothesis h loads S((h+n) mod 75) at epoch E0+n. Takeover loads the
+       CL chip counter. The lock unit has its own jump unit.
+     - CL loads are checked in ``tb_corr``. The handover sequencer is not
+       built, so the test at every phase class is not written yet.
+   * - DR7
+     - Reassigning an L1 channel left its L2 channel aided by the old rate
+       for at least 1 ms.
+     - missed requirement
+     - Aiding on and off is an update with an effective block that folds
+       q + r/77 into the L2 integrator. An L1 install waits for its L2
+       channel and rewrites its aiding terms in the same step.
+     - Not written yet; it needs the loop filters at the top level.
+   * - DR8
+     - One fixed shift schedule per direction with 16-bit data gave -52 dB
+       error vector magnitude at the lowest of three input levels.
+     - missed target
+     - Every frame is normalized on entry and the shift enters the block
+       exponent. Accumulation aligns by exponent.
+     - Not written yet; the FFT engine is not built.
+   * - DR9
+     - The twiddle tables needed 10 to 15 reads per clock from single-port
+       RAM and nothing loaded them after reset.
+     - impossible throughput
+     - Constant, octant-folded, generated twiddle tables in logic.
+     - Not written yet; the FFT engine is not built.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR1
+     - On L2 the lowest bit of the composite chip count is the CM/CL slot.
+       As the dither's top bit it gave CM edges only the negative half of
+       the range and CL edges only the positive half, so with arms at
+       plus and minus 0.2 chip the DLL settles about 0.012 chip off.
+     - missed target
+     - On L2 the dither takes the composite count shifted right by one, so
+       each slot uses the whole range.
+     - Bit-exact L2 replica checks in ``tb_corr``. The bias measurement on
+       CM and CL with non-integer sample spacings needs the L2 loops and is
+       not written yet.
+   * - SR2
+     - A commit for a future block on a tracking channel blocked every
+       visit of that channel until the install, which stalled the rounds
+       until the ring check halted the channel and those after it.
+     - data corruption
+     - The channel keeps being visited with its old configuration through
+       round B-1. Context reads are blocked only between the end of round
+       B-1 and the install.
+     - ``tb_top`` future-block commit on a tracking channel, and
+       ``tb_sched``.
+   * - SR3
+     - Noncoherent sums aligned each inverse frame by its own exponent and
+       ignored the forward frame's normalization, so milliseconds of equal
+       power could be weighted by a factor of four.
+     - missed target
+     - The forward frame's exponent and the code spectrum's exponent are
+       carried with the product and added to the inverse frame's exponent
+       before alignment. The rule is in the acquisition specification.
+     - Not written yet; the acquisition controller is not built. The case
+       (frame peaks on both sides of a power of two) is in the test plan.
+   * - SR4
+     - Nothing released a snapshot, so a capture repeated without a search
+       was refused forever, and a CM search after an L1 search could lose
+       its window.
+     - missed requirement
+     - A host release command frees the snapshot and its latches, and is
+       accepted only when no search is running or queued. The rule is in
+       the acquisition specification.
+     - Not written yet; the acquisition controller is not built. The case
+       is in the test plan.
+   * - SR5
+     - With the IF at exactly fs/4 and zero Doppler, the noise-free input
+       quantizes to the same few phases on every sample, which biases the
+       PLL by about 0.012 cycle and cannot be removed by replica dither.
+     - missed target
+     - The IF must be offset from fs/4 and from zero by more than the
+       Doppler range. The specification states the rule and the tests use
+       fs/4 + 20 kHz.
+     - The signal generator's default IF. The carrier-error acceptance run
+       needs the loop filters and is not written yet.

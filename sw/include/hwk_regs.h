@@ -1,0 +1,171 @@
+#ifndef HWK_REGS_H
+#define HWK_REGS_H
+
+#include <stdint.h>
+
+/* byte offsets on the AXI4-Lite port; every register is a 32-bit word */
+
+/* identification, interrupts, time base */
+#define HWK_ID                    0x0000u
+#define HWK_ID_VALUE              0x484B4731u
+#define HWK_IRQ_STATUS            0x0010u
+#define HWK_IRQ_ENABLE            0x0014u
+#define HWK_SAMPLE_INDEX_LO       0x0020u
+#define HWK_SAMPLE_INDEX_HI       0x0024u
+#define HWK_ROUND_LO              0x0028u
+#define HWK_ROUND_HI              0x002Cu
+
+/* interrupt causes */
+#define HWK_IRQ_OVERRUN           (1u << 0)
+#define HWK_IRQ_SAMPLE_LOSS       (1u << 1)
+#define HWK_IRQ_FIFO_OVERFLOW     (1u << 2)
+#define HWK_IRQ_COMMIT_REFUSED    (1u << 3)
+#define HWK_IRQ_EPOCH             (1u << 4)
+#define HWK_IRQ_MEAS_DROP         (1u << 5)
+#define HWK_IRQ_ACQ_DROP          (1u << 6)
+#define HWK_IRQ_MEAS_DMA_ERR      (1u << 7)
+#define HWK_IRQ_ACQ_DMA_ERR       (1u << 8)
+#define HWK_IRQ_ACQ_DONE          (1u << 9)
+#define HWK_IRQ_SLIP              (1u << 10)
+
+/* channel staging and commit */
+#define HWK_STG_MODE              0x0100u
+#define HWK_STG_SPACING           0x0104u
+#define HWK_STG_START_LO          0x0108u
+#define HWK_STG_START_HI          0x010Cu
+#define HWK_STG_CARR_RATE         0x0110u
+#define HWK_STG_CARR_FRAC         0x0114u
+#define HWK_STG_CARR_INT          0x0118u
+#define HWK_STG_CODE_RATE         0x011Cu
+#define HWK_STG_CODE_FRAC         0x0120u
+#define HWK_STG_CODE_CHIP         0x0124u
+#define HWK_STG_CODE_A            0x0128u
+#define HWK_STG_CODE_B            0x012Cu
+#define HWK_STG_CM_RESET          0x0130u
+#define HWK_STG_CL_RESET          0x0134u
+#define HWK_STG_COMMIT            0x0140u
+#define HWK_LFSR_POLY             0x0150u
+#define HWK_L1_IF_RATE            0x0154u
+#define HWK_OVERRUN_LO            0x0160u
+#define HWK_OVERRUN_HI            0x0164u
+#define HWK_JUMP_ROW(row)         (0x0180u + 4u * (uint32_t)(row))
+#define HWK_CHAN_STATUS(ch)       (0x0200u + 4u * (uint32_t)(ch))
+
+#define HWK_MODE_OFF              0u
+#define HWK_MODE_CA               1u
+#define HWK_MODE_CM               2u
+#define HWK_MODE_CL_SEARCH        3u
+#define HWK_MODE_CL_VERIFY        4u
+#define HWK_MODE_CL               5u
+
+#define HWK_STG_MODE_VALUE(mode, prn, int_len, coef_set, aid, hold) \
+  (((uint32_t)(mode) & 0x7u) | (((uint32_t)(prn) & 0x3Fu) << 8) | \
+   (((uint32_t)(int_len) & 0x1Fu) << 16) | (((uint32_t)(coef_set) & 0x3u) << 24) | \
+   (((uint32_t)(aid) & 0x1u) << 28) | (((uint32_t)(hold) & 0x1u) << 29))
+#define HWK_STG_SPACING_VALUE(early, very_early) \
+  (((uint32_t)(early) & 0xFFFu) | (((uint32_t)(very_early) & 0xFFFu) << 16))
+#define HWK_STG_CODE_CHIP_VALUE(chip, period) \
+  (((uint32_t)(chip) & 0x7FFFu) | (((uint32_t)(period) & 0x7Fu) << 16))
+
+#define HWK_CHAN_STATUS_MODE(v)      ((v) & 0x7u)
+#define HWK_CHAN_STATUS_HALTED       (1u << 3)
+#define HWK_CHAN_STATUS_PENDING      (1u << 4)
+#define HWK_CHAN_STATUS_GEN(v)       (((v) >> 8) & 0xFFu)
+
+#define HWK_LFSR_POLY_GPS         0445112474u
+
+/* sample port */
+#define HWK_SP_STATUS             0x0400u
+#define HWK_SP_STATUS_OVERFLOW    (1u << 0)
+#define HWK_SP_STATUS_SAMPLE_LOSS (1u << 1)
+#define HWK_HIST_WINDOW           0x0404u
+#define HWK_HIST_CTRL             0x0408u
+#define HWK_HIST_SEQ              0x040Cu
+#define HWK_HIST_BIN(band, comp, code) \
+  (0x0500u + 4u * (32u * (uint32_t)(band) + 16u * (uint32_t)(comp) + (uint32_t)((code) + 8)))
+
+/* measurement */
+#define HWK_EPOCH_PERIOD          0x0600u
+#define HWK_EPOCH_START_LO        0x0604u
+#define HWK_EPOCH_START_HI        0x0608u
+#define HWK_EPOCH_CTRL            0x060Cu
+#define HWK_EPOCH_COUNT           0x0610u
+#define HWK_VIEW_SEQ              0x0614u
+#define HWK_RECORD_VIEW(ch, word) (0x2000u + 64u * (uint32_t)(ch) + 4u * (uint32_t)(word))
+
+/* dma writer; HWK_RING_MEAS or HWK_RING_ACQ selects the ring */
+#define HWK_RING_MEAS             0x0700u
+#define HWK_RING_ACQ              0x0720u
+#define HWK_RING_BASE_LO(ring)    ((ring) + 0x00u)
+#define HWK_RING_BASE_HI(ring)    ((ring) + 0x04u)
+#define HWK_RING_SIZE(ring)       ((ring) + 0x08u)
+#define HWK_RING_WR(ring)         ((ring) + 0x0Cu)
+#define HWK_RING_RD(ring)         ((ring) + 0x10u)
+#define HWK_RING_DROPS(ring)      ((ring) + 0x14u)
+#define HWK_RING_CTRL(ring)       ((ring) + 0x18u)
+#define HWK_RING_CTRL_ENABLE      (1u << 0)
+#define HWK_RING_CTRL_STOPPED     (1u << 1)
+#define HWK_RING_CTRL_CLEAR_DROPS (1u << 2)
+
+/* tracking loops */
+#define HWK_COEF_C1(set)          (0x0800u + 0x20u * (uint32_t)(set))
+#define HWK_COEF_C2(set)          (0x0804u + 0x20u * (uint32_t)(set))
+#define HWK_COEF_C3(set)          (0x0808u + 0x20u * (uint32_t)(set))
+#define HWK_COEF_F2(set)          (0x080Cu + 0x20u * (uint32_t)(set))
+#define HWK_COEF_F3(set)          (0x0810u + 0x20u * (uint32_t)(set))
+#define HWK_COEF_D1(set)          (0x0814u + 0x20u * (uint32_t)(set))
+#define HWK_COEF_D2(set)          (0x0818u + 0x20u * (uint32_t)(set))
+#define HWK_COEF_VALUE(gain, shift) (((uint32_t)(uint16_t)(gain)) | (((uint32_t)(shift) & 0x1Fu) << 16))
+#define HWK_L2_IF_RATE            0x0900u
+
+/* lock and sync */
+#define HWK_LOCK_IQ_SHIFT         0x0A00u
+#define HWK_LOCK_PLI              0x0A04u
+#define HWK_LOCK_PLL_COUNT        0x0A08u
+#define HWK_LOCK_CN0_WIN          0x0A0Cu
+#define HWK_LOCK_CODE_THR         0x0A10u
+#define HWK_LOCK_SLIP_THR         0x0A14u
+#define HWK_LOCK_BS_MIN           0x0A18u
+#define HWK_LOCK_BS_CTRL          0x0A1Cu
+
+/* measurement record, eight little-endian 64-bit words */
+struct hwk_record {
+  uint64_t sample;
+  uint64_t carrier;
+  uint64_t code;
+  uint64_t rates;
+  uint64_t prompt;
+  uint64_t aiding;
+  uint64_t status;
+  uint64_t epoch;
+};
+
+#define HWK_RECORD_CARR_FRAC(r)    ((uint32_t)(r)->carrier)
+#define HWK_RECORD_CARR_INT(r)     ((uint32_t)((r)->carrier >> 32))
+#define HWK_RECORD_CODE_FRAC(r)    ((uint32_t)(r)->code)
+#define HWK_RECORD_CODE_CHIP(r)    ((uint32_t)((r)->code >> 32) & 0x7FFFu)
+#define HWK_RECORD_CODE_PERIOD(r)  ((uint32_t)((r)->code >> 48) & 0x7Fu)
+#define HWK_RECORD_AID_REM(r)      ((uint32_t)((r)->code >> 56) & 0x7Fu)
+#define HWK_RECORD_CARR_RATE(r)    ((int32_t)(uint32_t)(r)->rates)
+#define HWK_RECORD_CODE_RATE(r)    ((uint32_t)((r)->rates >> 32))
+#define HWK_RECORD_PROMPT_I(r)     ((int32_t)(uint32_t)(r)->prompt)
+#define HWK_RECORD_PROMPT_Q(r)     ((int32_t)(uint32_t)((r)->prompt >> 32))
+#define HWK_RECORD_AID_Q(r)        ((int32_t)(uint32_t)(r)->aiding)
+#define HWK_RECORD_AID_R(r)        ((uint32_t)((r)->aiding >> 32) & 0x7Fu)
+#define HWK_RECORD_AID_EN(r)       ((uint32_t)((r)->aiding >> 39) & 0x1u)
+#define HWK_RECORD_INT_LEN(r)      ((uint32_t)((r)->aiding >> 40) & 0x1Fu)
+#define HWK_RECORD_CN0(r)          ((uint32_t)((r)->aiding >> 48) & 0xFFFFu)
+#define HWK_RECORD_CHANNEL(r)      ((uint32_t)(r)->status & 0x3Fu)
+#define HWK_RECORD_MODE(r)         ((uint32_t)((r)->status >> 8) & 0x7u)
+#define HWK_RECORD_GEN(r)          ((uint32_t)((r)->status >> 16) & 0xFFu)
+#define HWK_RECORD_VALID           (1ull << 24)
+#define HWK_RECORD_PHASE_LOCK      (1ull << 25)
+#define HWK_RECORD_CODE_LOCK       (1ull << 26)
+#define HWK_RECORD_BIT_SYNC        (1ull << 27)
+#define HWK_RECORD_SLIP            (1ull << 28)
+#define HWK_RECORD_OVERRUN         (1ull << 29)
+#define HWK_RECORD_SAMPLE_LOSS     (1ull << 30)
+#define HWK_RECORD_LOCK_STATE(r)   ((uint32_t)((r)->status >> 32) & 0x3u)
+#define HWK_RECORD_EPOCH(r)        ((uint32_t)(r)->epoch)
+
+#endif
