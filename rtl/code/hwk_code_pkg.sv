@@ -9,7 +9,7 @@ package hwk_code_pkg;
 
   // code phase selection, IS-GPS-200 table 3-Ia
   function automatic ca_taps_t ca_taps(logic [5:0] prn);
-    unique case (prn)
+    case (prn)
       6'd1:    return '{first: 4'd2, second: 4'd6};
       6'd2:    return '{first: 4'd3, second: 4'd7};
       6'd3:    return '{first: 4'd4, second: 4'd8};
@@ -59,21 +59,26 @@ package hwk_code_pkg;
     return {g[8:0], g[1] ^ g[2] ^ g[5] ^ g[7] ^ g[8] ^ g[9]};
   endfunction
 
-  function automatic logic ca_chip(gold_state_t g1, gold_state_t g2, ca_taps_t taps);
-    return g1[9] ^ g2[taps.first - 4'd1] ^ g2[taps.second - 4'd1];
+  function automatic logic ca_chip(logic g1_out, gold_state_t g2, ca_taps_t taps);
+    logic chip;
+    chip = g1_out;
+    for (int unsigned k = 0; k < GoldW; k++) begin
+      if (32'(taps.first) == k + 1 || 32'(taps.second) == k + 1) begin
+        chip = chip ^ g2[k];
+      end
+    end
+    return chip;
   endfunction
 
   function automatic lfsr_state_t lfsr_step(lfsr_state_t s, lfsr_state_t poly);
     return (s >> 1) ^ (s[0] ? poly : '0);
   endfunction
 
-  // inverse of lfsr_step; valid when poly has bit 26 set, as every maximal 27-stage mask does
+  // inverse of lfsr_step, defined when poly has bit 26 set as every maximal 27-stage mask does
   function automatic lfsr_state_t lfsr_step_back(lfsr_state_t s, lfsr_state_t poly);
     logic out;
-    lfsr_state_t undone;
-    out = s[LfsrW-1];
-    undone = s ^ (out ? poly : '0);
-    return {undone[LfsrW-2:0], out};
+    out = s[LfsrW-1] & poly[LfsrW-1];
+    return {s[LfsrW-2:0] ^ (out ? poly[LfsrW-2:0] : '0), out};
   endfunction
 
   function automatic gold_state_t g1_step_back(gold_state_t g);

@@ -1,1 +1,2 @@
+${HWK_ROOT}/rtl/regs/hwk_regs_pkg.sv
 ${HWK_ROOT}/rtl/regs/hwk_regs_top.sv

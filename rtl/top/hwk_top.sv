@@ -251,6 +251,7 @@ module hwk_top
     .epoch_next_valid_o(epoch_next_valid),
     .epoch_next_o      (epoch_next),
     .epoch_take_i      (epoch_take),
+    .round_i           (round),
     .latch_valid_i     (latch_valid),
     .latch_i           (latch),
     .fields_valid_i    (fields_valid),

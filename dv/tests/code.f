@@ -1,0 +1,3 @@
+-f ${HWK_ROOT}/rtl/common/common.f
+-f ${HWK_ROOT}/rtl/code/code.f
+${HWK_ROOT}/dv/unit/code/tb_code.sv

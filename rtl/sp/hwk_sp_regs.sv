@@ -1,0 +1,110 @@
+`include "hwk_assert.svh"
+
+module hwk_sp_regs
+  import hwk_pkg::*;
+  import hwk_sp_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  reg_req_t                   reg_req_i,
+    output reg_rsp_t                   reg_rsp_o,
+    input  logic                       overflow_event_i,
+    input  logic                       loss_event_i,
+    output logic                       sample_loss_o,
+    output logic                       hist_enable_o,
+    output logic       [  WindowW-1:0] hist_window_o,
+    output logic       [BinIndexW-1:0] view_bin_o,
+    input  bin_count_t                 view_count_i,
+    input  logic       [         31:0] hist_seq_i
+);
+
+  logic                   overflow_q;
+  logic                   loss_q;
+  logic                   enable_q;
+  logic     [WindowW-1:0] window_q;
+  reg_rsp_t               rsp_q;
+  reg_rsp_t               rsp;
+  logic                   clear_overflow;
+  logic                   clear_loss;
+  logic                   window_write;
+  logic                   enable_write;
+  logic                   bin_access;
+  logic                   unused_strobe;
+
+  // partial strobes never get here
+  assign unused_strobe = ^reg_req_i.wstrb;
+
+  assign bin_access = (reg_req_i.addr >= AddrHistBin) &&
+      (reg_req_i.addr < AddrHistBin + 16'(4 * NumBins));
+  assign view_bin_o = reg_req_i.addr[BinIndexW+1:2];
+
+  // decode
+  always_comb begin
+    rsp = '{ready: reg_req_i.valid, error: 1'b0, rdata: '0};
+    clear_overflow = 1'b0;
+    clear_loss = 1'b0;
+    window_write = 1'b0;
+    enable_write = 1'b0;
+    if (reg_req_i.addr == AddrSpStatus) begin
+      rsp.rdata = {30'h0, loss_q, overflow_q};
+      clear_overflow = reg_req_i.valid && reg_req_i.write && reg_req_i.wdata[0];
+      clear_loss = reg_req_i.valid && reg_req_i.write && reg_req_i.wdata[1];
+    end else if (reg_req_i.addr == AddrHistWindow) begin
+      rsp.rdata = 32'(window_q);
+      if (reg_req_i.write) begin
+        if (reg_req_i.wdata < 32'(WindowMin) || reg_req_i.wdata > 32'(WindowMax)) begin
+          rsp.error = 1'b1;
+        end else begin
+          window_write = reg_req_i.valid;
+        end
+      end
+    end else if (reg_req_i.addr == AddrHistCtrl) begin
+      rsp.rdata = {31'h0, enable_q};
+      enable_write = reg_req_i.valid && reg_req_i.write;
+    end else if (reg_req_i.addr == AddrHistSeq) begin
+      rsp.rdata = hist_seq_i;
+      rsp.error = reg_req_i.write;
+    end else if (bin_access) begin
+      rsp.rdata = 32'(view_count_i);
+      rsp.error = reg_req_i.write;
+    end else begin
+      rsp.error = 1'b1;
+    end
+    if (rsp.error || reg_req_i.write) begin
+      rsp.rdata = '0;
+    end
+  end
+
+  // a clear and a new event in one cycle leave the flag set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overflow_q <= 1'b0;
+      loss_q <= 1'b0;
+      enable_q <= 1'b0;
+      window_q <= WindowDefault;
+      rsp_q <= '0;
+    end else begin
+      overflow_q <= (overflow_q && !clear_overflow) || overflow_event_i;
+      loss_q <= (loss_q && !clear_loss) || loss_event_i || overflow_event_i;
+      if (enable_write) begin
+        enable_q <= reg_req_i.wdata[0];
+      end
+      if (window_write) begin
+        window_q <= reg_req_i.wdata[WindowW-1:0];
+      end
+      rsp_q <= rsp;
+      if (!reg_req_i.valid) begin
+        rsp_q <= '0;
+      end
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
+  assign sample_loss_o = loss_q;
+  assign hist_enable_o = enable_q;
+  assign hist_window_o = window_q;
+
+  `HWK_ASSERT(answer_once_a, reg_req_i.valid |=> reg_rsp_o.ready, clk_i, rst_ni)
+  `HWK_ASSERT(no_overlap_a, reg_req_i.valid |-> !reg_rsp_o.ready, clk_i, rst_ni)
+
+endmodule
