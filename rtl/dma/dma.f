@@ -1,1 +1,3 @@
+${HWK_ROOT}/rtl/dma/hwk_dma_pkg.sv
+${HWK_ROOT}/rtl/dma/hwk_dma_ring.sv
 ${HWK_ROOT}/rtl/dma/hwk_dma_top.sv
