@@ -594,8 +594,9 @@ Staging, commit and channel status
      - RW
      - [2:0] mode, [13:8] PRN (1 to 37), [20:16] integration length, [25:24]
        coefficient set, [28] aiding enable (L2 only), [29] hold (open
-       loop: dumps are processed and reported, but the loops write no NCO
-       update)
+       loop: dumps are processed and reported, but the channel's own loops
+       write no NCO update; aiding terms from the L1 channel still follow
+       the L1 rate)
    * - 0x0104
      - ``STG_SPACING``
      - RW

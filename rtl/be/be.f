@@ -1,1 +1,6 @@
+${HWK_ROOT}/rtl/be/hwk_be_pkg.sv
+${HWK_ROOT}/rtl/be/hwk_be_regs.sv
+${HWK_ROOT}/rtl/be/hwk_be_ctl.sv
+${HWK_ROOT}/rtl/be/hwk_be_install.sv
+${HWK_ROOT}/rtl/be/hwk_be_queue.sv
 ${HWK_ROOT}/rtl/be/hwk_be_top.sv

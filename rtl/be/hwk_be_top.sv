@@ -1,34 +1,743 @@
+`include "hwk_assert.svh"
+
 module hwk_be_top
   import hwk_pkg::*;
+  import hwk_loop_pkg::*;
+  import hwk_be_pkg::*;
 (
-  input  logic          clk_i,
-  input  logic          rst_ni,
-  input  carr_rate_t    l1_if_rate_i,
-  input  logic          be_valid_i,
-  output logic          be_ready_o,
-  input  be_entry_t     be_entry_i,
-  input  acc_t          be_acc_i,
-  output logic          ctl_rd_valid_o,
-  input  logic          ctl_rd_ready_i,
-  output channel_t      ctl_rd_chan_o,
-  input  logic          ctl_rd_rsp_valid_i,
-  input  ctl_ctx_t      ctl_rd_rsp_i,
-  output logic          ctl_wr_valid_o,
-  input  logic          ctl_wr_ready_i,
-  output ctl_write_t    ctl_wr_o,
-  output logic          release_valid_o,
-  output channel_t      release_chan_o,
-  output logic          be_idle_o,
-  input  logic          install_valid_i,
-  output logic          install_ready_o,
-  input  install_t      install_i,
-  output logic          fields_valid_o,
-  output epoch_fields_t fields_o,
-  output logic          marker_valid_o,
-  output block_t        marker_block_o,
-  output logic          irq_slip_o,
-  input  reg_req_t      reg_req_i,
-  output reg_rsp_t      reg_rsp_o
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  carr_rate_t    l1_if_rate_i,
+    input  logic          be_valid_i,
+    output logic          be_ready_o,
+    input  be_entry_t     be_entry_i,
+    input  acc_t          be_acc_i,
+    output logic          ctl_rd_valid_o,
+    input  logic          ctl_rd_ready_i,
+    output channel_t      ctl_rd_chan_o,
+    input  logic          ctl_rd_rsp_valid_i,
+    input  ctl_ctx_t      ctl_rd_rsp_i,
+    output logic          ctl_wr_valid_o,
+    input  logic          ctl_wr_ready_i,
+    output ctl_write_t    ctl_wr_o,
+    output logic          release_valid_o,
+    output channel_t      release_chan_o,
+    output logic          be_idle_o,
+    input  logic          install_valid_i,
+    output logic          install_ready_o,
+    input  install_t      install_i,
+    output logic          fields_valid_o,
+    output epoch_fields_t fields_o,
+    output logic          marker_valid_o,
+    output block_t        marker_block_o,
+    output logic          irq_slip_o,
+    input  reg_req_t      reg_req_i,
+    output reg_rsp_t      reg_rsp_o
 );
+
+  localparam int unsigned RobCountW = $clog2(RobDepth + 1);
+  localparam int unsigned DiscResultW = 3 * DiscW;
+  localparam int unsigned DiscFifoW = DiscResultW + ChannelW;
+
+  // register block
+  reg_req_t lock_req;
+  reg_rsp_t lock_rsp;
+  coef_set_t [NumCoefSets-1:0] coef;
+  carr_rate_t l2_if_rate;
+
+  hwk_be_regs u_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .reg_req_i   (reg_req_i),
+      .reg_rsp_o   (reg_rsp_o),
+      .lock_req_o  (lock_req),
+      .lock_rsp_i  (lock_rsp),
+      .coef_o      (coef),
+      .l2_if_rate_o(l2_if_rate)
+  );
+
+  // entry queue, dump buffer and dispatch
+  logic dispatch;
+  logic dispatch_allow;
+  logic dispatch_dump;
+  channel_t dispatch_chan;
+  logic entry_valid_q;
+  queue_word_t entry_q;
+  dump_tag_t entry_tag;
+  acc_t dump_ram_rdata;
+  block_t marker_fifo_block;
+  logic queue_busy;
+
+  hwk_be_queue u_queue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .be_valid_i      (be_valid_i),
+      .be_ready_o      (be_ready_o),
+      .be_entry_i      (be_entry_i),
+      .be_acc_i        (be_acc_i),
+      .dispatch_allow_i(dispatch_allow),
+      .dispatch_o      (dispatch),
+      .dispatch_dump_o (dispatch_dump),
+      .dispatch_chan_o (dispatch_chan),
+      .entry_valid_o   (entry_valid_q),
+      .entry_o         (entry_q),
+      .entry_tag_o     (entry_tag),
+      .entry_acc_o     (dump_ram_rdata),
+      .marker_pop_i    (marker_valid_o),
+      .marker_block_o  (marker_fifo_block),
+      .busy_o          (queue_busy)
+  );
+
+  // loop state, written by completions and installs, read at dispatch
+  logic state_en;
+  logic state_we;
+  channel_t state_addr;
+  loop_state_t state_wdata;
+  loop_state_t state_rdata;
+  logic done_state_we;
+  channel_t done_state_addr;
+  loop_state_t done_state_wdata;
+  logic inst_state_en;
+  logic inst_state_we;
+  channel_t inst_state_addr;
+  loop_state_t inst_state_wdata;
+
+  hwk_ram_sp #(
+      .Depth(NumChannels),
+      .Width(LoopStateW)
+  ) u_loop_state (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (state_en),
+      .we_i   (state_we),
+      .addr_i (state_addr),
+      .wdata_i(state_wdata),
+      .rdata_o(state_rdata)
+  );
+
+  always_comb begin
+    if (inst_state_en) begin
+      state_en = 1'b1;
+      state_we = inst_state_we;
+      state_addr = inst_state_addr;
+      state_wdata = inst_state_wdata;
+    end else if (done_state_we) begin
+      state_en = 1'b1;
+      state_we = 1'b1;
+      state_addr = done_state_addr;
+      state_wdata = done_state_wdata;
+    end else begin
+      state_en = dispatch && dispatch_dump;
+      state_we = 1'b0;
+      state_addr = dispatch_chan;
+      state_wdata = '0;
+    end
+  end
+
+  // channel settings and report fields
+  chan_cfg_t [NumChannels-1:0] cfg_q;
+  report_t   [NumChannels-1:0] report_q;
+
+  // reads of the per-channel flops; channel numbers past 39 read as zero
+  function automatic chan_cfg_t cfg_of(channel_t c);
+    chan_cfg_t value;
+    value = '0;
+    for (int unsigned k = 0; k < NumChannels; k++) begin
+      if (32'(c) == k) value = cfg_q[k];
+    end
+    return value;
+  endfunction
+
+  function automatic report_t report_of(channel_t c);
+    report_t value;
+    value = '0;
+    for (int unsigned k = 0; k < NumChannels; k++) begin
+      if (32'(c) == k) value = report_q[k];
+    end
+    return value;
+  endfunction
+
+  // dispatch, one entry per slot
+  logic [RobCountW-1:0] rob_count;
+  logic rob_in_ready;
+  logic install_busy;
+  logic install_take;
+
+  assign dispatch_allow = !done_state_we && !install_busy
+      && (32'(rob_count) + 32'(entry_valid_q) < RobDepth);
+
+  // entry context, one cycle after dispatch
+  chan_cfg_t entry_cfg;
+  logic entry_stale;
+  logic entry_dump;
+  logic entry_l2;
+  dump_ctx_t entry_ctx;
+  rob_entry_t rob_in;
+
+  assign entry_cfg = cfg_of(entry_q.chan);
+  assign entry_stale = !entry_cfg.active || (entry_cfg.gen != entry_q.gen);
+  assign entry_dump = entry_valid_q && (entry_q.kind == EntryDump) && !entry_stale;
+  assign entry_l2 = (32'(entry_q.chan) >= NumL1Channels);
+  assign rob_in = '{
+          kind: entry_q.kind,
+          chan: entry_q.chan,
+          gen: entry_q.gen,
+          stale: entry_stale
+      };
+
+  always_comb begin
+    entry_ctx = '0;
+    entry_ctx.chan = entry_q.chan;
+    entry_ctx.gen = entry_q.gen;
+    entry_ctx.mode = entry_cfg.mode;
+    entry_ctx.l2 = entry_l2;
+    entry_ctx.hold = entry_cfg.hold;
+    entry_ctx.coef_set = entry_cfg.coef_set;
+    entry_ctx.length = entry_l2 ? int_len_t'(L2DumpMs) : entry_cfg.int_len;
+    entry_ctx.tag = entry_tag;
+    entry_ctx.prompt = (entry_cfg.mode == ModeCl) ?
+        dump_ram_rdata[ArmPrompt][SlotCl] : dump_ram_rdata[ArmPrompt][SlotCm];
+    entry_ctx.state = state_rdata;
+  end
+
+  // entries in flight, in queue order
+  logic rob_valid;
+  logic rob_pop;
+  rob_entry_t rob_head;
+
+  hwk_fifo_sync #(
+      .Width($bits(rob_entry_t)),
+      .Depth(RobDepth)
+  ) u_rob (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (entry_valid_q),
+      .in_ready_o (rob_in_ready),
+      .in_data_i  (rob_in),
+      .out_valid_o(rob_valid),
+      .out_ready_i(rob_pop),
+      .out_data_o (rob_head),
+      .count_o    (rob_count)
+  );
+
+  // dump contexts, with one pointer per step
+  dump_ctx_t dump_ctx_q[RobDepth];
+  logic [RobPtrW-1:0] write_ptr_q;
+  logic [RobPtrW-1:0] lock_ptr_q;
+  logic [RobPtrW-1:0] filter_ptr_q;
+  logic [RobPtrW-1:0] done_ptr_q;
+  logic lock_send;
+  logic filter_issue;
+  logic done_pop;
+  lock_out_t lock_head;
+  logic [DiscResultW-1:0] disc_head;
+  logic [RobCountW-1:0] disc_count;
+  logic [RobCountW-1:0] lock_count;
+  logic [RobCountW-1:0] result_count;
+  channel_t disc_head_chan;
+
+  always_ff @(posedge clk_i) begin
+    if (entry_dump) begin
+      dump_ctx_q[write_ptr_q] <= entry_ctx;
+    end
+    if (lock_send) begin
+      {dump_ctx_q[lock_ptr_q].phase_err, dump_ctx_q[lock_ptr_q].code_err,
+       dump_ctx_q[lock_ptr_q].freq_err} <= disc_head;
+    end
+    if (filter_issue) begin
+      dump_ctx_q[filter_ptr_q].lock <= lock_head;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q  <= '0;
+      lock_ptr_q   <= '0;
+      filter_ptr_q <= '0;
+      done_ptr_q   <= '0;
+    end else begin
+      write_ptr_q  <= write_ptr_q + RobPtrW'(entry_dump);
+      lock_ptr_q   <= lock_ptr_q + RobPtrW'(lock_send);
+      filter_ptr_q <= filter_ptr_q + RobPtrW'(filter_issue);
+      done_ptr_q   <= done_ptr_q + RobPtrW'(done_pop);
+    end
+  end
+
+  // discriminators
+  logic disc_valid;
+  disc_t disc_phase;
+  disc_t disc_code;
+  disc_t disc_freq;
+  channel_t disc_chan;
+  logic disc_fifo_ready;
+  logic disc_fifo_valid;
+
+  hwk_disc_top #(
+      .TagW(ChannelW)
+  ) u_disc (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(entry_dump),
+      .costas_i(entry_cfg.mode != ModeCl),
+      .prompt_i(entry_ctx.prompt),
+      .early_i     ((entry_cfg.mode == ModeCl) ?
+        dump_ram_rdata[ArmEarly][SlotCl] : dump_ram_rdata[ArmEarly][SlotCm]),
+      .late_i      ((entry_cfg.mode == ModeCl) ?
+        dump_ram_rdata[ArmLate][SlotCl] : dump_ram_rdata[ArmLate][SlotCm]),
+      .prev_valid_i(state_rdata.prev_valid),
+      .prev_i(state_rdata.prev),
+      .tag_i(entry_q.chan),
+      .valid_o(disc_valid),
+      .phase_err_o(disc_phase),
+      .code_err_o(disc_code),
+      .freq_err_o(disc_freq),
+      .tag_o(disc_chan)
+  );
+
+  hwk_fifo_sync #(
+      .Width(DiscFifoW),
+      .Depth(RobDepth)
+  ) u_disc_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (disc_valid),
+      .in_ready_o (disc_fifo_ready),
+      .in_data_i  ({disc_phase, disc_code, disc_freq, disc_chan}),
+      .out_valid_o(disc_fifo_valid),
+      .out_ready_i(lock_send),
+      .out_data_o ({disc_head, disc_head_chan}),
+      .count_o    (disc_count)
+  );
+
+  // lock unit
+  dump_ctx_t lock_ctx;
+  lock_in_t lock_in;
+  logic lock_in_ready;
+  logic lock_out_valid;
+  lock_out_t lock_out;
+  logic lock_fifo_ready;
+  logic lock_fifo_valid;
+  channel_t install_chan;
+
+  assign lock_ctx  = dump_ctx_q[lock_ptr_q];
+  assign lock_send = disc_fifo_valid && lock_in_ready;
+
+  always_comb begin
+    lock_in = '0;
+    lock_in.chan = lock_ctx.chan;
+    lock_in.mode = lock_ctx.mode;
+    lock_in.block = lock_ctx.tag.block;
+    lock_in.offset = lock_ctx.tag.offset;
+    lock_in.period = lock_ctx.tag.period;
+    lock_in.prompt = lock_ctx.prompt;
+    lock_in.phase_err = $signed(disc_head[3*DiscW-1:2*DiscW]);
+    lock_in.code_err = $signed(disc_head[2*DiscW-1:DiscW]);
+  end
+
+  hwk_lock_top u_lock (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_valid_i(install_take),
+      .clear_chan_i (install_chan),
+      .in_valid_i   (disc_fifo_valid),
+      .in_ready_o   (lock_in_ready),
+      .in_i         (lock_in),
+      .out_valid_o  (lock_out_valid),
+      .out_o        (lock_out),
+      .reg_req_i    (lock_req),
+      .reg_rsp_o    (lock_rsp)
+  );
+
+  hwk_fifo_sync #(
+      .Width($bits(lock_out_t)),
+      .Depth(RobDepth)
+  ) u_lock_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (lock_out_valid),
+      .in_ready_o (lock_fifo_ready),
+      .in_data_i  (lock_out),
+      .out_valid_o(lock_fifo_valid),
+      .out_ready_i(filter_issue),
+      .out_data_o (lock_head),
+      .count_o    (lock_count)
+  );
+
+  // loop filters
+  dump_ctx_t filter_ctx;
+  logic [CoefSetW-1:0] set_index;
+  logic filter_valid;
+  loop_result_t filter_result;
+  logic result_fifo_ready;
+  logic result_fifo_valid;
+  loop_result_t result_head;
+  logic code_held;
+
+  assign filter_ctx = dump_ctx_q[filter_ptr_q];
+  assign filter_issue = lock_fifo_valid;
+  assign set_index = {filter_ctx.coef_set, lock_head.flags.state == LockPll};
+  assign code_held = (filter_ctx.mode == ModeClSearch) || (filter_ctx.mode == ModeClVerify);
+
+  hwk_loop_filter u_filter (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (filter_issue),
+      .coef_i     (coef[set_index]),
+      .length_i   (filter_ctx.length),
+      .phase_err_i(filter_ctx.phase_err),
+      .code_err_i (code_held ? disc_t'(0) : filter_ctx.code_err),
+      .freq_err_i (filter_ctx.freq_err),
+      .accel_i    (filter_ctx.state.accel),
+      .freq_i     (filter_ctx.state.freq),
+      .code_i     (filter_ctx.state.code),
+      .if_rate_i  (filter_ctx.l2 ? l2_if_rate : l1_if_rate_i),
+      .valid_o    (filter_valid),
+      .accel_o    (filter_result.accel),
+      .freq_o     (filter_result.freq),
+      .code_o     (filter_result.code),
+      .carr_rate_o(filter_result.carr_rate),
+      .code_part_o(filter_result.code_part),
+      .doppler_o  (filter_result.doppler)
+  );
+
+  hwk_fifo_sync #(
+      .Width($bits(loop_result_t)),
+      .Depth(RobDepth)
+  ) u_result_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (filter_valid),
+      .in_ready_o (result_fifo_ready),
+      .in_data_i  (filter_result),
+      .out_valid_o(result_fifo_valid),
+      .out_ready_i(done_pop),
+      .out_data_o (result_head),
+      .count_o    (result_count)
+  );
+
+  // control-context engine, shared by completions and installs
+  logic op_valid;
+  logic op_ready;
+  ctl_op_t op;
+  logic op_done;
+  ctl_fold_t op_fold;
+  logic done_op_valid;
+  ctl_op_t done_op;
+  logic inst_op_valid;
+  ctl_op_t inst_op;
+
+  assign op_valid = done_op_valid || inst_op_valid;
+  assign op = inst_op_valid ? inst_op : done_op;
+
+  hwk_be_ctl u_ctl (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .op_valid_i        (op_valid),
+      .op_ready_o        (op_ready),
+      .op_i              (op),
+      .done_o            (op_done),
+      .fold_o            (op_fold),
+      .ctl_rd_valid_o    (ctl_rd_valid_o),
+      .ctl_rd_ready_i    (ctl_rd_ready_i),
+      .ctl_rd_chan_o     (ctl_rd_chan_o),
+      .ctl_rd_rsp_valid_i(ctl_rd_rsp_valid_i),
+      .ctl_rd_rsp_i      (ctl_rd_rsp_i),
+      .ctl_wr_valid_o    (ctl_wr_valid_o),
+      .ctl_wr_ready_i    (ctl_wr_ready_i),
+      .ctl_wr_o          (ctl_wr_o)
+  );
+
+  // aiding split, shared by completions and installs
+  logic split_valid;
+  logic signed [32:0] split_doppler;
+  logic done_split_valid;
+  logic inst_split_valid;
+  logic signed [32:0] inst_split_doppler;
+  logic split_out_valid;
+  logic signed [32:0] split_quot;
+  aid_rem_t split_rem;
+  logic split_for_install;
+
+  assign split_valid   = done_split_valid || inst_split_valid;
+  assign split_doppler = inst_split_valid ? inst_split_doppler : 33'(result_head.doppler);
+
+  hwk_loop_aid_split #(
+      .TagW(1)
+  ) u_split (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (split_valid),
+      .doppler_i(split_doppler),
+      .tag_i    (inst_split_valid),
+      .valid_o  (split_out_valid),
+      .quot_o   (split_quot),
+      .rem_o    (split_rem),
+      .tag_o    (split_for_install)
+  );
+
+  // completion, strictly in queue order
+  typedef enum logic [2:0] {
+    DoneIdle,
+    DoneOwn,
+    DonePartner,
+    DoneDrain,
+    DoneFinish
+  } done_state_e;
+
+  done_state_e done_state_q;
+  dump_ctx_t done_ctx;
+  logic rob_dump;
+  logic rob_token;
+  logic rob_marker;
+  logic release_now;
+  channel_t partner;
+  chan_cfg_t partner_cfg;
+  logic partner_write;
+  logic split_ready_q;
+  carr_rate_t split_quot_q;
+  aid_rem_t split_rem_q;
+  logic [1:0] ops_out_q;
+  logic op_accept;
+
+  assign done_ctx = dump_ctx_q[done_ptr_q];
+  assign rob_dump = rob_valid && (rob_head.kind == EntryDump) && !rob_head.stale;
+  assign rob_token = rob_valid && (rob_head.kind == EntryEpoch) && (done_state_q == DoneIdle);
+  assign rob_marker = rob_valid && (rob_head.kind == EntryMarker) && (done_state_q == DoneIdle);
+  assign partner = done_ctx.l2 ? done_ctx.chan : channel_t'(32'(done_ctx.chan) + NumL1Channels);
+  assign partner_cfg = cfg_of(partner);
+  assign partner_write = !done_ctx.l2 && partner_cfg.active && partner_cfg.aid_on;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_state_q <= DoneIdle;
+      split_ready_q <= 1'b0;
+      ops_out_q <= '0;
+    end else begin
+      ops_out_q <= ops_out_q + 2'(op_accept) - 2'(op_done && (done_state_q != DoneIdle));
+      if (split_out_valid) begin
+        split_ready_q <= 1'b1;
+      end else if (done_split_valid) begin
+        split_ready_q <= 1'b0;
+      end
+      unique case (done_state_q)
+        DoneIdle: begin
+          if (rob_dump && result_fifo_valid) begin
+            done_state_q <= done_ctx.hold ? DoneFinish : DoneOwn;
+          end
+        end
+        DoneOwn: begin
+          if (op_accept) begin
+            done_state_q <= partner_write ? DonePartner : DoneDrain;
+          end
+        end
+        DonePartner: begin
+          if (op_accept) begin
+            done_state_q <= DoneDrain;
+          end
+        end
+        DoneDrain: begin
+          if ((ops_out_q == 2'd0) || ((ops_out_q == 2'd1) && op_done)) begin
+            done_state_q <= DoneFinish;
+          end
+        end
+        DoneFinish: begin
+          done_state_q <= DoneIdle;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (split_out_valid) begin
+      split_quot_q <= carr_rate_t'(split_quot);
+      split_rem_q  <= split_rem;
+    end
+  end
+
+  // the partner update reads its context while the own update merges, and the split of the
+  // new l1 doppler runs meanwhile
+  assign op_accept = done_op_valid && op_ready;
+  assign done_split_valid = (done_state_q == DoneOwn) && op_accept && !done_ctx.l2;
+  assign done_op_valid = ((done_state_q == DoneOwn) || ((done_state_q == DonePartner) && split_ready_q))
+      && !inst_op_valid;
+
+  always_comb begin
+    done_op = '0;
+    done_op.eff = done_ctx.tag.block[BlockTagW-1:0] + 1'b1;
+    done_op.l2 = done_ctx.l2;
+    if (done_state_q == DonePartner) begin
+      done_op.kind = OpAidTerms;
+      done_op.chan = partner;
+      done_op.gen = partner_cfg.gen;
+      done_op.aid_q = split_quot_q;
+      done_op.aid_r = split_rem_q;
+      done_op.l2 = 1'b1;
+    end else begin
+      done_op.kind = OpDump;
+      done_op.chan = done_ctx.chan;
+      done_op.gen = done_ctx.gen;
+      done_op.carr_rate = result_head.carr_rate;
+      done_op.code_part = result_head.code_part;
+      done_op.doppler = result_head.doppler;
+      done_op.step_valid = done_ctx.lock.align_valid;
+      done_op.period_adj = done_ctx.lock.period_adj;
+      done_op.int_len = done_ctx.lock.int_len;
+    end
+  end
+
+  // finish a dump with its state, report and release
+  assign done_pop = (done_state_q == DoneFinish);
+  assign done_state_we = done_pop;
+  assign done_state_addr = done_ctx.chan;
+
+  always_comb begin
+    done_state_wdata = done_ctx.state;
+    done_state_wdata.prev_valid = 1'b1;
+    done_state_wdata.prev = done_ctx.prompt;
+    if (!done_ctx.hold) begin
+      done_state_wdata.accel = result_head.accel;
+      done_state_wdata.freq  = result_head.freq;
+      done_state_wdata.code  = result_head.code;
+      done_state_wdata.rate  = result_head.carr_rate;
+    end
+  end
+
+  assign release_now = done_pop || (rob_valid && (rob_head.kind == EntryDump) && rob_head.stale
+      && (done_state_q == DoneIdle));
+  assign rob_pop = release_now || rob_token || rob_marker;
+
+  // install
+  logic install_done;
+  logic slip_rise;
+  logic aid_on_valid;
+  channel_t aid_on_chan;
+  logic aid_on_value;
+  logic idle;
+
+  hwk_be_install u_install (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .install_take_i   (install_take),
+      .install_i        (install_i),
+      .l1_if_rate_i     (l1_if_rate_i),
+      .l2_if_rate_i     (l2_if_rate),
+      .cfg_i            (cfg_q),
+      .busy_o           (install_busy),
+      .done_o           (install_done),
+      .state_en_o       (inst_state_en),
+      .state_we_o       (inst_state_we),
+      .state_addr_o     (inst_state_addr),
+      .state_wdata_o    (inst_state_wdata),
+      .state_rdata_i    (state_rdata),
+      .split_valid_o    (inst_split_valid),
+      .split_doppler_o  (inst_split_doppler),
+      .split_out_valid_i(split_out_valid),
+      .split_quot_i     (split_quot),
+      .split_rem_i      (split_rem),
+      .op_valid_o       (inst_op_valid),
+      .op_ready_i       (op_ready),
+      .op_o             (inst_op),
+      .op_done_i        (op_done),
+      .op_fold_i        (op_fold),
+      .aid_on_valid_o   (aid_on_valid),
+      .aid_on_chan_o    (aid_on_chan),
+      .aid_on_o         (aid_on_value)
+  );
+
+  assign idle = !queue_busy && !rob_valid && !install_busy && op_ready;
+  assign install_ready_o = idle;
+  assign install_take = install_valid_i && install_ready_o;
+  assign install_chan = install_i.chan;
+
+  // channel settings
+  logic install_aid_want;
+
+  assign install_aid_want = install_i.ctl.cur.aid_en && (install_i.ctl.mode != ModeOff)
+      && (32'(install_i.chan) >= NumL1Channels);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      if (install_take) begin
+        cfg_q[install_i.chan] <= '{
+            active: (install_i.ctl.mode != ModeOff),
+            gen: install_i.gen,
+            mode: install_i.ctl.mode,
+            hold: install_i.ctl.hold,
+            coef_set: install_i.ctl.coef_set,
+            int_len: install_i.ctl.cur.int_len,
+            aid_want: install_aid_want,
+            aid_on: 1'b0
+        };
+      end
+      if (aid_on_valid) begin
+        cfg_q[aid_on_chan].aid_on <= aid_on_value;
+      end
+      if (done_pop && !done_ctx.hold && done_ctx.lock.align_valid) begin
+        cfg_q[done_ctx.chan].int_len <= done_ctx.lock.int_len;
+      end
+    end
+  end
+
+  // report fields and the sticky slip
+  assign slip_rise = done_pop && done_ctx.lock.flags.slip && !report_of(done_ctx.chan).flags.slip;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else begin
+      if (install_take) begin
+        report_q[install_i.chan] <= '0;
+      end
+      if (rob_token) begin
+        report_q[rob_head.chan].flags.slip <= 1'b0;
+      end
+      if (done_pop) begin
+        report_q[done_ctx.chan].prompt <= done_ctx.prompt;
+        report_q[done_ctx.chan].flags <= done_ctx.lock.flags;
+        report_q[done_ctx.chan].flags.slip <= done_ctx.lock.flags.slip || report_of(
+            done_ctx.chan
+        ).flags.slip;
+        report_q[done_ctx.chan].cn0 <= done_ctx.lock.cn0;
+      end
+    end
+  end
+
+  // outputs
+  always_comb begin
+    fields_o = '0;
+    fields_o.chan = rob_head.chan;
+    fields_o.gen = rob_head.gen;
+    fields_o.prompt = report_of(rob_head.chan).prompt;
+    fields_o.lock = report_of(rob_head.chan).flags;
+    fields_o.cn0 = report_of(rob_head.chan).cn0;
+  end
+
+  assign fields_valid_o = rob_token && !rob_head.stale;
+  assign marker_valid_o = rob_marker;
+  assign marker_block_o = marker_fifo_block;
+  assign release_valid_o = release_now;
+  assign release_chan_o = rob_head.chan;
+  assign be_idle_o = idle;
+  assign irq_slip_o = slip_rise;
+
+  `HWK_ASSERT(results_bounded_a,
+              32'(disc_count) + 32'(lock_count) + 32'(result_count) <= 32'(rob_count), clk_i,
+              rst_ni)
+  `HWK_ASSERT(split_owner_a, split_out_valid |-> (split_for_install == install_busy), clk_i, rst_ni)
+  `HWK_ASSERT(rob_space_a, entry_valid_q |-> rob_in_ready, clk_i, rst_ni)
+  `HWK_ASSERT(disc_space_a, disc_valid |-> disc_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(lock_space_a, lock_out_valid |-> lock_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(result_space_a, filter_valid |-> result_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(disc_order_a, lock_send |-> (disc_head_chan == lock_ctx.chan), clk_i, rst_ni)
+  `HWK_ASSERT(lock_order_a, filter_issue |-> (lock_head.chan == filter_ctx.chan), clk_i, rst_ni)
+  `HWK_ASSERT(release_order_a, done_pop |-> (rob_head.chan == done_ctx.chan) && rob_dump, clk_i,
+              rst_ni)
+  `HWK_ASSERT(install_when_idle_a, install_take |-> !be_valid_i, clk_i, rst_ni)
+  `HWK_ASSERT(no_entry_while_install_a, install_busy |-> !rob_valid, clk_i, rst_ni)
+  `HWK_ASSERT(ops_exclusive_a, !(inst_op_valid && done_op_valid), clk_i, rst_ni)
+  `HWK_ASSERT(ops_bounded_a, ops_out_q != 2'd3, clk_i, rst_ni)
+  `HWK_ASSERT(install_done_idle_a, install_done |-> (done_state_q == DoneIdle), clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,7 @@
+${HWK_ROOT}/rtl/loop/hwk_loop_pkg.sv
+${HWK_ROOT}/rtl/loop/hwk_loop_mul.sv
+${HWK_ROOT}/rtl/loop/hwk_loop_delay.sv
+${HWK_ROOT}/rtl/loop/hwk_loop_add48.sv
+${HWK_ROOT}/rtl/loop/hwk_loop_aid_split.sv
+${HWK_ROOT}/rtl/loop/hwk_loop_aid_fold.sv
+${HWK_ROOT}/rtl/loop/hwk_loop_filter.sv

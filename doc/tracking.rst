@@ -1,0 +1,510 @@
+Tracking back end
+=================
+
+The back end takes the correlator's dumps, epoch tokens and round markers in
+queue order. For every dump it forms the carrier and code discriminators,
+passes them to the lock unit, runs the channel's carrier and code loops, and
+writes the new NCO rates into the channel's control context as an update that
+takes effect from the block after the dump. For an L1 channel it also writes
+the aiding terms of the channel's L2 partner. For every epoch token it reports
+the prompt, lock flags and C/N0 that the measurement record needs, and it
+forwards round markers behind them.
+
+Every quantity in this document is an integer. Widths are in bits, signed
+values are two's complement, ``>>>`` is an arithmetic right shift (a floor
+division by a power of two), ``sat_n(x)`` clamps x to the n-bit signed range,
+and ``wrap_n(x)`` keeps the low n bits of x and reads them as signed. No
+operation rounds unless a rounding is written out.
+
+Dump fields
+-----------
+
+A dump carries the five arms with CM-slot and CL-slot sums (``acc_t``). The
+discriminators use one slot per dump:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Slot used
+     - Carrier discriminator
+     - FLL discriminator
+   * - C/A, CM, CL search, CL verify
+     - CM slot
+     - Costas (two-quadrant)
+     - two-quadrant
+   * - CL
+     - CL slot
+     - PLL (four-quadrant)
+     - four-quadrant
+
+P, E and L are the (I, Q) sums of the prompt, early and late arms in that
+slot. The very early and very late arms are not used by the loops. They stay
+in the dump buffer for multipath monitoring and for the CL handover.
+
+CORDIC
+------
+
+One pipelined CORDIC in vectoring mode serves every angle and magnitude. It
+takes a vector (x, y) of two 33-bit signed values and returns an angle z in
+2^-16 cycle and a magnitude m.
+
+The input is pre-rotated into the right half-plane and scaled by four::
+
+    if x < 0:  x0 = -4x,  y0 = -4y,  z0 = 2^23
+    else:      x0 =  4x,  y0 =  4y,  z0 = 0
+
+x, y and z are then carried at 38, 38 and 24 bits. Sixteen iterations
+i = 0 to 15 follow, each in its own pipeline stage::
+
+    if y_i >= 0:  x' = x + (y >>> i),  y' = y - (x >>> i),  z' = z + T_i
+    else:         x' = x - (y >>> i),  y' = y + (x >>> i),  z' = z - T_i
+
+with z in 2^-24 cycle modulo 2^24 and the angle table T_i =
+round(2^24 atan(2^-i) / 2 pi):
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - T_i
+     - i
+     - T_i
+   * - 0
+     - 2097152
+     - 8
+     - 10430
+   * - 1
+     - 1238021
+     - 9
+     - 5215
+   * - 2
+     - 654136
+     - 10
+     - 2608
+   * - 3
+     - 332050
+     - 11
+     - 1304
+   * - 4
+     - 166669
+     - 12
+     - 652
+   * - 5
+     - 83416
+     - 13
+     - 326
+   * - 6
+     - 41718
+     - 14
+     - 163
+   * - 7
+     - 20860
+     - 15
+     - 81
+
+The outputs are::
+
+    angle = wrap_16((z_16 + 128) >>> 8)        in 2^-16 cycle
+    m     = x_16                               38 bits, non-negative
+
+The magnitude is not compensated for the CORDIC gain (about 1.6468) and
+carries the factor 4 of the pre-scaling. Both cancel in the code
+discriminator, which is the only user of m. Against ``$atan2`` the angle is
+within 2^-15 cycle for any input with a magnitude of at least 2^14, and m is
+within 0.1 % plus 4 of 4 x 1.6468 x sqrt(x^2 + y^2).
+
+Discriminators
+--------------
+
+The discriminators produce three signed 16-bit errors (``disc_t``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Unit
+     - Positive means
+   * - ``phase_err`` (e_p)
+     - 2^-16 cycle
+     - the signal leads the carrier replica
+   * - ``code_err`` (e_c)
+     - 2^-15 of the normalized discriminator
+     - the signal leads the prompt code replica
+   * - frequency error (e_f)
+     - 2^-16 cycle per dump
+     - the signal frequency is above the replica
+
+Carrier
+~~~~~~~
+
+For the Costas modes the CORDIC input is (|I_P|, Q_P s) with s = +1 when
+I_P >= 0 and -1 otherwise, which gives atan(Q/I) from -1/4 to +1/4 cycle and
+ignores data bits. In CL mode the input is (I_P, Q_P), which gives the full
+four-quadrant phase. In both cases e_p is the CORDIC angle.
+
+Code
+~~~~
+
+The early and late envelopes are the CORDIC magnitudes of (I_E, Q_E) and
+(I_L, Q_L), written |E| and |L|. With n = |E| - |L| and d = |E| + |L| (40
+bits), a 16-stage shift-subtract divider forms q = floor(|n| 2^15 / d). It
+starts from the remainder |n| and at each stage k = 0 to 15 sets bit 15-k of q
+when the remainder is at least d, subtracts d if so, and doubles the
+remainder. Then::
+
+    e_c = 0                          if d = 0
+    e_c = min(q, 32767)              if n >= 0
+    e_c = -min(q, 32767)             if n < 0
+
+e_c is the ratio (|E| - |L|) / (|E| + |L|) in 2^-15. For an early spacing of e1
+chip (E at +e1, L at -e1) and an unfiltered triangular correlation, the code
+error in chip is e_c (1 - e1) 2^-15.
+
+In CL search and CL verify the code loop is held, so e_c is replaced by zero
+at the loop input. The lock unit still receives the discriminator value.
+
+Frequency
+~~~~~~~~~
+
+The FLL uses the prompt of this dump (c) and of the previous dump of the same
+channel (p). Both are first brought to 16 bits with one common shift::
+
+    M = max(|I_p|, |Q_p|, |I_c|, |Q_c|)        as 32-bit unsigned
+    s = max(0, bitlen(M) - 15)                 bitlen(0) = 0
+    a = I_p >>> s,  b = Q_p >>> s,  u = I_c >>> s,  v = Q_c >>> s
+
+with bitlen(M) the position of the highest set bit plus one. Then::
+
+    dot   = a u + b v
+    cross = a v - b u
+
+both 33 bits. In the Costas modes the CORDIC input is (|dot|, cross t) with
+t = +1 when dot >= 0 and -1 otherwise. In CL mode it is (dot, cross). e_f is
+the CORDIC angle. The first dump after an install has no previous prompt, and
+its e_f is zero.
+
+Order of CORDIC use
+~~~~~~~~~~~~~~~~~~~
+
+Each dump issues four vectors into the CORDIC in consecutive cycles: the
+carrier vector, the frequency vector, E and L. Only the timing inside the
+back end depends on this order, never a result.
+
+Loop filters
+------------
+
+Coefficients
+~~~~~~~~~~~~
+
+Every loop gain is a coefficient register with a signed 16-bit value c in
+[15:0] and a shift s (0 to 31) in [20:16]. The term of a gain applied to an
+error x is::
+
+    term(c, s, x) = ((c x) << 16) >>> s
+
+The back end holds eight coefficient sets. A dump uses set
+k = 2 ``coef_set`` + p, where ``coef_set`` comes from the channel's control
+context at install and p is 1 when the lock unit's state for this dump is PLL
+(``LockPll``) and 0 otherwise (FLL pull-in). The lock state is the one in the
+lock unit's output for this same dump.
+
+.. list-table:: Gains in a set
+   :header-rows: 1
+
+   * - Gain
+     - Loop
+     - Feeds
+   * - C1
+     - carrier
+     - rate, from e_p
+   * - C2
+     - carrier
+     - frequency integrator, from e_p
+   * - C3
+     - carrier
+     - acceleration integrator, from e_p
+   * - F2
+     - carrier
+     - frequency integrator, from e_f
+   * - F3
+     - carrier
+     - acceleration integrator, from e_f
+   * - D1
+     - code
+     - rate, from e_c
+   * - D2
+     - code
+     - code integrator, from e_c
+
+Integration time
+~~~~~~~~~~~~~~~~
+
+N is the dump length in milliseconds: the channel's integration length for
+C/A and 20 for the L2 modes. The gains are per millisecond. The integrator
+inputs from e_p and e_c use N e_p and N e_c (21 bits), and the acceleration
+integrator enters the frequency integrator N times. e_f is already a phase
+change over the whole dump, so its terms do not use N.
+
+Carrier loop
+~~~~~~~~~~~~
+
+Per channel the carrier loop keeps an acceleration integrator A (32 bits) and
+a frequency integrator W (48 bits, in 2^-48 cycle per sample). For a dump, in
+this order::
+
+    A' = sat_32(A + sat_32(term(C3, N e_p)) + sat_32(term(F3, e_f)))
+    W' = wrap_48(W + term(C2, N e_p) + term(F2, e_f) + N A')
+    R  = wrap_32(((W' + term(C1, e_p)) mod 2^48) >> 16) + IF      (mod 2^32)
+
+R is the carrier rate written into the control context. IF is ``l1_if_rate_i``
+for channels 0 to 19 and ``L2_IF_RATE`` for channels 20 to 39, read when the
+dump is processed.
+
+Code loop
+~~~~~~~~~
+
+The code loop is carrier aided. It keeps one integrator Z (48 bits, in 2^-48
+chip per sample)::
+
+    Z' = wrap_48(Z + term(D2, N e_c))
+    V  = 2^28 + G + wrap_32(((Z' + term(D1, e_c)) mod 2^48) >> 16)   (mod 2^32)
+
+G is the carrier aiding from the Doppler D of the new carrier rate::
+
+    D = R - IF                              L1, 34 bits
+    D = R - IF + q                          L2 with aiding enabled
+    D = R - IF                              L2 without aiding
+    G = (D K) >>> 32
+
+with K = 2788940 for L1 (2^32 / 1540) and K = 3579139 for L2 (2^32 / 1200),
+both rounded to the nearest integer. R and IF are read as signed 32-bit values
+in D. q is the newest aiding term of the channel (from ``pend`` when
+``pend_valid`` is set, else ``cur``), after this dump's own changes.
+
+Hold
+~~~~
+
+When ``ctl.hold`` is set at install, the channel's dumps are processed and
+passed to the lock unit, and epoch fields are reported, but A, W and Z are not
+changed and a dump of the channel writes no update, neither into its own
+control context nor into its L2 partner's. An alignment reported for a held
+channel is not applied, so ``int_len``, ``step`` and N stay unchanged. The
+previous prompt is still kept, so e_f stays valid across the hold.
+
+Hold stops the channel's own loops only. Aiding writes follow the L1 rate, so
+they are made into a held L2 channel as into any other, both from the dumps
+of a tracking L1 channel and at installs.
+
+Aiding of L2
+------------
+
+L1 channel i aids L2 channel 20+i. The split of the L1 Doppler is exact::
+
+    D1 = R1 - R1_IF                         33 bits
+    q  = floor(60 D1 / 77)
+    r  = 60 D1 - 77 q                       0 to 76
+
+R1 is the L1 rate that the update writes and R1_IF is ``l1_if_rate_i``.
+``aid_q`` holds wrap_32(q), which is q itself for any Doppler below about
+2.7 MHz. The
+module ``hwk_loop_aid_split`` forms q by a multiply with a constant reciprocal
+and corrects it by one step up or down, with no divider.
+
+Every L1 update that writes an NCO rate also writes, into channel 20+i, an
+update with the same effective block that sets ``aid_q`` and ``aid_r`` and
+leaves the other fields of the newest values alone. The write is made only
+when the newest ``aid_en`` of channel 20+i is set.
+
+The back end keeps two aiding bits per L2 channel: ``want``, set when the
+installed control context has ``aid_en`` set and a mode other than off, and
+``on``, the aiding in force.
+Turning aiding off folds the aiding terms into the L2 frequency integrator,
+and turning it on subtracts them, so that the L2 rate does not step::
+
+    off:  W2 = wrap_48(W2 + (q << 16) + floor(65536 r / 77))
+    on:   W2 = wrap_48(W2 - (q << 16) - floor(65536 r / 77))
+
+after which the L2 rate R2 is recomputed from W2 alone,
+R2 = wrap_32(W2 >> 16) + L2_IF_RATE. Turning aiding off uses the newest q and
+r of channel 20+i and writes ``carr_rate`` = R2 and ``aid_en`` = 0, and it
+leaves ``aid_q``, ``aid_r`` and ``code_rate`` at their newest values. Turning
+it on writes ``carr_rate`` = R2, ``aid_en`` = 1 and the new q and r, and leaves
+``code_rate`` alone.
+
+Install
+-------
+
+An install of channel c with generation g, start block B and control context
+X clears the back-end state of c and initializes its loops from the installed
+rates, with IF read at the install::
+
+    A = 0
+    W = (wrap_32(X.cur.carr_rate - IF)) << 16
+    Z = (wrap_32(X.cur.code_rate - 2^28 - G0)) << 16
+
+G0 is the carrier aiding of the installed Doppler, computed as G above from
+X.cur.carr_rate (plus q for an L2 channel whose aiding is turned on by this
+install). The previous prompt is cleared, so the first e_f is zero, the
+reported prompt is zero until the first dump, the lock unit's state of c is
+cleared, N is taken from X.cur.int_len (C/A) or set to 20 (L2), and the hold
+bit and ``coef_set`` are taken from X.
+
+The install also settles the aiding of the pair. Every write below is an
+update with effective block B and leaves ``step`` alone. The rows for an L2
+install apply when its ``want`` is set, and the rows for an L1 install apply
+only when channel 20+i is installed with a mode other than off. Hold plays no
+part in these rows. In the L1 rows q and r come from X.cur.carr_rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Install
+     - Condition
+     - Action
+   * - L2 channel 20+i
+     - L1 channel i installed in C/A mode
+     - ``on`` set, write ``aid_en`` = 1 with q, r from the newest rate of
+       channel i, carrier rate left at X.cur.carr_rate
+   * - L2 channel 20+i
+     - L1 channel i off
+     - ``on`` clear, write ``aid_en`` = 0
+   * - L1 channel i in C/A mode
+     - ``want`` and ``on`` set on 20+i
+     - write q, r of 20+i from X.cur.carr_rate
+   * - L1 channel i in C/A mode
+     - ``want`` set, ``on`` clear on 20+i
+     - turn aiding on (subtract the terms), write R2, ``aid_en`` = 1, q, r
+   * - L1 channel i off
+     - ``on`` set on 20+i
+     - turn aiding off (fold the old q, r), write R2, ``aid_en`` = 0
+
+The newest rate of an L1 channel is the rate of its install until its first
+update, and then the rate of its newest update. It always equals the newest
+``carr_rate`` in the channel's control context. An install that turns aiding
+off with ``aid_en`` = 0 (second row) leaves ``aid_q`` and ``aid_r`` as
+installed.
+
+Control-context updates
+-----------------------
+
+An update from a dump in block d has effective block E = d + 1 (low 16 bits).
+The back end reads the context, applies the rule of the control context (when
+``pend_valid`` is set and ``pend_block`` differs from E, ``pend`` moves to
+``cur`` first), copies the newest values into ``pend``, writes its changes
+into ``pend``, sets ``pend_valid`` and ``pend_block`` = E, and writes the
+context back with the generation of the dump. The changes of a dump update
+are ``carr_rate`` and ``code_rate``. When the lock unit reports an alignment
+for the dump (``align_valid``), the update also sets ``int_len`` to the
+reported value and writes ``step`` with ``valid`` = 1, ``block`` = E,
+``carr_step`` = 0 and ``period_adj`` from the lock unit, and N becomes the new
+length for the next dump. Every other dump update clears ``step.valid``, and
+aiding writes leave ``step`` alone. The write to channel 20+i follows the write
+to channel i, and the dump is released after the last of them.
+
+The lock unit receives, for every dump that is not stale, the channel, mode,
+block, offset and code period count of the dump entry, the prompt, e_p and the
+discriminator value e_c.
+
+Epoch tokens and markers
+------------------------
+
+The back end handles entries strictly in queue order. For an epoch token of
+channel c it sends ``epoch_fields_t`` with the channel, the token's
+generation, the prompt of the newest dump of c processed before the token
+(zero if none since the install), the lock unit's newest flags and C/N0 for
+c, and a slip bit that is set when any lock output of c since the previous
+token had ``slip`` set. The newest flags and C/N0 are those of the lock output
+for the newest dump of c processed before the token, with ``slip`` replaced by
+the sticky bit. Reporting clears that slip bit. ``irq_slip_o`` pulses
+when a channel's slip bit is set from clear.
+
+A dump or token whose generation differs from the generation of the
+channel's newest install is stale. A stale dump is released with no
+processing and a stale token sends nothing. A marker sends ``marker_block_o``
+after the fields of every earlier token.
+
+Registers
+---------
+
+The back end answers every register request in 0x0800 to 0x0FFF. Requests
+in 0x0A00 to 0x0AFF are passed to the lock unit, whose answer is returned.
+Other addresses that no register occupies are answered with SLVERR. A write
+of a partial word (``wstrb`` not all ones) is answered with SLVERR and
+changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x0800 + 0x20 k
+     - ``COEF_C1[k]``
+     - RW
+     - 0
+     - [15:0] gain, signed, [20:16] shift
+   * - 0x0804 + 0x20 k
+     - ``COEF_C2[k]``
+     - RW
+     - 0
+     - as ``COEF_C1``
+   * - 0x0808 + 0x20 k
+     - ``COEF_C3[k]``
+     - RW
+     - 0
+     - as ``COEF_C1``
+   * - 0x080C + 0x20 k
+     - ``COEF_F2[k]``
+     - RW
+     - 0
+     - as ``COEF_C1``
+   * - 0x0810 + 0x20 k
+     - ``COEF_F3[k]``
+     - RW
+     - 0
+     - as ``COEF_C1``
+   * - 0x0814 + 0x20 k
+     - ``COEF_D1[k]``
+     - RW
+     - 0
+     - as ``COEF_C1``
+   * - 0x0818 + 0x20 k
+     - ``COEF_D2[k]``
+     - RW
+     - 0
+     - as ``COEF_C1``
+   * - 0x0900
+     - ``L2_IF_RATE``
+     - RW
+     - 0
+     - L2 IF carrier rate in 2^-32 cycle per sample, signed
+
+k is the set number from 0 to 7. Bits [31:21] of a coefficient register read
+as zero and are ignored on write. Offsets 0x081C + 0x20 k are not occupied.
+The coefficients and both IF rates are read when a dump enters the loop
+filter, and the IF rates also at an install. A change while dumps are in the
+back end can therefore reach either of two neighbouring dumps, so the host
+should change them only while the channels that use them are off or held.
+With every gain at its reset value of zero, an update rewrites the installed
+rates, so a channel runs open loop until its coefficients are set.
+
+Throughput
+----------
+
+The queue takes one entry per cycle and holds 96 entries, more than the 40
+dumps, 40 epoch tokens and the markers that can be in the back end at once.
+The dump buffer holds one dump per channel, because a channel has at most one
+dump in the back end. The back end starts one entry every 16 cycles and keeps
+up to eight entries in flight.
+
+A dump spends about 48 cycles in the discriminators, the lock unit's latency,
+21 cycles in the loop filters and then its control-context updates. Each
+update is a read, a merge of 2 to 8 cycles and a write. The read of an L1
+dump's partner update overlaps the merge of its own update, because the two
+name different contexts. A read never passes an earlier write to the same
+context. Entries complete in queue order, and with a scheduler that answers a
+read in one cycle a burst of 40 dumps completes at the rate of one entry per
+16 cycles.

@@ -1,0 +1,8 @@
+-f ${HWK_ROOT}/rtl/common/common.f
+-f ${HWK_ROOT}/rtl/disc/disc.f
+-f ${HWK_ROOT}/rtl/loop/loop.f
+-f ${HWK_ROOT}/rtl/lock/lock.f
+-f ${HWK_ROOT}/rtl/be/be.f
+${HWK_ROOT}/dv/env/hwk_model_pkg.sv
+${HWK_ROOT}/dv/env/hwk_model_be_pkg.sv
+${HWK_ROOT}/dv/unit/be/tb_be_model.sv

@@ -1,0 +1,318 @@
+`include "hwk_assert.svh"
+
+module hwk_be_ctl
+  import hwk_pkg::*;
+  import hwk_loop_pkg::*;
+  import hwk_be_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       op_valid_i,
+    output logic       op_ready_o,
+    input  ctl_op_t    op_i,
+    output logic       done_o,
+    output ctl_fold_t  fold_o,
+    output logic       ctl_rd_valid_o,
+    input  logic       ctl_rd_ready_i,
+    output channel_t   ctl_rd_chan_o,
+    input  logic       ctl_rd_rsp_valid_i,
+    input  ctl_ctx_t   ctl_rd_rsp_i,
+    output logic       ctl_wr_valid_o,
+    input  logic       ctl_wr_ready_i,
+    output ctl_write_t ctl_wr_o
+);
+
+  localparam int unsigned CountW = 3;
+  localparam int unsigned ScaleMulW = AidScaleW + 1;
+  localparam int unsigned ProductW = DopplerW + ScaleMulW;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StRead,
+    StWait,
+    StMerge,
+    StWrite
+  } state_e;
+
+  state_e state_q;
+  ctl_op_t op_q;
+  ctl_ctx_t ctx_q;
+  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] merge_cycles;
+  logic skip_write;
+
+  // newest values and the pending rule
+  ctl_ctx_t base_q;
+  nco_rates_t newest_q;
+
+  always_ff @(posedge clk_i) begin
+    nco_rates_t newest;
+    ctl_ctx_t   base;
+    newest = ctx_q.pend_valid ? ctx_q.pend : ctx_q.cur;
+    base   = ctx_q;
+    if (ctx_q.pend_valid && (ctx_q.pend_block != op_q.eff)) begin
+      base.cur = ctx_q.pend;
+    end
+    base.pend = newest;
+    base.pend_valid = 1'b1;
+    base.pend_block = op_q.eff;
+    base_q   <= base;
+    newest_q <= newest;
+  end
+
+  // carrier aiding of the code rate
+  doppler_t doppler_q;
+  logic signed [ProductW-1:0] product;
+  logic product_valid;
+  code_rate_t code_rate_q;
+
+  always_ff @(posedge clk_i) begin
+    if (op_q.l2 && newest_q.aid_en) begin
+      doppler_q <= op_q.doppler + doppler_t'(newest_q.aid_q);
+    end else begin
+      doppler_q <= op_q.doppler;
+    end
+  end
+
+  hwk_loop_mul #(
+      .AW(DopplerW),
+      .BW(ScaleMulW)
+  ) u_mul_aid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .a_i    (doppler_q),
+      .b_i    ($signed({1'b0, op_q.l2 ? AidScaleL2 : AidScaleL1})),
+      .valid_o(product_valid),
+      .p_o    (product)
+  );
+
+  always_ff @(posedge clk_i) begin
+    code_rate_q <= CodeRateNominal + code_rate_t'(product >>> 32) + code_rate_t'(op_q.code_part);
+  end
+
+  // aiding terms folded into the l2 frequency integrator
+  logic [15:0] fold_frac;
+  logic fold_valid;
+  wide_t fold_whole;
+  wide_t fold_sum;
+  carr_rate_t fold_rate_q;
+
+  hwk_loop_aid_fold u_fold (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i((state_q == StMerge) && (count_q != '0) && (op_q.kind == OpAidOff)),
+      .rem_i  (newest_q.aid_r),
+      .valid_o(fold_valid),
+      .frac_o (fold_frac)
+  );
+
+  hwk_loop_add48 u_add_whole (
+      .clk_i(clk_i),
+      .a_i  (op_q.freq),
+      .b_i  (wide_t'(newest_q.aid_q) <<< 16),
+      .sum_o(fold_whole)
+  );
+
+  hwk_loop_add48 u_add_frac (
+      .clk_i(clk_i),
+      .a_i  (fold_whole),
+      .b_i  (wide_t'({1'b0, fold_frac})),
+      .sum_o(fold_sum)
+  );
+
+  always_ff @(posedge clk_i) begin
+    fold_rate_q <= carr_rate_t'(fold_sum >>> 16) + op_q.if_rate;
+  end
+
+  // cycles from the response to a complete merge
+  always_comb begin
+    merge_cycles = 3'd1;
+    unique case (op_q.kind)
+      OpDump: merge_cycles = 3'd6;
+      OpAidOff: merge_cycles = 3'd7;
+      OpAidTerms, OpAidSet: merge_cycles = 3'd1;
+    endcase
+  end
+
+  assign skip_write = (op_q.kind == OpAidTerms) && !newest_q.aid_en;
+
+  // context written back
+  ctl_ctx_t ctl_new;
+
+  always_comb begin
+    ctl_new = base_q;
+    unique case (op_q.kind)
+      OpDump: begin
+        ctl_new.pend.carr_rate = op_q.carr_rate;
+        ctl_new.pend.code_rate = code_rate_q;
+        if (op_q.step_valid) begin
+          ctl_new.pend.int_len = op_q.int_len;
+          ctl_new.step = '{
+              valid: 1'b1,
+              block: op_q.eff,
+              carr_step: '0,
+              period_adj: op_q.period_adj
+          };
+        end else begin
+          ctl_new.step.valid = 1'b0;
+        end
+      end
+      OpAidTerms: begin
+        ctl_new.pend.aid_q = op_q.aid_q;
+        ctl_new.pend.aid_r = op_q.aid_r;
+      end
+      OpAidSet: begin
+        ctl_new.pend.aid_en = op_q.aid_en;
+        if (op_q.aid_en) begin
+          ctl_new.pend.aid_q = op_q.aid_q;
+          ctl_new.pend.aid_r = op_q.aid_r;
+        end
+        if (op_q.set_carr) begin
+          ctl_new.pend.carr_rate = op_q.carr_rate;
+        end
+      end
+      OpAidOff: begin
+        ctl_new.pend.aid_en = 1'b0;
+        ctl_new.pend.carr_rate = fold_rate_q;
+      end
+    endcase
+  end
+
+  // sequence
+  typedef enum logic [1:0] {
+    NextQueued,
+    NextWaiting,
+    NextReady
+  } next_phase_e;
+
+  logic next_valid_q;
+  ctl_op_t next_op_q;
+  next_phase_e next_phase_q;
+  next_phase_e next_phase_d;
+  ctl_ctx_t next_ctx_q;
+  ctl_ctx_t next_ctx_d;
+  logic next_read;
+  logic done;
+  logic take;
+  logic take_next;
+
+  // the next operation reads its context while the current one merges and writes, unless
+  // both name the same context, so a read never passes an earlier write to it
+  assign next_read = next_valid_q && (next_phase_q == NextQueued)
+      && ((state_q == StMerge) || (state_q == StWrite)) && (next_op_q.chan != op_q.chan);
+
+  assign done = ((state_q == StWrite) && ctl_wr_ready_i)
+      || ((state_q == StMerge) && (count_q == merge_cycles) && skip_write);
+  assign op_ready_o = (state_q == StIdle) || (!next_valid_q && !done);
+  assign take = op_valid_i && op_ready_o && (state_q == StIdle);
+  assign take_next = op_valid_i && op_ready_o && (state_q != StIdle);
+
+  always_comb begin
+    next_phase_d = next_phase_q;
+    next_ctx_d   = next_ctx_q;
+    if (next_read && ctl_rd_ready_i) begin
+      next_phase_d = NextWaiting;
+    end
+    if ((next_phase_q == NextWaiting) && ctl_rd_rsp_valid_i) begin
+      next_phase_d = NextReady;
+      next_ctx_d   = ctl_rd_rsp_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      count_q <= '0;
+      next_valid_q <= 1'b0;
+      next_phase_q <= NextQueued;
+    end else begin
+      next_phase_q <= next_phase_d;
+      unique case (state_q)
+        StIdle: begin
+          if (take) begin
+            state_q <= StRead;
+          end
+        end
+        StRead: begin
+          if (ctl_rd_ready_i) begin
+            state_q <= StWait;
+          end
+        end
+        StWait: begin
+          if (ctl_rd_rsp_valid_i) begin
+            state_q <= StMerge;
+            count_q <= '0;
+          end
+        end
+        StMerge: begin
+          count_q <= count_q + 1'b1;
+          if ((count_q == merge_cycles) && !skip_write) begin
+            state_q <= StWrite;
+          end
+        end
+        StWrite: begin
+        end
+      endcase
+
+      // hand over to the next operation
+      if (done) begin
+        count_q <= '0;
+        next_valid_q <= 1'b0;
+        next_phase_q <= NextQueued;
+        if (!next_valid_q) begin
+          state_q <= StIdle;
+        end else if (next_phase_d == NextReady) begin
+          state_q <= StMerge;
+        end else if (next_phase_d == NextWaiting) begin
+          state_q <= StWait;
+        end else begin
+          state_q <= StRead;
+        end
+      end
+      if (take_next) begin
+        next_valid_q <= 1'b1;
+        next_phase_q <= NextQueued;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      op_q <= op_i;
+    end
+    if (take_next) begin
+      next_op_q <= op_i;
+    end
+    next_ctx_q <= next_ctx_d;
+    if ((state_q == StWait) && ctl_rd_rsp_valid_i) begin
+      ctx_q <= ctl_rd_rsp_i;
+    end
+    if (done && next_valid_q) begin
+      op_q  <= next_op_q;
+      ctx_q <= next_ctx_d;
+    end
+  end
+
+  assign ctl_rd_valid_o = (state_q == StRead) || next_read;
+  assign ctl_rd_chan_o = (state_q == StRead) ? op_q.chan : next_op_q.chan;
+  assign ctl_wr_valid_o = (state_q == StWrite);
+  assign ctl_wr_o = '{chan: op_q.chan, gen: op_q.gen, ctl: ctl_new};
+  assign done_o = done;
+  assign fold_o = '{freq: fold_sum, carr_rate: fold_rate_q};
+
+  `HWK_ASSERT(response_expected_a,
+              ctl_rd_rsp_valid_i |-> (state_q == StWait) || (next_phase_q == NextWaiting), clk_i,
+              rst_ni)
+  `HWK_ASSERT(one_reader_a, !((state_q == StRead) && next_read), clk_i, rst_ni)
+  `HWK_ASSERT(read_held_a, ctl_rd_valid_o && !ctl_rd_ready_i |=> ctl_rd_valid_o && $stable
+                           (ctl_rd_chan_o), clk_i, rst_ni)
+  `HWK_ASSERT(write_held_a, ctl_wr_valid_o && !ctl_wr_ready_i |=> ctl_wr_valid_o && $stable
+                            (ctl_wr_o), clk_i, rst_ni)
+  `HWK_ASSERT(product_settled_a, (state_q == StWrite) |-> product_valid, clk_i, rst_ni)
+  `HWK_ASSERT(
+      fold_settled_a,
+      (state_q == StMerge) && (count_q == merge_cycles) && (op_q.kind == OpAidOff) |-> fold_valid,
+      clk_i, rst_ni)
+
+endmodule

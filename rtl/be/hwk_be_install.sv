@@ -1,0 +1,361 @@
+`include "hwk_assert.svh"
+
+module hwk_be_install
+  import hwk_pkg::*;
+  import hwk_loop_pkg::*;
+  import hwk_be_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          install_take_i,
+    input  install_t                      install_i,
+    input  carr_rate_t                    l1_if_rate_i,
+    input  carr_rate_t                    l2_if_rate_i,
+    input  chan_cfg_t   [NumChannels-1:0] cfg_i,
+    output logic                          busy_o,
+    output logic                          done_o,
+    output logic                          state_en_o,
+    output logic                          state_we_o,
+    output channel_t                      state_addr_o,
+    output loop_state_t                   state_wdata_o,
+    input  loop_state_t                   state_rdata_i,
+    output logic                          split_valid_o,
+    output logic signed [           32:0] split_doppler_o,
+    input  logic                          split_out_valid_i,
+    input  logic signed [           32:0] split_quot_i,
+    input  aid_rem_t                      split_rem_i,
+    output logic                          op_valid_o,
+    input  logic                          op_ready_i,
+    output ctl_op_t                       op_o,
+    input  logic                          op_done_i,
+    input  ctl_fold_t                     op_fold_i,
+    output logic                          aid_on_valid_o,
+    output channel_t                      aid_on_chan_o,
+    output logic                          aid_on_o
+);
+
+  localparam int unsigned CountW = 4;
+  localparam int unsigned CalcCycles = 8;
+  localparam int unsigned ScaleMulW = AidScaleW + 1;
+  localparam int unsigned ProductW = DopplerW + ScaleMulW;
+
+  typedef enum logic [3:0] {
+    InstIdle,
+    InstPeerRead,
+    InstPeerData,
+    InstSplit,
+    InstCalc,
+    InstPeerWrite,
+    InstOp,
+    InstOpWait,
+    InstFoldWrite,
+    InstInit,
+    InstInitWrite
+  } inst_state_e;
+
+  typedef enum logic [1:0] {
+    PeerNone,
+    PeerTerms,
+    PeerOn,
+    PeerOff
+  } peer_action_e;
+
+  inst_state_e state_q;
+  install_t inst_q;
+  logic l2_q;
+  channel_t peer_q;
+  loop_state_t peer_state_q;
+  peer_action_e action_q;
+  logic aid_new_q;
+  carr_rate_t quot_q;
+  aid_rem_t rem_q;
+  logic [CountW-1:0] count_q;
+
+  // channel numbers past 39 read as zero
+  function automatic chan_cfg_t cfg_of(channel_t c);
+    chan_cfg_t value;
+    value = '0;
+    for (int unsigned k = 0; k < NumChannels; k++) begin
+      if (32'(c) == k) value = cfg_i[k];
+    end
+    return value;
+  endfunction
+
+  logic l2;
+  channel_t peer;
+  chan_cfg_t peer_cfg;
+  logic l1_source_ok;
+  logic peer_ok;
+
+  assign l2 = (32'(inst_q.chan) >= NumL1Channels);
+  assign peer = l2 ? channel_t'(32'(inst_q.chan) - NumL1Channels)
+                   : channel_t'(32'(inst_q.chan) + NumL1Channels);
+  assign peer_cfg = cfg_of(peer_q);
+  assign l1_source_ok = peer_cfg.active && (peer_cfg.mode == ModeCa);
+  assign peer_ok = peer_cfg.active;
+
+  // action on the partner channel, decided once its state is read
+  peer_action_e action;
+  logic want_split;
+
+  always_comb begin
+    action = PeerNone;
+    want_split = 1'b0;
+    if (l2_q) begin
+      if (cfg_of(inst_q.chan).aid_want) begin
+        action = PeerTerms;
+        want_split = l1_source_ok;
+      end
+    end else if (peer_ok) begin
+      if ((inst_q.ctl.mode != ModeOff) && peer_cfg.aid_want) begin
+        action = peer_cfg.aid_on ? PeerTerms : PeerOn;
+        want_split = 1'b1;
+      end else if ((inst_q.ctl.mode == ModeOff) && peer_cfg.aid_on) begin
+        action = PeerOff;
+      end
+    end
+  end
+
+  // turning aiding on subtracts the terms from the l2 frequency integrator
+  logic [15:0] fold_frac;
+  logic fold_valid;
+  logic init_valid;
+  wide_t on_whole;
+  wide_t on_sum;
+  carr_rate_t on_rate_q;
+
+  hwk_loop_aid_fold u_fold (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(state_q == InstCalc),
+      .rem_i  (rem_q),
+      .valid_o(fold_valid),
+      .frac_o (fold_frac)
+  );
+
+  hwk_loop_add48 u_add_whole (
+      .clk_i(clk_i),
+      .a_i  (peer_state_q.freq),
+      .b_i  (-(wide_t'(quot_q) <<< 16)),
+      .sum_o(on_whole)
+  );
+
+  hwk_loop_add48 u_add_frac (
+      .clk_i(clk_i),
+      .a_i  (on_whole),
+      .b_i  (-wide_t'({1'b0, fold_frac})),
+      .sum_o(on_sum)
+  );
+
+  always_ff @(posedge clk_i) begin
+    on_rate_q <= carr_rate_t'(on_sum >>> 16) + l2_if_rate_i;
+  end
+
+  // initial loop state of the installed channel
+  carr_rate_t if_rate;
+  carr_rate_t own_doppler_q;
+  doppler_t init_doppler_q;
+  logic signed [ProductW-1:0] init_product;
+  code_rate_t code_offset_q;
+
+  assign if_rate = l2_q ? l2_if_rate_i : l1_if_rate_i;
+
+  always_ff @(posedge clk_i) begin
+    own_doppler_q <= inst_q.ctl.cur.carr_rate - if_rate;
+    if (l2_q && aid_new_q) begin
+      init_doppler_q <= doppler_t'(inst_q.ctl.cur.carr_rate) - doppler_t'(if_rate) + doppler_t'(quot_q);
+    end else begin
+      init_doppler_q <= doppler_t'(inst_q.ctl.cur.carr_rate) - doppler_t'(if_rate);
+    end
+    code_offset_q <= inst_q.ctl.cur.code_rate - CodeRateNominal - code_rate_t'(init_product >>> 32);
+  end
+
+  hwk_loop_mul #(
+      .AW(DopplerW),
+      .BW(ScaleMulW)
+  ) u_mul_aid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .a_i    (init_doppler_q),
+      .b_i    ($signed({1'b0, l2_q ? AidScaleL2 : AidScaleL1})),
+      .valid_o(init_valid),
+      .p_o    (init_product)
+  );
+
+  // sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= InstIdle;
+      count_q   <= '0;
+      action_q  <= PeerNone;
+      aid_new_q <= 1'b0;
+    end else begin
+      count_q <= count_q + 1'b1;
+      unique case (state_q)
+        InstIdle: begin
+          if (install_take_i) begin
+            state_q   <= InstPeerRead;
+            aid_new_q <= 1'b0;
+          end
+        end
+        InstPeerRead: begin
+          state_q <= InstPeerData;
+        end
+        InstPeerData: begin
+          action_q  <= action;
+          aid_new_q <= (action != PeerNone) && want_split;
+          if (action == PeerNone) begin
+            state_q <= InstInit;
+            count_q <= '0;
+          end else if (want_split) begin
+            state_q <= InstSplit;
+          end else begin
+            state_q <= InstOp;
+          end
+        end
+        InstSplit: begin
+          if (split_out_valid_i) begin
+            state_q <= (action_q == PeerOn) ? InstCalc : InstOp;
+            count_q <= '0;
+          end
+        end
+        InstCalc: begin
+          if (count_q == CountW'(CalcCycles)) begin
+            state_q <= InstPeerWrite;
+          end
+        end
+        InstPeerWrite: begin
+          state_q <= InstOp;
+        end
+        InstOp: begin
+          if (op_ready_i) begin
+            state_q <= InstOpWait;
+          end
+        end
+        InstOpWait: begin
+          if (op_done_i) begin
+            state_q <= (action_q == PeerOff) ? InstFoldWrite : InstInit;
+            count_q <= '0;
+          end
+        end
+        InstFoldWrite: begin
+          state_q <= InstInit;
+          count_q <= '0;
+        end
+        InstInit: begin
+          if (count_q == CountW'(CalcCycles)) begin
+            state_q <= InstInitWrite;
+          end
+        end
+        InstInitWrite: begin
+          state_q <= InstIdle;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (install_take_i) begin
+      inst_q <= install_i;
+      l2_q   <= (32'(install_i.chan) >= NumL1Channels);
+    end
+    if (state_q == InstPeerRead) begin
+      peer_q <= peer;
+    end
+    if (state_q == InstPeerData) begin
+      peer_state_q <= state_rdata_i;
+    end
+    if ((state_q == InstSplit) && split_out_valid_i) begin
+      quot_q <= carr_rate_t'(split_quot_i);
+      rem_q  <= split_rem_i;
+    end
+  end
+
+  // loop-state port
+  always_comb begin
+    state_en_o = 1'b0;
+    state_we_o = 1'b0;
+    state_addr_o = peer_q;
+    state_wdata_o = peer_state_q;
+    unique case (state_q)
+      InstPeerRead: begin
+        state_en_o   = 1'b1;
+        state_addr_o = peer;
+      end
+      InstPeerWrite: begin
+        state_en_o = 1'b1;
+        state_we_o = 1'b1;
+        state_wdata_o.freq = on_sum;
+        state_wdata_o.rate = on_rate_q;
+      end
+      InstFoldWrite: begin
+        state_en_o = 1'b1;
+        state_we_o = 1'b1;
+        state_wdata_o.freq = op_fold_i.freq;
+        state_wdata_o.rate = op_fold_i.carr_rate;
+      end
+      InstInitWrite: begin
+        state_en_o = 1'b1;
+        state_we_o = 1'b1;
+        state_addr_o = inst_q.chan;
+        state_wdata_o = '0;
+        state_wdata_o.freq = wide_t'(own_doppler_q) <<< 16;
+        state_wdata_o.code = wide_t'(signed'(code_offset_q)) <<< 16;
+        state_wdata_o.rate = inst_q.ctl.cur.carr_rate;
+      end
+      InstIdle, InstPeerData, InstSplit, InstCalc, InstOp, InstOpWait, InstInit: begin
+      end
+    endcase
+  end
+
+  // split of the l1 doppler
+  assign split_valid_o = (state_q == InstPeerData) && (action != PeerNone) && want_split;
+  assign split_doppler_o = 33'(l2_q ? state_rdata_i.rate : inst_q.ctl.cur.carr_rate)
+      - 33'(l1_if_rate_i);
+
+  // control-context operation
+  always_comb begin
+    op_o = '0;
+    op_o.eff = inst_q.block;
+    op_o.l2 = 1'b1;
+    op_o.chan = l2_q ? inst_q.chan : peer_q;
+    op_o.gen = l2_q ? inst_q.gen : peer_cfg.gen;
+    op_o.if_rate = l2_if_rate_i;
+    op_o.freq = peer_state_q.freq;
+    op_o.aid_q = quot_q;
+    op_o.aid_r = rem_q;
+    unique case (action_q)
+      PeerOff: begin
+        op_o.kind = OpAidOff;
+      end
+      PeerOn: begin
+        op_o.kind = OpAidSet;
+        op_o.aid_en = 1'b1;
+        op_o.set_carr = 1'b1;
+        op_o.carr_rate = on_rate_q;
+      end
+      PeerNone, PeerTerms: begin
+        op_o.kind   = OpAidSet;
+        op_o.aid_en = aid_new_q;
+      end
+    endcase
+  end
+
+  assign op_valid_o = (state_q == InstOp);
+
+  // aiding in force
+  assign aid_on_valid_o = (state_q == InstOp) && op_ready_i;
+  assign aid_on_chan_o = op_o.chan;
+  assign aid_on_o = (action_q != PeerOff) && aid_new_q;
+
+  assign busy_o = (state_q != InstIdle);
+  assign done_o = (state_q == InstInitWrite);
+
+  `HWK_ASSERT(calc_settled_a, (state_q == InstPeerWrite) |-> fold_valid, clk_i, rst_ni)
+  `HWK_ASSERT(init_settled_a, (state_q == InstInitWrite) |-> init_valid, clk_i, rst_ni)
+  `HWK_ASSERT(take_when_idle_a, install_take_i |-> (state_q == InstIdle), clk_i, rst_ni)
+  `HWK_ASSERT(split_expected_a, split_out_valid_i && busy_o |-> (state_q == InstSplit), clk_i,
+              rst_ni)
+
+endmodule

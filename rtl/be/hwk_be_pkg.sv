@@ -1,0 +1,123 @@
+package hwk_be_pkg;
+
+  import hwk_pkg::*;
+  import hwk_loop_pkg::*;
+
+  // queue
+  localparam int unsigned QueueDepth = 96;
+  localparam int unsigned MarkerDepth = 4;
+  localparam int unsigned EntrySpacing = 16;
+
+  typedef struct packed {
+    be_entry_kind_e kind;
+    channel_t       chan;
+    generation_t    gen;
+  } queue_word_t;
+
+  typedef struct packed {
+    block_t        block;
+    offset_t       offset;
+    period_count_t period;
+  } dump_tag_t;
+
+  localparam int unsigned DumpWordW = $bits(acc_t);
+
+  // channel settings kept in flops
+  typedef struct packed {
+    logic        active;
+    generation_t gen;
+    chan_mode_e  mode;
+    logic        hold;
+    logic [1:0]  coef_set;
+    int_len_t    int_len;
+    logic        aid_want;
+    logic        aid_on;
+  } chan_cfg_t;
+
+  // report fields per channel
+  typedef struct packed {
+    iq_t             prompt;
+    lock_flags_t     flags;
+    logic [Cn0W-1:0] cn0;
+  } report_t;
+
+  // register map
+  localparam logic [RegAddrW-1:0] CoefBase = 16'h0800;
+  localparam logic [RegAddrW-1:0] L2IfRateAddr = 16'h0900;
+  localparam logic [RegAddrW-1:0] LockBase = 16'h0A00;
+
+  // dumps between dispatch and completion
+  localparam int unsigned RobDepth = 8;
+  localparam int unsigned RobPtrW = 3;
+
+  typedef struct packed {
+    be_entry_kind_e kind;
+    channel_t       chan;
+    generation_t    gen;
+    logic           stale;
+  } rob_entry_t;
+
+  typedef struct packed {
+    channel_t    chan;
+    generation_t gen;
+    chan_mode_e  mode;
+    logic        l2;
+    logic        hold;
+    logic [1:0]  coef_set;
+    int_len_t    length;
+    dump_tag_t   tag;
+    iq_t         prompt;
+    loop_state_t state;
+    disc_t       phase_err;
+    disc_t       code_err;
+    disc_t       freq_err;
+    lock_out_t   lock;
+  } dump_ctx_t;
+
+  typedef struct packed {
+    accel_t             accel;
+    wide_t              freq;
+    wide_t              code;
+    carr_rate_t         carr_rate;
+    logic signed [31:0] code_part;
+    logic signed [33:0] doppler;
+  } loop_result_t;
+
+  // control-context operations
+  typedef enum logic [2:0] {
+    OpDump     = 3'd0,
+    OpAidTerms = 3'd1,
+    OpAidSet   = 3'd2,
+    OpAidOff   = 3'd3
+  } ctl_op_e;
+
+  localparam int unsigned DopplerW = 34;
+
+  typedef logic signed [DopplerW-1:0] doppler_t;
+
+  typedef struct packed {
+    ctl_op_e            kind;
+    channel_t           chan;
+    generation_t        gen;
+    block_tag_t         eff;
+    logic               l2;
+    logic               set_carr;
+    carr_rate_t         carr_rate;
+    logic signed [31:0] code_part;
+    doppler_t           doppler;
+    logic               step_valid;
+    period_count_t      period_adj;
+    int_len_t           int_len;
+    logic               aid_en;
+    carr_rate_t         aid_q;
+    aid_rem_t           aid_r;
+    wide_t              freq;
+    carr_rate_t         if_rate;
+  } ctl_op_t;
+
+  typedef struct packed {
+    wide_t      freq;
+    carr_rate_t carr_rate;
+  } ctl_fold_t;
+
+endpackage

@@ -1,0 +1,342 @@
+`include "hwk_assert.svh"
+
+module hwk_disc_top
+  import hwk_pkg::*;
+  import hwk_disc_pkg::*;
+#(
+    parameter int unsigned TagW = 6
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             valid_i,
+    input  logic             costas_i,
+    input  iq_t              prompt_i,
+    input  iq_t              early_i,
+    input  iq_t              late_i,
+    input  logic             prev_valid_i,
+    input  iq_t              prev_i,
+    input  logic  [TagW-1:0] tag_i,
+    output logic             valid_o,
+    output disc_t            phase_err_o,
+    output disc_t            code_err_o,
+    output disc_t            freq_err_o,
+    output logic  [TagW-1:0] tag_o
+);
+
+  localparam int unsigned NormW = 16;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned ProductW = 2 * NormW;
+  localparam int unsigned MulLatency = 3;
+  localparam int unsigned NumVectors = 4;
+  localparam int unsigned SlotW = 2;
+  localparam int unsigned CordicTagW = SlotW + 1 + TagW;
+
+  typedef enum logic [SlotW-1:0] {
+    VecPrompt = 2'd0,
+    VecFreq   = 2'd1,
+    VecEarly  = 2'd2,
+    VecLate   = 2'd3
+  } vec_slot_e;
+
+  typedef struct packed {
+    vec_t x;
+    vec_t y;
+  } vector_t;
+
+  typedef logic signed [NormW-1:0] norm_t;
+  typedef logic signed [ProductW-1:0] product_t;
+
+  function automatic vec_t abs_vec(logic signed [AccW-1:0] value);
+    return value[AccW-1] ? -vec_t'(value) : vec_t'(value);
+  endfunction
+
+  function automatic vec_t signed_by(logic signed [AccW-1:0] value, logic negate);
+    return negate ? -vec_t'(value) : vec_t'(value);
+  endfunction
+
+  // carrier vector, two-quadrant unless in cl mode
+  function automatic vector_t carrier_vector(iq_t p, logic costas);
+    vector_t v;
+    if (costas) begin
+      v.x = abs_vec(p.i);
+      v.y = signed_by(p.q, p.i[AccW-1]);
+    end else begin
+      v.x = vec_t'(p.i);
+      v.y = vec_t'(p.q);
+    end
+    return v;
+  endfunction
+
+  // operands
+  logic [MulLatency+5:0] valid_q;
+  logic costas_q[MulLatency+6];
+  logic prev_valid_q[MulLatency+6];
+  logic [TagW-1:0] tag_q[MulLatency+6];
+  vector_t carrier_q[MulLatency+6];
+  vector_t early_q[MulLatency+6];
+  vector_t late_q[MulLatency+6];
+  iq_t cur_q;
+  iq_t prev_q;
+  logic [AccW-1:0] magnitude_q[NumVectors];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[MulLatency+4:0], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    costas_q[0] <= costas_i;
+    prev_valid_q[0] <= prev_valid_i;
+    tag_q[0] <= tag_i;
+    carrier_q[0] <= carrier_vector(prompt_i, costas_i);
+    early_q[0] <= '{x: vec_t'(early_i.i), y: vec_t'(early_i.q)};
+    late_q[0] <= '{x: vec_t'(late_i.i), y: vec_t'(late_i.q)};
+    cur_q <= prompt_i;
+    prev_q <= prev_i;
+    magnitude_q[0] <= $unsigned(AccW'(abs_vec(prompt_i.i)));
+    magnitude_q[1] <= $unsigned(AccW'(abs_vec(prompt_i.q)));
+    magnitude_q[2] <= $unsigned(AccW'(abs_vec(prev_i.i)));
+    magnitude_q[3] <= $unsigned(AccW'(abs_vec(prev_i.q)));
+    for (int unsigned k = 1; k < MulLatency + 6; k++) begin
+      costas_q[k] <= costas_q[k-1];
+      prev_valid_q[k] <= prev_valid_q[k-1];
+      tag_q[k] <= tag_q[k-1];
+      carrier_q[k] <= carrier_q[k-1];
+      early_q[k] <= early_q[k-1];
+      late_q[k] <= late_q[k-1];
+    end
+  end
+
+  // common exponent of the two prompts
+  logic [AccW-1:0] span_q;
+  iq_t cur2_q;
+  iq_t prev2_q;
+
+  always_ff @(posedge clk_i) begin
+    span_q  <= magnitude_q[0] | magnitude_q[1] | magnitude_q[2] | magnitude_q[3];
+    cur2_q  <= cur_q;
+    prev2_q <= prev_q;
+  end
+
+  // shift that brings the largest value into 16 bits
+  logic [ShiftW-1:0] shift_d;
+  logic [ShiftW-1:0] shift_q;
+  iq_t cur3_q;
+  iq_t prev3_q;
+
+  always_comb begin
+    shift_d = '0;
+    for (int unsigned b = NormW - 1; b < AccW; b++) begin
+      if (span_q[b]) begin
+        shift_d = ShiftW'(b - (NormW - 2));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    shift_q <= shift_d;
+    cur3_q  <= cur2_q;
+    prev3_q <= prev2_q;
+  end
+
+  // normalized prompts
+  norm_t prev_i_q;
+  norm_t prev_q_q;
+  norm_t cur_i_q;
+  norm_t cur_q_q;
+
+  always_ff @(posedge clk_i) begin
+    prev_i_q <= norm_t'(prev3_q.i >>> shift_q);
+    prev_q_q <= norm_t'(prev3_q.q >>> shift_q);
+    cur_i_q  <= norm_t'(cur3_q.i >>> shift_q);
+    cur_q_q  <= norm_t'(cur3_q.q >>> shift_q);
+  end
+
+  // cross and dot products
+  product_t ac;
+  product_t bd;
+  product_t ad;
+  product_t bc;
+  logic [NumVectors-1:0] product_valid;
+
+  hwk_loop_mul #(
+      .AW(NormW),
+      .BW(NormW)
+  ) u_mul_ac (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_q[3]),
+      .a_i    (prev_i_q),
+      .b_i    (cur_i_q),
+      .valid_o(product_valid[0]),
+      .p_o    (ac)
+  );
+
+  hwk_loop_mul #(
+      .AW(NormW),
+      .BW(NormW)
+  ) u_mul_bd (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_q[3]),
+      .a_i    (prev_q_q),
+      .b_i    (cur_q_q),
+      .valid_o(product_valid[1]),
+      .p_o    (bd)
+  );
+
+  hwk_loop_mul #(
+      .AW(NormW),
+      .BW(NormW)
+  ) u_mul_ad (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_q[3]),
+      .a_i    (prev_i_q),
+      .b_i    (cur_q_q),
+      .valid_o(product_valid[2]),
+      .p_o    (ad)
+  );
+
+  hwk_loop_mul #(
+      .AW(NormW),
+      .BW(NormW)
+  ) u_mul_bc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_q[3]),
+      .a_i    (prev_q_q),
+      .b_i    (cur_i_q),
+      .valid_o(product_valid[3]),
+      .p_o    (bc)
+  );
+
+  // dot and cross sums
+  vec_t dot_q;
+  vec_t cross_q;
+
+  always_ff @(posedge clk_i) begin
+    dot_q   <= vec_t'(ac) + vec_t'(bd);
+    cross_q <= vec_t'(ad) - vec_t'(bc);
+  end
+
+  // frequency vector, then the four vectors go out on consecutive cycles
+  localparam int unsigned Ready = MulLatency + 5;
+
+  vector_t freq_vector;
+  vector_t issue_q[NumVectors];
+  logic [TagW-1:0] issue_tag_q;
+  logic issue_prev_valid_q;
+  logic [NumVectors-1:0] issue_pending_q;
+  logic [SlotW-1:0] issue_slot_q;
+
+  always_comb begin
+    if (costas_q[Ready-1]) begin
+      freq_vector.x = dot_q[VecW-1] ? -dot_q : dot_q;
+      freq_vector.y = dot_q[VecW-1] ? -cross_q : cross_q;
+    end else begin
+      freq_vector.x = dot_q;
+      freq_vector.y = cross_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_pending_q <= '0;
+      issue_slot_q <= '0;
+    end else if (valid_q[Ready-1]) begin
+      issue_pending_q <= '1;
+      issue_slot_q <= '0;
+    end else if (issue_pending_q != '0) begin
+      issue_pending_q <= issue_pending_q >> 1;
+      issue_slot_q <= issue_slot_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[Ready-1]) begin
+      issue_q[VecPrompt] <= carrier_q[Ready-1];
+      issue_q[VecFreq] <= freq_vector;
+      issue_q[VecEarly] <= early_q[Ready-1];
+      issue_q[VecLate] <= late_q[Ready-1];
+      issue_tag_q <= tag_q[Ready-1];
+      issue_prev_valid_q <= prev_valid_q[Ready-1];
+    end
+  end
+
+  // cordic
+  logic cordic_valid;
+  disc_t cordic_angle;
+  mag_t cordic_mag;
+  logic [CordicTagW-1:0] cordic_tag;
+  vec_slot_e cordic_slot;
+
+  hwk_disc_cordic #(
+      .TagW(CordicTagW)
+  ) u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(issue_pending_q[0]),
+      .x_i    (issue_q[issue_slot_q].x),
+      .y_i    (issue_q[issue_slot_q].y),
+      .tag_i  ({issue_slot_q, issue_prev_valid_q, issue_tag_q}),
+      .valid_o(cordic_valid),
+      .angle_o(cordic_angle),
+      .mag_o  (cordic_mag),
+      .tag_o  (cordic_tag)
+  );
+
+  assign cordic_slot = vec_slot_e'(cordic_tag[CordicTagW-1:TagW+1]);
+
+  // collect the results, the late envelope last
+  disc_t phase_q;
+  disc_t freq_q;
+  mag_t  early_mag_q;
+  logic  quot_valid;
+
+  always_ff @(posedge clk_i) begin
+    if (cordic_valid && (cordic_slot == VecPrompt)) begin
+      phase_q <= cordic_angle;
+    end
+    // the first dump after an install has no previous prompt
+    if (cordic_valid && (cordic_slot == VecFreq)) begin
+      freq_q <= cordic_tag[TagW] ? cordic_angle : disc_t'(0);
+    end
+    if (cordic_valid && (cordic_slot == VecEarly)) begin
+      early_mag_q <= cordic_mag;
+    end
+  end
+
+  assign quot_valid = cordic_valid && (cordic_slot == VecLate);
+
+  // code discriminator
+  localparam int unsigned QuotTagW = 2 * DiscW + TagW;
+
+  logic [QuotTagW-1:0] quot_tag;
+
+  hwk_disc_quot #(
+      .TagW(QuotTagW)
+  ) u_quot (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(quot_valid),
+      .early_i(early_mag_q),
+      .late_i (cordic_mag),
+      .tag_i  ({phase_q, freq_q, cordic_tag[TagW-1:0]}),
+      .valid_o(valid_o),
+      .ratio_o(code_err_o),
+      .tag_o  (quot_tag)
+  );
+
+  assign phase_err_o = $signed(quot_tag[QuotTagW-1:DiscW+TagW]);
+  assign freq_err_o = $signed(quot_tag[DiscW+TagW-1:TagW]);
+  assign tag_o = quot_tag[TagW-1:0];
+
+  `HWK_ASSERT(spacing_a, valid_i |-> (issue_pending_q == '0) && (valid_q[Ready-2:0] == '0), clk_i,
+              rst_ni)
+  `HWK_ASSERT(products_aligned_a, product_valid == {NumVectors{valid_q[Ready-2]}}, clk_i, rst_ni)
+
+endmodule

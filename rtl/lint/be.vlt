@@ -1,0 +1,15 @@
+`verilator_config
+// contexts and settings travel as whole structs, and each pipeline step reads only its own fields
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'entry_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'lock_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'filter_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'done_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'partner_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_install.sv" -match "*'peer_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctl.sv" -match "*'newest_q'*"
+// the very early and very late arms stay in the dump buffer for multipath and handover use
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'dump_ram_rdata'*"
+// the dump offset is only passed on to the lock unit, which reads part of it
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_queue.sv" -match "*'be_entry_i'*"
+// aid_q holds wrap_32(q), so the sign bit of the 33-bit quotient is dropped
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_install.sv" -match "*'split_quot_i'*"
