@@ -1,0 +1,7 @@
++incdir+${HWK_ROOT}/rtl/common
++incdir+${HWK_ROOT}/dv/env
+-f ${HWK_ROOT}/rtl/common/common.f
+-f ${HWK_ROOT}/rtl/code/code.f
+-f ${HWK_ROOT}/rtl/corr/corr.f
+${HWK_ROOT}/dv/env/hwk_model_pkg.sv
+${HWK_ROOT}/dv/unit/corr/tb_corr.sv
