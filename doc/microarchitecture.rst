@@ -90,7 +90,8 @@ Scheduler to correlator
 
 ``visit_t`` carries one visit: channel, block, the epoch and snapshot events
 of the block (offset within the block), the control context and the dynamic
-context. A visit with ``marker`` set carries no channel. The correlator
+context. The scheduler tags every visit of a round with the round's events,
+and the correlator takes snapshot latches for channels 0 to 19 only. A visit with ``marker`` set carries no channel. The correlator
 forwards it to the back-end queue as an ``EntryMarker`` after every entry of
 earlier visits, which tells the measurement unit that the round of that block
 is complete. The scheduler sends a marker after the last visit of every round

@@ -1,0 +1,264 @@
+Correlator engine
+=================
+
+The correlator engine ``hwk_corr_top`` runs one visit at a time, two samples
+per clock. A visit is set up from its contexts while the previous visit is
+still streaming, so a new stream can start on the cycle after the last beat of
+the previous one. All per-channel state lives in the dynamic context between
+visits, and nothing in the engine outlives a visit except the write-back and
+the entries waiting in the output queues.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hwk_corr_top``
+     - visit intake, ring request, beat counter, finish step, output queues
+   * - ``hwk_corr_setup``
+     - rates in force, one-time step, arm start positions, generator rebuild,
+       snapshot request of L1 visits
+   * - ``hwk_corr_nco``
+     - carrier, aiding remainder and code NCOs, dump and latch timing
+   * - ``hwk_corr_arm``
+     - edge decision, chip index and code generators of one arm
+   * - ``hwk_corr_datapath``
+     - carrier table, rotation, code wipe-off, block partial sums
+   * - ``hwk_corr_mult``
+     - two-stage signed multiplier
+   * - ``hwk_corr_carrier_table``
+     - constant cos/sin table, written by ``rtl/gen/gen_carrier_table.py``
+   * - ``hwk_corr_pkg``
+     - internal types, code helpers, dynamic-context layout
+
+Visit flow
+----------
+
+A visit is accepted when the setup stage is free, which is from the first
+beat of the previous visit on. Setup takes six cycles. The ring request for
+the channel's band and block modulo 128 is then made, but only when the output
+queues have room for everything the visit can produce (two entries, one dump
+sum and one write-back, reserved at the request). The sample port holds at
+most one request behind the running stream.
+
+The beat counter marks beat 0 and beat 127 of each stream. On beat 0 every
+NCO, arm and parameter register takes its value from the setup stage instead
+of from its own output, which is a 2:1 multiplexer in front of each recurrence
+and costs no cycle. The setup stage is released on that beat. Beats can have
+gaps, and every register in the NCO stage advances only on a beat.
+
+After beat 127 the NCO state for sample 256(b+1) and the block partial sums
+reach the finish step, which adds the partial sums to the context
+accumulators and pushes the write-back and the entries of the visit.
+
+Markers are accepted like visits, into a queue of two. A marker takes the
+number of visits still in flight when it arrives, counts them down as they
+finish, and is queued as an entry once the last of them has queued its own
+entries. Later visits run in the meantime. A waiting marker keeps one entry
+free, so a later visit cannot queue ahead of it.
+
+Pipeline
+--------
+
+Stage 0 is the NCO stage. The latency from a beat to its partial sums is nine
+cycles.
+
+.. list-table:: Sample pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - carrier phases of both samples, aiding carries, prompt code phase,
+       arm edges and chip values, dump position
+   * - 1
+     - table index with the sample-index dither
+   * - 2
+     - carrier table lookup, sample levels
+   * - 3 to 5
+     - rotation products (operands, partial products, sum)
+   * - 6
+     - rotated sample yI and yQ
+   * - 7
+     - code wipe-off per arm
+   * - 8
+     - lane sums per arm, slot and side of the dump
+   * - 9
+     - 24-bit block partial sums
+   * - finish
+     - 32-bit context sums, write-back and entries
+
+The finish step is one 32-bit add for each of the 20 accumulators, and the
+carry of the carrier phase is folded into ``carr_int`` there.
+
+NCO recurrences
+---------------
+
+The carrier phase is held as ``carr_frac`` and a lagging ``carr_int`` with a
+registered carry. Each beat makes two 32-bit adds in parallel, ``carr_frac +
+R_eff + c0`` for the second sample and ``carr_frac + 2 R_eff + c0 + c1`` for
+the next beat, where the low bit of ``2 R_eff`` is free and carries c0, and c1
+enters as the carry-in. The high word of ``2 R_eff`` is all sign bits, so the
+integer half is one add of the sign word and the previous carry. ``R_eff =
+R + q`` is formed in setup.
+
+The aiding remainder runs one beat ahead of the phase, so the two carries of a
+beat come from registers. Two chained 7-bit remainder steps are made per
+cycle.
+
+The prompt code phase uses two parallel adds, ``code_frac + V`` and
+``code_frac + 2V``. Because V is at most 2^29, at most one chip edge falls in a
+beat, and its position is given by the two carries. A code epoch between the
+last sample of a block and the first sample of the next is carried in the
+context (the epoch flag of ``code_gen``), so the dump at offset 0 uses the
+wrap decided under the old rate.
+
+Each arm keeps the distance to its next edge threshold, ``E = T(m+1) -
+phi_a - 1``, and a step register ``P = T(m+2) - T(m+1) - 2V``. A beat forms
+``E - V``, ``E - 2V`` and ``E + P`` in parallel. The signs of the first two
+give an edge on the first or second sample, and the next distance is
+selected from the last two. P depends only on the chip index, and it is
+rebuilt from the index register one cycle after an edge. With V at most 2^29
+the two beats after an edge cannot have another edge, so P is always current
+when it is used (``step_current_a``).
+
+Arm start
+---------
+
+Arms are not stored in the context. At every visit start the setup stage
+computes each arm's chip from the prompt phase and the arm offset. With
+``S = code_frac + o_a`` split into whole chips h and a fraction f, the arm's
+chip is K + h + 1 when ``f + d(K+h+1)`` reaches 2^32, K + h - 1 when
+``f + d(K+h)`` is negative, and K + h otherwise, and E follows from the
+selected threshold. In CL search and CL verify the offsets are zero.
+
+The generator states of the arms are stepped forward from a base position
+three chips behind the prompt chip, along a chain of eight positions that
+applies the period restarts of every code. The base is kept in the context
+and advanced with the prompt chip during the visit.
+
+Dynamic context
+---------------
+
+``nco`` and ``acc`` hold the values defined for the write-back. ``code_gen``
+has the layout below, and its unused bits are zero.
+
+.. list-table:: ``code_gen`` layout
+   :header-rows: 1
+
+   * - Bits
+     - Contents
+   * - 26:0
+     - base state A: {g2, g1} in [19:0] for C/A, CM state on L2
+   * - 53:27
+     - base state B: CL state on L2, zero for C/A
+   * - 161:54
+     - CL states of the search arms VE, E, L, VL (27 bits each, VE lowest)
+   * - 162
+     - code epoch at the first sample of the next block
+
+The base is the generator position of chip K - 3, where K is the prompt chip.
+A fresh context carries the state of chip K, and setup steps it back three
+chips with the inverse step functions. Outside CL search and CL verify the
+search slots are written with the prompt's CL state, so a later switch to CL
+search starts from a defined value.
+
+Dumps, entries and latches
+--------------------------
+
+Each sample of a beat carries a bit that says whether it lies after the dump
+of the visit. The lane sums of stage 8 are split on this bit, so the partial
+sums hold the part before the dump and the part after it, and a dump between
+the two samples of a beat needs no special case. The dump sum is the context
+sum plus the part before, and the write-back keeps the part after. The dump
+entry carries the prompt's ``code_period`` at the dump sample.
+
+The entries of a visit are queued in sample order, a dump before an epoch
+token on the same sample.
+
+Latches are captured in stage 0 at the beat of the latch sample. The integer
+cycle count needs one more add, made in the cycle after the capture, and the
+latch leaves one cycle later. When an epoch and a snapshot latch fall on the
+same beat, the epoch latch leaves first. A snapshot request on an L2 visit is
+ignored, because snapshot latches are taken for L1 channels only.
+
+CL search
+---------
+
+A search arm runs at prompt timing. Its CL state is loaded on the sample of
+the CM epoch whose ``code_period`` equals ``cl_load.period``. When the arm is
+still on the last composite chip of the old period on that sample, the old
+chip's value is held and the loaded state is kept through the arm's wrap,
+so CL chip 0 of the new period comes from the loaded state. The dither moves
+an edge by less than one sample at the lowest code rate, so the arm always
+wraps within the beat of the load, and nothing of this is kept in the context
+(``armed_within_beat_a``). Between loads the state steps on the arm's CL chip
+edges and restarts from the CL reset state at the end of a CL period. CL
+verify runs the same logic, and the back end loads only the VE arm.
+
+Output queues
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Depth
+     - Contents
+   * - entries
+     - 8
+     - ``be_entry_t`` of dumps, epoch tokens and markers
+   * - dump sums
+     - 3
+     - ``acc_t`` of each dump entry, popped with it
+   * - write-backs
+     - 2
+     - ``writeback_t``
+
+These depths let the next ring request go out while the current stream runs,
+so only a back end or scheduler that holds its ready low can delay a visit.
+
+Hazards
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hazard
+     - Handling
+   * - next stream starts on the cycle after the last beat
+     - beat 0 takes every recurrence input from the setup stage
+   * - setup overwritten before its first beat
+     - next visit accepted only after beat 0 of the current one
+   * - partial sums of two visits meet in stage 9
+     - beat 0 restarts the sums, and the finish step captures them on the
+       last beat
+   * - back end or scheduler stalls
+     - queue room reserved before the ring request, so the stream never waits
+   * - marker overtakes entries, or a later visit overtakes a marker
+     - marker counts down the visits ahead of it, and holds one entry free
+   * - epoch on the last sample of a block
+     - epoch flag in the context, dump decided in the next visit
+   * - two edges of one arm within three beats
+     - excluded by the code rate limit, checked by assertion
+
+Assertions
+----------
+
+The handshakes of the ring request, write-back and entry ports are checked
+for stable payloads, and every push into the output queues is checked for
+room. A finishing visit must find no marker ready ahead of it. Over a visit the carrier phase must advance by exactly 256 R_eff plus
+the aiding carries, the remainder must satisfy 77 carries + rho_end = rho_0 +
+256 r, and the prompt code phase must advance by exactly 256 V. Each arm
+checks that its distance stays positive and that its step register is current
+whenever it is used.
+
+Limits
+------
+
+The code rate must lie between 2^27 and 2^29, and ``period_adj`` must be
+below M. A fresh L2 context whose prompt chip lies within three composite
+chips of the start of a code period gives the arms behind the prompt states
+stepped back across the period restart. These are not the CM and CL chips of
+the previous period, and they are used for at most three chips of the first
+visit.

@@ -1,0 +1,402 @@
+`include "hwk_assert.svh"
+
+module hwk_corr_nco
+  import hwk_pkg::*;
+  import hwk_corr_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  lfsr_state_t                        lfsr_poly_i,
+    input  logic                               beat_i,
+    input  logic                               first_i,
+    input  logic                               last_i,
+    input  beat_t                              beat_idx_i,
+    input  sample_duo_t                        duo_i,
+    input  visit_param_t                       setup_param_i,
+    input  run_state_t                         setup_state_i,
+    output logic                               lane_valid_o,
+    output logic                               lane_first_o,
+    output logic                               lane_last_o,
+    output beat_t                              lane_beat_o,
+    output sample_duo_t                        lane_duo_o,
+    output logic          [NumLanes-1:0][15:0] lane_phase_o,
+    output arm_replica_t  [NumLanes-1:0]       lane_replica_o,
+    output logic          [NumLanes-1:0]       lane_after_o,
+    output logic                               end_valid_o,
+    output visit_param_t                       end_param_o,
+    output run_state_t                         end_state_o,
+    output logic                               end_dumped_o,
+    output offset_t                            end_dump_offset_o,
+    output period_count_t                      end_dump_period_o,
+    output logic                               latch_valid_o,
+    output latch_t                             latch_o
+);
+
+  visit_param_t              param_q;
+  visit_param_t              param;
+  run_state_t                state_q;
+  run_state_t                source;
+  run_state_t                next;
+  arm_set_t                  arm_state;
+  arm_set_t                  arm_next;
+  arm_replica_t              lane0;
+  arm_replica_t              lane1;
+
+  // carrier
+  logic          [     32:0] carr_odd;
+  logic          [     32:0] carr_pair;
+  logic          [AidRemW:0] rem_third;
+  logic          [AidRemW:0] rem_fourth;
+
+  // code
+  logic          [     32:0] code_odd;
+  logic          [     32:0] code_pair;
+  logic                      carry_first;
+  logic                      carry_any;
+  logic                      wrap;
+  chip_count_t               chip_inc;
+  period_count_t             period_inc;
+  chip_count_t               chip_odd;
+  period_count_t             period_odd;
+
+  // dumps
+  logic                      dumped_q;
+  offset_t                   dump_offset_q;
+  period_count_t             dump_period_q;
+  logic                      dumped;
+  logic                      dump_even;
+  logic                      dump_odd;
+  logic                      after_even;
+  logic                      after_odd;
+
+  assign param = first_i ? setup_param_i : param_q;
+
+  always_comb begin
+    source = first_i ? setup_state_i : state_q;
+    source.arm = arm_state;
+  end
+
+  // carrier phase, two samples per beat
+  assign carr_odd = {1'b0, source.carr_frac} + {1'b0, param.rate_eff} + 33'(source.aid_carry[0]);
+  assign carr_pair = {1'b0, source.carr_frac} + {1'b0, param.rate_eff[30:0], source.aid_carry[0]}
+                   + 33'(source.aid_carry[1]);
+
+  // aiding remainder runs one beat ahead of the phase
+  assign rem_third = aid_step(source.rem_ahead, param.aid_r);
+  assign rem_fourth = aid_step(rem_third[AidRemW-1:0], param.aid_r);
+
+  // prompt code phase
+  assign code_odd = {1'b0, source.code_frac} + {1'b0, param.code_rate};
+  assign code_pair = {1'b0, source.code_frac} + {1'b0, param.code_rate2};
+  assign carry_first = code_odd[32];
+  assign carry_any = code_pair[32];
+  assign wrap = (source.code_chip == param.chip_last);
+  assign chip_inc = chip_next(source.code_chip, param.chip_last);
+  assign period_inc = period_next(source.code_period, param.period_last);
+  assign chip_odd = carry_first ? chip_inc : source.code_chip;
+  assign period_odd = (carry_first && wrap) ? period_inc : source.code_period;
+
+  // dumps at code epochs
+  function automatic logic dump_at(logic [CaPeriodsPerBit-1:0] mask, logic l2,
+                                   period_count_t period);
+    logic [(1<<PeriodW)-1:0] padded;
+    padded = (1 << PeriodW)'(mask);
+    return l2 || padded[period];
+  endfunction
+
+  assign dumped = first_i ? 1'b0 : dumped_q;
+  assign dump_even = source.epoch_pend && dump_at(param.dump_mask, param.l2, source.code_period);
+  assign dump_odd = carry_first && wrap && dump_at(param.dump_mask, param.l2, period_inc);
+  assign after_even = dumped || dump_even;
+  assign after_odd = after_even || dump_odd;
+
+  always_comb begin
+    next = source;
+    next.carr_frac = carr_pair[31:0];
+    next.carr_lag = source.carr_lag + {32{param.rate_eff[31]}} + 32'(source.carr_carry);
+    next.carr_carry = carr_pair[32];
+    next.rem_cur = source.rem_ahead;
+    next.rem_mid = rem_third[AidRemW-1:0];
+    next.rem_ahead = rem_fourth[AidRemW-1:0];
+    next.aid_carry = {rem_fourth[AidRemW], rem_third[AidRemW]};
+    next.code_frac = code_pair[31:0];
+    next.code_chip = carry_any ? chip_inc : source.code_chip;
+    next.code_period = (carry_any && wrap) ? period_inc : source.code_period;
+    next.epoch_pend = carry_any && !carry_first && wrap;
+    if (carry_any) begin
+      next.base = gen_advance(
+        source.base,
+        param.l2,
+        param.chip_last,
+        param.period_last,
+        lfsr_poly_i,
+        param.cm_reset,
+        param.cl_reset
+      );
+    end
+    next.arm = arm_next;
+  end
+
+  // arms
+  for (genvar a = 0; a < NumArms; a++) begin : g_arm
+    localparam int unsigned Slot = search_slot(a);
+    logic        load_even;
+    logic        load_odd;
+    lfsr_state_t load_state;
+
+    if (Slot < NumSearchArms) begin : g_search
+      logic enabled;
+      assign enabled = param.search && param.cl_load.valid[Slot];
+      assign load_even = enabled && source.epoch_pend && source.code_period == param.cl_load.period;
+      assign load_odd = enabled && carry_first && wrap && period_inc == param.cl_load.period;
+      assign load_state = param.cl_load.state[Slot];
+    end else begin : g_prompt
+      assign load_even  = 1'b0;
+      assign load_odd   = 1'b0;
+      assign load_state = '0;
+    end
+
+    hwk_corr_arm u_arm (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .beat_i       (beat_i),
+        .first_i      (first_i),
+        .setup_i      (setup_state_i.arm[a]),
+        .l2_i         (param.l2),
+        .code_rate_i  (param.code_rate),
+        .code_rate2_i (param.code_rate2),
+        .span_i       (param.span),
+        .chip_last_i  (param.chip_last),
+        .period_last_i(param.period_last),
+        .taps_i       (param.taps),
+        .poly_i       (lfsr_poly_i),
+        .cm_reset_i   (param.cm_reset),
+        .cl_reset_i   (param.cl_reset),
+        .load_even_i  (load_even),
+        .load_odd_i   (load_odd),
+        .load_state_i (load_state),
+        .lane0_o      (lane0[a]),
+        .lane1_o      (lane1[a]),
+        .next_o       (arm_next[a]),
+        .state_o      (arm_state[a])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '0;
+      param_q <= '0;
+      dumped_q <= 1'b0;
+      dump_offset_q <= '0;
+      dump_period_q <= '0;
+    end else if (beat_i) begin
+      state_q <= next;
+      if (first_i) begin
+        param_q <= setup_param_i;
+      end
+      dumped_q <= after_odd;
+      if (dump_even) begin
+        dump_offset_q <= {beat_idx_i, 1'b0};
+        dump_period_q <= source.code_period;
+      end else if (dump_odd) begin
+        dump_offset_q <= {beat_idx_i, 1'b1};
+        dump_period_q <= period_inc;
+      end
+    end
+  end
+
+  // lanes to the datapath
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_o <= 1'b0;
+      lane_first_o <= 1'b0;
+      lane_last_o  <= 1'b0;
+    end else begin
+      lane_valid_o <= beat_i;
+      lane_first_o <= beat_i && first_i;
+      lane_last_o  <= beat_i && last_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_i) begin
+      lane_beat_o <= beat_idx_i;
+      lane_duo_o <= duo_i;
+      lane_phase_o[0] <= source.carr_frac[31:16];
+      lane_phase_o[1] <= carr_odd[31:16];
+      lane_replica_o[0] <= lane0;
+      lane_replica_o[1] <= lane1;
+      lane_after_o <= {after_odd, after_even};
+    end
+  end
+
+  // end of visit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_valid_o <= 1'b0;
+    end else begin
+      end_valid_o <= beat_i && last_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_i && last_i) begin
+      end_param_o <= param;
+      end_state_o <= next;
+      end_dumped_o <= after_odd;
+      end_dump_offset_o <= dump_even ? {beat_idx_i, 1'b0} :
+          (dump_odd ? {beat_idx_i, 1'b1} : dump_offset_q);
+      end_dump_period_o <= dump_even ? source.code_period : (dump_odd ? period_inc : dump_period_q);
+    end
+  end
+
+  // latches
+  typedef struct packed {
+    logic         odd;
+    cycle_count_t lag;
+    logic         carry;
+    logic         odd_carry;
+    logic         rate_neg;
+    nco_state_t   nco;
+    offset_t      offset;
+  } latch_capture_t;
+
+  latch_capture_t       capture_d     [2];
+  latch_capture_t       capture_q     [2];
+  logic           [1:0] pending_q;
+  logic           [1:0] hit;
+  latch_t               latch_q;
+  logic                 latch_valid_q;
+  latch_t               ready_d       [2];
+  latch_t               ready_q       [2];
+  logic           [1:0] ready_valid_q;
+
+  assign hit[0] = beat_i && param.epoch_valid && param.epoch_offset[7:1] == beat_idx_i;
+  assign hit[1] = beat_i && param.snap_valid && param.snap_offset[7:1] == beat_idx_i;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      offset_t offset;
+      offset = (k == 0) ? param.epoch_offset : param.snap_offset;
+      capture_d[k].odd = offset[0];
+      capture_d[k].lag = source.carr_lag;
+      capture_d[k].carry = source.carr_carry;
+      capture_d[k].odd_carry = carr_odd[32];
+      capture_d[k].rate_neg = (param.rate_eff < 0);
+      capture_d[k].offset = offset;
+      capture_d[k].nco.carr_int = '0;
+      capture_d[k].nco.carr_frac = offset[0] ? carr_odd[31:0] : source.carr_frac;
+      capture_d[k].nco.aid_rem = offset[0] ? source.rem_mid : source.rem_cur;
+      capture_d[k].nco.code_period = offset[0] ? period_odd : source.code_period;
+      capture_d[k].nco.code_chip = offset[0] ? chip_odd : source.code_chip;
+      capture_d[k].nco.code_frac = offset[0] ? code_odd[31:0] : source.code_frac;
+    end
+  end
+
+  // the odd sample adds the rate sign word and its own carry to the integer cycles
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      logic [1:0] odd_step;
+      odd_step = capture_q[k].odd ? {capture_q[k].rate_neg, capture_q[k].odd_carry} : 2'b00;
+      ready_d[k].kind = (k == 0) ? LatchEpoch : LatchSnapshot;
+      ready_d[k].chan = param_q.chan;
+      ready_d[k].gen = param_q.gen;
+      ready_d[k].sample = {param_q.block, capture_q[k].offset};
+      ready_d[k].nco = capture_q[k].nco;
+      ready_d[k].nco.carr_int = capture_q[k].lag + 32'(capture_q[k].carry)
+          + ((odd_step == 2'b10) ? 32'hffff_ffff : 32'(odd_step == 2'b01));
+      ready_d[k].rates = param_q.rates;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      ready_valid_q <= '0;
+      latch_valid_q <= 1'b0;
+    end else begin
+      pending_q <= hit;
+      latch_valid_q <= ready_valid_q[0] || ready_valid_q[1];
+      ready_valid_q[0] <= pending_q[0];
+      ready_valid_q[1] <= pending_q[1] || (ready_valid_q[1] && ready_valid_q[0]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (hit[k]) begin
+        capture_q[k].odd <= capture_d[k].odd;
+        capture_q[k].lag <= capture_d[k].lag;
+        capture_q[k].carry <= capture_d[k].carry;
+        capture_q[k].odd_carry <= capture_d[k].odd_carry;
+        capture_q[k].rate_neg <= capture_d[k].rate_neg;
+        capture_q[k].nco <= capture_d[k].nco;
+        capture_q[k].offset <= capture_d[k].offset;
+      end
+      if (pending_q[k]) begin
+        ready_q[k] <= ready_d[k];
+      end
+    end
+    if (ready_valid_q[0]) begin
+      latch_q <= ready_q[0];
+    end else if (ready_valid_q[1]) begin
+      latch_q <= ready_q[1];
+    end
+  end
+
+  assign latch_valid_o = latch_valid_q;
+  assign latch_o = latch_q;
+
+  `HWK_ASSERT(one_dump_per_visit_a, beat_i |-> !(dumped && (dump_even || dump_odd)), clk_i, rst_ni)
+  `HWK_ASSERT(code_rate_bound_a, beat_i |-> param.code_rate <= MaxCodeRate, clk_i, rst_ni)
+  `HWK_ASSERT(latch_kept_a, ready_valid_q[1] && ready_valid_q[0] |=> ready_valid_q[1], clk_i,
+              rst_ni)
+
+`ifndef SYNTHESIS
+  // visit totals for the phase invariants
+  logic [63:0] phase_start_q;
+  phase_frac_t code_start_q;
+  aid_rem_t    rem_start_q;
+  logic [15:0] aid_carries_q;
+  logic [15:0] chips_q;
+  logic [63:0] phase_start;
+  phase_frac_t code_start;
+  aid_rem_t    rem_start;
+  logic [15:0] aid_carries;
+  logic [15:0] chips;
+  logic [63:0] phase_end;
+
+  assign phase_start = first_i ? {source.carr_lag + 32'(source.carr_carry), source.carr_frac} :
+      phase_start_q;
+  assign code_start = first_i ? source.code_frac : code_start_q;
+  assign rem_start = first_i ? source.rem_cur : rem_start_q;
+  assign aid_carries = (first_i ? 16'd0 : aid_carries_q) + 16'(source.aid_carry[0])
+                     + 16'(source.aid_carry[1]);
+  assign chips = (first_i ? 16'd0 : chips_q) + 16'(carry_any);
+  assign phase_end = {next.carr_lag + 32'(next.carr_carry), next.carr_frac};
+
+  always_ff @(posedge clk_i) begin
+    if (beat_i) begin
+      phase_start_q <= phase_start;
+      code_start_q <= code_start;
+      rem_start_q <= rem_start;
+      aid_carries_q <= aid_carries;
+      chips_q <= chips;
+    end
+  end
+
+  `HWK_ASSERT(
+      carrier_advance_a,
+      beat_i && last_i |-> phase_end == phase_start + ({{32{param.rate_eff[31]}}, param.rate_eff} << OffsetW) + 64'(aid_carries),
+      clk_i, rst_ni)
+  `HWK_ASSERT(
+      remainder_advance_a,
+      beat_i && last_i |-> 32'(aid_carries) * AidModulus + 32'(next.rem_cur) == 32'(rem_start) + 32'(param.aid_r) * BlockSamples,
+      clk_i, rst_ni)
+  `HWK_ASSERT(
+      code_advance_a,
+      beat_i && last_i |-> {chips, next.code_frac} == {16'd0, code_start} + 48'(param.code_rate) * BlockSamples,
+      clk_i, rst_ni)
+`endif
+
+endmodule
