@@ -1,0 +1,428 @@
+Lock and sync
+=============
+
+The lock unit ``hwk_lock_top`` sits inside the back end. It takes one
+``lock_in_t`` per dump, after the discriminators, and returns one
+``lock_out_t`` with the channel's lock flags, C/N0 and, once per channel, the
+C/A bit alignment. Every quantity is computed in integer arithmetic with the
+widths, rounding and saturation given here, and a model that follows this
+document reproduces every output bit for bit.
+
+The unit keeps the state of each of the 40 channels in a single-port RAM,
+apart from C/N0 and code lock, which are kept in registers. Each dump reads
+the channel's state, updates it in a 12-stage pipeline and writes it back.
+The C/N0 computation runs in a second pipeline of 39 stages that is started
+when a measurement window closes. Every multiplier has registered inputs, an
+internal stage and a registered output, and the square root resolves one bit
+per stage.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - core clock, asynchronous active-low reset
+   * - ``clear_valid_i``, ``clear_chan_i``
+     - in
+     - logic, ``channel_t``
+     - single-cycle event that clears one channel's state on install
+   * - ``in_valid_i``, ``in_ready_o``, ``in_i``
+     - in, out, in
+     - ``lock_in_t``
+     - one dump
+   * - ``out_valid_o``, ``out_o``
+     - out
+     - ``lock_out_t``
+     - one result per accepted dump, in input order, with no backpressure
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - local register bus for 0x0A00 to 0x0AFF
+
+Timing
+~~~~~~
+
+The result of a dump leaves ``out_o`` exactly 12 cycles after the dump is
+accepted. ``in_ready_o`` is low during reset, in the cycle in which the
+pipeline writes a channel's state back, and while any dump or C/N0
+computation of the channel in ``in_i`` is still in flight. A dump of another
+channel can therefore be accepted in most cycles. A dump of one channel is
+accepted at the earliest 13 cycles after the channel's previous dump, or 51
+cycles after it when that dump closed a C/N0 window. The back end offers one
+dump every 16 cycles or slower, and dumps of one channel are at least 1 ms
+apart, so neither stall slows it in operation.
+
+A clear takes effect before a dump of the same channel accepted in the same
+cycle. A dump or C/N0 computation of that channel still in flight when the
+clear arrives leaves no trace in the channel's state or C/N0. Its own
+result still appears on ``out_o``.
+
+Inputs
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use
+   * - ``chan``
+     - channel, 0 to 39
+   * - ``mode``
+     - channel mode at the dump
+   * - ``block``, ``offset``
+     - sample index s of the dump, as 256 ``block`` + ``offset``
+   * - ``period``
+     - ``code_period`` at s
+   * - ``prompt``
+     - prompt I and Q of the dump (CL slot in CL mode, CM slot otherwise)
+   * - ``phase_err``
+     - carrier discriminator output in 2^-16 cycle
+   * - ``code_err``
+     - code discriminator output in 2^-15 chip, not used by this unit
+
+Per-dump arithmetic
+-------------------
+
+All shifts of signed values are arithmetic (floor), and "sat16" clamps to
+-32768 and 32767. The steps below are applied in the order given, to the
+channel's stored state and with the register values in force when the dump
+is accepted.
+
+Prompt scaling and products
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With sh from ``LOCK_IQ_SHIFT``::
+
+    I' = sat16(prompt.i >>> sh)
+    Q' = sat16(prompt.q >>> sh)
+    P  = I'^2 + Q'^2                      (unsigned, 32 bits)
+    d  = I'^2 - Q'^2                      (signed, 32 bits)
+    dot = I' Ip + Q' Qp                   (signed, 33 bits)
+
+where Ip and Qp are the stored scaled prompt of the channel's previous dump.
+
+Phase-lock indicator
+~~~~~~~~~~~~~~~~~~~~
+
+Two first-order filters with shift a from ``LOCK_PLI`` smooth d and P. Both
+start from zero::
+
+    Df = Df + ((d - Df) >>> a)            (signed, 32 bits)
+    Pf = Pf + ((P - Pf) >>> a)            (unsigned, 32 bits)
+
+The differences are formed in 33 bits, and the filtered values stay inside
+the range of their inputs, so they never overflow. With the fraction f from
+``LOCK_PLI``, the indicator is::
+
+    pl = (256 Df > f Pf)                  (compared exactly, in 41 bits)
+
+using the updated Df and Pf. pl asserted means that the filtered cos(2 phi)
+exceeds f/256.
+
+Lock state
+~~~~~~~~~~
+
+Two 8-bit counters, saturating at 255, follow pl::
+
+    run  = pl ? min(run + 1, 255) : 0
+    loss = pl ? 0 : min(loss + 1, 255)
+
+The next lock state is chosen from the state before, the updated counters,
+the counts ``on`` and ``off`` from ``LOCK_PLL_COUNT`` and the stored code lock
+flag cl.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State before
+     - Condition
+     - State after
+   * - any
+     - cl clear
+     - ``LockNone``
+   * - ``LockNone``
+     - cl set
+     - ``LockFll``
+   * - ``LockFll``
+     - cl set and run >= on
+     - ``LockPll``
+   * - ``LockFll``
+     - cl set and run < on
+     - ``LockFll``
+   * - ``LockPll``
+     - cl set and loss >= off
+     - ``LockFll``
+   * - ``LockPll``
+     - cl set and loss < off
+     - ``LockPll``
+
+``LockNone`` is the pull-in state before a signal is confirmed. The back end
+selects its loop coefficients from the state it receives with each dump, and
+the new state applies from the next dump.
+
+Slip events
+~~~~~~~~~~~
+
+A dump raises a slip event when any of these holds:
+
+- Discriminator step. The state before is ``LockPll``, the previous dump of
+  the channel also found the state ``LockPll``, and the magnitude of the
+  difference (phase_err - previous phase_err) taken modulo 2^16 as a signed
+  16-bit value exceeds the threshold in ``LOCK_SLIP_THR``. The magnitude of
+  -32768 is 32768.
+- Loss of phase lock. The state before is ``LockPll`` and the state after is
+  not.
+- Handover correction. The channel has had a dump since its clear, the
+  previous dump's mode was not ``ModeCl``, this dump's mode is ``ModeCl`` and
+  prompt.i is negative. The half-cycle carrier correction of the handover is
+  due on the same dump.
+
+The unit reports the event in ``flags.slip`` of that dump's result only. The
+back end keeps a sticky slip bit per channel. It sets the bit with every
+result whose ``flags.slip`` is set, copies it into the epoch fields when an
+epoch token of the channel passes, and then clears it. An install also clears
+it. A slip raised by a dump at the epoch's own sample is reported in that
+epoch, because the dump comes before the token.
+
+Moment C/N0
+~~~~~~~~~~~
+
+The estimator uses windows of 2^k dumps, with k from ``LOCK_CN0_WIN``. The
+per-dump power term is::
+
+    p = P >> 10                           (22 bits)
+
+A dump with no stored previous sample index only stores its own s (the
+low 32 bits of 256 ``block`` + ``offset``) and adds nothing to the window.
+Every other dump adds to the window sums and stores s::
+
+    S2   = S2 + p                          (32 bits)
+    S4   = S4 + p^2                        (53 bits)
+    span = (span + s - s_prev) mod 2^32    (32 bits)
+    n    = n + 1
+
+When n reaches 2^k (n >= 2^k), the window closes. S2, S4, span and k are
+passed to the C/N0 computation below, and S2, S4, span and n restart from
+zero. S2 and S4 cannot overflow for k up to 10, and span is exact for
+windows shorter than 262 s. The closing dump's own k is used for the test
+and for the computation, so a change of ``LOCK_CN0_WIN`` while a window is
+open applies to that window.
+
+C/N0 computation
+~~~~~~~~~~~~~~~~
+
+msb(x) is the index of the highest set bit of x. All divisions by powers of
+two are floor::
+
+    e  = max(0, msb(S2) - 19)              (0 when S2 = 0)
+    m  = S2 >> e                           (20 bits)
+    a  = 2 m^2                             (41 bits)
+    b  = min(floor(S4 * 2^k / 2^(2e)), 2^42 - 1)
+    D  = a > b ? a - b : 0
+    r  = floor(sqrt(D))                    (21 bits)
+
+r estimates N Pd / 2^e and m - r estimates N Pn / 2^e, where N = 2^k and Pd
+and Pn are the signal and noise powers of the moment method. The ratio Pd/Pn
+does not depend on the scaling. The result in 2^-8 dB-Hz is::
+
+    r = 0                  ->  cn0 = 0
+    r >= m                 ->  cn0 = 65535
+    otherwise:
+      X   = L(r) - L(m - r) - L(span) + 1024 k          (signed)
+      cn0 = clamp(floor((49321 X + 1210307627 + 32768) / 2^16), 0, 65535)
+
+This is 10 log10(Pd N fs / (Pn span)), where span / (N fs) is the mean
+integration time of the window and fs is 16.368 MHz. 49321 is 2^16 x 256 x
+10 log10(2) / 1024 and 1210307627 is 2^16 x 256 x 10 log10(16368000), both
+rounded to the nearest integer.
+
+L(x) is log2(x) in 2^-10 units for x >= 1, with L(0) = 0::
+
+    j    = msb(x)
+    t    = floor(x * 64 / 2^j) mod 64
+    L(x) = 1024 j + LOG2_TABLE[t]
+    LOG2_TABLE[t] = round(1024 log2(1 + (2t + 1) / 128))
+
+The table is generated by ``rtl/lock/hwk_lock_log2_table.py`` and reads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - t
+     - LOG2_TABLE[t] to LOG2_TABLE[t+7]
+   * - 0
+     - 11, 34, 57, 79, 100, 122, 143, 164
+   * - 8
+     - 184, 204, 224, 244, 264, 283, 302, 320
+   * - 16
+     - 339, 357, 375, 393, 411, 428, 445, 462
+   * - 24
+     - 479, 495, 512, 528, 544, 560, 576, 591
+   * - 32
+     - 607, 622, 637, 652, 667, 681, 696, 710
+   * - 40
+     - 724, 738, 752, 766, 780, 793, 807, 820
+   * - 48
+     - 833, 846, 859, 872, 885, 898, 910, 922
+   * - 56
+     - 935, 947, 959, 971, 983, 995, 1007, 1018
+
+When the computation finishes, the channel's C/N0 becomes cn0. It is in force
+for every later dump of the channel, which the stall on ``in_ready_o``
+guarantees. The first later dump also updates the code lock flag cl against
+the thresholds ``on`` and ``off`` of ``LOCK_CODE_THR`` in force for that dump,
+before any other step::
+
+    cl = cn0 >= on ? 1 : (cn0 < off ? 0 : cl)
+
+C/N0 and cl start at zero after a clear.
+
+Bit synchronization
+~~~~~~~~~~~~~~~~~~~
+
+A C/A channel builds a histogram of 20 bins (8 bits each, saturating at 255)
+and a total count (16 bits, saturating at 65535). A dump counts when all of
+these hold: its mode is ``ModeCa``, bit sync has not been declared by an
+earlier dump, cl is set after its update at the start of this dump, the
+channel has a stored previous prompt, the previous period pp is below 20, and
+``period`` equals (pp + 1) mod 20. A counting dump with
+dot < 0 is a sign change, which adds one to bin pp and to the total. The bin
+index is the period count at the start of this dump's integration, where the
+data bit edge lies.
+
+After the increment, a counting dump tests the histogram. Let B be the
+largest bin value, b the lowest index holding it, and B2 the largest value
+among the other 19 bins. Bit sync is declared when::
+
+    total >= LOCK_BS_MIN and B - B2 >= margin
+
+The declaring dump reports ``align_valid`` = 1, ``period_adj`` = (20 - b)
+mod 20 and ``int_len`` from ``LOCK_BS_CTRL``, and sets the bit sync flag,
+which stays set until the next clear. The back end adds ``period_adj`` to
+the period count (modulo 20) with a one-time step, so that the count is 0 at
+bit edges, and writes the new integration length as an update. Both take
+effect from the dump's block plus one.
+
+The declaring dump also restarts the C/N0 window and forgets the previous
+sample index, because the next dump's integration is irregular. A window
+that closes at the same dump is still passed on.
+
+Stored previous values
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every dump stores I', Q', ``period``, ``phase_err`` and ``mode`` as the
+previous values of the channel, and records that the channel has had a dump.
+It also records whether the state before was ``LockPll``, for the step test
+of the next dump.
+
+Outputs
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``chan``
+     - ``in_i.chan``
+   * - ``flags.phase_lock``
+     - pl of this dump
+   * - ``flags.code_lock``
+     - cl after its update at the start of this dump
+   * - ``flags.bit_sync``
+     - bit sync flag after this dump
+   * - ``flags.slip``
+     - slip event of this dump
+   * - ``flags.state``
+     - lock state after this dump
+   * - ``cn0``
+     - the channel's C/N0 as used by this dump, unsigned, 2^-8 dB-Hz
+   * - ``align_valid``
+     - 1 on the dump that declares bit sync
+   * - ``period_adj``
+     - (20 - b) mod 20 on that dump, else 0
+   * - ``int_len``
+     - ``LOCK_BS_CTRL`` integration length on that dump, else 0
+
+Clear
+-----
+
+A clear sets every stored value of the channel to zero. The lock state
+becomes ``LockNone``, C/N0 and code lock become 0, the histogram and bit sync
+flag are cleared, and the channel has no previous prompt, sample index or
+mode. After reset every channel is in this cleared state.
+
+Registers
+---------
+
+The registers are 32 bits wide and are accessed as whole aligned words.
+Unlisted bits read as zero and are ignored on write. A write with a field
+out of range, or with ``wstrb`` not 1111, is refused with SLVERR and leaves
+the register unchanged. An address in the range with no register returns
+SLVERR, and a read of it returns zero. Each request is answered in the
+following cycle. A register write applies to dumps accepted from the next
+cycle on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x0A00
+     - ``LOCK_IQ_SHIFT``
+     - RW
+     - 8
+     - [4:0] prompt shift sh, 0 to 16
+   * - 0x0A04
+     - ``LOCK_PLI``
+     - RW
+     - 0x3CD
+     - [7:0] fraction f, [11:8] filter shift a, 0 to 15
+   * - 0x0A08
+     - ``LOCK_PLL_COUNT``
+     - RW
+     - 0x0A32
+     - [7:0] count ``on`` and [15:8] count ``off``, 1 to 255 each
+   * - 0x0A0C
+     - ``LOCK_CN0_WIN``
+     - RW
+     - 8
+     - [3:0] window exponent k, 1 to 10
+   * - 0x0A10
+     - ``LOCK_CODE_THR``
+     - RW
+     - 0x1B001E00
+     - [15:0] threshold ``on``, [31:16] threshold ``off``, in 2^-8 dB-Hz,
+       ``off`` at most ``on``
+   * - 0x0A14
+     - ``LOCK_SLIP_THR``
+     - RW
+     - 0x2000
+     - [15:0] discriminator step threshold in 2^-16 cycle
+   * - 0x0A18
+     - ``LOCK_BS_MIN``
+     - RW
+     - 40
+     - [15:0] sign changes before bit sync can be declared
+   * - 0x0A1C
+     - ``LOCK_BS_CTRL``
+     - RW
+     - 0x1408
+     - [7:0] margin, 1 to 255, [12:8] integration length after alignment
+       (1, 2, 4, 5, 10 or 20)
+
+The reset values give a phase-lock fraction of 205/256 (cos 2 phi above
+0.8), 50 dumps in phase lock before PLL, 10 dumps out of it before FLL,
+windows of 256 dumps, code lock at 30 dB-Hz and loss at 27 dB-Hz, a step
+threshold of 1/8 cycle, and 20 ms dumps after a margin of 8.

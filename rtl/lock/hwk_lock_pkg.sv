@@ -1,0 +1,99 @@
+package hwk_lock_pkg;
+
+  import hwk_pkg::*;
+
+  localparam int unsigned ScaledW = 16;
+  localparam int unsigned PowerW = 32;
+  localparam int unsigned MomentW = 22;
+  localparam int unsigned MomentShift = 10;
+  localparam int unsigned Sum2W = 32;
+  localparam int unsigned Sum4W = 53;
+  localparam int unsigned SpanW = 32;
+  localparam int unsigned CountW = 11;
+  localparam int unsigned WinW = 4;
+  localparam int unsigned MaxWin = 10;
+  localparam int unsigned BinW = 8;
+  localparam int unsigned NumBins = CaPeriodsPerBit;
+  localparam int unsigned BinIndexW = 5;
+  localparam int unsigned TotalW = 16;
+  localparam int unsigned RunW = 8;
+  localparam int unsigned LogW = 15;
+
+  typedef logic signed [ScaledW-1:0] scaled_t;
+  typedef logic [BinW-1:0] bin_t;
+  typedef logic [BinIndexW-1:0] bin_index_t;
+  typedef logic [Cn0W-1:0] cn0_t;
+
+  // per-channel state held in the ram
+  typedef struct packed {
+    bin_t [NumBins-1:0]       hist;
+    logic [TotalW-1:0]        total;
+    logic                     bit_sync;
+    logic                     have_sample;
+    logic [SpanW-1:0]         sample_prev;
+    logic [Sum2W-1:0]         sum2;
+    logic [Sum4W-1:0]         sum4;
+    logic [SpanW-1:0]         span;
+    logic [CountW-1:0]        count;
+    logic signed [PowerW-1:0] diff_filt;
+    logic [PowerW-1:0]        pow_filt;
+    lock_state_e              state;
+    logic [RunW-1:0]          run;
+    logic [RunW-1:0]          loss;
+    logic                     started;
+    chan_mode_e               mode_prev;
+    logic                     was_pll;
+    disc_t                    phase_err_prev;
+    scaled_t                  i_prev;
+    scaled_t                  q_prev;
+    period_count_t            period_prev;
+  } chan_state_t;
+
+  localparam int unsigned ChanStateW = $bits(chan_state_t);
+
+  // register fields
+  typedef struct packed {
+    logic [4:0]        iq_shift;
+    logic [7:0]        pli_frac;
+    logic [3:0]        pli_shift;
+    logic [RunW-1:0]   pll_on;
+    logic [RunW-1:0]   pll_off;
+    logic [WinW-1:0]   cn0_win;
+    cn0_t              code_on;
+    cn0_t              code_off;
+    logic [15:0]       slip_thr;
+    logic [TotalW-1:0] bs_min;
+    bin_t              bs_margin;
+    int_len_t          bs_int_len;
+  } lock_cfg_t;
+
+  // one dump in flight
+  typedef struct packed {
+    lock_in_t                 in;
+    lock_cfg_t                cfg;
+    chan_state_t              st;
+    logic                     zero;
+    logic                     code_lock;
+    cn0_t                     cn0;
+    scaled_t                  i_scaled;
+    scaled_t                  q_scaled;
+    logic signed [DiscW-1:0]  phase_step;
+    logic [SpanW-1:0]         interval;
+    logic                     eligible;
+    logic                     step_slip;
+    logic [PowerW-1:0]        power;
+    logic signed [PowerW-1:0] diff;
+    logic                     dot_negative;
+    logic signed [PowerW:0]   diff_err;
+    logic signed [PowerW:0]   power_err;
+    logic                     accumulate;
+    logic                     close;
+    logic [32:0]              sum4_low;
+    logic [10:0]              square_high;
+    logic                     phase_lock;
+    logic                     declare;
+    bin_index_t               best;
+    lock_out_t                out;
+  } pipe_t;
+
+endpackage
