@@ -170,6 +170,12 @@ may write the aiding terms of its L2 channel. The back end releases a dump by
 write for that dump (the aiding write included), and the scheduler then
 decrements the count of the channel and, for an L1 channel, of c+20.
 
+The back end can release a dump before the scheduler has accepted the
+write-back of the visit that produced it, so a count may read -1 for a few
+cycles. This is safe because the owed write-back blocks both the prefetch and
+the install of the channel. A write-back with a stale generation does not
+clear the owed write-back of the channel's current visit.
+
 A visit starts with its prefetch. The scheduler prefetches channel c only
 when its count is zero, its previous write-back has been written into the
 context RAM, and no install of c is due before the block being visited.
@@ -185,8 +191,10 @@ back end. The back end clears its per-channel state and initializes its loop
 integrators from the installed rates. For an L1 channel i it also writes, as
 an update with effective block B, the aiding terms of channel 20+i from the
 new L1 rate, or the absorbing update that turns aiding off when channel i is
-switched off. The scheduler waits for ``be_idle_i`` again before round B
-starts.
+switched off. An install of an aided L2 channel takes its aiding terms from
+the newest rate of its L1 channel in the same way. The back end lowers
+``be_idle_o`` within two cycles of taking ``install_t``, and the scheduler
+waits two cycles and then for ``be_idle_i`` before round B starts.
 
 Back end to scheduler
 ~~~~~~~~~~~~~~~~~~~~~

@@ -1,43 +1,717 @@
+`include "hwk_assert.svh"
+
 module hwk_sched_top
   import hwk_pkg::*;
+  import hwk_sched_pkg::*;
 (
-  input  logic          clk_i,
-  input  logic          rst_ni,
-  input  sample_index_t sample_index_i,
-  input  logic          epoch_next_valid_i,
-  input  sample_index_t epoch_next_i,
-  output logic          epoch_take_o,
-  output logic          visit_valid_o,
-  input  logic          visit_ready_i,
-  output visit_t        visit_o,
-  input  logic          wb_valid_i,
-  output logic          wb_ready_o,
-  input  writeback_t    wb_i,
-  input  logic          ctl_rd_valid_i,
-  output logic          ctl_rd_ready_o,
-  input  channel_t      ctl_rd_chan_i,
-  output logic          ctl_rd_rsp_valid_o,
-  output ctl_ctx_t      ctl_rd_rsp_o,
-  input  logic          ctl_wr_valid_i,
-  output logic          ctl_wr_ready_o,
-  input  ctl_write_t    ctl_wr_i,
-  input  logic          release_valid_i,
-  input  channel_t      release_chan_i,
-  input  logic          be_idle_i,
-  output logic          install_valid_o,
-  input  logic          install_ready_i,
-  output install_t      install_o,
-  output lfsr_state_t   lfsr_poly_o,
-  output lfsr_state_t [LfsrW-1:0] jump_rows_o,
-  output carr_rate_t    l1_if_rate_o,
-  output block_t        round_o,
-  output chan_mode_e [NumChannels-1:0] chan_mode_o,
-  output generation_t [NumChannels-1:0] chan_gen_o,
-  output channel_mask_t overrun_o,
-  output logic          irq_overrun_o,
-  output logic          irq_commit_refused_o,
-  input  reg_req_t      reg_req_i,
-  output reg_rsp_t      reg_rsp_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  sample_index_t                   sample_index_i,
+    input  logic                            epoch_next_valid_i,
+    input  sample_index_t                   epoch_next_i,
+    output logic                            epoch_take_o,
+    output logic                            visit_valid_o,
+    input  logic                            visit_ready_i,
+    output visit_t                          visit_o,
+    input  logic                            wb_valid_i,
+    output logic                            wb_ready_o,
+    input  writeback_t                      wb_i,
+    input  logic                            ctl_rd_valid_i,
+    output logic                            ctl_rd_ready_o,
+    input  channel_t                        ctl_rd_chan_i,
+    output logic                            ctl_rd_rsp_valid_o,
+    output ctl_ctx_t                        ctl_rd_rsp_o,
+    input  logic                            ctl_wr_valid_i,
+    output logic                            ctl_wr_ready_o,
+    input  ctl_write_t                      ctl_wr_i,
+    input  logic                            release_valid_i,
+    input  channel_t                        release_chan_i,
+    input  logic                            be_idle_i,
+    output logic                            install_valid_o,
+    input  logic                            install_ready_i,
+    output install_t                        install_o,
+    output lfsr_state_t                     lfsr_poly_o,
+    output lfsr_state_t   [      LfsrW-1:0] jump_rows_o,
+    output carr_rate_t                      l1_if_rate_o,
+    output block_t                          round_o,
+    output chan_mode_e    [NumChannels-1:0] chan_mode_o,
+    output generation_t   [NumChannels-1:0] chan_gen_o,
+    output channel_mask_t                   overrun_o,
+    output logic                            irq_overrun_o,
+    output logic                            irq_commit_refused_o,
+    input  reg_req_t                        reg_req_i,
+    output reg_rsp_t                        reg_rsp_o
 );
+
+  typedef enum logic [3:0] {
+    RoundWait,
+    RoundSettle,
+    RoundEpoch,
+    RoundRun,
+    InstPick,
+    InstWait,
+    InstWrite,
+    InstOffer,
+    InstSettle,
+    InstIdle
+  } round_state_e;
+
+  typedef enum logic [1:0] {
+    PfIdle,
+    PfWait,
+    PfCheck,
+    PfRead
+  } pf_state_e;
+
+  typedef enum logic [1:0] {
+    CommitIdle,
+    CommitCompare,
+    CommitDecide
+  } commit_state_e;
+
+  localparam int unsigned HiW = BlockW - 32;
+  localparam int unsigned SettleCycles = 2;
+
+  // per-channel state
+  chan_mode_e    [NumChannels-1:0] mode_q;
+  generation_t   [NumChannels-1:0] gen_q;
+  inflight_t     [NumChannels-1:0] count_q;
+  block_t        [NumChannels-1:0] start_q;
+  channel_mask_t                   halted_q;
+  channel_mask_t                   pending_q;
+  channel_mask_t                   due_q;
+  channel_mask_t                   wb_pending_q;
+  channel_mask_t                   todo_q;
+  channel_mask_t                   visited_q;
+  channel_mask_t                   active;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      active[c] = (mode_q[c] != ModeOff) && !halted_q[c];
+    end
+  end
+
+  // round state
+  round_state_e                 round_state_q;
+  pf_state_e                    pf_state_q;
+  block_t                       round_q;
+  block_t                       next_round_q;
+  logic                         started_q;
+  logic          [         1:0] settle_q;
+  logic                         round_epoch_q;
+  offset_t                      round_offset_q;
+  logic                         marker_due_q;
+  logic                         epoch_take_q;
+
+  // register file
+  stage_cfg_t                   stg_cfg;
+  block_t                       stg_start;
+  logic                         commit_valid;
+  logic          [ChannelW-1:0] commit_chan;
+  logic                         commit_done;
+  logic                         commit_refused;
+  channel_mask_t                overrun_set;
+
+  hwk_sched_regs u_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .reg_req_i       (reg_req_i),
+      .reg_rsp_o       (reg_rsp_o),
+      .stg_cfg_o       (stg_cfg),
+      .stg_start_o     (stg_start),
+      .commit_valid_o  (commit_valid),
+      .commit_chan_o   (commit_chan),
+      .commit_done_i   (commit_done),
+      .commit_refused_i(commit_refused),
+      .chan_mode_i     (mode_q),
+      .chan_gen_i      (gen_q),
+      .halted_i        (halted_q),
+      .pending_i       (pending_q),
+      .overrun_set_i   (overrun_set),
+      .overrun_o       (overrun_o),
+      .lfsr_poly_o     (lfsr_poly_o),
+      .jump_rows_o     (jump_rows_o),
+      .l1_if_rate_o    (l1_if_rate_o)
+  );
+
+  // context store
+  logic     pf_req;
+  channel_t pf_chan_q;
+  logic     pf_done;
+  ctl_ctx_t pf_ctl;
+  dyn_ctx_t pf_dyn;
+  logic     inst_req;
+  channel_t inst_chan_q;
+  ctl_ctx_t inst_ctl;
+  dyn_ctx_t inst_dyn;
+  logic     inst_done;
+  logic     wb_busy;
+
+  hwk_sched_ctx u_ctx (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .chan_gen_i        (gen_q),
+      .pf_req_i          (pf_req),
+      .pf_chan_i         (pf_chan_q),
+      .pf_done_o         (pf_done),
+      .pf_ctl_o          (pf_ctl),
+      .pf_dyn_o          (pf_dyn),
+      .inst_req_i        (inst_req),
+      .inst_chan_i       (inst_chan_q),
+      .inst_ctl_i        (inst_ctl),
+      .inst_dyn_i        (inst_dyn),
+      .inst_done_o       (inst_done),
+      .wb_valid_i        (wb_valid_i),
+      .wb_ready_o        (wb_ready_o),
+      .wb_i              (wb_i),
+      .ctl_rd_valid_i    (ctl_rd_valid_i),
+      .ctl_rd_ready_o    (ctl_rd_ready_o),
+      .ctl_rd_chan_i     (ctl_rd_chan_i),
+      .ctl_rd_rsp_valid_o(ctl_rd_rsp_valid_o),
+      .ctl_rd_rsp_o      (ctl_rd_rsp_o),
+      .ctl_wr_valid_i    (ctl_wr_valid_i),
+      .ctl_wr_ready_o    (ctl_wr_ready_o),
+      .ctl_wr_i          (ctl_wr_i),
+      .wb_busy_o         (wb_busy)
+  );
+
+  // block comparisons
+  // these compare registered operands in 32-bit halves and lag by up to three cycles, so the
+  // round sequence settles after every change of round_q or next_round_q before using them
+  block_t            written_q;
+  logic    [   32:0] lag_lo_q;
+  logic    [HiW-1:0] written_hi_q;
+  logic    [HiW-1:0] round_hi_q;
+  logic              overrun_now_q;
+  logic              done_lo_q;
+  logic              done_hi_gt_q;
+  logic              done_hi_eq_q;
+  logic              block_done_q;
+  logic              epoch_hit_lo_q;
+  logic              epoch_hit_hi_q;
+  logic              epoch_seen_q;
+  offset_t           epoch_offset_q;
+  logic    [HiW-1:0] lag_hi;
+
+  assign lag_hi = written_hi_q - round_hi_q - HiW'(lag_lo_q[32]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      lag_lo_q <= '0;
+      written_hi_q <= '0;
+      round_hi_q <= '0;
+      overrun_now_q <= 1'b0;
+      done_lo_q <= 1'b0;
+      done_hi_gt_q <= 1'b0;
+      done_hi_eq_q <= 1'b0;
+      block_done_q <= 1'b0;
+      epoch_hit_lo_q <= 1'b0;
+      epoch_hit_hi_q <= 1'b0;
+      epoch_seen_q <= 1'b0;
+      epoch_offset_q <= '0;
+    end else begin
+      written_q <= block_of(sample_index_i);
+
+      lag_lo_q <= {1'b0, written_q[31:0]} - {1'b0, round_q[31:0]};
+      written_hi_q <= written_q[BlockW-1:32];
+      round_hi_q <= round_q[BlockW-1:32];
+      overrun_now_q <= (lag_hi != '0) || (lag_lo_q[31:0] >= RingLimit);
+
+      done_lo_q <= written_q[31:0] > next_round_q[31:0];
+      done_hi_gt_q <= written_q[BlockW-1:32] > next_round_q[BlockW-1:32];
+      done_hi_eq_q <= written_q[BlockW-1:32] == next_round_q[BlockW-1:32];
+      block_done_q <= done_hi_gt_q || (done_hi_eq_q && done_lo_q);
+
+      epoch_seen_q <= epoch_next_valid_i;
+      epoch_hit_lo_q <= epoch_next_i[OffsetW+:32] == round_q[31:0];
+      epoch_hit_hi_q <= epoch_next_i[SampleIndexW-1:OffsetW+32] == round_q[BlockW-1:32];
+      epoch_offset_q <= epoch_next_i[OffsetW-1:0];
+    end
+  end
+
+  // install due scan, one channel per cycle
+  logic     scan_busy_q;
+  channel_t scan_index_q;
+  logic     scan_check_q;
+  channel_t scan_check_index_q;
+  logic     scan_pending_q;
+  logic     scan_lo_eq_q;
+  logic     scan_hi_eq_q;
+  logic     round_advance;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_busy_q <= 1'b0;
+      scan_index_q <= '0;
+      scan_check_q <= 1'b0;
+      scan_check_index_q <= '0;
+      scan_pending_q <= 1'b0;
+      scan_lo_eq_q <= 1'b0;
+      scan_hi_eq_q <= 1'b0;
+    end else begin
+      scan_check_q <= 1'b0;
+      if (round_advance) begin
+        scan_busy_q  <= 1'b1;
+        scan_index_q <= '0;
+      end else if (scan_busy_q && !scan_check_q && scan_index_q == channel_t'(NumChannels)) begin
+        scan_busy_q <= 1'b0;
+      end else if (scan_busy_q && 32'(scan_index_q) < NumChannels) begin
+        scan_check_q <= 1'b1;
+        scan_check_index_q <= scan_index_q;
+        scan_pending_q <= pending_q[scan_index_q];
+        scan_lo_eq_q <= start_q[scan_index_q][31:0] == next_round_q[31:0];
+        scan_hi_eq_q <= start_q[scan_index_q][BlockW-1:32] == next_round_q[BlockW-1:32];
+        scan_index_q <= scan_index_q + 1'b1;
+      end
+    end
+  end
+
+  // commit decision
+  commit_state_e commit_state_q;
+  logic          late_hi_lt_q;
+  logic          late_hi_eq_q;
+  logic          late_lo_le_q;
+  logic          due_lo_eq_q;
+  logic          due_hi_eq_q;
+  logic          static_refuse_q;
+  logic          commit_accept;
+  logic          static_refuse;
+  channel_t      commit_index;
+
+  assign commit_index = channel_t'(commit_chan);
+
+  always_comb begin
+    logic l1;
+    logic int_ok;
+    l1 = is_l1(commit_index);
+    case (stg_cfg.int_len)
+      5'd1, 5'd2, 5'd4, 5'd5, 5'd10, 5'd20: int_ok = 1'b1;
+      default: int_ok = 1'b0;
+    endcase
+    static_refuse = 1'b0;
+    if (32'(commit_chan) >= NumChannels) begin
+      static_refuse = 1'b1;
+    end
+    case (stg_cfg.mode)
+      ModeOff: ;
+      ModeCa:  static_refuse |= !l1 || !int_ok;
+      ModeCm, ModeClSearch, ModeClVerify, ModeCl: begin
+        static_refuse |= l1 || (stg_cfg.int_len != 5'd1);
+      end
+      default: static_refuse = 1'b1;
+    endcase
+  end
+
+  assign commit_accept = (commit_state_q == CommitDecide) && !static_refuse_q &&
+      !pending_q[commit_index] && !(started_q && (late_hi_lt_q || (late_hi_eq_q && late_lo_le_q)));
+  assign commit_done = (commit_state_q == CommitDecide);
+  assign commit_refused = !commit_accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_state_q <= CommitIdle;
+      late_hi_lt_q <= 1'b0;
+      late_hi_eq_q <= 1'b0;
+      late_lo_le_q <= 1'b0;
+      due_lo_eq_q <= 1'b0;
+      due_hi_eq_q <= 1'b0;
+      static_refuse_q <= 1'b0;
+    end else begin
+      case (commit_state_q)
+        CommitIdle: begin
+          if (commit_valid) begin
+            commit_state_q <= CommitCompare;
+          end
+        end
+        CommitCompare: begin
+          late_hi_lt_q <= stg_start[BlockW-1:32] < round_q[BlockW-1:32];
+          late_hi_eq_q <= stg_start[BlockW-1:32] == round_q[BlockW-1:32];
+          late_lo_le_q <= stg_start[31:0] <= round_q[31:0];
+          due_lo_eq_q <= stg_start[31:0] == next_round_q[31:0];
+          due_hi_eq_q <= stg_start[BlockW-1:32] == next_round_q[BlockW-1:32];
+          static_refuse_q <= static_refuse;
+          if (!scan_busy_q) begin
+            commit_state_q <= CommitDecide;
+          end
+        end
+        CommitDecide: commit_state_q <= CommitIdle;
+        default: commit_state_q <= CommitIdle;
+      endcase
+    end
+  end
+
+  // config store
+  logic       cfg_en;
+  logic       cfg_we;
+  channel_t   cfg_addr;
+  stage_cfg_t cfg_rdata;
+  logic       inst_go;
+
+  assign cfg_en   = commit_accept || inst_go;
+  assign cfg_we   = commit_accept;
+  assign cfg_addr = commit_accept ? commit_index : inst_chan_q;
+
+  hwk_ram_sp #(
+      .Depth(NumChannels),
+      .Width(StageCfgW)
+  ) u_cfg_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (cfg_en),
+      .we_i   (cfg_we),
+      .addr_i (cfg_addr),
+      .wdata_i(stg_cfg),
+      .rdata_o(cfg_rdata)
+  );
+
+  // install
+  generation_t inst_gen_q;
+  logic        inst_clear;
+  logic        inst_quiet;
+
+  assign inst_quiet = be_idle_i && (count_q[inst_chan_q] == '0) && (wb_pending_q == '0) && (!is_l1(
+      inst_chan_q
+  ) || count_q[inst_chan_q+channel_t'(NumL1Channels)] == '0);
+  assign inst_go = (round_state_q == InstWait) && inst_quiet && (commit_state_q != CommitDecide);
+  assign inst_req = (round_state_q == InstWrite);
+  assign inst_clear = inst_req && inst_done;
+  // install images
+  // aiding applies to l2 channels only, so the enable is cleared on an l1 install
+  always_comb begin
+    staged_code_t code;
+    inst_ctl = '0;
+    inst_ctl.hold = cfg_rdata.hold;
+    inst_ctl.gen = inst_gen_q;
+    inst_ctl.mode = cfg_rdata.mode;
+    inst_ctl.prn = cfg_rdata.prn;
+    inst_ctl.coef_set = cfg_rdata.coef_set;
+    inst_ctl.early_spacing = cfg_rdata.early_spacing;
+    inst_ctl.very_early_spacing = cfg_rdata.very_early_spacing;
+    inst_ctl.cur.carr_rate = cfg_rdata.carr_rate;
+    inst_ctl.cur.code_rate = cfg_rdata.code_rate;
+    inst_ctl.cur.aid_en = cfg_rdata.aid_en && !is_l1(inst_chan_q);
+    inst_ctl.cur.int_len = cfg_rdata.int_len;
+    inst_ctl.cm_reset = cfg_rdata.cm_reset;
+    inst_ctl.cl_reset = cfg_rdata.cl_reset;
+
+    code.state_a = cfg_rdata.code_a;
+    code.state_b = cfg_rdata.code_b;
+    inst_dyn = '0;
+    inst_dyn.fresh = 1'b1;
+    inst_dyn.nco.carr_int = cfg_rdata.carr_int;
+    inst_dyn.nco.carr_frac = cfg_rdata.carr_frac;
+    inst_dyn.nco.code_period = cfg_rdata.code_period;
+    inst_dyn.nco.code_chip = cfg_rdata.code_chip;
+    inst_dyn.nco.code_frac = cfg_rdata.code_frac;
+    inst_dyn.code_gen = CodeGenW'(code);
+  end
+
+  assign install_valid_o = (round_state_q == InstOffer);
+  assign install_o.chan  = inst_chan_q;
+  assign install_o.gen   = inst_gen_q;
+  assign install_o.block = next_round_q[BlockTagW-1:0];
+  assign install_o.ctl   = inst_ctl;
+
+  // round sequence
+  logic round_done;
+  logic pf_overrun;
+  logic visit_hs;
+
+  assign visit_hs = visit_valid_o && visit_ready_i;
+  assign round_done = (pf_state_q == PfIdle) && (todo_q == '0) && !marker_due_q && !visit_valid_o &&
+      (wb_pending_q == '0) && !wb_busy;
+  assign round_advance = (round_state_q == RoundWait) && !scan_busy_q && (due_q == '0) &&
+      block_done_q && (commit_state_q == CommitIdle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_state_q <= RoundWait;
+      round_q <= '0;
+      next_round_q <= '0;
+      started_q <= 1'b0;
+      settle_q <= '0;
+      round_epoch_q <= 1'b0;
+      round_offset_q <= '0;
+      epoch_take_q <= 1'b0;
+      inst_chan_q <= '0;
+      inst_gen_q <= '0;
+    end else begin
+      epoch_take_q <= 1'b0;
+      case (round_state_q)
+        RoundWait: begin
+          if (!scan_busy_q && due_q != '0) begin
+            round_state_q <= InstPick;
+          end else if (round_advance) begin
+            round_q <= next_round_q;
+            next_round_q <= next_round_q + 1'b1;
+            started_q <= 1'b1;
+            settle_q <= 2'(SettleCycles);
+            round_state_q <= RoundSettle;
+          end
+        end
+        RoundSettle: begin
+          settle_q <= settle_q - 1'b1;
+          if (settle_q == 2'd1) begin
+            round_state_q <= RoundEpoch;
+          end
+        end
+        RoundEpoch: begin
+          round_epoch_q  <= epoch_seen_q && epoch_hit_lo_q && epoch_hit_hi_q;
+          round_offset_q <= epoch_offset_q;
+          epoch_take_q   <= epoch_seen_q && epoch_hit_lo_q && epoch_hit_hi_q;
+          round_state_q  <= RoundRun;
+        end
+        RoundRun: begin
+          if (round_done) begin
+            round_state_q <= RoundWait;
+          end
+        end
+        InstPick: begin
+          inst_chan_q   <= lowest_channel(due_q);
+          round_state_q <= InstWait;
+        end
+        InstWait: begin
+          inst_gen_q <= gen_q[inst_chan_q] + 1'b1;
+          if (inst_go) begin
+            round_state_q <= InstWrite;
+          end
+        end
+        InstWrite: begin
+          if (inst_done) begin
+            round_state_q <= InstOffer;
+          end
+        end
+        InstOffer: begin
+          if (install_ready_i) begin
+            settle_q <= 2'(SettleCycles);
+            round_state_q <= InstSettle;
+          end
+        end
+        InstSettle: begin
+          settle_q <= settle_q - 1'b1;
+          if (settle_q == 2'd1) begin
+            round_state_q <= InstIdle;
+          end
+        end
+        InstIdle: begin
+          if (be_idle_i) begin
+            round_state_q <= RoundWait;
+          end
+        end
+        default: round_state_q <= RoundWait;
+      endcase
+    end
+  end
+
+  // prefetch and visit
+  logic visit_valid_q;
+  logic visit_marker_q;
+  channel_t visit_chan_q;
+  logic pf_start;
+  logic pf_clear;
+
+  assign pf_start = (round_state_q == RoundRun) && (pf_state_q == PfIdle) && !visit_valid_q &&
+      (todo_q != '0);
+  assign pf_overrun = (pf_state_q == PfCheck) && overrun_now_q;
+  assign pf_req = (pf_state_q == PfRead);
+  assign pf_clear = pf_req && pf_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_state_q <= PfIdle;
+      pf_chan_q <= '0;
+      visit_valid_q <= 1'b0;
+      visit_marker_q <= 1'b0;
+      visit_chan_q <= '0;
+      marker_due_q <= 1'b0;
+    end else begin
+      if (round_state_q == RoundEpoch) begin
+        marker_due_q <= epoch_seen_q && epoch_hit_lo_q && epoch_hit_hi_q;
+      end
+
+      case (pf_state_q)
+        PfIdle: begin
+          if (pf_start) begin
+            pf_chan_q  <= lowest_channel(todo_q);
+            pf_state_q <= PfWait;
+          end else if ((round_state_q == RoundRun) && !visit_valid_q && (todo_q == '0) &&
+                       marker_due_q) begin
+            marker_due_q   <= 1'b0;
+            visit_valid_q  <= 1'b1;
+            visit_marker_q <= 1'b1;
+            visit_chan_q   <= '0;
+          end
+        end
+        PfWait: begin
+          if (count_q[pf_chan_q] == '0 && !wb_pending_q[pf_chan_q]) begin
+            pf_state_q <= PfCheck;
+          end
+        end
+        PfCheck: pf_state_q <= overrun_now_q ? PfIdle : PfRead;
+        PfRead: begin
+          if (pf_done) begin
+            visit_valid_q <= 1'b1;
+            visit_marker_q <= 1'b0;
+            visit_chan_q <= pf_chan_q;
+            pf_state_q <= PfIdle;
+          end
+        end
+        default: pf_state_q <= PfIdle;
+      endcase
+
+      if (visit_hs) begin
+        visit_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign visit_valid_o = visit_valid_q;
+  assign visit_o.marker = visit_marker_q;
+  assign visit_o.chan = visit_chan_q;
+  assign visit_o.block = round_q;
+  assign visit_o.epoch_valid = round_epoch_q;
+  assign visit_o.epoch_offset = round_offset_q;
+  assign visit_o.snap_valid = 1'b0;
+  assign visit_o.snap_offset = '0;
+  assign visit_o.ctl = pf_ctl;
+  assign visit_o.dyn = pf_dyn;
+
+  // per-channel bookkeeping
+  logic     wb_hs;
+  channel_t wb_partner;
+  channel_t release_partner;
+  logic     irq_overrun_q;
+  logic     irq_refused_q;
+
+  assign wb_hs = wb_valid_i && wb_ready_o;
+  assign wb_partner = wb_i.chan + channel_t'(NumL1Channels);
+  assign release_partner = release_chan_i + channel_t'(NumL1Channels);
+
+  // an l1 dump also counts against its l2 channel
+  channel_mask_t count_inc;
+  channel_mask_t count_dec;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      count_inc[c] = wb_hs && wb_i.dumped &&
+          ((wb_i.chan == channel_t'(c)) || (is_l1(wb_i.chan) && wb_partner == channel_t'(c)));
+      count_dec[c] = release_valid_i &&
+          ((release_chan_i == channel_t'(c)) ||
+           (is_l1(release_chan_i) && release_partner == channel_t'(c)));
+    end
+  end
+
+  always_comb begin
+    overrun_set = '0;
+    if (pf_overrun) begin
+      overrun_set[pf_chan_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        mode_q[c] <= ModeOff;
+      end
+      gen_q <= '0;
+      count_q <= '0;
+      start_q <= '0;
+      halted_q <= '0;
+      pending_q <= '0;
+      due_q <= '0;
+      wb_pending_q <= '0;
+      todo_q <= '0;
+      visited_q <= '0;
+      irq_overrun_q <= 1'b0;
+      irq_refused_q <= 1'b0;
+    end else begin
+      irq_overrun_q <= pf_overrun;
+      irq_refused_q <= commit_done && commit_refused;
+
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        if (count_inc[c] && !count_dec[c]) begin
+          count_q[c] <= count_q[c] + inflight_t'(1);
+        end else if (count_dec[c] && !count_inc[c]) begin
+          count_q[c] <= count_q[c] - inflight_t'(1);
+        end
+      end
+
+      if (round_state_q == RoundEpoch) begin
+        todo_q <= active;
+        visited_q <= '0;
+      end
+      if (pf_overrun) begin
+        halted_q[pf_chan_q] <= 1'b1;
+        todo_q[pf_chan_q]   <= 1'b0;
+      end
+      if (pf_clear) begin
+        todo_q[pf_chan_q] <= 1'b0;
+        visited_q[pf_chan_q] <= 1'b1;
+      end
+
+      if (visit_hs && !visit_marker_q) begin
+        wb_pending_q[visit_chan_q] <= 1'b1;
+      end
+      // a write-back of an older generation must not release the visit now in flight
+      if (wb_hs && wb_i.gen == gen_q[wb_i.chan]) begin
+        wb_pending_q[wb_i.chan] <= 1'b0;
+      end
+
+      if (scan_check_q) begin
+        due_q[scan_check_index_q] <= scan_pending_q && scan_lo_eq_q && scan_hi_eq_q;
+      end
+      if (commit_accept) begin
+        pending_q[commit_index] <= 1'b1;
+        start_q[commit_index] <= stg_start;
+        due_q[commit_index] <= due_lo_eq_q && due_hi_eq_q;
+      end
+      if (inst_clear) begin
+        gen_q[inst_chan_q] <= inst_gen_q;
+        mode_q[inst_chan_q] <= cfg_rdata.mode;
+        halted_q[inst_chan_q] <= 1'b0;
+        pending_q[inst_chan_q] <= 1'b0;
+        due_q[inst_chan_q] <= 1'b0;
+      end
+    end
+  end
+
+  assign epoch_take_o = epoch_take_q;
+  assign round_o = round_q;
+  assign chan_mode_o = mode_q;
+  assign chan_gen_o = gen_q;
+  assign irq_overrun_o = irq_overrun_q;
+  assign irq_commit_refused_o = irq_refused_q;
+
+  // interlock checks
+  channel_t wb_chan;
+  assign wb_chan = wb_i.chan;
+
+  // a release can overtake the write-back that carries its dump, so a count may dip below zero
+  // while that write-back is still owed, and any other release at zero is an underflow
+  `HWK_ASSERT(release_underflow_a, release_valid_i |-> $signed(count_q[release_chan_i])
+                                   > 0 || wb_pending_q[release_chan_i], clk_i, rst_ni)
+  `HWK_ASSERT(release_partner_underflow_a, release_valid_i && is_l1(release_chan_i) |-> $signed
+                                           (count_q[release_partner])
+                                           > 0 || wb_pending_q[release_chan_i], clk_i, rst_ni)
+  `HWK_ASSERT(count_overflow_a, wb_hs && wb_i.dumped |-> $signed(count_q[wb_chan]) < 2, clk_i,
+              rst_ni)
+  `HWK_ASSERT(prefetch_guard_a, pf_req |-> count_q[pf_chan_q] == '0 && !wb_pending_q[pf_chan_q],
+              clk_i, rst_ni)
+  `HWK_ASSERT(visit_once_a, pf_clear |-> !visited_q[pf_chan_q], clk_i, rst_ni)
+  `HWK_ASSERT(round_order_a, round_advance && started_q |=> round_q == $past(round_q) + 1'b1,
+              clk_i, rst_ni)
+  `HWK_ASSERT(
+      install_quiet_a,
+      inst_req |-> count_q[inst_chan_q] == '0 && wb_pending_q == '0 && !visit_valid_q && (!is_l1(
+      inst_chan_q) || count_q[inst_chan_q+channel_t'(NumL1Channels)] == '0), clk_i, rst_ni)
+  `HWK_ASSERT(visit_hold_a, visit_valid_o && !visit_ready_i |=> visit_valid_o && $stable(visit_o),
+              clk_i, rst_ni)
+  `HWK_ASSERT(install_hold_a, install_valid_o && !install_ready_i |=> install_valid_o && $stable
+                              (install_o), clk_i, rst_ni)
+  `HWK_ASSERT(wb_expected_a, wb_hs |-> wb_pending_q[wb_chan] || wb_i.gen != gen_q[wb_chan], clk_i,
+              rst_ni)
+  `HWK_ASSERT_KNOWN(outputs_known_a, {visit_valid_o, install_valid_o, epoch_take_o, irq_overrun_o,
+                                      irq_commit_refused_o, round_o}, clk_i, rst_ni)
 
 endmodule

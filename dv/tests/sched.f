@@ -1,0 +1,3 @@
+-f ${HWK_ROOT}/rtl/common/common.f
+-f ${HWK_ROOT}/rtl/sched/sched.f
+${HWK_ROOT}/dv/unit/sched/tb_sched.sv

@@ -1,0 +1,335 @@
+`include "hwk_assert.svh"
+
+module hwk_sched_ctx
+  import hwk_pkg::*;
+  import hwk_sched_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  generation_t [NumChannels-1:0] chan_gen_i,
+    input  logic                          pf_req_i,
+    input  channel_t                      pf_chan_i,
+    output logic                          pf_done_o,
+    output ctl_ctx_t                      pf_ctl_o,
+    output dyn_ctx_t                      pf_dyn_o,
+    input  logic                          inst_req_i,
+    input  channel_t                      inst_chan_i,
+    input  ctl_ctx_t                      inst_ctl_i,
+    input  dyn_ctx_t                      inst_dyn_i,
+    output logic                          inst_done_o,
+    input  logic                          wb_valid_i,
+    output logic                          wb_ready_o,
+    input  writeback_t                    wb_i,
+    input  logic                          ctl_rd_valid_i,
+    output logic                          ctl_rd_ready_o,
+    input  channel_t                      ctl_rd_chan_i,
+    output logic                          ctl_rd_rsp_valid_o,
+    output ctl_ctx_t                      ctl_rd_rsp_o,
+    input  logic                          ctl_wr_valid_i,
+    output logic                          ctl_wr_ready_o,
+    input  ctl_write_t                    ctl_wr_i,
+    output logic                          wb_busy_o
+);
+
+  typedef enum logic [2:0] {
+    CtlIdle,
+    CtlInstall,
+    CtlPrefetch,
+    CtlBackWrite,
+    CtlBackRead
+  } ctl_job_e;
+
+  typedef enum logic [1:0] {
+    DynIdle,
+    DynInstall,
+    DynPrefetch,
+    DynWriteBack
+  } dyn_job_e;
+
+  localparam int unsigned BeatW = 3;
+
+  typedef logic [BeatW-1:0] beat_t;
+
+  // job completion flags
+  logic pf_ctl_done_q;
+  logic pf_dyn_done_q;
+  logic inst_ctl_done_q;
+  logic inst_dyn_done_q;
+
+  assign pf_done_o   = pf_ctl_done_q && pf_dyn_done_q;
+  assign inst_done_o = inst_ctl_done_q && inst_dyn_done_q;
+
+  // control context port
+  ctl_job_e                 ctl_job_q;
+  beat_t                    ctl_beat_q;
+  channel_t                 ctl_chan_q;
+  logic                     ctl_drop_q;
+  ctx_word_t                ctl_first_q;
+  ctl_ctx_t                 pf_ctl_q;
+  logic                     ctl_en;
+  logic                     ctl_we;
+  logic      [CtlAddrW-1:0] ctl_addr;
+  ctx_word_t                ctl_wdata;
+  ctx_word_t                ctl_rdata;
+  ctl_job_e                 ctl_grant;
+  logic                     ctl_last;
+
+  always_comb begin
+    ctl_grant = CtlIdle;
+    if (ctl_job_q == CtlIdle) begin
+      if (inst_req_i && !inst_ctl_done_q) begin
+        ctl_grant = CtlInstall;
+      end else if (pf_req_i && !pf_ctl_done_q) begin
+        ctl_grant = CtlPrefetch;
+      end else if (ctl_wr_valid_i) begin
+        ctl_grant = CtlBackWrite;
+      end else if (ctl_rd_valid_i) begin
+        ctl_grant = CtlBackRead;
+      end
+    end
+  end
+
+  always_comb begin
+    ctl_en = 1'b0;
+    ctl_we = 1'b0;
+    ctl_wdata = '0;
+    ctl_last = 1'b0;
+    case (ctl_job_q)
+      CtlInstall: begin
+        ctl_en = 1'b1;
+        ctl_we = 1'b1;
+        ctl_wdata = inst_ctl_i[32'(ctl_beat_q[0])*CtxWordW+:CtxWordW];
+        ctl_last = (ctl_beat_q == beat_t'(CtlWords - 1));
+      end
+      CtlPrefetch, CtlBackRead: begin
+        ctl_en   = (32'(ctl_beat_q) < CtlWords);
+        ctl_last = (ctl_beat_q == beat_t'(CtlWords));
+      end
+      CtlBackWrite: begin
+        ctl_en = !ctl_drop_q;
+        ctl_we = 1'b1;
+        ctl_wdata = ctl_wr_i.ctl[32'(ctl_beat_q[0])*CtxWordW+:CtxWordW];
+        ctl_last = (ctl_beat_q == beat_t'(CtlWords - 1));
+      end
+      CtlIdle: ;
+      default: ;
+    endcase
+    ctl_addr = {ctl_chan_q, ctl_beat_q[0]};
+  end
+
+  assign ctl_wr_ready_o = (ctl_job_q == CtlBackWrite) && ctl_last;
+  assign ctl_rd_ready_o = (ctl_grant == CtlBackRead);
+  assign ctl_rd_rsp_valid_o = (ctl_job_q == CtlBackRead) && ctl_last;
+  assign ctl_rd_rsp_o = {ctl_rdata, ctl_first_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_job_q <= CtlIdle;
+      ctl_beat_q <= '0;
+      ctl_chan_q <= '0;
+      ctl_drop_q <= 1'b0;
+      pf_ctl_done_q <= 1'b0;
+      inst_ctl_done_q <= 1'b0;
+    end else begin
+      if (ctl_job_q == CtlIdle) begin
+        ctl_job_q  <= ctl_grant;
+        ctl_beat_q <= '0;
+        case (ctl_grant)
+          CtlInstall: ctl_chan_q <= inst_chan_i;
+          CtlPrefetch: ctl_chan_q <= pf_chan_i;
+          CtlBackWrite: begin
+            ctl_chan_q <= ctl_wr_i.chan;
+            ctl_drop_q <= (ctl_wr_i.gen != chan_gen_i[ctl_wr_i.chan]);
+          end
+          CtlBackRead: ctl_chan_q <= ctl_rd_chan_i;
+          CtlIdle: ;
+          default: ;
+        endcase
+      end else if (ctl_last) begin
+        ctl_job_q <= CtlIdle;
+      end else begin
+        ctl_beat_q <= ctl_beat_q + 1'b1;
+      end
+
+      if (pf_done_o) begin
+        pf_ctl_done_q <= 1'b0;
+      end else if (ctl_job_q == CtlPrefetch && ctl_last) begin
+        pf_ctl_done_q <= 1'b1;
+      end
+
+      if (inst_done_o) begin
+        inst_ctl_done_q <= 1'b0;
+      end else if (ctl_job_q == CtlInstall && ctl_last) begin
+        inst_ctl_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // read data capture
+  always_ff @(posedge clk_i) begin
+    if ((ctl_job_q == CtlPrefetch || ctl_job_q == CtlBackRead) && ctl_beat_q == beat_t'(1)) begin
+      ctl_first_q <= ctl_rdata;
+    end
+    if (ctl_job_q == CtlPrefetch && ctl_last) begin
+      pf_ctl_q <= {ctl_rdata, ctl_first_q};
+    end
+  end
+
+  hwk_ram_sp #(
+      .Depth(NumChannels * CtlWords),
+      .Width(CtxWordW)
+  ) u_ctl_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (ctl_en),
+      .we_i   (ctl_we),
+      .addr_i (ctl_addr),
+      .wdata_i(ctl_wdata),
+      .rdata_o(ctl_rdata)
+  );
+
+  // dynamic context port
+  dyn_job_e                 dyn_job_q;
+  beat_t                    dyn_beat_q;
+  channel_t                 dyn_chan_q;
+  logic                     dyn_drop_q;
+  dyn_ctx_t                 pf_dyn_q;
+  logic                     dyn_en;
+  logic                     dyn_we;
+  logic      [DynAddrW-1:0] dyn_addr;
+  ctx_word_t                dyn_wdata;
+  ctx_word_t                dyn_rdata;
+  dyn_job_e                 dyn_grant;
+  logic                     dyn_last;
+  logic      [         1:0] dyn_word;
+
+  assign dyn_word = dyn_beat_q[1:0];
+
+  always_comb begin
+    dyn_grant = DynIdle;
+    if (dyn_job_q == DynIdle) begin
+      if (inst_req_i && !inst_dyn_done_q) begin
+        dyn_grant = DynInstall;
+      end else if (pf_req_i && !pf_dyn_done_q) begin
+        dyn_grant = DynPrefetch;
+      end else if (wb_valid_i) begin
+        dyn_grant = DynWriteBack;
+      end
+    end
+  end
+
+  always_comb begin
+    dyn_en = 1'b0;
+    dyn_we = 1'b0;
+    dyn_wdata = '0;
+    dyn_last = 1'b0;
+    case (dyn_job_q)
+      DynInstall: begin
+        dyn_en = 1'b1;
+        dyn_we = 1'b1;
+        dyn_wdata = inst_dyn_i[32'(dyn_word)*CtxWordW+:CtxWordW];
+        dyn_last = (dyn_beat_q == beat_t'(DynWords - 1));
+      end
+      DynPrefetch: begin
+        dyn_en   = (32'(dyn_beat_q) < DynWords);
+        dyn_last = (dyn_beat_q == beat_t'(DynWords));
+      end
+      DynWriteBack: begin
+        dyn_en = !dyn_drop_q;
+        dyn_we = 1'b1;
+        dyn_wdata = wb_i.dyn[32'(dyn_word)*CtxWordW+:CtxWordW];
+        dyn_last = (dyn_beat_q == beat_t'(DynWords - 1));
+      end
+      DynIdle: ;
+      default: ;
+    endcase
+    dyn_addr = {dyn_chan_q, dyn_word};
+  end
+
+  assign wb_ready_o = (dyn_job_q == DynWriteBack) && dyn_last;
+  assign wb_busy_o  = (dyn_job_q == DynWriteBack);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dyn_job_q <= DynIdle;
+      dyn_beat_q <= '0;
+      dyn_chan_q <= '0;
+      dyn_drop_q <= 1'b0;
+      pf_dyn_done_q <= 1'b0;
+      inst_dyn_done_q <= 1'b0;
+    end else begin
+      if (dyn_job_q == DynIdle) begin
+        dyn_job_q  <= dyn_grant;
+        dyn_beat_q <= '0;
+        case (dyn_grant)
+          DynInstall: dyn_chan_q <= inst_chan_i;
+          DynPrefetch: dyn_chan_q <= pf_chan_i;
+          DynWriteBack: begin
+            dyn_chan_q <= wb_i.chan;
+            dyn_drop_q <= (wb_i.gen != chan_gen_i[wb_i.chan]);
+          end
+          DynIdle: ;
+          default: ;
+        endcase
+      end else if (dyn_last) begin
+        dyn_job_q <= DynIdle;
+      end else begin
+        dyn_beat_q <= dyn_beat_q + 1'b1;
+      end
+
+      if (pf_done_o) begin
+        pf_dyn_done_q <= 1'b0;
+      end else if (dyn_job_q == DynPrefetch && dyn_last) begin
+        pf_dyn_done_q <= 1'b1;
+      end
+
+      if (inst_done_o) begin
+        inst_dyn_done_q <= 1'b0;
+      end else if (dyn_job_q == DynInstall && dyn_last) begin
+        inst_dyn_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // words land one cycle after their read
+  logic [1:0] dyn_landing;
+
+  assign dyn_landing = dyn_word - 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (dyn_job_q == DynPrefetch && dyn_beat_q != '0) begin
+      pf_dyn_q[32'(dyn_landing)*CtxWordW+:CtxWordW] <= dyn_rdata;
+    end
+  end
+
+  hwk_ram_sp #(
+      .Depth(NumChannels * DynWords),
+      .Width(CtxWordW)
+  ) u_dyn_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (dyn_en),
+      .we_i   (dyn_we),
+      .addr_i (dyn_addr),
+      .wdata_i(dyn_wdata),
+      .rdata_o(dyn_rdata)
+  );
+
+  assign pf_ctl_o = pf_ctl_q;
+  assign pf_dyn_o = pf_dyn_q;
+
+  `HWK_ASSERT(wb_chan_range_a, wb_valid_i |-> (32'(wb_i.chan) < NumChannels), clk_i, rst_ni)
+  `HWK_ASSERT(wr_chan_range_a, ctl_wr_valid_i |-> (32'(ctl_wr_i.chan) < NumChannels), clk_i, rst_ni)
+  `HWK_ASSERT(rd_chan_range_a, ctl_rd_valid_i |-> (32'(ctl_rd_chan_i) < NumChannels), clk_i, rst_ni)
+  `HWK_ASSERT(wb_hold_a, wb_valid_i && !wb_ready_o |=> wb_valid_i && $stable(wb_i), clk_i, rst_ni)
+  `HWK_ASSERT(wr_hold_a, ctl_wr_valid_i && !ctl_wr_ready_o |=> ctl_wr_valid_i && $stable(ctl_wr_i),
+              clk_i, rst_ni)
+  `HWK_ASSERT(rd_hold_a, ctl_rd_valid_i && !ctl_rd_ready_o |=> ctl_rd_valid_i && $stable
+                         (ctl_rd_chan_i), clk_i, rst_ni)
+  `HWK_ASSERT(pf_hold_a, pf_req_i && !pf_done_o |=> pf_req_i && $stable(pf_chan_i), clk_i, rst_ni)
+  `HWK_ASSERT(inst_hold_a, inst_req_i && !inst_done_o |=> inst_req_i && $stable(inst_chan_i),
+              clk_i, rst_ni)
+  `HWK_ASSERT_KNOWN(ready_known_a, {wb_ready_o, ctl_wr_ready_o, ctl_rd_ready_o, ctl_rd_rsp_valid_o
+                    }, clk_i, rst_ni)
+
+endmodule
