@@ -39,9 +39,15 @@ SKIP = re.compile(r"^\s*(//|`|import|input|output|localparam|parameter|typedef|m
 def candidates(unit):
     rows = []
     for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
-        if path.name.endswith("_pkg.sv"):
+        if path.name.endswith("_pkg.sv") or "_table" in path.name:
             continue
+        depth = 0
         for number, text in enumerate(path.read_text().splitlines(), start=1):
+            # assertion macros may span lines; none of their lines is design logic
+            if depth > 0 or re.search(r"`HWK_(ASSERT|COVER)", text):
+                depth += text.count("(") - text.count(")")
+                depth = max(depth, 0)
+                continue
             if SKIP.search(text):
                 continue
             body = text.split("//")[0]
@@ -59,12 +65,8 @@ def shuffled(items, seed):
     source = f"hawick-mutants-{seed}"
     joined = "\n".join(str(index) for index in range(len(items))) + "\n"
     out = subprocess.run(
-        ["shuf", f"--random-source=<(yes {source})"], input=joined, capture_output=True, text=True,
-        check=False)
-    if out.returncode != 0:
-        out = subprocess.run(
-            ["bash", "-c", f"shuf --random-source=<(yes {source})"], input=joined, capture_output=True,
-            text=True, check=True)
+        ["bash", "-c", f"shuf --random-source=<(yes {source})"], input=joined, capture_output=True,
+        text=True, check=True)
     return [items[int(line)] for line in out.stdout.split()]
 
 
@@ -73,7 +75,8 @@ def main():
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="1")
-    parser.add_argument("--tests", nargs="+", default=[], help="unit=bench pairs")
+    parser.add_argument("--tests", nargs="+", default=[],
+                        help="file-or-unit=test pairs; a file stem wins over its unit")
     args = parser.parse_args()
 
     tests = dict(pair.split("=", 1) for pair in args.tests)
@@ -95,7 +98,7 @@ def main():
         new_text = re.sub(pattern, replacement, text, count=1)
         lines.append("\t".join([
             f"M{next_id:02d}", unit, path, str(number), kind, name, text.strip(), new_text.strip(),
-            tests.get(unit, "")]) + "\n")
+            tests.get(pathlib.Path(path).stem, tests.get(unit, ""))]) + "\n")
         next_id += 1
 
     with TABLE.open("a" if existing else "w") as handle:

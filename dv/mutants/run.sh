@@ -1,33 +1,26 @@
 #!/usr/bin/env bash
-# applies each enabled mutant of dv/mutants/mutants.tsv to a copy of rtl/ and runs its test
+# applies each enabled row of dv/mutants/mutants.tsv to a copy of rtl/ and runs its test
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build}/mutants
 table=$root/dv/mutants/mutants.tsv
 units_file=$root/dv/mutants/units.txt
 waived_file=$root/dv/mutants/waived.txt
+jobs=${JOBS:-4}
 mkdir -p "$build"
 
 [ -f "$table" ] || { echo "missing $table"; exit 1; }
 [ -f "$units_file" ] || { echo "missing $units_file"; exit 1; }
-enabled=$(grep -vE '^\s*(#|$)' "$units_file" | awk '{print $1}')
 
-killed=0; survived=0; skipped=0; broken=0
-while IFS=$'\t' read -r id unit file line class operator old new test; do
-  [ "$id" = id ] && continue
-  if ! echo "$enabled" | grep -qx "$unit"; then
-    skipped=$((skipped + 1)); continue
-  fi
-  if [ -z "$test" ]; then
-    echo "FAIL $id: no test named"; survived=$((survived + 1)); continue
-  fi
+one() {
+  IFS=$'\t' read -r id unit file line class operator old new test <<< "$1"
   work=$build/$id
   rm -rf "$work"; mkdir -p "$work"
   cp -r "$root/rtl" "$work/rtl"
   ln -s "$root/dv" "$work/dv"
   current=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$current" != "$old" ]; then
-    echo "FAIL $id: line $file:$line no longer reads as the table says"; survived=$((survived + 1)); continue
+    echo "GONE $id: $file:$line no longer reads as the table says"; return
   fi
   python3 - "$work/$file" "$line" "$new" <<'PY'
 import sys
@@ -37,25 +30,38 @@ indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstri
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  bench=${test%%:*}
-  args=${test#*:}; [ "$args" = "$test" ] && args=""
-  mkdir -p "$work/obj"
-  if ! (cd "$work" && HWK_ROOT=$work verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -O2 -j 2 +incdir+$work/rtl/common +incdir+$work/dv/env \
-      -Mdir "$work/obj" -f "$work/dv/tests/$bench.f" --top-module "tb_$bench" -o "$work/sim" \
-      > "$work/build.log" 2>&1) ; then
-    echo "BROKEN $id: does not build ($work/build.log)"; broken=$((broken + 1)); continue
+  bench=${test%% *}
+  args=${test#"$bench"}
+  if ! (cd "$work" && HWK_ROOT=$work verilator --binary --timing --assert -Wno-fatal -Wno-lint \
+      -Wno-style --x-assign unique --x-initial unique -O2 -j 2 +incdir+$work/rtl/common \
+      +incdir+$work/dv/env -Mdir "$work/obj" -f "$work/dv/tests/$bench.f" --top-module "tb_$bench" \
+      -o "$work/sim" > "$work/build.log" 2>&1); then
+    echo "BROKEN $id: does not build ($work/build.log)"; return
   fi
-  HWK_ROOT=$work timeout 600 "$work/sim" +verilator+rand+reset+2 $args > "$work/run.log" 2>&1
+  (cd "$work" && HWK_ROOT=$work timeout 600 "$work/sim" +verilator+rand+reset+2 $args > "$work/run.log" 2>&1)
   rc=$?
-  if [ $rc -ne 0 ] || grep -qE "^TEST FAILED|%Error|Assertion failed|watchdog" "$work/run.log"; then
-    echo "KILLED $id ($unit $class $operator) by $test"; killed=$((killed + 1))
+  if [ $rc -ne 0 ] || grep -qE "^TEST FAILED|%Error|Assertion failed" "$work/run.log" \
+      || ! grep -q "^TEST PASSED" "$work/run.log"; then
+    echo "KILLED $id ($unit $class $operator) by $test"
   elif [ -f "$waived_file" ] && grep -qE "^$id\b" "$waived_file"; then
     echo "WAIVED $id: $(grep -E "^$id\b" "$waived_file")"
   else
-    echo "SURVIVED $id ($unit $file:$line) against $test"; survived=$((survived + 1))
+    echo "SURVIVED $id ($unit $file:$line) against $test"
   fi
-done < "$table"
+}
+export -f one
+export root build waived_file
 
-echo "mutants: $killed killed, $survived survived, $broken broken, $skipped not enabled"
-[ $survived -eq 0 ] && [ $broken -eq 0 ]
+enabled=$(grep -vE '^\s*(#|$)' "$units_file" | awk '{print $1}' | tr '\n' '|')
+tail -n +2 "$table" | awk -F'\t' -v units="|$enabled" 'index(units, "|" $2 "|") > 0' \
+  | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'one "$1"' _ {} | sort > "$build/results.txt"
+cat "$build/results.txt"
+
+killed=$(grep -c '^KILLED' "$build/results.txt")
+survived=$(grep -c '^SURVIVED' "$build/results.txt")
+broken=$(grep -cE '^(BROKEN|GONE)' "$build/results.txt")
+waived=$(grep -c '^WAIVED' "$build/results.txt")
+total=$(tail -n +2 "$table" | wc -l)
+ran=$((killed + survived + broken + waived))
+echo "mutants: $ran of $total rows run, $killed killed, $survived survived, $waived waived, $broken broken or gone"
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$ran" -gt 0 ]
