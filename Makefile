@@ -1,5 +1,5 @@
 export HWK_ROOT := $(CURDIR)
-BUILD := $(HWK_ROOT)/build
+BUILD ?= $(HWK_ROOT)/build
 TOP_F := rtl/hwk_top.f
 VLT := $(sort $(wildcard rtl/lint/*.vlt))
 JOBS ?= 4
@@ -8,9 +8,11 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-sty
 	--x-assign unique --x-initial unique -O2 -j 2 +incdir+$(HWK_ROOT)/rtl/common \
 	+incdir+$(HWK_ROOT)/dv/env
 
-.PHONY: all lint test elab accept mutants clean
+.PHONY: all ci lint test elab accept mutants clean
 
 all: lint test elab
+
+ci: lint elab test mutants
 
 lint:
 	verilator --lint-only -Wall $(VLT) -f $(TOP_F) --top-module hwk_top
@@ -25,10 +27,10 @@ test:
 	JOBS=$(JOBS) BUILD=$(BUILD) dv/run_tests.sh ci
 
 accept:
-	JOBS=$(JOBS) BUILD=$(BUILD) dv/run_tests.sh accept
+	RUN_TIMEOUT=7200 JOBS=$(JOBS) BUILD=$(BUILD) dv/run_tests.sh accept
 
 mutants:
-	BUILD=$(BUILD) dv/mutants/run.sh
+	BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh
 
 # one test bench: make tb TB=name
 tb:
@@ -38,3 +40,15 @@ tb:
 
 clean:
 	rm -rf $(BUILD)
+
+# synthesis with the openroad flow scripts in $(FLOW_HOME), run in build/syn
+.PHONY: synth pnr
+FLOW_MAKE = $(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(HWK_ROOT)/syn/config.mk NUM_CORES=4
+
+synth:
+	mkdir -p $(BUILD)/syn
+	$(FLOW_MAKE) synth
+	$(FLOW_MAKE) RUN_SCRIPT=$(HWK_ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=timing run
+
+pnr: synth
+	$(FLOW_MAKE) finish

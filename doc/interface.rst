@@ -754,7 +754,8 @@ the host clears ``SP_STATUS`` bit 1.
 A FIFO overflow, which can only happen if the core clock is too slow for the
 sample clock, drops the sample pair, sets ``SP_STATUS`` bit 0 and raises
 ``FIFO_OVERFLOW``. It also sets the sample-loss flag, because the sample index
-then no longer names the true instant.
+then no longer names the true instant, but raises only the ``FIFO_OVERFLOW``
+cause.
 
 Measurement
 -----------

@@ -3,17 +3,17 @@
 # each line: <bench> <run name> [plusargs...]
 set -u
 suite=$1
-list=$build/$suite.list
 known=dv/tests/known_issues.list
 jobs=${JOBS:-4}
-build=${BUILD:-build}
+build=$(realpath -m "${BUILD:-build}")
+list=$build/$suite.list
 
 mkdir -p "$build"
 ls dv/tests/$suite/*.list > /dev/null 2>&1 || { echo "no test lists in dv/tests/$suite"; exit 1; }
 cat dv/tests/$suite/*.list > "$list"
 
 benches=$(grep -vE '^\s*(#|$)' "$list" | awk '{print $1}' | sort -u)
-echo "$benches" | xargs -P "$jobs" -I{} sh -c 'make -s tb TB={} >/dev/null 2>&1 || echo "build failed: {}"' | tee "$build/build_failures.txt"
+echo "$benches" | xargs -P "$jobs" -I{} sh -c "make -s tb TB={} BUILD=$build >/dev/null 2>&1 || echo 'build failed: {}'" | tee "$build/build_failures.txt"
 
 run_one() {
   line="$1"
@@ -23,7 +23,7 @@ run_one() {
   if [ ! -x "$BUILD/tests/$bench/sim" ]; then
     echo "FAIL $bench/$name (no binary)"; return
   fi
-  timeout 1200 "$BUILD/tests/$bench/sim" +verilator+rand+reset+2 "$@" > "$log" 2>&1
+  timeout "$RUN_TIMEOUT" "$BUILD/tests/$bench/sim" +verilator+rand+reset+2 "$@" > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -qE "^(TEST FAILED|%Error)" "$log"; then
     echo "PASS $bench/$name"
@@ -33,6 +33,7 @@ run_one() {
 }
 export -f run_one
 export BUILD=$build
+export RUN_TIMEOUT=${RUN_TIMEOUT:-1200}
 
 grep -vE '^\s*(#|$)' "$list" | xargs -P "$jobs" -I{} bash -c 'run_one "{}"' > "$build/results_$suite.txt"
 sort "$build/results_$suite.txt"

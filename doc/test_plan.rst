@@ -1,0 +1,114 @@
+Test plan
+=========
+
+Every bench is self-checking and takes its seed from ``+seed=N``. Expected
+values come from the transaction-level reference model in ``dv/env`` (the
+channel model ``hwk_model_pkg`` and the back-end model ``hwk_model_be_pkg``),
+from a per-sample model written in the bench from the specification, or from
+exact integer arithmetic in the bench. Every run has a cycle watchdog, runs
+from random initial state (``+verilator+rand+reset+2``) with assertions on,
+and passes only when it prints ``TEST PASSED`` and exits with zero. The CI
+runs are listed in ``dv/tests/ci/*.list`` and the long runs in
+``dv/tests/accept/*.list``.
+
+Benches
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bench
+     - Device under test
+     - What it checks
+   * - ``tb_top``
+     - ``hwk_top``
+     - Registers and SLVERR cases, a C/A channel started at a chosen block in
+       open loop against the channel model (dumps, tokens and latches bit for
+       bit), the phase-sum invariant with one and two channels at a fast
+       sample clock, a code epoch, bit edge and measurement epoch on one
+       sample at a block boundary, Doppler crossing zero, engine time with 40
+       channels at the true clock ratio, overrun with too many channels, a
+       commit for a future block on a tracking channel with late and double
+       commits refused, records in a host ring through an AXI slave with
+       backpressure and error responses, a full ring, resets of each domain
+       in mid-traffic with an access in the first cycle after each, and FIFO
+       overflow
+   * - ``tb_loops``
+     - ``hwk_top``
+     - Closed-loop C/A tracking against the channel and back-end models,
+       pull-in, lock, bit synchronization and the slip flag on a phase step
+   * - ``tb_corr``
+     - ``hwk_corr_top``
+     - Random visits of several channels on both bands against the channel
+       model, dumps at every offset, coincident events, pending and current
+       updates, one-time steps, aiding wraps, CL search and verify loads,
+       backpressure, ring gaps and resets
+   * - ``tb_corr_smoke``
+     - ``hwk_corr_top``
+     - Directed dumps at offsets 0, 1, 254 and 255, constant input, back-to-back
+       visits and their idle cycles
+   * - ``tb_sched``
+     - ``hwk_sched_top``
+     - Visit order, the interlock, commits and installs with refusals, ring
+       overrun
+   * - ``tb_be_model``
+     - ``hwk_be_top``
+     - Every control write, lock input and output, and epoch field against
+       the back-end model
+   * - ``tb_be_smoke``, ``tb_be_lock``
+     - ``hwk_be_top``
+     - Loop arithmetic, installs with aiding on and off, hold, stale entries,
+       dump bursts and reset
+   * - ``tb_disc_cordic``, ``tb_disc_quot``, ``tb_loop_aid``
+     - CORDIC, divider, 60/77 split
+     - Bit-exact against the document's arithmetic and error bounds against
+       real-number functions
+   * - ``tb_lock``
+     - ``hwk_lock_top``
+     - Lock indicators, C/N0 against an independent computation, bit sync
+       bins, slips
+   * - ``tb_sp``
+     - ``hwk_sp_top``
+     - Ring contents and streams at clock ratios from 4 upward, overflow,
+       histograms, each reset alone
+   * - ``tb_code``
+     - code generators
+     - First chips of PRN 1 to 37, CM and CL initial and end states, CL
+       rollover by jump-ahead (IS-GPS-200, Tables 3-Ia, 3-IIa and 3-IIb)
+   * - ``tb_regs``
+     - ``hwk_regs_top``
+     - AXI4-Lite timing, decode, SLVERR, interrupt status races
+   * - ``tb_meas``, ``tb_dma``
+     - ``hwk_meas_top``, ``hwk_dma_top``
+     - Record sets and the view, epoch scheduling and refusals, ring
+       pointers, full ring and FIFO, error responses, reset under traffic
+
+Cases not yet covered
+---------------------
+
+The following cases are planned and have no test because the logic they
+need is not built. They are also in the README's known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Test to write
+   * - Noncoherent sums across frame exponents
+     - Two milliseconds of equal signal power whose wiped-off frame peaks lie
+       on both sides of a power of two must add with equal weight.
+   * - Snapshot release
+     - A capture repeated without a search, and a CM search after an L1 search
+       on one snapshot, with the release command refused while a search runs.
+   * - Capture and epoch on one sample
+     - Snapshot and epoch latches in one block, and a CM window taken from the
+       L1 latch with epochs at 100 Hz.
+   * - FFT error vector magnitude
+     - Against NumPy spectra at three input levels spanning 24 dB.
+   * - CL handover
+     - Correct phase found at every CL phase class, including 74, at 38 dB-Hz.
+   * - Aiding mid-track
+     - Aiding switched on and off and the L1 channel reassigned, with the
+       60/77 invariant checked on every sample.
