@@ -239,10 +239,25 @@ module hwk_dma_top
   assign m_axi_wvalid_o = entry_valid_q[w_ptr_q] && entry_aw_done_q[w_ptr_q];
 
   // responses, one id per ring
+  // the response is registered at the port, because the port's input delay leaves no room for
+  // the ring's drop and index logic in the same cycle; bready stays high, so nothing is lost
+  logic [NumRings-1:0] b_valid_q;
+  logic                b_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= '0;
+      b_error_q <= 1'b0;
+    end else begin
+      b_valid_q[RingMeas] <= m_axi_bvalid_i && bready_q && (m_axi_bid_i == AxiIdW'(RingMeas));
+      b_valid_q[RingAcq] <= m_axi_bvalid_i && bready_q && (m_axi_bid_i == AxiIdW'(RingAcq));
+      b_error_q <= m_axi_bresp_i[1];
+    end
+  end
+
   assign m_axi_bready_o = bready_q;
-  assign b_error = m_axi_bresp_i[1];
-  assign b_valid[RingMeas] = m_axi_bvalid_i && bready_q && (m_axi_bid_i == AxiIdW'(RingMeas));
-  assign b_valid[RingAcq] = m_axi_bvalid_i && bready_q && (m_axi_bid_i == AxiIdW'(RingAcq));
+  assign b_error = b_error_q;
+  assign b_valid = b_valid_q;
 
   // protocol checks
   logic [BeatW-1:0] check_beat_q;
