@@ -1,0 +1,36 @@
+export HWK_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = hwk_top
+export DESIGN_NICKNAME = hwk
+
+# sources
+export VERILOG_FILES = $(shell HWK_ROOT=$(HWK_ROOT) $(HWK_ROOT)/syn/flist.sh $(HWK_ROOT)/rtl/hwk_top.f) \
+                       $(HWK_ROOT)/syn/fakeram_blackbox.sv
+export VERILOG_INCLUDE_DIRS = $(HWK_ROOT)/rtl/common
+export SDC_FILE = $(HWK_ROOT)/syn/constraint.sdc
+export ABC_CLOCK_PERIOD_IN_PS = 1876
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# memory macros
+export HWK_MACROS = fakeram7_64x256 fakeram7_256x32 fakeram_256x64 fakeram7_256x256 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(HWK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HWK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION = 30
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
