@@ -28,9 +28,10 @@ First review
      - missed target
      - Each arm's dither is the bit-reversed low byte of its own chip count,
        centred on zero. The carrier dither stays on the sample index.
-     - Bit-exact replica checks in ``tb_corr`` and the top-level open-loop
-       test. The noise-free bias sweep across sub-sample delays belongs to
-       the loop tests and is not written yet.
+     - Bit-exact replica checks in ``tb_corr`` and ``tb_top``. The noise-free
+       bias sweep across sub-sample delays at zero code Doppler is
+       ``loops/code_bias_low_s6`` and ``loops/code_bias_high_s6`` in
+       ``make accept``.
    * - DR2
      - The host could not know at which round a committed configuration
        would be installed, so a handed-over acquisition result could land up
@@ -39,17 +40,18 @@ First review
      - The staging area carries a start block B and phases at sample 256B.
        Install happens between rounds B-1 and B. A commit for a block that
        has begun is refused with SLVERR.
-     - ``tb_top`` channel start at a chosen block, and the late-commit
-       refusal.
+     - ``top/ca_open`` (start at a chosen block, bit exact) and
+       ``top/recommit`` (late and double commits refused).
    * - DR3
      - An epoch early in a block and a dump later in the same block: the
        record took prompt, lock and C/N0 from after the epoch.
      - data corruption
      - The correlator queues a per-channel epoch token in sample order, and
        the back end copies the record fields when it reaches the token.
-     - Token ordering in ``tb_corr``. The record-level test needs the
-       measurement path at the top level and is listed with the end-to-end
-       tests.
+     - Token ordering in ``tb_corr`` and ``top/events``. Records are
+       compared word for word with the model in ``loops/closed_loop_s1`` and
+       ``top/dma_100hz``. A directed record test with a dump after the epoch
+       in the same block is not written yet.
    * - DR4
      - Snapshot-start and epoch latches shared one slot per channel and
        overwrote each other.
@@ -67,8 +69,9 @@ First review
        flight, a completed write-back and no pending install. The count
        falls only after the last control write, the aiding write included.
        Stale write-backs are dropped by generation.
-     - ``tb_top`` one- and two-channel runs at a fast sample clock, with the
-       phase-sum invariant; ``tb_sched`` interlock checks.
+     - ``top/nco_sum_one`` and ``top/nco_sum_two`` at 4 and 6 core cycles
+       per sample with the phase-sum invariant, and the interlock checks of
+       ``tb_sched``.
    * - DR6
      - CL hypotheses loaded the same state at every CM epoch while the
        received CL phase advances one CM period per period, so 17 of the 75
@@ -131,8 +134,8 @@ Second review
      - The channel keeps being visited with its old configuration through
        round B-1. Context reads are blocked only between the end of round
        B-1 and the install.
-     - ``tb_top`` future-block commit on a tracking channel, and
-       ``tb_sched``.
+     - ``top/recommit`` (future-block commit on a tracking channel, bit
+       exact through B-1 and from B) and ``tb_sched``.
    * - SR3
      - Noncoherent sums aligned each inverse frame by its own exponent and
        ignored the forward frame's normalization, so milliseconds of equal
@@ -161,5 +164,6 @@ Second review
      - The IF must be offset from fs/4 and from zero by more than the
        Doppler range. The specification states the rule and the tests use
        fs/4 + 20 kHz.
-     - The signal generator's default IF. The carrier-error acceptance run
-       needs the loop filters and is not written yet.
+     - The signal generator's IF of 4.112 MHz, and the steady-state carrier
+       error run ``loops/steady_rate5_s4`` in ``make accept``. A run at
+       exactly fs/4 that shows the bias is not written.

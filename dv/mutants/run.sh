@@ -6,6 +6,7 @@ build=${BUILD:-$root/build}/mutants
 table=$root/dv/mutants/mutants.tsv
 units_file=$root/dv/mutants/units.txt
 waived_file=$root/dv/mutants/waived.txt
+equivalent_file=$root/dv/mutants/equivalent.txt
 jobs=${JOBS:-4}
 mkdir -p "$build"
 
@@ -43,6 +44,8 @@ PY
   if [ $rc -ne 0 ] || grep -qE "^TEST FAILED|%Error|Assertion failed" "$work/run.log" \
       || ! grep -q "^TEST PASSED" "$work/run.log"; then
     echo "KILLED $id ($unit $class $operator) by $test"
+  elif [ -f "$equivalent_file" ] && grep -qE "^$id\b" "$equivalent_file"; then
+    echo "EQUIVALENT $id: proved by $(grep -E "^$id\b" "$equivalent_file" | cut -d' ' -f2-)"
   elif [ -f "$waived_file" ] && grep -qE "^$id\b" "$waived_file"; then
     echo "WAIVED $id: $(grep -E "^$id\b" "$waived_file")"
   else
@@ -50,7 +53,7 @@ PY
   fi
 }
 export -f one
-export root build waived_file
+export root build waived_file equivalent_file
 
 enabled=$(grep -vE '^\s*(#|$)' "$units_file" | awk '{print $1}' | tr '\n' '|')
 tail -n +2 "$table" | awk -F'\t' -v units="|$enabled" 'index(units, "|" $2 "|") > 0' \
@@ -61,7 +64,8 @@ killed=$(grep -c '^KILLED' "$build/results.txt")
 survived=$(grep -c '^SURVIVED' "$build/results.txt")
 broken=$(grep -cE '^(BROKEN|GONE)' "$build/results.txt")
 waived=$(grep -c '^WAIVED' "$build/results.txt")
+equivalent=$(grep -c '^EQUIVALENT' "$build/results.txt")
 total=$(tail -n +2 "$table" | wc -l)
-ran=$((killed + survived + broken + waived))
-echo "mutants: $ran of $total rows run, $killed killed, $survived survived, $waived waived, $broken broken or gone"
+ran=$((killed + survived + broken + waived + equivalent))
+echo "mutants: $ran of $total rows run, $killed killed, $survived survived, $equivalent equivalent, $waived waived, $broken broken or gone"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$ran" -gt 0 ]

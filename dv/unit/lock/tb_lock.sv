@@ -703,6 +703,27 @@ module tb_lock;
     return item;
   endfunction
 
+  // full-scale prompts with no shift and no filter smoothing put the filtered powers at their limits
+  task automatic test_extreme();
+    cfg_t want;
+    want = cfg_reset();
+    want.iq_shift = 0;
+    want.pli_shift = 0;
+    set_cfg(want);
+    for (int n = 0; n < 64; n++) begin
+      lock_in_t item;
+      item = random_bits();
+      item.chan = channel_t'(n % 4);
+      item.mode = ModeCa;
+      item.period = period_count_t'(n % 20);
+      item.phase_err = '0;
+      item.code_err = '0;
+      item.prompt.i = (n % 8 < 6) ? AccW'(32'sh8000_0000) : AccW'(32'sh7FFF_FFFF);
+      item.prompt.q = (n % 8 < 6) ? '0 : AccW'(32'sh8000_0000);
+      pending.push_back(item);
+    end
+  endtask
+
   // random traffic, configurations, clears and resets against the model
   task automatic test_random();
     lock_source src    [NumChannels];
@@ -851,6 +872,7 @@ module tb_lock;
       "cn0": test_cn0();
       "bitsync": test_bitsync();
       "random": test_random();
+      "extreme": test_extreme();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_idle();

@@ -23,15 +23,123 @@ write master into host rings. The RTL is SystemVerilog for ASAP7.
 
 ## Features
 
-FEATURES
+What is built and tested at the top level:
+
+- Sample port with per-band CDC FIFOs, 2 ms rings (128 blocks of 256 samples
+  per band), level histograms, FIFO overflow and sample-loss flags, and
+  separate core and sample resets.
+- Context-switched tracking engine for 40 channels: rounds in ascending
+  channel order, prefetch and write-back of control and dynamic contexts,
+  at most 4 idle cycles between visits, the dump interlock, the ring-validity
+  check that halts a channel with its overrun flag, and channel start at a
+  chosen block through staging and commit, with the refusal rules.
+- Correlator at two samples per clock: carrier NCO with 32-bit fraction and
+  32-bit cycle count, 256-entry carrier table with sample-index dither, code
+  NCO with per-arm chip-count dither (the L2 rule shifts out the slot bit),
+  five complex arms with CM and CL slot sums, dumps and latches at any
+  sample, the mod-77 aiding remainder, pending rate updates by effective
+  block, one-time steps, and CL search loads at CM epochs.
+- C/A Gold codes for PRN 1 to 37, the loadable 27-stage CM/CL LFSR with
+  polynomial and reset states from registers, and the GF(2) jump unit.
+- Tracking back end: one pipelined CORDIC for atan2 and magnitude, Costas and
+  four-quadrant PLL discriminators, normalized early-minus-late with a
+  shift-subtract divider, cross-dot FLL, FLL-assisted third-order PLL and
+  carrier-aided DLL with coefficient sets from registers, exact 60/77 L1
+  aiding of L2 with the remainder carried, and control-context updates with
+  effective blocks.
+- Lock and sync: phase-lock indicator without division, C/N0 from prompt
+  moments with a pipelined square root and log2 table, C/A bit
+  synchronization by a 20-bin histogram, and slip flags.
+- Measurement epochs from 1 to 100 Hz latched on one sample index for every
+  channel, per-channel epoch tokens through the back end, 64-byte records in
+  a double-buffered register view and through the DMA writer.
+- AXI4-Lite register block with SLVERR rules and sticky, individually
+  enabled interrupt causes; AXI4 write master with two rings, four bursts in
+  flight per ring, drop counting and stop on error.
+
+Not built yet: the snapshot decimator, the FFT engine and the acquisition
+controller, the CL handover sequencer, and L2 tracking tests at the top
+level. The register map reserves 0x1000 to 0x1FFF for acquisition, and those
+addresses answer SLVERR.
 
 ## Measured results
 
-RESULTS
+Figures measured in simulation, each with the make target and run that
+measured it. Targets are the requirements' figures.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Correlator engine time, 40 channels, true core-to-sample clock ratio | under 70% | 61.4% | `make test`, `top/engine_load` |
+| Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean | `make accept`, `loops/steady_rate5_s4` |
+| Steady-state code error, same run | 0.002 chip | 0.00067 chip rms | `make accept`, `loops/steady_rate5_s4` |
+| Code bias across sub-sample delays, zero code Doppler, 1/16-sample steps | 0.002 chip | 0.0013 chip worst | `make accept`, `loops/code_bias_low_s6`, `loops/code_bias_high_s6` |
+| C/N0 error at 45 dB-Hz, whole tracking chain | 1 dB | 0.86 dB | `make accept`, `loops/cn0_45_s9` |
+| C/N0 error, 35 to 50 dB-Hz, lock unit alone with synthetic prompts | 1 dB | 0.59 dB worst window | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
+| Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
+| Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
+
+Synthesis (`make synth`, ASAP7, slow corner, before placement, ideal clocks)
+gave 401,801 cells and 113,498 um2 with 22 RAM macros. The core clock misses
+533 MHz by 375.5 ps with the flow's speed-oriented ABC script and by
+100.6 ps with its area script. The failing paths and the fixes they need are
+listed under known issues. Place and route (`make pnr`) has not been run.
 
 ## Known issues
 
-KNOWN
+Each line is a missed target, a weakness, a check not run, or a feature not
+yet built.
+
+- Timing: the first synthesis misses 533 MHz before placement (worst slack
+  -375.5 ps with the speed script, -100.6 ps with the area script). Failing
+  paths: the AXI write response into the DMA drop counter (now registered at
+  the port, not yet re-synthesized); the scheduler's 56-bit next-round
+  increment in one cycle, which also breaks the rule to split counters wider
+  than 32 bits; the fan-out of the correlator's first-beat flop (needs
+  replication); the middle stage of the back end's 34 x 24 aiding multiply
+  and its 38-bit CORDIC iterations. The lock unit passes by 6.3 ps on a
+  25-bit carry chain. A second synthesis has not been run.
+- Place and route, hold after placement and the gate-level simulation of the
+  netlist have not been run.
+- The back end updates the control context of one dump at a time. It takes
+  about 16 cycles per dump with a scheduler that answers in one cycle and
+  about 21 with a slower one, against the specification's one entry every 16
+  cycles. The round budget still holds (40 dumps in well under a round).
+- A fresh L2 channel whose prompt lies within 3 composite chips after the
+  start of a code period gives the arms behind the prompt stepped-back
+  generator states for up to 3 chips of its first visit, which cannot be
+  right across the CM or CL restart. No test covers this start.
+- Between CL search loads, a search arm's generator restarts from the CL
+  reset state at the CL rollover. The specification leaves those sums
+  undefined and no result uses them.
+- An ``EPOCH_START_HI`` write that lands in the very cycle the scheduler
+  starts that epoch's block is accepted, but the epoch is missed instead of
+  the write being refused. Software should start epochs at least two blocks
+  ahead.
+- After a sample-domain reset asserts, the two sample pairs captured just
+  after it are still written into the rings.
+- The lock unit's ``in_ready_o`` depends combinationally on the input
+  channel number. The lock state only starts to move after the first C/N0
+  window closes (0.26 s with the reset window of 256 dumps of 1 ms).
+- The scheduler's top file is 717 lines and should be split. Its 56-bit block
+  comparisons are exercised only below 2^32 blocks.
+- The closed-loop CI runs take about 75 s of CPU each, above the 60 s guide.
+  The "noise-free" loop runs use a signal at 85 dB-Hz with the smallest noise
+  the generator allows.
+- ``top/dma_1hz`` in ``make accept`` takes about 1460 s.
+- The C/N0 runs of the whole chain at 35, 40 and 50 dB-Hz, the steady-state
+  run at zero Doppler rate and the long closed-loop run in ``make accept``
+  have not been run to completion.
+- Mutation table (`dv/mutants/mutants.tsv`, 30 rows drawn across the units,
+  half in control logic): the unit tests kill 26 rows, a full-scale prompt
+  test added to the lock bench kills M18, M04 is proved equivalent with eqy
+  (`dv/mutants/prove.sh`, not run in CI), and M20 and M27 are waived with
+  their reasons in `dv/mutants/waived.txt`, because they change nothing
+  under legal inputs but were not proved.
+- Not built: the snapshot decimator, the FFT engine and the acquisition
+  controller, the CL handover sequencer, and top-level L2 tracking tests.
+  Their review cases (DR4, DR6 to DR9, SR3, SR4) have no test yet, and
+  coverage and formal targets are not in CI until the block is feature
+  complete.
 
 ## Layout
 
