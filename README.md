@@ -7,7 +7,7 @@ context-switched correlator on a 533 MHz core clock. Measurements are latched
 on one common epoch and delivered through AXI4-Lite registers and an AXI4
 write master into host rings. The RTL is SystemVerilog for ASAP7.
 
-```
+``
  L1/L2 4-bit I/Q ──► hwk_sp ──────────────► hwk_corr ◄──────► hwk_sched
  (clk_sample)        CDC FIFOs,             2 samples/clk,     rounds, contexts,
                      2 ms rings,            5 arms, NCOs,      staging, install,
@@ -19,7 +19,7 @@ write master into host rings. The RTL is SystemVerilog for ASAP7.
                          epoch latches         ▼
                      hwk_corr ───────────► hwk_meas ──► hwk_dma ──► AXI4 master
  AXI4-Lite ──► hwk_regs ──► local register bus to every unit     irq_o
-```
+``
 
 ## Features
 
@@ -72,8 +72,9 @@ measured it. Targets are the requirements' figures.
 | Correlator engine time, 40 channels, true core-to-sample clock ratio | under 70% | 61.4% | `make test`, `top/engine_load` |
 | Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean | `make accept`, `loops/steady_rate5_s4` |
 | Steady-state code error, same run | 0.002 chip | 0.00067 chip rms | `make accept`, `loops/steady_rate5_s4` |
+| Steady-state errors at zero Doppler rate | 0.001 cycle, 0.002 chip | 0.000081 cycle mean, 0.0011 chip rms | `make accept`, `loops/steady_rate0_s5` |
 | Code bias across sub-sample delays, zero code Doppler, 1/16-sample steps | 0.002 chip | 0.0013 chip worst | `make accept`, `loops/code_bias_low_s6`, `loops/code_bias_high_s6` |
-| C/N0 error at 45 dB-Hz, whole tracking chain | 1 dB | 0.86 dB | `make accept`, `loops/cn0_45_s9` |
+| C/N0 error, whole tracking chain, at 35, 40, 45 and 50 dB-Hz | 1 dB | 0.56, 0.80, 0.86 and 0.69 dB | `make accept`, `loops/cn0_35_s7`, `loops/cn0_40_s8`, `loops/cn0_45_s9`, `loops/cn0_50_s10` |
 | C/N0 error, 35 to 50 dB-Hz, lock unit alone with synthetic prompts | 1 dB | 0.59 dB worst window | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
@@ -111,13 +112,13 @@ yet built.
 - Between CL search loads, a search arm's generator restarts from the CL
   reset state at the CL rollover. The specification leaves those sums
   undefined and no result uses them.
-- An ``EPOCH_START_HI`` write that lands in the very cycle the scheduler
+- An `EPOCH_START_HI` write that lands in the very cycle the scheduler
   starts that epoch's block is accepted, but the epoch is missed instead of
   the write being refused. Software should start epochs at least two blocks
   ahead.
 - After a sample-domain reset asserts, the two sample pairs captured just
   after it are still written into the rings.
-- The lock unit's ``in_ready_o`` depends combinationally on the input
+- The lock unit's `in_ready_o` depends combinationally on the input
   channel number. The lock state only starts to move after the first C/N0
   window closes (0.26 s with the reset window of 256 dumps of 1 ms).
 - The scheduler's top file is 717 lines and should be split. Its 56-bit block
@@ -125,10 +126,10 @@ yet built.
 - The closed-loop CI runs take about 75 s of CPU each, above the 60 s guide.
   The "noise-free" loop runs use a signal at 85 dB-Hz with the smallest noise
   the generator allows.
-- ``top/dma_1hz`` in ``make accept`` takes about 1460 s.
-- The C/N0 runs of the whole chain at 35, 40 and 50 dB-Hz, the steady-state
-  run at zero Doppler rate and the long closed-loop run in ``make accept``
-  have not been run to completion.
+- `top/dma_1hz` in `make accept` takes about 1460 s.
+- The long closed-loop run (`loops/closed_loop_long_s3`) in `make accept`
+  has not been run, and the acceptance runs were made one by one, not
+  through one `make accept`.
 - Mutation table (`dv/mutants/mutants.tsv`, 30 rows drawn across the units,
   half in control logic): the unit tests kill 26 rows, a full-scale prompt
   test added to the lock bench kills M18, M04 is proved equivalent with eqy
