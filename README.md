@@ -133,7 +133,9 @@ yet built.
 - Mutation table (`dv/mutants/mutants.tsv`, 30 rows drawn across the units,
   half in control logic): the unit tests kill 26 rows, a full-scale prompt
   test added to the lock bench kills M18, M04 is proved equivalent with eqy
-  (`dv/mutants/prove.sh`, not run in CI), and M20 and M27 are waived with
+  (about 25 minutes on 4 cores, with the configuration that
+  `dv/mutants/prove.sh` writes; the script itself was not run end to end,
+  and no proof runs in CI), and M20 and M27 are waived with
   their reasons in `dv/mutants/waived.txt`, because they change nothing
   under legal inputs but were not proved.
 - Not built: the snapshot decimator, the FFT engine and the acquisition
