@@ -127,6 +127,8 @@ yet built.
   The "noise-free" loop runs use a signal at 85 dB-Hz with the smallest noise
   the generator allows.
 - `top/dma_1hz` in `make accept` takes about 1460 s.
+- `.ci/run` took about 35 minutes in a fresh clone on 8 cores (tests about
+  14 minutes, mutants about 15), well above the ten-minute aim.
 - The long closed-loop run (`loops/closed_loop_long_s3`) in `make accept`
   has not been run, and the acceptance runs were made one by one, not
   through one `make accept`.
