@@ -375,6 +375,57 @@ package hwk_pkg;
 
   typedef logic [IrqW-1:0] irq_vec_t;
 
+  // fft engine
+  localparam int unsigned FftPoints = 2048;
+  localparam int unsigned FftLanes = 4;
+  localparam int unsigned FftWords = FftPoints / FftLanes;
+  localparam int unsigned FftWordW = 9;
+  localparam int unsigned FftStages = 11;
+  localparam int unsigned FftDataW = 16;
+  localparam int unsigned FftExpW = 6;
+  localparam int unsigned FftTagW = 16;
+  localparam int unsigned FftLatencyFrames = 4;
+  localparam int unsigned FftLatency = FftLatencyFrames * FftWords;
+
+  typedef logic signed [FftDataW-1:0] fft_data_t;
+
+  typedef struct packed {
+    fft_data_t re;
+    fft_data_t im;
+  } fft_cplx_t;
+
+  typedef fft_cplx_t [FftLanes-1:0] fft_word_t;
+  typedef logic [FftStages-1:0] fft_sched_t;
+  typedef logic signed [FftExpW-1:0] fft_exp_t;
+
+  typedef struct packed {
+    logic               inverse;
+    logic [FftTagW-1:0] tag;
+  } fft_meta_t;
+
+  // snapshot store, four 2.048 Msps samples per word
+  localparam int unsigned SnapMs = 20;
+  localparam int unsigned SnapSamplesPerMs = 2048;
+  localparam int unsigned SnapSamples = SnapMs * SnapSamplesPerMs;
+  localparam int unsigned SnapWords = SnapSamples / 4;
+  localparam int unsigned SnapAddrW = 14;
+  localparam int unsigned SnapReadLatency = 2;
+
+  typedef logic [SnapAddrW-1:0] snap_addr_t;
+  typedef sample_t [3:0] snap_word_t;
+
+  typedef struct packed {
+    band_e      band;
+    snap_addr_t addr;
+  } snap_rd_req_t;
+
+  typedef struct packed {
+    logic          valid;
+    logic          capturing;
+    logic          invalid;
+    sample_index_t start;
+  } snap_status_t;
+
   // block helpers
   function automatic block_t block_of(sample_index_t s);
     return block_t'(s >> OffsetW);

@@ -1,0 +1,189 @@
+FFT engine
+==========
+
+The FFT engine ``hwk_fft_top`` computes 2048-point forward and inverse
+transforms of 16-bit complex data at four samples per clock. It follows the
+pipelined split-radix processor of the thesis *A Pipelined Split-Radix
+IFFT/FFT Processor for OFDM* (Section 2.4 for the split-radix decomposition
+and Section 3.3 for per-stage scaling chosen by error vector magnitude),
+carried from 64 to 2048 points. The engine uses the radix-2^2 form of that
+decomposition, in which every odd stage needs only the trivial factor -j and
+every even stage needs a general twiddle, so general multipliers sit on every
+second stage only.
+
+A frame is fed in 512 consecutive cycles and leaves, in natural order, exactly
+four frame times (2048 cycles) after it entered. Frames follow each other
+with no gap, and each frame carries its own direction, so forward and inverse
+frames may alternate frame by frame. The engine accepts no backpressure.
+
+Ports
+-----
+
+Types are defined in ``hwk_pkg``. A word (``fft_word_t``) holds four complex
+samples, lane 0 in the low bits. Each complex sample (``fft_cplx_t``) holds a
+16-bit two's complement real part in its upper half and imaginary part in its
+lower half.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - core clock, asynchronous active-low reset
+   * - ``sched_fwd_i``, ``sched_inv_i``
+     - in
+     - ``fft_sched_t``
+     - stage shift schedules, bit s-1 for stage s
+   * - ``in_valid_i``
+     - in
+     - logic
+     - input word valid
+   * - ``in_meta_i``
+     - in
+     - ``fft_meta_t``
+     - direction and tag of the frame, sampled with its first word
+   * - ``in_data_i``
+     - in
+     - ``fft_word_t``
+     - samples 4w to 4w+3 of the frame in its word w
+   * - ``out_valid_o``
+     - out
+     - logic
+     - output word valid
+   * - ``out_first_o``
+     - out
+     - logic
+     - marks word 0 of an output frame
+   * - ``out_meta_o``
+     - out
+     - ``fft_meta_t``
+     - the frame's direction and tag, held for the whole frame
+   * - ``out_exp_o``
+     - out
+     - ``fft_exp_t``
+     - block exponent of the frame, held for the whole frame
+   * - ``out_sat_o``
+     - out
+     - logic
+     - the frame clipped somewhere, held for the whole frame
+   * - ``out_data_o``
+     - out
+     - ``fft_word_t``
+     - bins 4w to 4w+3 in output word w
+
+Input contract
+--------------
+
+A frame starts with the first valid word after reset or after the previous
+frame's last word. Its 512 words must arrive in 512 consecutive cycles, with
+``in_valid_i`` held high. Between frames the input may idle for any number of
+cycles. ``in_meta_i`` and both schedules are sampled with word 0 of a frame,
+so a schedule change takes effect at the next frame boundary. A frame that is
+cut short breaks the contract and is flagged by an assertion. It is not
+detected in the netlist.
+
+If word 0 of a frame enters in cycle t, word w of the transformed frame leaves
+in cycle t + 2048 + w with ``out_valid_o`` high. The output is idle exactly
+when the input was idle 2048 cycles earlier.
+
+Arithmetic
+----------
+
+Every quantity is an integer, and the engine is defined by the following
+steps, in this order, so that a reference model reproduces every output bit.
+x[n], n = 0 to 2047, is the input frame. sat16(v) clips v to -32768 to 32767
+and sets the frame's saturation flag if it changed v. rnd(v, k) is
+floor((v + 2^(k-1)) / 2^k) for k >= 1 (round half up) and v for k = 0.
+
+Normalization
+~~~~~~~~~~~~~
+
+For a 16-bit value v, clrsb(v) is the number of bits below the sign bit,
+counted from the top, that equal the sign bit (0 to 15; clrsb(0) = clrsb(-1)
+= 15). The frame's normalization is
+
+    m = min over n of min(clrsb(Re x[n]), clrsb(Im x[n]))
+
+and every component is shifted left by m before the first stage. No value
+changes its sign or clips, and the frame's largest component lies in
+2^14 to 2^15 - 1 (or -2^15 to -2^14 - 1) unless the frame is all zero or
+all -1.
+
+Stages
+~~~~~~
+
+The transform is decimation in frequency with eleven radix-2 stages, s = 1 to
+11, working in place on an array a[0..2047]. Stage s pairs elements at a
+distance h = 2048 / 2^s. For every p with bit log2(h) clear, it forms
+
+    u = a[p] + a[p+h]
+    v = a[p] - a[p+h]
+    a[p]   = sat16(rnd(u, k_s))
+    a[p+h] = sat16(rnd(v, k_s))
+
+on the real and imaginary parts separately, where k_s is bit s-1 of the
+frame's schedule (``sched_fwd_i`` for a forward frame, ``sched_inv_i`` for an
+inverse frame). The twiddle of the stage is then applied to a[p+h] only.
+
+Stages come in pairs. For pair j = 0 to 4, stages 2j+1 and 2j+2 work on
+blocks of L = 2048 / 4^j elements. Within a block, an element's offset is
+written n1·L/2 + n2·L/4 + n3 with n1 and n2 in {0, 1} and 0 <= n3 < L/4.
+
+- After stage 2j+1 the elements with n1 = 1 and n2 = 1 are multiplied by -j
+  (forward) or +j (inverse). This is exact: -j·(r + ji) = i - jr, and the
+  negated component goes through sat16.
+- After stage 2j+2 the element with offset k1·L/2 + k2·L/4 + n3 is
+  multiplied by W_L^e with e = n3·(k1 + 2·k2), as defined below.
+
+Stage 11 has no twiddle. The output bin X[k] is then a[bitrev11(k)], where
+bitrev11 reverses the eleven bits of k.
+
+Twiddles
+~~~~~~~~
+
+W_L^e is exp(-j·2πe/L) for a forward frame and its conjugate for an inverse
+frame. Its quantized value is the pair
+
+    c = round(32767·cos(2πe/L)),  s = round(32767·sin(2πe/L))
+
+with rounding to the nearest integer (no value is a tie). The forward twiddle
+is c - js and the inverse twiddle is c + js. Two exponents are exact and use
+no multiplier. For e = 0 the element is unchanged. For e = L/4 the element is
+multiplied by -j (forward) or +j (inverse) as in the odd stages. Every other
+exponent multiplies a = ar + j·ai by w = wr + j·wi as
+
+    re = sat16(rnd(ar·wr - ai·wi, 15))
+    im = sat16(rnd(ar·wi + ai·wr, 15))
+
+with the products and sums formed exactly. In pair 4 (L = 8) the only
+exponents that reach the multiplier are 1 and 3, whose twiddles are
+±23170 - j·23170, so that stage multiplies by one constant.
+
+Block exponent
+~~~~~~~~~~~~~~
+
+The block exponent of a frame is
+
+    E = (k_1 + k_2 + ... + k_11) - m
+
+in the range -15 to 11. The exact transform of the input frame, scaled as
+sum over n of x[n]·exp(∓j·2πnk/2048), is approximately 2^E times the output.
+
+Scaling method
+--------------
+
+Reset schedules are chosen by the thesis's method: candidate schedules are
+run through the bit-accurate model of this document, their outputs are scaled
+by 2^E and compared with a double-precision transform, and the schedule with
+the lowest worst-case error vector magnitude over the input classes is kept.
+The error vector magnitude is
+
+    EVM = 10·log10( sum |2^E·X[k] - Y[k]|^2 / sum |Y[k]|^2 )
+
+over all bins of all frames of a class, where Y is the double-precision
+transform of the same integer input.
