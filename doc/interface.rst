@@ -480,6 +480,8 @@ Register map
      - DMA writer
    * - 0x0800 to 0x0FFF
      - tracking loops, lock and sync
+   * - 0x1000 to 0x10FF
+     - snapshot decimator
    * - 0x2000 to 0x29FF
      - measurement record view
 
@@ -732,6 +734,91 @@ sample after the enable or after the previous window, and its counts replace
 the view in one step when it completes. Changing ``HIST_WINDOW`` takes effect
 at the next window.
 
+Snapshot registers
+~~~~~~~~~~~~~~~~~~
+
+The arithmetic of the snapshot and the rules for capture and release are
+given in the document "Acquisition path", section "Snapshot".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x1000
+     - ``SNAP_START_LO``
+     - RW
+     - 0
+     - start block B, bits 31:0
+   * - 0x1004
+     - ``SNAP_START_HI``
+     - RW
+     - 0
+     - [23:0] start block B, bits 55:32, [24] capture L1, [25] capture L2;
+       the write is the capture command
+   * - 0x1008
+     - ``SNAP_SHIFT``
+     - RW
+     - 0
+     - [3:0] L1 requantization shift, [11:8] L2 requantization shift
+   * - 0x100C
+     - ``SNAP_RELEASE``
+     - WO
+     -
+     - any write is the release command; reads return zero
+   * - 0x1010
+     - ``SNAP_L1_IF_RATE``
+     - RW
+     - 0
+     - L1 snapshot IF rate in 2^-32 cycle per sample, signed
+   * - 0x1014
+     - ``SNAP_L2_IF_RATE``
+     - RW
+     - 0
+     - L2 snapshot IF rate in 2^-32 cycle per sample, signed
+   * - 0x1018
+     - ``SNAP_STATUS``
+     - RO, RW1C
+     - 0
+     - [0] L1 valid, [1] L1 capturing, [2] L1 invalid, [4] L2 valid, [5] L2
+       capturing, [6] L2 invalid (read only), [8] capture refused, [9]
+       release refused (sticky, write one to clear)
+   * - 0x1020
+     - ``SNAP_L1_START_LO``
+     - RO
+     - 0
+     - start sample index of the L1 snapshot, bits 31:0
+   * - 0x1024
+     - ``SNAP_L1_START_HI``
+     - RO
+     - 0
+     - bits 63:32
+   * - 0x1028
+     - ``SNAP_L2_START_LO``
+     - RO
+     - 0
+     - start sample index of the L2 snapshot, bits 31:0
+   * - 0x102C
+     - ``SNAP_L2_START_HI``
+     - RO
+     - 0
+     - bits 63:32
+
+The snapshot keeps its own IF rates rather than reading ``L1_IF_RATE`` and
+``L2_IF_RATE``, because those belong to the scheduler and the back end.
+Software normally writes the same values into both pairs. The rates and
+shifts are copied into a band when its capture command is accepted, so
+writing them during a capture does not change it. A band's start index reads
+zero while the band is neither capturing nor valid.
+
+A write of ``SNAP_START_HI`` with neither band selected, or with the capture
+refused, is answered with SLVERR, sets ``SNAP_STATUS`` bit 8 and leaves the
+register unchanged. A refused release sets bit 9. Writes to the read-only
+registers are refused with SLVERR.
+
 Resets
 ------
 
@@ -977,7 +1064,7 @@ DMA writer
        [2] write one to clear ``MEAS_DROPS``
    * - 0x0720 to 0x0738
      - ``ACQ_*``
-     - 
+     -
      -
      - the same registers for the acquisition ring
 

@@ -128,6 +128,28 @@
 #define HWK_LOCK_BS_MIN           0x0A18u
 #define HWK_LOCK_BS_CTRL          0x0A1Cu
 
+/* snapshot decimator */
+#define HWK_SNAP_START_LO         0x1000u
+#define HWK_SNAP_START_HI         0x1004u
+#define HWK_SNAP_START_HI_VALUE(block_hi, l1, l2) \
+  (((uint32_t)(block_hi) & 0xFFFFFFu) | (((uint32_t)(l1) & 1u) << 24) | (((uint32_t)(l2) & 1u) << 25))
+#define HWK_SNAP_SHIFT            0x1008u
+#define HWK_SNAP_SHIFT_VALUE(l1, l2) (((uint32_t)(l1) & 0xFu) | (((uint32_t)(l2) & 0xFu) << 8))
+#define HWK_SNAP_RELEASE          0x100Cu
+#define HWK_SNAP_L1_IF_RATE       0x1010u
+#define HWK_SNAP_L2_IF_RATE       0x1014u
+#define HWK_SNAP_STATUS           0x1018u
+#define HWK_SNAP_STATUS_VALID(band)     (1u << (4u * (uint32_t)(band)))
+#define HWK_SNAP_STATUS_CAPTURING(band) (2u << (4u * (uint32_t)(band)))
+#define HWK_SNAP_STATUS_INVALID(band)   (4u << (4u * (uint32_t)(band)))
+#define HWK_SNAP_STATUS_CAPTURE_REFUSED (1u << 8)
+#define HWK_SNAP_STATUS_RELEASE_REFUSED (1u << 9)
+#define HWK_SNAP_L1_START_LO      0x1020u
+#define HWK_SNAP_L1_START_HI      0x1024u
+#define HWK_SNAP_L2_START_LO      0x1028u
+#define HWK_SNAP_L2_START_HI      0x102Cu
+#define HWK_SNAP_WORDS            10240u
+
 /* measurement record, eight little-endian 64-bit words */
 struct hwk_record {
   uint64_t sample;
