@@ -13,6 +13,8 @@ module hwk_sp_top
     input  logic                clk_core_i,
     input  logic                rst_core_ni,
     output sample_index_t       sample_index_o,
+    output logic                stream_valid_o,
+    output band_pair_t          stream_o,
     input  logic                ring_req_valid_i,
     output logic                ring_req_ready_o,
     input  ring_req_t           ring_req_i,
@@ -57,6 +59,25 @@ module hwk_sp_top
       .ring_valid_o    (ring_valid_o),
       .ring_data_o     (ring_data_o)
   );
+
+  // pair stream, aligned with the ring's index output
+  logic       stream_valid_q;
+  band_pair_t stream_q;
+
+  always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
+    if (!rst_core_ni) begin
+      stream_valid_q <= 1'b0;
+      stream_q <= '0;
+    end else begin
+      stream_valid_q <= pair_valid;
+      if (pair_valid) begin
+        stream_q <= pair;
+      end
+    end
+  end
+
+  assign stream_valid_o = stream_valid_q;
+  assign stream_o = stream_q;
 
   // histograms and registers
   logic                       hist_enable;

@@ -66,6 +66,8 @@ module hwk_top
 
   // sample port
   sample_index_t sample_index;
+  logic          stream_valid;
+  band_pair_t    stream;
   logic          ring_req_valid;
   logic          ring_req_ready;
   ring_req_t     ring_req;
@@ -85,6 +87,8 @@ module hwk_top
     .clk_core_i         (clk_core_i),
     .rst_core_ni        (rst_n),
     .sample_index_o     (sample_index),
+    .stream_valid_o     (stream_valid),
+    .stream_o           (stream),
     .ring_req_valid_i   (ring_req_valid),
     .ring_req_ready_o   (ring_req_ready),
     .ring_req_i         (ring_req),
