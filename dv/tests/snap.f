@@ -1,0 +1,5 @@
+-f ${HWK_ROOT}/rtl/common/common.f
+${HWK_ROOT}/rtl/corr/hwk_corr_carrier_table.sv
+${HWK_ROOT}/rtl/corr/hwk_corr_mult.sv
+-f ${HWK_ROOT}/rtl/snap/snap.f
+${HWK_ROOT}/dv/unit/snap/tb_snap.sv
