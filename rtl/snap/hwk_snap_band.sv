@@ -90,12 +90,12 @@ module hwk_snap_band
   end
 
   // if nco and dither
-  logic              a_valid_q;
-  logic              a_first_q;
-  sample_t           a_sample_q;
-  logic        [7:0] a_dither_q;
-  logic       [15:0] a_phase_q;
-  phase_frac_t       phase_q;
+  logic               a_valid_q;
+  logic               a_first_q;
+  sample_t            a_sample_q;
+  logic        [ 7:0] a_dither_q;
+  logic        [15:0] a_phase_q;
+  phase_frac_t        phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,7 +106,7 @@ module hwk_snap_band
       a_valid_q <= take && !release_i;
       a_first_q <= take_first;
       if (take) begin
-        phase_q <= (take_first ? '0 : phase_q) + $unsigned(if_rate_q);
+        phase_q <= take_first ? $unsigned(if_rate_q) : phase_q + $unsigned(if_rate_q);
       end
     end
   end
@@ -236,19 +236,19 @@ module hwk_snap_band
   end
 
   // integrate and dump
-  sum_t            acc_i_q;
-  sum_t            acc_q_q;
-  logic            restart_q;
-  decim_phase_t    decim_q;
-  output_count_t   out_count_q;
-  sum_t            sum_i;
-  sum_t            sum_q;
-  logic [DecimPhaseW:0] decim_sum;
-  logic            dump;
-  logic            d_valid_q;
-  output_count_t   d_index_q;
-  sum_t            d_sum_i_q;
-  sum_t            d_sum_q_q;
+  sum_t                          acc_i_q;
+  sum_t                          acc_q_q;
+  logic                          restart_q;
+  decim_phase_t                  decim_q;
+  output_count_t                 out_count_q;
+  sum_t                          sum_i;
+  sum_t                          sum_q;
+  logic          [DecimPhaseW:0] decim_sum;
+  logic                          dump;
+  logic                          d_valid_q;
+  output_count_t                 d_index_q;
+  sum_t                          d_sum_i_q;
+  sum_t                          d_sum_q_q;
 
   assign sum_i = ((c_first_q || restart_q) ? '0 : acc_i_q) + SumW'(c_mix_i_q);
   assign sum_q = ((c_first_q || restart_q) ? '0 : acc_q_q) + SumW'(c_mix_q_q);
@@ -269,8 +269,8 @@ module hwk_snap_band
     end else begin
       d_valid_q <= c_valid_q && dump && !release_i;
       if (c_valid_q) begin
-        acc_i_q   <= sum_i;
-        acc_q_q   <= sum_q;
+        acc_i_q <= sum_i;
+        acc_q_q <= sum_q;
         restart_q <= dump;
         decim_q   <= dump ? DecimPhaseW'(decim_sum - (DecimPhaseW + 1)'(DecimModulus))
                           : DecimPhaseW'(decim_sum);
@@ -362,9 +362,10 @@ module hwk_snap_band
   `HWK_ASSERT(read_not_while_writing_a, rd_en_i |-> !word_valid_q, clk_i, rst_ni)
   `HWK_ASSERT(read_not_capturing_a, rd_en_i |-> !status_o.capturing, clk_i, rst_ni)
   `HWK_ASSERT(stream_spacing_a, stream_valid_i |=> !stream_valid_i [* 3], clk_i, rst_ni)
-  `HWK_ASSERT(no_skipped_start_a, (state_q == BandArmed) && stream_valid_i |-> sample_index_i <= start_q,
-              clk_i, rst_ni)
+  `HWK_ASSERT(no_skipped_start_a,
+              (state_q == BandArmed) && stream_valid_i |-> sample_index_i <= start_q, clk_i, rst_ni)
   `HWK_ASSERT(count_in_range_a, count_q < input_count_t'(SnapInputs), clk_i, rst_ni)
-  `HWK_ASSERT_KNOWN(status_known_a, {status_o.valid, status_o.capturing, status_o.invalid}, clk_i, rst_ni)
+  `HWK_ASSERT_KNOWN(status_known_a, {status_o.valid, status_o.capturing, status_o.invalid}, clk_i,
+                    rst_ni)
 
 endmodule

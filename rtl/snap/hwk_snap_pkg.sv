@@ -28,11 +28,11 @@ package hwk_snap_pkg;
   typedef logic signed [SumW-1:0] sum_t;
 
   typedef enum logic [2:0] {
-    BandIdle    = 3'd0,
-    BandArmed   = 3'd1,
-    BandRun     = 3'd2,
-    BandDrain   = 3'd3,
-    BandHeld    = 3'd4
+    BandIdle  = 3'd0,
+    BandArmed = 3'd1,
+    BandRun   = 3'd2,
+    BandDrain = 3'd3,
+    BandHeld  = 3'd4
   } band_state_e;
 
   // register offsets

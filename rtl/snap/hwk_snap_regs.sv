@@ -4,21 +4,21 @@ module hwk_snap_regs
   import hwk_pkg::*;
   import hwk_snap_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  reg_req_t                      reg_req_i,
-    output reg_rsp_t                      reg_rsp_o,
-    input  sample_index_t                 sample_index_i,
-    input  logic          [NumBands-1:0]  search_busy_i,
-    input  snap_status_t  [NumBands-1:0]  status_i,
-    output logic          [NumBands-1:0]  start_o,
-    output sample_index_t                 start_sample_o,
-    output carr_rate_t    [NumBands-1:0]  if_rate_o,
-    output shift_t        [NumBands-1:0]  shift_o,
-    output logic                          release_o,
-    output logic                          snap_next_valid_o,
-    output sample_index_t                 snap_next_o,
-    input  logic                          snap_take_i
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  reg_req_t                     reg_req_i,
+    output reg_rsp_t                     reg_rsp_o,
+    input  sample_index_t                sample_index_i,
+    input  logic          [NumBands-1:0] search_busy_i,
+    input  snap_status_t  [NumBands-1:0] status_i,
+    output logic          [NumBands-1:0] start_o,
+    output sample_index_t                start_sample_o,
+    output carr_rate_t    [NumBands-1:0] if_rate_o,
+    output shift_t        [NumBands-1:0] shift_o,
+    output logic                         release_o,
+    output logic                         snap_next_valid_o,
+    output sample_index_t                snap_next_o,
+    input  logic                         snap_take_i
 );
 
   typedef enum logic [1:0] {
@@ -27,27 +27,27 @@ module hwk_snap_regs
     ReqExec  = 2'd2
   } req_state_e;
 
-  req_state_e                    req_state_q;
-  logic                          req_write_q;
-  logic          [RegAddrW-1:0]  req_addr_q;
-  logic          [         31:0] req_wdata_q;
-  logic          [          3:0] req_wstrb_q;
-  logic          [         31:0] start_lo_q;
-  logic          [         31:0] start_hi_q;
-  shift_t        [NumBands-1:0]  shift_q;
-  carr_rate_t    [NumBands-1:0]  if_rate_q;
-  logic                          capture_refused_q;
-  logic                          release_refused_q;
-  sample_index_t                 candidate_q;
-  logic                          begun_hi_gt_q;
-  logic                          begun_hi_eq_q;
-  logic                          begun_lo_ge_q;
-  logic                          snap_next_valid_q;
-  sample_index_t                 snap_next_q;
-  logic          [NumBands-1:0]  start_q;
-  logic                          release_q;
-  reg_rsp_t                      rsp_q;
-  sample_index_t                 candidate;
+  req_state_e                   req_state_q;
+  logic                         req_write_q;
+  logic          [RegAddrW-1:0] req_addr_q;
+  logic          [        31:0] req_wdata_q;
+  logic          [         3:0] req_wstrb_q;
+  logic          [        31:0] start_lo_q;
+  logic          [        31:0] start_hi_q;
+  shift_t        [NumBands-1:0] shift_q;
+  carr_rate_t    [NumBands-1:0] if_rate_q;
+  logic                         capture_refused_q;
+  logic                         release_refused_q;
+  sample_index_t                candidate_q;
+  logic                         begun_hi_gt_q;
+  logic                         begun_hi_eq_q;
+  logic                         begun_lo_ge_q;
+  logic                         snap_next_valid_q;
+  sample_index_t                snap_next_q;
+  logic          [NumBands-1:0] start_q;
+  logic                         release_q;
+  reg_rsp_t                     rsp_q;
+  sample_index_t                candidate;
 
   // start sample of the requested block, with the low word already written
   assign candidate = {reg_req_i.wdata[BlockHiW-1:0], start_lo_q, OffsetW'(0)};
@@ -85,10 +85,10 @@ module hwk_snap_regs
   end
 
   // answer and command
-  reg_rsp_t   rsp_d;
-  logic       exec;
-  logic       do_capture;
-  logic       do_release;
+  reg_rsp_t rsp_d;
+  logic     exec;
+  logic     do_capture;
+  logic     do_release;
 
   assign exec = (req_state_q == ReqExec);
   assign do_capture = exec && is_write && well_formed && (req_addr_q == AddrStartHi) && capture_ok;
@@ -155,7 +155,7 @@ module hwk_snap_regs
         ReqIdle: begin
           if (reg_req_i.valid) begin
             req_write_q <= reg_req_i.write;
-            req_addr_q <= reg_req_i.addr;
+            req_addr_q  <= reg_req_i.addr;
             req_wdata_q <= reg_req_i.wdata;
             req_wstrb_q <= reg_req_i.wstrb;
             candidate_q <= candidate;
@@ -166,7 +166,7 @@ module hwk_snap_regs
           begun_hi_gt_q <= sample_index_i[63:32] > candidate_q[63:32];
           begun_hi_eq_q <= sample_index_i[63:32] == candidate_q[63:32];
           begun_lo_ge_q <= sample_index_i[31:0] >= candidate_q[31:0];
-          req_state_q <= ReqExec;
+          req_state_q   <= ReqExec;
         end
         default: req_state_q <= ReqIdle;
       endcase
@@ -245,7 +245,8 @@ module hwk_snap_regs
   `HWK_ASSERT(one_request_at_a_time_a, reg_req_i.valid |-> (req_state_q == ReqIdle), clk_i, rst_ni)
   `HWK_ASSERT(take_needs_start_a, snap_take_i |-> snap_next_valid_q, clk_i, rst_ni)
   `HWK_ASSERT(response_pulse_a, reg_rsp_o.ready |=> !reg_rsp_o.ready, clk_i, rst_ni)
-  `HWK_ASSERT(capture_when_free_a, do_capture |-> !any_held && (search_busy_i & mask) == '0, clk_i, rst_ni)
+  `HWK_ASSERT(capture_when_free_a, do_capture |-> !any_held && (search_busy_i & mask) == '0, clk_i,
+              rst_ni)
   `HWK_ASSERT_KNOWN(rsp_known_a, reg_rsp_o.ready, clk_i, rst_ni)
 
 endmodule

@@ -73,7 +73,7 @@ module tb_snap;
 
   // input signal: a tone near each band's if with uniform noise
   int unsigned tone_rate[2];
-  int          tone_amp[2];
+  int          tone_amp [2];
   int          noise_amp[2];
 
   function automatic int unsigned mix32(longint unsigned value);
@@ -125,7 +125,7 @@ module tb_snap;
       gap <= 3;
     end else begin
       stream_valid <= 1'b0;
-      sample_loss <= 1'b0;
+      sample_loss  <= 1'b0;
       sample_index <= pairs;
       if (gap != 0) begin
         gap <= gap - 1;
@@ -137,7 +137,7 @@ module tb_snap;
         pairs <= pairs + 1;
         gap <= 3 + ($urandom % 4);
         if (loss_request) begin
-          sample_loss <= 1'b1;
+          sample_loss  <= 1'b1;
           loss_request <= 1'b0;
         end
       end
@@ -145,8 +145,8 @@ module tb_snap;
   end
 
   // scheduler: takes the offered start some samples after it passed
-  int unsigned     takes;
-  sample_index_t   expect_next;
+  int unsigned   takes;
+  sample_index_t expect_next;
 
   always @(negedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,7 +154,8 @@ module tb_snap;
     end else begin
       snap_take <= 1'b0;
       if (snap_next_valid && !snap_take && (pairs > snap_next + 300)) begin
-        if (snap_next != expect_next) fail($sformatf("snap_next %0d, expected %0d", snap_next, expect_next));
+        if (snap_next != expect_next)
+          fail($sformatf("snap_next %0d, expected %0d", snap_next, expect_next));
         snap_take <= 1'b1;
         takes <= takes + 1;
       end
@@ -173,12 +174,12 @@ module tb_snap;
     int unsigned wait_cycles;
     reg_req.valid = 1'b1;
     reg_req.write = write;
-    reg_req.addr = addr;
+    reg_req.addr  = addr;
     reg_req.wdata = wdata;
     reg_req.wstrb = 4'hF;
     @(negedge clk);
     reg_req.valid = 1'b0;
-    wait_cycles = 0;
+    wait_cycles   = 0;
     while (!reg_rsp.ready) begin
       @(negedge clk);
       wait_cycles++;
@@ -193,7 +194,8 @@ module tb_snap;
     logic [31:0] rdata;
     logic error;
     reg_access(1'b1, addr, wdata, rdata, error);
-    if (error != expect_error) fail($sformatf("write 0x%04h: error %0b, expected %0b", addr, error, expect_error));
+    if (error != expect_error)
+      fail($sformatf("write 0x%04h: error %0b, expected %0b", addr, error, expect_error));
     checks++;
   endtask
 
@@ -202,7 +204,8 @@ module tb_snap;
     logic error;
     reg_access(1'b0, addr, '0, rdata, error);
     if (error || rdata != expected) begin
-      fail($sformatf("read 0x%04h: 0x%08h error %0b, expected 0x%08h", addr, rdata, error, expected));
+      fail($sformatf("read 0x%04h: 0x%08h error %0b, expected 0x%08h", addr, rdata, error, expected
+           ));
     end
     checks++;
   endtask
@@ -217,11 +220,11 @@ module tb_snap;
   endfunction
 
   // reference model, written from the snapshot arithmetic
-  int          table_cos[256];
-  int          table_sin[256];
-  int          sum_i[Inputs/1023*128];
-  int          sum_q[Inputs/1023*128];
-  logic [31:0] expect_words[2][Words];
+  int          table_cos   [            256];
+  int          table_sin   [            256];
+  int          sum_i       [Inputs/1023*128];
+  int          sum_q       [Inputs/1023*128];
+  logic [31:0] expect_words[              2] [Words];
 
   function automatic int round_entry(real value);
     return $rtoi($floor(value + 0.5));
@@ -289,8 +292,13 @@ module tb_snap;
     for (int w = 0; w < Words + 2; w++) begin
       if (w >= 2) begin
         if (rd_data != expect_words[band][w-2]) begin
-          fail($sformatf("band %0d word %0d: 0x%08h, expected 0x%08h", band, w - 2, rd_data,
-                         expect_words[band][w-2]));
+          fail($sformatf(
+               "band %0d word %0d: 0x%08h, expected 0x%08h",
+               band,
+               w - 2,
+               rd_data,
+               expect_words[band][w-2]
+               ));
         end
         word = rd_data;
         for (int j = 0; j < 4; j++) begin
@@ -298,8 +306,13 @@ module tb_snap;
           if (word[8*j+4+:4] == 4'h7 || word[8*j+4+:4] == 4'h8) saturated++;
           sum_re += real'(2 * int'($signed(word[8*j+4+:4])) + 1);
           sum_im += real'(2 * int'($signed(word[8*j+:4])) + 1);
-          sum_abs += $sqrt(real'((2 * int'($signed(word[8*j+4+:4])) + 1) ** 2
-                                 + (2 * int'($signed(word[8*j+:4])) + 1) ** 2));
+          sum_abs += $sqrt(
+              real'((2 * int'($signed(
+                  word[8*j+4+:4]
+              )) + 1) ** 2 + (2 * int'($signed(
+                  word[8*j+:4]
+              )) + 1) ** 2)
+          );
         end
         words_checked++;
       end
@@ -351,13 +364,13 @@ module tb_snap;
       table_sin[k] = round_entry(127.0 * $sin(2.0 * 3.14159265358979 * k / 256.0));
     end
 
-    rate[0] = $urandom;
-    rate[1] = $urandom;
+    rate[0]  = $urandom;
+    rate[1]  = $urandom;
     shift[0] = 6 + ($urandom % 2);
     shift[1] = 7 + ($urandom % 2);
     for (int b = 0; b < 2; b++) begin
       tone_rate[b] = rate[b] + ($urandom % 4096) - 2048;
-      tone_amp[b] = 1 + ($urandom % 3);
+      tone_amp[b]  = 1 + ($urandom % 3);
       noise_amp[b] = 5 + ($urandom % 6);
     end
 
@@ -515,10 +528,11 @@ module tb_snap;
     if (words_checked != 2 * Words) fail("word count");
     if (saturated == 0) fail("no saturated code seen");
     for (int c = 0; c < 16; c++) begin
-      if (codes_seen[0][c] == 0 && codes_seen[1][c] == 0) fail($sformatf("code %0d never stored", c));
+      if (codes_seen[0][c] == 0 && codes_seen[1][c] == 0)
+        fail($sformatf("code %0d never stored", c));
     end
-    $display("TEST PASSED tb_snap seed %0d: %0d words, %0d register checks, %0d saturated codes", seed,
-             words_checked, checks, saturated);
+    $display("TEST PASSED tb_snap seed %0d: %0d words, %0d register checks, %0d saturated codes",
+             seed, words_checked, checks, saturated);
     $finish;
   end
 
