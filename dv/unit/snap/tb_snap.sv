@@ -525,6 +525,18 @@ module tb_snap;
     @(negedge clk);
     if (rd_data != expect_words[1][0]) fail("l2 word 0 after the l1 capture");
 
+    // an l2 capture alone also holds the snapshot
+    block = next_block(2);
+    expect_next = block << 8;
+    capture(block, 2'b10, 1'b0);
+    check_status(3'b000, 3'b010, 2'b00);
+    reg_check(AddrL2StartLo, 32'(block << 8));
+    reg_check(AddrL1StartLo, 32'h0);
+    capture(next_block(4), 2'b01, 1'b1);
+    check_status(3'b000, 3'b010, 2'b01);
+    reg_write(AddrRelease, 32'h1, 1'b0);
+    check_status(3'b000, 3'b000, 2'b01);
+
     if (words_checked != 2 * Words) fail("word count");
     if (saturated == 0) fail("no saturated code seen");
     for (int c = 0; c < 16; c++) begin
