@@ -95,15 +95,6 @@ A word is a ``snap_word_t``: lane j occupies bits 8j+7 to 8j, and within a
 lane the I code is in the upper four bits and the Q code in the lower four,
 as in the sample rings. Word 0 holds outputs 0 to 3.
 
-Sample source
-~~~~~~~~~~~~~
-
-The sample port presents each pair on ``stream_valid_o`` and ``stream_o`` in
-the core domain, one cycle after the pair is written into the rings. In that
-cycle ``sample_index_o`` is exactly the index of the presented pair. In other
-cycles it is the number of pairs written so far, as before. The decimator
-takes band L1 from ``stream_o.l1`` and band L2 from ``stream_o.l2``.
-
 Control
 ~~~~~~~
 
@@ -148,6 +139,81 @@ undefined.
 The command check relies on the sample port delivering pairs at least four
 core cycles apart, which holds for every sample clock below a quarter of the
 core clock.
+
+Ports
+~~~~~
+
+Types are defined in ``hwk_pkg``. Index 0 of a per-band port is L1 and
+index 1 is L2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - core clock, asynchronous active-low core reset
+   * - ``stream_valid_i``, ``stream_i``, ``sample_index_i``
+     - in
+     - logic, ``band_pair_t``, ``sample_index_t``
+     - sample pairs and the sample index from the sample port
+   * - ``sample_loss_i``
+     - in
+     - logic
+     - sample loss, asserted with the first pair after a gap
+   * - ``snap_next_valid_o``, ``snap_next_o``
+     - out
+     - logic, ``sample_index_t``
+     - capture start offered to the scheduler
+   * - ``snap_take_i``
+     - in
+     - logic
+     - the scheduler has taken the offered start
+   * - ``search_busy_i``
+     - in
+     - logic [1:0]
+     - per band, a search of the snapshot runs or is queued
+   * - ``rd_valid_i``, ``rd_req_i``
+     - in
+     - logic, ``snap_rd_req_t``
+     - read request (band and word address), one per cycle
+   * - ``rd_data_o``
+     - out
+     - ``snap_word_t``
+     - read data, ``SnapReadLatency`` cycles after the request
+   * - ``status_o``
+     - out
+     - ``snap_status_t`` [1:0]
+     - per band: valid, capturing, invalid and start sample index
+   * - ``release_o``
+     - out
+     - logic
+     - one-cycle pulse on an accepted release
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - registers 0x1000 to 0x10FF
+
+Implementation
+~~~~~~~~~~~~~~
+
+Each band has its own datapath and RAM, so both samples of a pair enter in
+the same cycle. The datapath is a pipeline with one stage each for the IF
+phase and dither, the table index, the table lookup into the correlator's
+5 x 8 multipliers (three stages), the I and Q sums, the integrate and dump,
+the requantization and the packing. A word reaches the RAM nine cycles after
+its last pair. The RAM is a ``hwk_ram_sp`` of 10,240 x 32 (five 2048-word
+macros). A write takes the port, so the acquisition controller must not read
+a band while it is capturing, and an assertion checks this.
+
+A register request is answered three cycles after it arrives. The first
+cycle holds the request, the second compares the two halves of the sample
+index with the start sample, and the third decides and answers. A capture
+or release takes effect in the cycle after the answer.
 
 Block exponents in noncoherent accumulation
 -------------------------------------------

@@ -85,6 +85,17 @@ priority over reads, and the read side prefetches words so that the stream
 runs at one beat per cycle whenever the core clock is at least four times
 the sample clock.
 
+Sample port to snapshot decimator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sample port presents each pair on ``stream_valid_o`` and ``stream_o``
+(``band_pair_t``) one cycle after it writes the pair into the rings. In that
+cycle ``sample_index_o`` is exactly the index of the presented pair, and in
+other cycles it is the number of samples written, as above. The snapshot
+decimator's ``sample_loss_i`` is driven by the OR of ``irq_sample_loss_o``
+and ``irq_fifo_overflow_o``, which pulse in the same cycle as the first pair
+after the loss.
+
 Scheduler to correlator
 ~~~~~~~~~~~~~~~~~~~~~~~
 

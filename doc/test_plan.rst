@@ -72,6 +72,15 @@ Benches
      - ``hwk_sp_top``
      - Ring contents and streams at clock ratios from 4 upward, overflow,
        histograms, each reset alone
+   * - ``tb_snap``
+     - ``hwk_snap_top``
+     - Every stored word of a 20 ms capture of both bands bit for bit against
+       a per-sample model of the snapshot arithmetic, the start sample and
+       its take by the scheduler, refusals (capture while held or while a
+       search is busy, release while a search is busy, a begun start block,
+       no band), release with nothing held, sample loss during a capture, a
+       core reset during a capture and an access in the first cycle after
+       each reset
    * - ``tb_code``
      - code generators
      - First chips of PRN 1 to 37, CM and CL initial and end states, CL
@@ -100,8 +109,8 @@ need is not built. They are also in the README's known-issues list.
      - Two milliseconds of equal signal power whose wiped-off frame peaks lie
        on both sides of a power of two must add with equal weight.
    * - Snapshot release
-     - A capture repeated without a search, and a CM search after an L1 search
-       on one snapshot, with the release command refused while a search runs.
+     - A CM search after an L1 search on one snapshot, with the release
+       command refused while either search runs or is queued.
    * - Capture and epoch on one sample
      - Snapshot and epoch latches in one block, and a CM window taken from the
        L1 latch with epochs at 100 Hz.

@@ -111,13 +111,15 @@ module tb_snap;
 
   // stream: pairs at least four cycles apart, index as the sample port gives it
   longint unsigned pairs;
+  longint unsigned origin;
+  longint unsigned pause_at;
   logic            stream_on;
   logic            loss_request;
   int unsigned     gap;
 
   always @(negedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pairs <= 0;
+      pairs <= origin;
       stream_valid <= 1'b0;
       stream <= '0;
       sample_index <= '0;
@@ -129,7 +131,7 @@ module tb_snap;
       sample_index <= pairs;
       if (gap != 0) begin
         gap <= gap - 1;
-      end else if (stream_on) begin
+      end else if (stream_on && pairs != pause_at) begin
         stream_valid <= 1'b1;
         stream.l1 <= gen_sample(0, pairs);
         stream.l2 <= gen_sample(1, pairs);
@@ -375,6 +377,8 @@ module tb_snap;
     end
 
     stream_on = 1'b0;
+    origin = 0;
+    pause_at = '1;
     loss_request = 1'b0;
     search_busy = '0;
     rd_valid = 1'b0;
@@ -408,7 +412,8 @@ module tb_snap;
     start = expect_next + 400 + longint'($urandom % 400);
     while (pairs < start) @(negedge clk);
     if (takes != 1) fail("start not taken before the reset");
-    rst_n = 1'b0;
+    origin = 64'h1_0000_0000 - 100_000 - longint'($urandom % 50_000);
+    rst_n  = 1'b0;
     @(negedge clk);
     @(negedge clk);
     if (snap_next_valid || status != '0 || reg_rsp.ready) fail("state during core reset");
@@ -499,13 +504,38 @@ module tb_snap;
     check_status(3'b000, 3'b000, 2'b01);
     reg_write(AddrStatus, 32'h0000_0100, 1'b0);
 
-    // sample loss during an l1 capture, then a release that stops it
+    // a loss with no capture running changes nothing
     loss_request = 1'b1;
     wait_pairs(3);
     check_status(3'b000, 3'b000, 2'b00);
+
+    // a start far ahead, with the high word of the index one above
+    block = next_block(1) + (64'd1 << 24);
+    capture(block, 2'b11, 1'b0);
+    if (!snap_next_valid || snap_next != block << 8) fail("far start not offered");
+    check_status(3'b010, 3'b010, 2'b00);
+    reg_write(AddrRelease, 32'h1, 1'b0);
+    if (snap_next_valid) fail("release left the start offered");
+    check_status(3'b000, 3'b000, 2'b00);
+
+    // the stream stopped on either side of a block edge
     block = next_block(2);
+    pause_at = block << 8;
+    while (pairs != pause_at) @(negedge clk);
+    repeat (8) @(negedge clk);
+    capture(block, 2'b01, 1'b1);
+    reg_write(AddrStatus, 32'h0000_0100, 1'b0);
+    block = block + 1;
+    pause_at = (block << 8) - 1;
+    while (pairs != pause_at) @(negedge clk);
+    repeat (8) @(negedge clk);
+
+    // sample loss during an l1 capture, then a release that stops it
     expect_next = block << 8;
     capture(block, 2'b01, 1'b0);
+    check_status(3'b010, 3'b000, 2'b00);
+    pause_at = '1;
+    wait_pairs(3);
     check_status(3'b010, 3'b000, 2'b00);
     while (pairs < (block << 8) + 600) @(negedge clk);
     check_status(3'b010, 3'b000, 2'b00);

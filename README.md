@@ -57,10 +57,16 @@ What is built and tested at the top level:
   enabled interrupt causes; AXI4 write master with two rings, four bursts in
   flight per ring, drop counting and stop on error.
 
-Not built yet: the snapshot decimator, the FFT engine and the acquisition
-controller, the CL handover sequencer, and L2 tracking tests at the top
-level. The register map reserves 0x1000 to 0x1FFF for acquisition, and those
-addresses answer SLVERR.
+The snapshot decimator (`rtl/snap`) is built and tested as a unit: 20 ms
+captures of both bands mixed to zero IF, decimated by 1023/128 to 2.048 Msps
+and requantized to 4 bits, with the capture and release rules and its
+registers at 0x1000 to 0x10FF. It is not yet instantiated in `hwk_top`,
+which the acquisition controller will do.
+
+Not built yet: the FFT engine and the acquisition controller, the CL
+handover sequencer, and L2 tracking tests at the top level. The register map
+reserves 0x1000 to 0x1FFF for acquisition, and those addresses answer SLVERR
+until the acquisition controller is in place.
 
 ## Measured results
 
@@ -140,11 +146,18 @@ yet built.
   and no proof runs in CI), and M20 and M27 are waived with
   their reasons in `dv/mutants/waived.txt`, because they change nothing
   under legal inputs but were not proved.
-- Not built: the snapshot decimator, the FFT engine and the acquisition
-  controller, the CL handover sequencer, and top-level L2 tracking tests.
-  Their review cases (DR4, DR6 to DR9, SR3, SR4) have no test yet, and
-  coverage and formal targets are not in CI until the block is feature
-  complete.
+- Not built: the FFT engine and the acquisition controller, the CL
+  handover sequencer, and top-level L2 tracking tests. Their review cases
+  (DR4, DR6 to DR9, SR3, SR4) have no test at the top level yet. The unit
+  bench `snap` covers the release rules of SR4 with a driven search-busy
+  input. Coverage and formal targets are not in CI until the block is
+  feature complete.
+- The snapshot decimator is not in `rtl/hwk_top.f`, because nothing
+  instantiates it yet and its package would then fail lint as unused. It
+  has not been synthesized. Its capture check assumes sample pairs at least
+  four core cycles apart (an assertion checks this), and a snapshot latch
+  taken by the scheduler just before a release can still reach the latch
+  store after `release_o`.
 
 ## Layout
 
