@@ -1,8 +1,9 @@
 Acquisition path
 ================
 
-The acquisition path is not yet in the RTL. This document holds the rules
-that are already settled, so that the register interface and the tests can be
+Of the acquisition path, only the snapshot decimator is in the RTL so far.
+This document holds its specification and the rules that are already
+settled for the rest, so that the register interface and the tests can be
 written against them.
 
 Snapshot ownership
@@ -33,8 +34,8 @@ every stored word.
 Capture window
 ~~~~~~~~~~~~~~
 
-A capture with start block B has the start sample S = 256B and uses, in each
-selected band, the 327,360 input samples with indices S + n for n = 0 to
+A capture with start block B has the start sample s0 = 256B and uses, in each
+selected band, the 327,360 input samples with indices s0 + n for n = 0 to
 327,359. These give exactly 40,960 outputs, because 327,360 = 320 x 1023 and
 every 1023 inputs give 128 outputs. The IF rate W and the shift h of a band
 are taken when the capture command is accepted and hold for the whole
@@ -51,7 +52,7 @@ is a 32-bit fraction of a cycle that starts at zero on the start sample::
 
 W is the band's signed IF rate in 2^-32 cycle per sample (two's complement,
 wrapping). The table index takes the correlator's carrier dither, the
-bit-reversed low byte of the sample index. Because S is a multiple of 256,
+bit-reversed low byte of the sample index. Because s0 is a multiple of 256,
 that byte is n mod 256::
 
     k(n) = ((theta(n) + bitrev8(n mod 256) * 2^16) mod 2^32) >> 24
@@ -83,8 +84,8 @@ With the band's shift h (0 to 15), each sum A is mapped to the 4-bit code::
 
     c = clamp(floor(A / 2^(h+1)), -8, 7)
 
-The level 2c+1 is the odd integer nearest to A / 2^h, with a tie (A / 2^h
-even) going to the larger level, and it saturates at -15 and +15. The code
+The level 2c+1 is the odd integer nearest to A / 2^h, with a tie (A / 2^h an
+even integer) going to the larger level, and it saturates at -15 and +15. The code
 keeps the project's sample format, so the stored stream has no DC term.
 
 Storage
@@ -99,9 +100,9 @@ Control
 ~~~~~~~
 
 A capture command names the start block B and the bands to record. Both bands
-of one command start on the same sample S, and the start is offered to the
+of one command start on the same sample s0, and the start is offered to the
 scheduler on ``snap_next_valid_o`` and ``snap_next_o`` until ``snap_take_i``
-pulses. The scheduler then latches every enabled L1 channel at S (latch kind
+pulses. The scheduler then latches every enabled L1 channel at s0 (latch kind
 ``LatchSnapshot``) as the round of block B passes it. A band shows
 ``capturing`` from the command until its last word is written, and then
 ``valid`` until the release. The acquisition controller reads a band only
@@ -127,10 +128,9 @@ already taken can reach the latch store after ``release_o``, so the store
 should accept a snapshot latch only while the L1 band is capturing and its
 sample equals the band's start.
 
-The stream of samples is checked while a band is capturing. A sample loss
-(``sample_loss_i`` asserted in any cycle while the band is capturing, which is
-how a sample-domain reset or a FIFO overflow shows in the core domain) sets
-the band's ``invalid`` bit. The capture still runs to its end and the band
+A sample loss (``sample_loss_i`` asserted in any cycle while the band is
+capturing, which is how a sample-domain reset or a FIFO overflow shows in the
+core domain) sets the band's ``invalid`` bit. The capture still runs to its end and the band
 becomes valid, but its data must not be searched. The bit clears at the
 release. A core reset returns both bands to idle, clears the start offered to
 the scheduler and clears every status bit, and the RAM contents are then
