@@ -198,6 +198,7 @@ module tb_snap;
     reg_access(1'b1, addr, wdata, rdata, error);
     if (error != expect_error)
       fail($sformatf("write 0x%04h: error %0b, expected %0b", addr, error, expect_error));
+    if (rdata != 0) fail($sformatf("write 0x%04h answered with data 0x%08h", addr, rdata));
     checks++;
   endtask
 

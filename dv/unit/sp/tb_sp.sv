@@ -34,6 +34,8 @@ module tb_sp;
   logic          [3:0] l2_i;
   logic          [3:0] l2_q;
   sample_index_t       sample_index;
+  logic                stream_valid;
+  band_pair_t          stream;
   logic                ring_req_valid;
   logic                ring_req_ready;
   ring_req_t           ring_req;
@@ -55,6 +57,8 @@ module tb_sp;
       .clk_core_i         (clk_core),
       .rst_core_ni        (rst_core_n),
       .sample_index_o     (sample_index),
+      .stream_valid_o     (stream_valid),
+      .stream_o           (stream),
       .ring_req_valid_i   (ring_req_valid),
       .ring_req_ready_o   (ring_req_ready),
       .ring_req_i         (ring_req),
@@ -208,6 +212,28 @@ module tb_sp;
            reg_rsp.ready
            ));
     end
+  end
+
+  // pair stream: the pair written one cycle earlier, with its own index
+  longint unsigned stream_pairs = 0;
+  logic            written_valid_q = 1'b0;
+  band_pair_t      written_pair_q;
+
+  always @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      stream_pairs <= 0;
+      if (stream_valid) fail("stream pair during core reset");
+    end else if (written_valid_q != stream_valid) begin
+      fail("stream pair missing or extra");
+    end else if (stream_valid) begin
+      if (stream != written_pair_q) fail("stream pair differs from the written pair");
+      if (sample_index != index_base + stream_pairs) begin
+        fail($sformatf("stream pair %0d presented with index %0d", stream_pairs, sample_index));
+      end
+      stream_pairs <= stream_pairs + 1;
+    end
+    written_valid_q <= rst_core_n && u_dut.pair_valid;
+    written_pair_q  <= u_dut.pair;
   end
 
   // ring reader standing in for the correlator
