@@ -154,10 +154,13 @@ yet built.
   feature complete.
 - The snapshot decimator is not in `rtl/hwk_top.f`, because nothing
   instantiates it yet and its package would then fail lint as unused. It
-  has not been synthesized. Its capture check assumes sample pairs at least
-  four core cycles apart (an assertion checks this), and a snapshot latch
-  taken by the scheduler just before a release can still reach the latch
-  store after `release_o`.
+  was synthesized alone once, with a local flow configuration because
+  `syn/config.mk` builds `hwk_top` only (ASAP7, slow corner, before
+  placement, ideal clocks): 10,853 cells, 35,024 um2 and 10 RAM macros,
+  with 707 ps of slack at 533 MHz. Its capture check assumes sample pairs
+  at least four core cycles apart (an assertion checks this), and a
+  snapshot latch taken by the scheduler just before a release can still
+  reach the latch store after `release_o`.
 
 ## Layout
 
