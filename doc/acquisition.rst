@@ -137,8 +137,7 @@ the scheduler and clears every status bit, and the RAM contents are then
 undefined.
 
 The command check relies on the sample port delivering pairs at least four
-core cycles apart, which holds for every sample clock below a quarter of the
-core clock.
+core cycles apart. At the specified clocks they are about 32 cycles apart.
 
 Ports
 ~~~~~

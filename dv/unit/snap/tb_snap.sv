@@ -282,7 +282,7 @@ module tb_snap;
   int unsigned saturated;
   int unsigned codes_seen[2][16];
 
-  // the tone sits within 0.1 Hz of the if, so after mixing it must be a steady phasor
+  // the tone sits within 0.01 Hz of the if, so after mixing it must be a steady phasor
   task automatic read_band(int band);
     logic [31:0] word;
     real sum_re;
