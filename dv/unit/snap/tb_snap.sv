@@ -520,6 +520,8 @@ module tb_snap;
     check_status(3'b000, 3'b000, 2'b00);
 
     // the stream stopped on either side of a block edge
+    reg_write(AddrL1IfRate, rate[0], 1'b0);
+    reg_write(AddrShift, 32'(shift[0] - 1), 1'b0);
     block = next_block(2);
     pause_at = block << 8;
     while (pairs != pause_at) @(negedge clk);
@@ -531,8 +533,9 @@ module tb_snap;
     while (pairs != pause_at) @(negedge clk);
     repeat (8) @(negedge clk);
 
-    // sample loss during an l1 capture, then a release that stops it
-    expect_next = block << 8;
+    // sample loss during an l1 capture, which still runs to its end
+    start = block << 8;
+    expect_next = start;
     capture(block, 2'b01, 1'b0);
     check_status(3'b010, 3'b000, 2'b00);
     pause_at = '1;
@@ -543,9 +546,13 @@ module tb_snap;
     loss_request = 1'b1;
     wait_pairs(3);
     check_status(3'b110, 3'b000, 2'b00);
+    model_band(0, start, rate[0], shift[0] - 1);
+    wait_held(2'b01);
+    check_status(3'b101, 3'b000, 2'b00);
+    if (takes != 3) fail("start of the l1 capture not taken");
+    read_band(0);
     reg_write(AddrRelease, 32'h1, 1'b0);
     check_status(3'b000, 3'b000, 2'b00);
-    if (takes != 3) fail("start of the l1 capture not taken");
 
     // a band that is not captured keeps its data
     rd_req.band = BandL2;
@@ -565,10 +572,14 @@ module tb_snap;
     reg_check(AddrL1StartLo, 32'h0);
     capture(next_block(4), 2'b01, 1'b1);
     check_status(3'b000, 3'b010, 2'b01);
+
+    // a release stops a running capture
+    while (pairs < (block << 8) + 600) @(negedge clk);
     reg_write(AddrRelease, 32'h1, 1'b0);
     check_status(3'b000, 3'b000, 2'b01);
+    if (snap_next_valid) fail("start offered after the release");
 
-    if (words_checked != 2 * Words) fail("word count");
+    if (words_checked != 3 * Words) fail("word count");
     if (saturated == 0) fail("no saturated code seen");
     for (int c = 0; c < 16; c++) begin
       if (codes_seen[0][c] == 0 && codes_seen[1][c] == 0)
