@@ -1,8 +1,16 @@
 export HWK_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
+
+# make synth UNIT=sched synthesizes hwk_sched_top alone
+UNIT ?=
+ifeq ($(UNIT),)
 export DESIGN_NAME = hwk_top
 export DESIGN_NICKNAME = hwk
+else
+export DESIGN_NAME = hwk_$(UNIT)_top
+export DESIGN_NICKNAME = hwk_$(UNIT)
+endif
 
 # sources
 export VERILOG_FILES = $(shell HWK_ROOT=$(HWK_ROOT) $(HWK_ROOT)/syn/flist.sh $(HWK_ROOT)/rtl/hwk_top.f) \
@@ -14,6 +22,9 @@ export ABC_CLOCK_PERIOD_IN_PS = 1876
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# The stock speed script is the timing-driven mapping that the flow's later
+# repair and closure steps assume, so it is the sign-off setting.
+export ABC_AREA = 0
 export ADDER_MAP_FILE :=
 
 # corners
