@@ -5,3 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/hwk_pkg.sv"
 lint_off -rule SYNCASYNCNET
 // the jump rows feed the cl handover sequencer, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/hwk_top.sv" -match "*jump_rows*"
+// the snapshot take feeds the snapshot decimator, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/hwk_top.sv" -match "*snap_take*"

@@ -10,6 +10,9 @@ module hwk_sched_top
     input  logic                            epoch_next_valid_i,
     input  sample_index_t                   epoch_next_i,
     output logic                            epoch_take_o,
+    input  logic                            snap_next_valid_i,
+    input  sample_index_t                   snap_next_i,
+    output logic                            snap_take_o,
     output logic                            visit_valid_o,
     input  logic                            visit_ready_i,
     output visit_t                          visit_o,
@@ -63,20 +66,12 @@ module hwk_sched_top
     PfRead
   } pf_state_e;
 
-  typedef enum logic [1:0] {
-    CommitIdle,
-    CommitCompare,
-    CommitDecide
-  } commit_state_e;
-
-  localparam int unsigned HiW = BlockW - 32;
   localparam int unsigned SettleCycles = 2;
 
   // per-channel state
   chan_mode_e    [NumChannels-1:0] mode_q;
   generation_t   [NumChannels-1:0] gen_q;
   inflight_t     [NumChannels-1:0] count_q;
-  block_t        [NumChannels-1:0] start_q;
   channel_mask_t                   halted_q;
   channel_mask_t                   pending_q;
   channel_mask_t                   due_q;
@@ -98,10 +93,14 @@ module hwk_sched_top
   block_t                       next_round_q;
   logic                         started_q;
   logic          [         1:0] settle_q;
+  logic                         next_carry_q;
   logic                         round_epoch_q;
   offset_t                      round_offset_q;
+  logic                         round_snap_q;
+  offset_t                      round_snap_offset_q;
   logic                         marker_due_q;
   logic                         epoch_take_q;
+  logic                         snap_take_q;
 
   // register file
   stage_cfg_t                   stg_cfg;
@@ -176,170 +175,63 @@ module hwk_sched_top
   );
 
   // block comparisons
-  // these compare registered operands in 32-bit halves and lag by up to three cycles, so the
-  // round sequence settles after every change of round_q or next_round_q before using them
-  block_t            written_q;
-  logic    [   32:0] lag_lo_q;
-  logic    [HiW-1:0] written_hi_q;
-  logic    [HiW-1:0] round_hi_q;
-  logic              overrun_now_q;
-  logic              done_lo_q;
-  logic              done_hi_gt_q;
-  logic              done_hi_eq_q;
-  logic              block_done_q;
-  logic              epoch_hit_lo_q;
-  logic              epoch_hit_hi_q;
-  logic              epoch_seen_q;
-  offset_t           epoch_offset_q;
-  logic    [HiW-1:0] lag_hi;
+  logic    overrun_now;
+  logic    block_done;
+  logic    epoch_hit;
+  offset_t epoch_offset;
+  logic    snap_hit;
+  offset_t snap_offset;
 
-  assign lag_hi = written_hi_q - round_hi_q - HiW'(lag_lo_q[32]);
+  hwk_sched_compare u_compare (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .sample_index_i    (sample_index_i),
+      .round_i           (round_q),
+      .next_round_i      (next_round_q),
+      .epoch_next_valid_i(epoch_next_valid_i),
+      .epoch_next_i      (epoch_next_i),
+      .snap_next_valid_i (snap_next_valid_i),
+      .snap_next_i       (snap_next_i),
+      .overrun_o         (overrun_now),
+      .block_done_o      (block_done),
+      .epoch_hit_o       (epoch_hit),
+      .epoch_offset_o    (epoch_offset),
+      .snap_hit_o        (snap_hit),
+      .snap_offset_o     (snap_offset)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_q <= '0;
-      lag_lo_q <= '0;
-      written_hi_q <= '0;
-      round_hi_q <= '0;
-      overrun_now_q <= 1'b0;
-      done_lo_q <= 1'b0;
-      done_hi_gt_q <= 1'b0;
-      done_hi_eq_q <= 1'b0;
-      block_done_q <= 1'b0;
-      epoch_hit_lo_q <= 1'b0;
-      epoch_hit_hi_q <= 1'b0;
-      epoch_seen_q <= 1'b0;
-      epoch_offset_q <= '0;
-    end else begin
-      written_q <= block_of(sample_index_i);
-
-      lag_lo_q <= {1'b0, written_q[31:0]} - {1'b0, round_q[31:0]};
-      written_hi_q <= written_q[BlockW-1:32];
-      round_hi_q <= round_q[BlockW-1:32];
-      overrun_now_q <= (lag_hi != '0) || (lag_lo_q[31:0] >= RingLimit);
-
-      done_lo_q <= written_q[31:0] > next_round_q[31:0];
-      done_hi_gt_q <= written_q[BlockW-1:32] > next_round_q[BlockW-1:32];
-      done_hi_eq_q <= written_q[BlockW-1:32] == next_round_q[BlockW-1:32];
-      block_done_q <= done_hi_gt_q || (done_hi_eq_q && done_lo_q);
-
-      epoch_seen_q <= epoch_next_valid_i;
-      epoch_hit_lo_q <= epoch_next_i[OffsetW+:32] == round_q[31:0];
-      epoch_hit_hi_q <= epoch_next_i[SampleIndexW-1:OffsetW+32] == round_q[BlockW-1:32];
-      epoch_offset_q <= epoch_next_i[OffsetW-1:0];
-    end
-  end
-
-  // install due scan, one channel per cycle
-  logic     scan_busy_q;
-  channel_t scan_index_q;
-  logic     scan_check_q;
-  channel_t scan_check_index_q;
-  logic     scan_pending_q;
-  logic     scan_lo_eq_q;
-  logic     scan_hi_eq_q;
+  // channel start
   logic     round_advance;
+  logic     scan_busy;
+  logic     commit_idle;
+  logic     commit_accept;
+  channel_t commit_index;
+  logic     inst_clear;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_busy_q <= 1'b0;
-      scan_index_q <= '0;
-      scan_check_q <= 1'b0;
-      scan_check_index_q <= '0;
-      scan_pending_q <= 1'b0;
-      scan_lo_eq_q <= 1'b0;
-      scan_hi_eq_q <= 1'b0;
-    end else begin
-      scan_check_q <= 1'b0;
-      if (round_advance) begin
-        scan_busy_q  <= 1'b1;
-        scan_index_q <= '0;
-      end else if (scan_busy_q && !scan_check_q && scan_index_q == channel_t'(NumChannels)) begin
-        scan_busy_q <= 1'b0;
-      end else if (scan_busy_q && 32'(scan_index_q) < NumChannels) begin
-        scan_check_q <= 1'b1;
-        scan_check_index_q <= scan_index_q;
-        scan_pending_q <= pending_q[scan_index_q];
-        scan_lo_eq_q <= start_q[scan_index_q][31:0] == next_round_q[31:0];
-        scan_hi_eq_q <= start_q[scan_index_q][BlockW-1:32] == next_round_q[BlockW-1:32];
-        scan_index_q <= scan_index_q + 1'b1;
-      end
-    end
-  end
+  hwk_sched_start u_start (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .round_i        (round_q),
+      .next_round_i   (next_round_q),
+      .started_i      (started_q),
+      .round_advance_i(round_advance),
+      .commit_valid_i (commit_valid),
+      .commit_chan_i  (commit_chan),
+      .stg_mode_i     (stg_cfg.mode),
+      .stg_int_len_i  (stg_cfg.int_len),
+      .stg_start_i    (stg_start),
+      .inst_clear_i   (inst_clear),
+      .inst_chan_i    (inst_chan_q),
+      .scan_busy_o    (scan_busy),
+      .commit_idle_o  (commit_idle),
+      .commit_done_o  (commit_done),
+      .commit_accept_o(commit_accept),
+      .commit_index_o (commit_index),
+      .pending_o      (pending_q),
+      .due_o          (due_q)
+  );
 
-  // commit decision
-  commit_state_e commit_state_q;
-  logic          late_hi_lt_q;
-  logic          late_hi_eq_q;
-  logic          late_lo_le_q;
-  logic          due_lo_eq_q;
-  logic          due_hi_eq_q;
-  logic          static_refuse_q;
-  logic          commit_accept;
-  logic          static_refuse;
-  channel_t      commit_index;
-
-  assign commit_index = channel_t'(commit_chan);
-
-  always_comb begin
-    logic l1;
-    logic int_ok;
-    l1 = is_l1(commit_index);
-    case (stg_cfg.int_len)
-      5'd1, 5'd2, 5'd4, 5'd5, 5'd10, 5'd20: int_ok = 1'b1;
-      default: int_ok = 1'b0;
-    endcase
-    static_refuse = 1'b0;
-    if (32'(commit_chan) >= NumChannels) begin
-      static_refuse = 1'b1;
-    end
-    case (stg_cfg.mode)
-      ModeOff: ;
-      ModeCa:  static_refuse |= !l1 || !int_ok;
-      ModeCm, ModeClSearch, ModeClVerify, ModeCl: begin
-        static_refuse |= l1 || (stg_cfg.int_len != 5'd1);
-      end
-      default: static_refuse = 1'b1;
-    endcase
-  end
-
-  assign commit_accept = (commit_state_q == CommitDecide) && !static_refuse_q &&
-      !pending_q[commit_index] && !(started_q && (late_hi_lt_q || (late_hi_eq_q && late_lo_le_q)));
-  assign commit_done = (commit_state_q == CommitDecide);
   assign commit_refused = !commit_accept;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_state_q <= CommitIdle;
-      late_hi_lt_q <= 1'b0;
-      late_hi_eq_q <= 1'b0;
-      late_lo_le_q <= 1'b0;
-      due_lo_eq_q <= 1'b0;
-      due_hi_eq_q <= 1'b0;
-      static_refuse_q <= 1'b0;
-    end else begin
-      case (commit_state_q)
-        CommitIdle: begin
-          if (commit_valid) begin
-            commit_state_q <= CommitCompare;
-          end
-        end
-        CommitCompare: begin
-          late_hi_lt_q <= stg_start[BlockW-1:32] < round_q[BlockW-1:32];
-          late_hi_eq_q <= stg_start[BlockW-1:32] == round_q[BlockW-1:32];
-          late_lo_le_q <= stg_start[31:0] <= round_q[31:0];
-          due_lo_eq_q <= stg_start[31:0] == next_round_q[31:0];
-          due_hi_eq_q <= stg_start[BlockW-1:32] == next_round_q[BlockW-1:32];
-          static_refuse_q <= static_refuse;
-          if (!scan_busy_q) begin
-            commit_state_q <= CommitDecide;
-          end
-        end
-        CommitDecide: commit_state_q <= CommitIdle;
-        default: commit_state_q <= CommitIdle;
-      endcase
-    end
-  end
 
   // config store
   logic       cfg_en;
@@ -367,13 +259,12 @@ module hwk_sched_top
 
   // install
   generation_t inst_gen_q;
-  logic        inst_clear;
   logic        inst_quiet;
 
   assign inst_quiet = be_idle_i && (count_q[inst_chan_q] == '0) && (wb_pending_q == '0) && (!is_l1(
       inst_chan_q
   ) || count_q[inst_chan_q+channel_t'(NumL1Channels)] == '0);
-  assign inst_go = (round_state_q == InstWait) && inst_quiet && (commit_state_q != CommitDecide);
+  assign inst_go = (round_state_q == InstWait) && inst_quiet && !commit_done;
   assign inst_req = (round_state_q == InstWrite);
   assign inst_clear = inst_req && inst_done;
   // install images
@@ -421,30 +312,39 @@ module hwk_sched_top
   assign visit_hs = visit_valid_o && visit_ready_i;
   assign round_done = (pf_state_q == PfIdle) && (todo_q == '0) && !marker_due_q && !visit_valid_o &&
       (wb_pending_q == '0) && !wb_busy;
-  assign round_advance = (round_state_q == RoundWait) && !scan_busy_q && (due_q == '0) &&
-      block_done_q && (commit_state_q == CommitIdle);
+  assign round_advance = (round_state_q == RoundWait) && !scan_busy && (due_q == '0) &&
+      block_done && commit_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_state_q <= RoundWait;
       round_q <= '0;
       next_round_q <= '0;
+      next_carry_q <= 1'b0;
       started_q <= 1'b0;
       settle_q <= '0;
       round_epoch_q <= 1'b0;
       round_offset_q <= '0;
+      round_snap_q <= 1'b0;
+      round_snap_offset_q <= '0;
       epoch_take_q <= 1'b0;
+      snap_take_q <= 1'b0;
       inst_chan_q <= '0;
       inst_gen_q <= '0;
     end else begin
       epoch_take_q <= 1'b0;
+      snap_take_q  <= 1'b0;
       case (round_state_q)
         RoundWait: begin
-          if (!scan_busy_q && due_q != '0) begin
+          if (!scan_busy && due_q != '0) begin
             round_state_q <= InstPick;
           end else if (round_advance) begin
+            // the carry into the upper half is found one round ahead, so both halves of
+            // next_round_q change on the same edge and no comparison sees them apart
             round_q <= next_round_q;
-            next_round_q <= next_round_q + 1'b1;
+            next_round_q[31:0] <= next_round_q[31:0] + 32'd1;
+            next_round_q[BlockW-1:32] <= next_round_q[BlockW-1:32] + (BlockW - 32)'(next_carry_q);
+            next_carry_q <= next_round_q[31:0] == 32'hffff_fffe;
             started_q <= 1'b1;
             settle_q <= 2'(SettleCycles);
             round_state_q <= RoundSettle;
@@ -457,10 +357,13 @@ module hwk_sched_top
           end
         end
         RoundEpoch: begin
-          round_epoch_q  <= epoch_seen_q && epoch_hit_lo_q && epoch_hit_hi_q;
-          round_offset_q <= epoch_offset_q;
-          epoch_take_q   <= epoch_seen_q && epoch_hit_lo_q && epoch_hit_hi_q;
-          round_state_q  <= RoundRun;
+          round_epoch_q <= epoch_hit;
+          round_offset_q <= epoch_offset;
+          epoch_take_q <= epoch_hit;
+          round_snap_q <= snap_hit;
+          round_snap_offset_q <= snap_offset;
+          snap_take_q <= snap_hit;
+          round_state_q <= RoundRun;
         end
         RoundRun: begin
           if (round_done) begin
@@ -513,7 +416,7 @@ module hwk_sched_top
 
   assign pf_start = (round_state_q == RoundRun) && (pf_state_q == PfIdle) && !visit_valid_q &&
       (todo_q != '0);
-  assign pf_overrun = (pf_state_q == PfCheck) && overrun_now_q;
+  assign pf_overrun = (pf_state_q == PfCheck) && overrun_now;
   assign pf_req = (pf_state_q == PfRead);
   assign pf_clear = pf_req && pf_done;
 
@@ -527,7 +430,7 @@ module hwk_sched_top
       marker_due_q <= 1'b0;
     end else begin
       if (round_state_q == RoundEpoch) begin
-        marker_due_q <= epoch_seen_q && epoch_hit_lo_q && epoch_hit_hi_q;
+        marker_due_q <= epoch_hit;
       end
 
       case (pf_state_q)
@@ -548,7 +451,7 @@ module hwk_sched_top
             pf_state_q <= PfCheck;
           end
         end
-        PfCheck: pf_state_q <= overrun_now_q ? PfIdle : PfRead;
+        PfCheck: pf_state_q <= overrun_now ? PfIdle : PfRead;
         PfRead: begin
           if (pf_done) begin
             visit_valid_q <= 1'b1;
@@ -572,8 +475,8 @@ module hwk_sched_top
   assign visit_o.block = round_q;
   assign visit_o.epoch_valid = round_epoch_q;
   assign visit_o.epoch_offset = round_offset_q;
-  assign visit_o.snap_valid = 1'b0;
-  assign visit_o.snap_offset = '0;
+  assign visit_o.snap_valid = round_snap_q && !visit_marker_q && is_l1(visit_chan_q);
+  assign visit_o.snap_offset = round_snap_offset_q;
   assign visit_o.ctl = pf_ctl;
   assign visit_o.dyn = pf_dyn;
 
@@ -616,10 +519,7 @@ module hwk_sched_top
       end
       gen_q <= '0;
       count_q <= '0;
-      start_q <= '0;
       halted_q <= '0;
-      pending_q <= '0;
-      due_q <= '0;
       wb_pending_q <= '0;
       todo_q <= '0;
       visited_q <= '0;
@@ -658,25 +558,16 @@ module hwk_sched_top
         wb_pending_q[wb_i.chan] <= 1'b0;
       end
 
-      if (scan_check_q) begin
-        due_q[scan_check_index_q] <= scan_pending_q && scan_lo_eq_q && scan_hi_eq_q;
-      end
-      if (commit_accept) begin
-        pending_q[commit_index] <= 1'b1;
-        start_q[commit_index] <= stg_start;
-        due_q[commit_index] <= due_lo_eq_q && due_hi_eq_q;
-      end
       if (inst_clear) begin
         gen_q[inst_chan_q] <= inst_gen_q;
         mode_q[inst_chan_q] <= cfg_rdata.mode;
         halted_q[inst_chan_q] <= 1'b0;
-        pending_q[inst_chan_q] <= 1'b0;
-        due_q[inst_chan_q] <= 1'b0;
       end
     end
   end
 
   assign epoch_take_o = epoch_take_q;
+  assign snap_take_o = snap_take_q;
   assign round_o = round_q;
   assign chan_mode_o = mode_q;
   assign chan_gen_o = gen_q;
@@ -711,7 +602,7 @@ module hwk_sched_top
                               (install_o), clk_i, rst_ni)
   `HWK_ASSERT(wb_expected_a, wb_hs |-> wb_pending_q[wb_chan] || wb_i.gen != gen_q[wb_chan], clk_i,
               rst_ni)
-  `HWK_ASSERT_KNOWN(outputs_known_a, {visit_valid_o, install_valid_o, epoch_take_o, irq_overrun_o,
-                                      irq_commit_refused_o, round_o}, clk_i, rst_ni)
+  `HWK_ASSERT_KNOWN(outputs_known_a, {visit_valid_o, install_valid_o, epoch_take_o, snap_take_o,
+                                      irq_overrun_o, irq_commit_refused_o, round_o}, clk_i, rst_ni)
 
 endmodule

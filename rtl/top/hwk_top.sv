@@ -101,6 +101,9 @@ module hwk_top
   logic          epoch_next_valid;
   sample_index_t epoch_next;
   logic          epoch_take;
+  logic          snap_next_valid;
+  sample_index_t snap_next;
+  logic          snap_take;
   logic          visit_valid;
   logic          visit_ready;
   visit_t        visit;
@@ -131,6 +134,10 @@ module hwk_top
   logic          irq_overrun;
   logic          irq_commit_refused;
 
+  // no snapshot source yet
+  assign snap_next_valid = 1'b0;
+  assign snap_next = '0;
+
   hwk_sched_top u_sched (
     .clk_i               (clk_core_i),
     .rst_ni              (rst_n),
@@ -138,6 +145,9 @@ module hwk_top
     .epoch_next_valid_i  (epoch_next_valid),
     .epoch_next_i        (epoch_next),
     .epoch_take_o        (epoch_take),
+    .snap_next_valid_i   (snap_next_valid),
+    .snap_next_i         (snap_next),
+    .snap_take_o         (snap_take),
     .visit_valid_o       (visit_valid),
     .visit_ready_i       (visit_ready),
     .visit_o             (visit),

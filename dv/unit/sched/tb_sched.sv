@@ -194,6 +194,9 @@ module tb_sched;
   logic                            epoch_next_valid;
   sample_index_t                   epoch_next;
   logic                            epoch_take;
+  logic                            snap_next_valid;
+  sample_index_t                   snap_next;
+  logic                            snap_take;
   logic                            visit_valid;
   logic                            visit_ready;
   visit_t                          visit;
@@ -233,6 +236,9 @@ module tb_sched;
       .epoch_next_valid_i  (epoch_next_valid),
       .epoch_next_i        (epoch_next),
       .epoch_take_o        (epoch_take),
+      .snap_next_valid_i   (snap_next_valid),
+      .snap_next_i         (snap_next),
+      .snap_take_o         (snap_take),
       .visit_valid_o       (visit_valid),
       .visit_ready_i       (visit_ready),
       .visit_o             (visit),
@@ -292,7 +298,7 @@ module tb_sched;
         "state: round %0s pf %0s todo %h due %h pf_chan %0d count %0d wbp %h be_idle %0d done %0d commit %0s w %0d r %0d",
         u_dut.round_state_q.name(), u_dut.pf_state_q.name(), u_dut.todo_q, u_dut.due_q,
         u_dut.pf_chan_q, u_dut.count_q[u_dut.pf_chan_q], u_dut.wb_pending_q, be_idle,
-        u_dut.block_done_q, u_dut.commit_state_q.name(), written_block(), round);
+        u_dut.block_done, u_dut.u_start.commit_state_q.name(), written_block(), round);
     $display("TEST FAILED %s (cycle %0d, seed %0d)", reason, cycle, seed);
     $fatal(1, "tb_sched: %s", reason);
   endfunction
@@ -351,6 +357,33 @@ module tb_sched;
     end
   end
 
+  // snapshot starts, offered like epochs but on their own schedule
+  bit          snaps_on = 1'b1;
+  block_t      snap_block_taken;
+  offset_t     snap_offset_taken;
+  bit          snap_taken_valid = 1'b0;
+  int unsigned n_snaps = 0;
+  int unsigned n_snap_visits = 0;
+
+  assign snap_next_valid = snaps_on;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_next <= 64'd500 + 64'($urandom_range(0, 1500));
+      snap_taken_valid = 1'b0;
+    end else if (snap_take) begin
+      if (!snaps_on) fail("snapshot taken while none offered");
+      if (block_of(snap_next) != round) begin
+        fail($sformatf("snapshot in block %0d taken at round %0d", block_of(snap_next), round));
+      end
+      snap_block_taken  = block_of(snap_next);
+      snap_offset_taken = snap_next[7:0];
+      snap_taken_valid  = 1'b1;
+      n_snaps++;
+      snap_next <= snap_next + 64'($urandom_range(256, 2500));
+    end
+  end
+
   // round monitor
   block_t        last_round = '0;
   bit            round_checked = 1'b1;
@@ -378,6 +411,7 @@ module tb_sched;
         end
       end
       if (epochs_on && block_of(epoch_next) < round) fail("epoch block passed without a take");
+      if (snaps_on && block_of(snap_next) < round) fail("snapshot block passed without a take");
       if (install_busy) fail("round started while the back end handles an install");
       last_round <= round;
       visited_now   = '0;
@@ -413,6 +447,7 @@ module tb_sched;
       if (!epoch_taken_valid || epoch_block_taken != v.block)
         fail("marker in a round without epoch");
       if (marker_seen) fail("second marker in one round");
+      if (v.snap_valid) fail("snapshot tag on a marker");
       if (!v.epoch_valid || v.epoch_offset != epoch_offset_taken) fail("marker epoch tag wrong");
       marker_seen = 1'b1;
       return;
@@ -439,7 +474,12 @@ module tb_sched;
     end else if (v.epoch_valid) begin
       fail("visit epoch tag without epoch");
     end
-    if (v.snap_valid) fail("snapshot tag set");
+    if (snap_taken_valid && snap_block_taken == v.block && c < NumL1Channels) begin
+      if (!v.snap_valid || v.snap_offset != snap_offset_taken) fail("visit snapshot tag missing");
+      n_snap_visits++;
+    end else if (v.snap_valid) begin
+      fail("visit snapshot tag without snapshot or on an l2 channel");
+    end
     if (rise_written > v.block + block_t'(RingMarginBlocks)) begin
       fail($sformatf(
            "channel %0d visited at block %0d with the ring at %0d", c, v.block, rise_written));
@@ -1194,9 +1234,11 @@ module tb_sched;
     $display(
         "dumps %0d early releases %0d stale write-backs %0d stale writes %0d halts %0d resets %0d",
         n_dumps, n_early_release, n_stale_wb, n_stale_wr, n_overrun_halts, n_resets);
+    $display("snapshots %0d snapshot visits %0d", n_snaps, n_snap_visits);
     if (n_irq_refused != n_refused) fail("refused-commit interrupts do not match");
     if (n_irq_overrun != n_overrun_halts) fail("overrun interrupts do not match");
-    if (n_installs == 0 || n_handovers == 0 || n_refused == 0 || n_markers == 0)
+    if (n_installs == 0 || n_handovers == 0 || n_refused == 0 || n_markers == 0 || n_snaps == 0 ||
+        n_snap_visits == 0)
       fail("thin coverage");
     $display("TEST PASSED tb_sched %s seed %0d rounds %0d", test_name, seed, round);
     $finish;
