@@ -36,6 +36,14 @@ module hwk_sp_capture
       .rst_no(rst_fifo_write_n)
   );
 
+  // Pairs written after a sample reset asserts carry a discard tag and are
+  // dropped on the core side, because the write pointers see the reset only
+  // through synchronizers and must not take it asynchronously.
+  typedef struct packed {
+    logic        discard;
+    fifo_entry_t entry;
+  } l1_entry_t;
+
   // capture
   sample_t     l1_q;
   sample_t     l2_q;
@@ -47,7 +55,7 @@ module hwk_sp_capture
   logic        l1_write_ready;
   logic        l2_write_ready;
   logic        overflow;
-  fifo_entry_t l1_write;
+  l1_entry_t   l1_write;
   fifo_entry_t l2_write;
 
   always_ff @(posedge clk_sample_i) begin
@@ -63,9 +71,6 @@ module hwk_sp_capture
     end
   end
 
-  // the sample reset reaches the fifo write pointers only through two flops of
-  // their own reset domain, because it asserts asynchronously, so the two pairs
-  // captured just after the assertion are still written
   hwk_sync2 u_sample_run_sync (
       .clk_i (clk_sample_i),
       .rst_ni(rst_fifo_write_n),
@@ -83,7 +88,7 @@ module hwk_sp_capture
 
   assign write_valid = sample_run && write_up_q;
   assign overflow = write_valid && !l1_write_ready;
-  assign l1_write = '{lost: dropped_q, sample : l1_q};
+  assign l1_write = '{discard: !sample_up_q, entry: '{lost: dropped_q, sample : l1_q}};
   assign l2_write = '{lost: dropped_q, sample : l2_q};
 
   // drop flag rides on the next pair that fits
@@ -92,7 +97,7 @@ module hwk_sp_capture
       dropped_q <= 1'b0;
     end else if (overflow) begin
       dropped_q <= 1'b1;
-    end else if (write_valid) begin
+    end else if (write_valid && sample_up_q) begin
       dropped_q <= 1'b0;
     end
   end
@@ -101,11 +106,12 @@ module hwk_sp_capture
   logic        l1_read_valid;
   logic        l2_read_valid;
   logic        read_ready;
-  fifo_entry_t l1_read;
+  l1_entry_t   l1_read;
   fifo_entry_t l2_read;
+  logic        read_keep;
 
   hwk_fifo_async #(
-      .Width    ($bits(fifo_entry_t)),
+      .Width    ($bits(l1_entry_t)),
       .DepthLog2(FifoDepthLog2)
   ) u_l1_fifo (
       .wr_clk_i  (clk_sample_i),
@@ -150,6 +156,7 @@ module hwk_sp_capture
   );
 
   assign read_ready = 1'b1;
+  assign read_keep  = l1_read_valid && !l1_read.discard;
 
   always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
     if (!rst_core_ni) begin
@@ -162,27 +169,28 @@ module hwk_sp_capture
       pair_after_overflow_o <= 1'b0;
     end else begin
       sample_up_core_q <= sample_up_core;
-      pair_valid_o <= l1_read_valid;
+      pair_valid_o <= read_keep;
       pair_after_loss_o <= 1'b0;
       pair_after_overflow_o <= 1'b0;
-      if (l1_read_valid) begin
+      if (read_keep) begin
         started_q <= 1'b1;
-        pair_o <= '{l1: l1_read.sample, l2: l2_read.sample};
+        pair_o <= '{l1: l1_read.entry.sample, l2: l2_read.sample};
         pair_after_loss_o <= loss_pending_q;
-        pair_after_overflow_o <= l1_read.lost;
+        pair_after_overflow_o <= l1_read.entry.lost;
       end
       if (sample_up_core_q && !sample_up_core && started_q) begin
         loss_pending_q <= 1'b1;
-      end else if (l1_read_valid) begin
+      end else if (read_keep) begin
         loss_pending_q <= 1'b0;
       end
     end
   end
 
   `HWK_ASSERT(write_lockstep_a, l1_write_ready == l2_write_ready, clk_sample_i, rst_fifo_write_n)
-  `HWK_ASSERT(read_lockstep_a,
-              (l1_read_valid == l2_read_valid) && (!l1_read_valid || l1_read.lost == l2_read.lost),
-              clk_core_i, rst_core_ni)
+  `HWK_ASSERT(
+      read_lockstep_a,
+      (l1_read_valid == l2_read_valid) && (!l1_read_valid || l1_read.entry.lost == l2_read.lost),
+      clk_core_i, rst_core_ni)
   `HWK_ASSERT_KNOWN(pair_valid_known_a, pair_valid_o, clk_core_i, rst_core_ni)
 
 endmodule

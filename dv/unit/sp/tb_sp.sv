@@ -462,18 +462,33 @@ module tb_sp;
     logic [31:0] rdata;
     bit error;
     int unsigned pulses;
+    int unsigned delay;
+    int unsigned reset_from;
+    int unsigned reset_to;
     reg_expect(1'b1, 16'h0400, 3, 0, 1'b0);
     reg_expect(1'b0, 16'h0400, 0, 0, 1'b0);
     if (sample_loss) fail("sample loss set seq_before the sample reset");
     pulses = loss_pulses;
     model.gaps_allowed = 1;
     repeat ($urandom_range(0, 3)) @(posedge clk_sample);
-    #($urandom_range(1, 2 * sample_half));
+    // the reset lands between sample clock edges, so the first pair captured after it is known
+    delay = $urandom_range(1, 2 * sample_half - 1);
+    if (delay == sample_half) delay++;
+    #(delay);
+    reset_from   = model.driven.size() - (clk_sample ? 0 : 1);
     rst_sample_n = 1'b0;
     repeat ($urandom_range(1, 40)) @(posedge clk_sample);
     #($urandom_range(1, sample_half));
     rst_sample_n = 1'b1;
+    reset_to = model.driven.size();
     wait_blocks(3);
+    foreach (model.written_k[n]) begin
+      if (model.written_k[n] >= reset_from && model.written_k[n] < reset_to) begin
+        fail($sformatf(
+             "pair %0d, captured after the sample reset asserted, was written", model.written_k[n]
+             ));
+      end
+    end
     if (!sample_loss || loss_pulses != pulses + 1)
       fail($sformatf(
            "sample loss %b with %0d pulses after a sample reset", sample_loss, loss_pulses - pulses
