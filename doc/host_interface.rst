@@ -26,11 +26,11 @@ A write that sets the enable, or a write of ``EPOCH_START_HI`` while enabled,
 is compared with ``round_i`` in a registered compare. If ``round_i`` changes
 between the compare and the decision, the compare is repeated, so the answer
 matches the round in force one cycle before the new epoch becomes visible. A
-round that starts in that last cycle cannot be seen. If the scheduler starts
-the epoch's round in exactly that cycle, the epoch is missed, and the unit
-then drops it once ``round_i`` has passed its block and moves on by one
-period, so the schedule never stalls. Software avoids the case by starting
-epochs at least two blocks ahead.
+round that starts in that last cycle is accepted. The scheduler samples
+``epoch_next_i`` two cycles after it starts a round, so it still takes that
+epoch. An epoch that is missed for another reason is dropped once ``round_i``
+has passed its block, and the schedule moves on by one period, so it never
+stalls.
 
 Record sets
 ~~~~~~~~~~~

@@ -71,9 +71,9 @@ module tb_meas;
 
   tb_rng         rng;
   schedule_model sched;
-  epoch_set      pending_q         [$];
-  epoch_set      history           [int unsigned];
-  record_t       got_q             [$];
+  epoch_set      pending_q          [$];
+  epoch_set      history            [int unsigned];
+  record_t       got_q              [$];
   int unsigned   sets_done = 0;
   int unsigned   set_number = 0;
   bit            set_busy = 0;
@@ -81,6 +81,8 @@ module tb_meas;
   bit            paused = 0;
   longint        marker_cycle = 0;
   int unsigned   stale_pct = 5;
+  int unsigned   snap_pct = 0;
+  int unsigned   n_snap_latches = 0;
   int unsigned   install_pct = 3;
   int unsigned   round_gap_max = 4;
 
@@ -236,6 +238,18 @@ module tb_meas;
     latch.nco <= e.nco;
     latch.rates <= e.rates;
     @(posedge clk);
+    // a snapshot start on the epoch sample follows the epoch latch on the next beat, with the
+    // same channel, generation and sample, so only its kind keeps it out of the record
+    if (snap_pct != 0 && c < NumL1Channels && rng.chance(snap_pct)) begin
+      logic [191:0] bits;
+      bits = {rng.next64(), rng.next64(), rng.next64()};
+      latch.kind  <= LatchSnapshot;
+      latch.gen   <= e.gen;
+      latch.nco   <= bits[$bits(nco_state_t)-1:0];
+      latch.rates <= ~e.rates;
+      n_snap_latches++;
+      @(posedge clk);
+    end
   endtask
 
   // correlator: a latch for every channel visited in the epoch round
@@ -563,6 +577,7 @@ module tb_meas;
     if (!$value$plusargs("test=%s", test)) test = "sets";
     if (!$value$plusargs("count=%d", count)) count = 12;
     void'($value$plusargs("stale_pct=%d", stale_pct));
+    void'($value$plusargs("snap_pct=%d", snap_pct));
     void'($value$plusargs("install_pct=%d", install_pct));
     rng   = new(seed);
     sched = new();
@@ -587,7 +602,9 @@ module tb_meas;
       default: fail($sformatf("unknown test %s", test));
     endcase
 
-    $display("TEST PASSED tb_meas %s seed %0d, %0d sets", test, seed, sets_done);
+    if (snap_pct != 0 && n_snap_latches == 0) fail("no snapshot latch sent");
+    $display("TEST PASSED tb_meas %s seed %0d, %0d sets, %0d snapshot latches", test, seed,
+             sets_done, n_snap_latches);
     $finish;
   end
 
