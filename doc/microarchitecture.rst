@@ -85,6 +85,13 @@ priority over reads, and the read side prefetches words so that the stream
 runs at one beat per cycle whenever the core clock is at least four times
 the sample clock.
 
+A sample reset reaches the FIFO write pointers only through synchronizers,
+so the capture keeps writing for two sample clocks after the reset asserts.
+Every pair written while the synchronized sample reset is asserted carries a
+discard bit in the L1 FIFO, and the core side drops such pairs before the
+rings. No pair captured after the reset asserts is written into a ring or
+counted in ``sample_index_o``.
+
 Scheduler to correlator
 ~~~~~~~~~~~~~~~~~~~~~~~
 
