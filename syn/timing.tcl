@@ -58,6 +58,10 @@ puts $out [format "area_um2 %.1f" $area]
 
 # worst setup slack per clock
 foreach clock {clk_core clk_sample} {
+  if { [llength [get_clocks -quiet $clock]] == 0 } {
+    puts $out "wns $clock none"
+    continue
+  }
   set worst [find_timing_paths -path_delay max -group_path_count 1 -corner $corner \
     -path_group $clock]
   if { [llength $worst] == 0 } {
