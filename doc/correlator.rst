@@ -120,7 +120,15 @@ give an edge on the first or second sample, and the next distance is
 selected from the last two. P depends only on the chip index, and it is
 rebuilt from the index register one cycle after an edge. With V at most 2^29
 the two beats after an edge cannot have another edge, so P is always current
-when it is used (``step_current_a``).
+when it is used (``step_current_a``). The generator step is formed for both
+places an edge can take in the beat, and the signs only select between them,
+so the distance subtract and the generator step are not in series.
+
+The first-beat flag selects the setup values or the registers for every
+recurrence in the arms and the NCO. It is kept in one flop per arm and one
+for the NCO state besides the original, all loaded identically, to limit the
+fan-out of each. The copies carry a keep attribute so that synthesis does not
+merge them, and ``first_copies_a`` checks that they agree.
 
 Arm start
 ---------

@@ -38,6 +38,8 @@ module hwk_corr_arm
   arm_state_t at_even;
   arm_state_t at_odd;
   arm_state_t before_edge;
+  arm_state_t step_first;
+  arm_state_t step_second;
   arm_state_t after_step;
   dist_t      after_one;
   dist_t      after_two;
@@ -97,13 +99,17 @@ module hwk_corr_arm
   endfunction
 
   // sample by sample: load, value, move
+  // Both places of the edge are stepped in parallel and the edge decision only
+  // selects, so the distance subtract is not in series with the generator step.
   always_comb begin
     at_even = load(source, load_even_i, load_state_i, chip_last_i);
-    before_edge = edge_first ? at_even : load(at_even, load_odd_i, load_state_i, chip_last_i);
-    after_step =
+    before_edge = load(at_even, load_odd_i, load_state_i, chip_last_i);
+    step_first = move(at_even, l2_i, chip_last_i, period_last_i, poly_i, cm_reset_i, cl_reset_i);
+    step_second =
         move(before_edge, l2_i, chip_last_i, period_last_i, poly_i, cm_reset_i, cl_reset_i);
-    at_odd = edge_first ? load(after_step, load_odd_i, load_state_i, chip_last_i) : before_edge;
-    next = (edge_any && !edge_first) ? after_step : at_odd;
+    after_step = load(step_first, load_odd_i, load_state_i, chip_last_i);
+    at_odd = edge_first ? after_step : before_edge;
+    next = edge_first ? after_step : (edge_any ? step_second : before_edge);
     next.remaining = edge_any ? after_edge : after_two;
     next.step = source.step;
   end

@@ -9,6 +9,8 @@ module hwk_corr_nco
     input  lfsr_state_t                        lfsr_poly_i,
     input  logic                               beat_i,
     input  logic                               first_i,
+    input  logic                               first_state_i,
+    input  logic          [ NumArms-1:0]       first_arm_i,
     input  logic                               last_i,
     input  beat_t                              beat_idx_i,
     input  sample_duo_t                        duo_i,
@@ -72,7 +74,7 @@ module hwk_corr_nco
   assign param = first_i ? setup_param_i : param_q;
 
   always_comb begin
-    source = first_i ? setup_state_i : state_q;
+    source = first_state_i ? setup_state_i : state_q;
     source.arm = arm_state;
   end
 
@@ -160,7 +162,7 @@ module hwk_corr_nco
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .beat_i       (beat_i),
-        .first_i      (first_i),
+        .first_i      (first_arm_i[a]),
         .setup_i      (setup_state_i.arm[a]),
         .l2_i         (param.l2),
         .code_rate_i  (param.code_rate),

@@ -197,6 +197,31 @@ module hwk_corr_top
   assign first_beat = first_q;
   assign last_beat  = last_q;
 
+  // The first-beat flag is copied once per arm and once for the nco state, so
+  // that no copy drives more than a few hundred selects. The keep attribute
+  // stops synthesis from merging the copies back into one flop.
+  logic [NumArms-1:0] first_arm;
+  logic               first_state;
+
+  for (genvar a = 0; a <= NumArms; a++) begin : g_first_copy
+    logic copy_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_q <= 1'b1;
+      end else if (ring_valid_i) begin
+        copy_q <= last_q;
+      end
+    end
+
+    if (a < NumArms) begin : g_arm
+      assign first_arm[a] = copy_q;
+    end else begin : g_state
+      assign first_state = copy_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
@@ -221,6 +246,8 @@ module hwk_corr_top
       .lfsr_poly_i      (lfsr_poly_i),
       .beat_i           (ring_valid_i),
       .first_i          (first_beat),
+      .first_state_i    (first_state),
+      .first_arm_i      (first_arm),
       .last_i           (last_beat),
       .beat_idx_i       (beat_q),
       .duo_i            (ring_data_i),
@@ -454,6 +481,8 @@ module hwk_corr_top
   `HWK_ASSERT_KNOWN(out_valid_known_a, {ring_req_valid_o, wb_valid_o, be_valid_o, latch_valid_o},
                     clk_i, rst_ni)
 
+  `HWK_ASSERT(first_copies_a, first_arm == {NumArms{first_q}} && first_state == first_q, clk_i,
+              rst_ni)
   `HWK_ASSERT(beat_flags_a,
               first_q == (beat_q == '0) && last_q == (beat_q == beat_t'(VisitBeats - 1)), clk_i,
               rst_ni)
