@@ -1074,7 +1074,9 @@ module tb_sched;
 
   task automatic wait_caught_up(string what);
     longint limit = cycle + 400_000;
-    while (written_block() != round + 1 || !be_idle || visit_valid || is_running) begin
+    // the round must also be finished, or a jump can catch its last channels still to visit
+    while (written_block() != round + 1 || !be_idle || visit_valid || is_running ||
+           u_dut.round_state_q.name() != "RoundWait") begin
       if (cycle > limit) fail($sformatf("rounds did not catch up %s", what));
       idle(100);
     end
