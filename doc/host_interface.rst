@@ -90,9 +90,9 @@ DMA writer
 Datapath
 ~~~~~~~~
 
-Each ring has its own record FIFO. The measurement FIFO is a 64 x 512-bit
-``hwk_ram_sp``, which takes the write when a record arrives and the read
-otherwise. The acquisition FIFO is an 8 x 512-bit ``hwk_ram_1r1w``. A record
+Each ring has its own record FIFO, an ``hwk_ram_sp`` of 64 x 512 bits for
+measurements and of 8 x 512 bits for acquisition. A FIFO takes the write
+when a record arrives and the read otherwise. A record
 is accepted or dropped in the cycle it arrives, so ``meas_rec_i`` and
 ``acq_rec_i`` must come from flops. A round-robin arbiter moves records from
 the FIFOs into a two-entry burst buffer. Each entry issues its AW and then its

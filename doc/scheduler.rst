@@ -4,7 +4,7 @@ Scheduler and context store
 ``hwk_sched_top`` runs the rounds, issues visits to the correlator, keeps the
 control and dynamic contexts of all 40 channels, counts the dumps that are
 still in the back end and installs committed configurations. It contains
-three parts:
+five modules:
 
 .. list-table::
    :header-rows: 1
@@ -12,8 +12,14 @@ three parts:
    * - Module
      - Contents
    * - ``hwk_sched_top``
-     - round sequence, prefetch, visit register, commit decision, install
-       sequence, per-channel flags and in-flight counts, config store
+     - round sequence, prefetch, visit register, install sequence,
+       per-channel flags and in-flight counts, config store
+   * - ``hwk_sched_compare``
+     - block comparisons (ring lag, next block written, epoch and snapshot
+       hits)
+   * - ``hwk_sched_start``
+     - install-due scan, commit decision, start blocks, pending and
+       install-due flags
    * - ``hwk_sched_ctx``
      - control context RAM (80 x 256), dynamic context RAM (160 x 256) and
        the job sequencer of each RAM port
@@ -23,9 +29,9 @@ three parts:
 
 Channel c occupies control words 2c and 2c+1 and dynamic words 4c to 4c+3.
 Word k holds bits 256k to 256k+255 of the packed context. The config store
-is an ``hwk_ram_sp`` of 40 entries that holds one committed staging image per
-channel. The start block, the pending flag and the install-due flag of each
-channel are kept in flops.
+is an ``hwk_ram_sp`` of 40 entries that holds one committed staging image and
+its start block per channel. The pending flag and the install-due flag of
+each channel are kept in flops.
 
 Rounds
 ------
@@ -35,6 +41,11 @@ The round sequence is one state machine. Between rounds it waits until block
 install-due scan is finished and no commit is being decided. It then copies
 ``next_round`` into ``round_o`` and increments ``next_round``.
 
+``next_round`` is 56 bits wide and is incremented as two halves. The carry
+into the upper 24 bits is registered one round ahead (set when the lower half
+reads 0xFFFFFFFE at an advance), so both halves change on the same edge and
+no comparison ever sees a half-updated block number.
+
 Two settle cycles follow the advance. All block comparisons work on
 registered operands and lag by up to three cycles, so nothing uses them until
 they reflect the new round. The settle cycles also give the measurement unit
@@ -42,8 +53,12 @@ time to see the new ``round_o`` before its ``epoch_next`` is sampled. In the
 third cycle the epoch decision is made. When the epoch block equals the round,
 every visit of the round carries ``epoch_valid`` and the offset,
 ``epoch_take_o`` pulses once and a marker is due at the end of the round. The
-set of channels to visit is loaded from the active mask (mode not off and not
-halted).
+snapshot start on ``snap_next_i`` is decided in the same cycle and in the same
+way. When its block equals the round, every visit of an L1 channel in the
+round carries ``snap_valid`` and the offset, and ``snap_take_o`` pulses once.
+L2 visits and markers never carry the snapshot tag, and a snapshot adds no
+marker. The set of channels to visit is loaded from the active mask (mode not
+off and not halted).
 
 A round is complete when every channel of the set has been visited or halted,
 the marker (if due) has been accepted and every write-back of the round has
@@ -147,8 +162,8 @@ A write of ``STG_COMMIT`` holds the register bus until the decision is made.
 In the first cycle the start block is compared with ``round_o`` and
 ``next_round`` in 32-bit halves and the static checks (channel number, band,
 integration length) are registered. In the second cycle the commit is
-refused or accepted. An accepted commit writes the staging image into the
-config store, records the start block, sets the pending flag and sets the
+refused or accepted. An accepted commit writes the staging image and the
+start block into the config store, sets the pending flag and sets the
 install-due flag directly when the start block is ``next_round``. A refusal
 answers with ``error`` and pulses ``irq_commit_refused_o``.
 
@@ -159,9 +174,11 @@ against one round and recorded against the next.
 Install
 -------
 
-After every advance a scan walks the 40 channels, one per cycle, and sets the
-install-due flag of every pending channel whose start block equals
-``next_round``. Between rounds the install sequence takes the lowest due
+After every advance a scan walks the 40 channels, one per cycle, reads each
+start block from the config store and sets the install-due flag of every
+pending channel whose start block equals ``next_round``. The config store
+port is otherwise idle during the scan, because commits wait for the scan to
+finish and installs only start between rounds. Between rounds the install sequence takes the lowest due
 channel and performs these steps:
 
 1. Wait until ``be_idle_i`` is high, the channel's count is zero, the count

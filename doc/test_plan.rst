@@ -51,7 +51,7 @@ Benches
    * - ``tb_sched``
      - ``hwk_sched_top``
      - Visit order, the interlock, commits and installs with refusals, ring
-       overrun
+       overrun, epoch and snapshot tags of every visit
    * - ``tb_be_model``
      - ``hwk_be_top``
      - Every control write, lock input and output, and epoch field against
@@ -71,7 +71,8 @@ Benches
    * - ``tb_sp``
      - ``hwk_sp_top``
      - Ring contents and streams at clock ratios from 4 upward, overflow,
-       histograms, each reset alone
+       histograms, each reset alone, no pair captured after a sample reset
+       asserts reaching a ring
    * - ``tb_code``
      - code generators
      - First chips of PRN 1 to 37, CM and CL initial and end states, CL
@@ -81,8 +82,14 @@ Benches
      - AXI4-Lite timing, decode, SLVERR, interrupt status races
    * - ``tb_meas``, ``tb_dma``
      - ``hwk_meas_top``, ``hwk_dma_top``
-     - Record sets and the view, epoch scheduling and refusals, ring
-       pointers, full ring and FIFO, error responses, reset under traffic
+     - Record sets and the view, epoch scheduling and refusals, snapshot
+       latches on the epoch sample left out of records, ring pointers, full
+       ring and FIFO, error responses, reset under traffic
+   * - ``tb_epoch``
+     - ``hwk_sched_top`` and ``hwk_meas_epoch``
+     - ``EPOCH_START_HI`` rebases to the next block with the decision swept
+       across the cycle in which that block's round starts. An accepted
+       epoch must be taken, and a refusal needs the block to have begun.
 
 Cases not yet covered
 ---------------------

@@ -4,9 +4,8 @@ module hwk_dma_ring
   import hwk_pkg::*;
   import hwk_dma_pkg::*;
 #(
-    parameter int unsigned FifoDepth = 64,
-    parameter bit SinglePortFifo = 1'b1,
-    localparam int unsigned FifoPtrW = $clog2(FifoDepth),
+    parameter  int unsigned FifoDepth  = 64,
+    localparam int unsigned FifoPtrW   = $clog2(FifoDepth),
     localparam int unsigned FifoCountW = $clog2(FifoDepth + 1)
 ) (
     input  logic                        clk_i,
@@ -73,8 +72,7 @@ module hwk_dma_ring
   assign in_drop = rec_valid_i && !accept;
   assign flush = !running && (fifo_count_q != '0);
 
-  assign can_pop_o = running && (fifo_count_q != '0) && (32'(inflight_q) < MaxInflight)
-                  && !(SinglePortFifo && accept);
+  assign can_pop_o = running && (fifo_count_q != '0) && (32'(inflight_q) < MaxInflight) && !accept;
 
   assign b_stale = b_valid_i && (stale_q != '0);
   assign b_fail = b_valid_i && (stale_q == '0) && b_error_i;
@@ -246,34 +244,18 @@ module hwk_dma_ring
   end
 
   // record storage
-  if (SinglePortFifo) begin : g_sp_fifo
-    hwk_ram_sp #(
-        .Depth(FifoDepth),
-        .Width(RecordW)
-    ) u_fifo_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .en_i   (accept || pop_i),
-        .we_i   (accept),
-        .addr_i (accept ? fifo_wr_q : fifo_rd_q),
-        .wdata_i(rec_i),
-        .rdata_o(pop_data_o)
-    );
-  end else begin : g_flop_fifo
-    hwk_ram_1r1w #(
-        .Depth(FifoDepth),
-        .Width(RecordW)
-    ) u_fifo_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .re_i   (pop_i),
-        .raddr_i(fifo_rd_q),
-        .rdata_o(pop_data_o),
-        .we_i   (accept),
-        .waddr_i(fifo_wr_q),
-        .wdata_i(rec_i)
-    );
-  end
+  hwk_ram_sp #(
+      .Depth(FifoDepth),
+      .Width(RecordW)
+  ) u_fifo_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (accept || pop_i),
+      .we_i   (accept),
+      .addr_i (accept ? fifo_wr_q : fifo_rd_q),
+      .wdata_i(rec_i),
+      .rdata_o(pop_data_o)
+  );
 
   // burst address over two cycles, with the carry of the slot add registered
   localparam int unsigned AddrLoW = RingIndexW + RecordBytesLog2;

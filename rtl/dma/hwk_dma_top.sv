@@ -94,8 +94,7 @@ module hwk_dma_top
 
   for (genvar r = 0; r < NumRings; r++) begin : g_ring
     hwk_dma_ring #(
-        .FifoDepth((r == RingMeas) ? MeasFifoRecords : AcqFifoRecords),
-        .SinglePortFifo(r == RingMeas)
+        .FifoDepth((r == RingMeas) ? MeasFifoRecords : AcqFifoRecords)
     ) u_ring (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
