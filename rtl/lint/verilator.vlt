@@ -7,3 +7,5 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/hwk_top.sv" -match "*jump_rows*"
 // the snapshot take feeds the snapshot decimator, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/hwk_top.sv" -match "*snap_take*"
+// each install image takes the whole staging image and reads its own fields
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/sched/hwk_sched_pkg.sv" -match "*function variable*"

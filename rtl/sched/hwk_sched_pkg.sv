@@ -36,10 +36,45 @@ package hwk_sched_pkg;
     lfsr_state_t   cl_reset;
   } stage_cfg_t;
 
-  localparam int unsigned StageCfgW = $bits(stage_cfg_t);
-
   function automatic logic is_l1(channel_t chan);
     return 32'(chan) < NumL1Channels;
+  endfunction
+
+  // install images
+  // aiding applies to l2 channels only, so the enable is cleared on an l1 install
+  function automatic ctl_ctx_t install_ctl(stage_cfg_t cfg, generation_t gen, channel_t chan);
+    ctl_ctx_t ctl;
+    ctl = '0;
+    ctl.hold = cfg.hold;
+    ctl.gen = gen;
+    ctl.mode = cfg.mode;
+    ctl.prn = cfg.prn;
+    ctl.coef_set = cfg.coef_set;
+    ctl.early_spacing = cfg.early_spacing;
+    ctl.very_early_spacing = cfg.very_early_spacing;
+    ctl.cur.carr_rate = cfg.carr_rate;
+    ctl.cur.code_rate = cfg.code_rate;
+    ctl.cur.aid_en = cfg.aid_en && !is_l1(chan);
+    ctl.cur.int_len = cfg.int_len;
+    ctl.cm_reset = cfg.cm_reset;
+    ctl.cl_reset = cfg.cl_reset;
+    return ctl;
+  endfunction
+
+  function automatic dyn_ctx_t install_dyn(stage_cfg_t cfg);
+    staged_code_t code;
+    dyn_ctx_t dyn;
+    code.state_a = cfg.code_a;
+    code.state_b = cfg.code_b;
+    dyn = '0;
+    dyn.fresh = 1'b1;
+    dyn.nco.carr_int = cfg.carr_int;
+    dyn.nco.carr_frac = cfg.carr_frac;
+    dyn.nco.code_period = cfg.code_period;
+    dyn.nco.code_chip = cfg.code_chip;
+    dyn.nco.code_frac = cfg.code_frac;
+    dyn.code_gen = CodeGenW'(code);
+    return dyn;
   endfunction
 
   function automatic channel_t lowest_channel(channel_mask_t mask);

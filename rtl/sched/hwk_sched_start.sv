@@ -17,6 +17,9 @@ module hwk_sched_start
     input  block_t                       stg_start_i,
     input  logic                         inst_clear_i,
     input  channel_t                     inst_chan_i,
+    output logic                         scan_read_o,
+    output channel_t                     scan_addr_o,
+    input  block_t                       scan_start_i,
     output logic                         scan_busy_o,
     output logic                         commit_idle_o,
     output logic                         commit_done_o,
@@ -32,42 +35,59 @@ module hwk_sched_start
     CommitDecide
   } commit_state_e;
 
-  block_t        [NumChannels-1:0] start_q;
-  channel_mask_t                   pending_q;
-  channel_mask_t                   due_q;
+  channel_mask_t pending_q;
+  channel_mask_t due_q;
 
   // install due scan, one channel per cycle
-  logic                            scan_busy_q;
-  channel_t                        scan_index_q;
-  logic                            scan_check_q;
-  channel_t                        scan_check_index_q;
-  logic                            scan_pending_q;
-  logic                            scan_lo_eq_q;
-  logic                            scan_hi_eq_q;
+  // the start blocks live in the config store, whose port is free while the scan runs
+  logic          scan_busy_q;
+  channel_t      scan_index_q;
+  logic          scan_read;
+  logic          scan_read_q;
+  channel_t      scan_read_index_q;
+  logic          scan_read_pending_q;
+  logic          scan_check_q;
+  channel_t      scan_check_index_q;
+  logic          scan_pending_q;
+  logic          scan_lo_eq_q;
+  logic          scan_hi_eq_q;
+
+  assign scan_read = scan_busy_q && 32'(scan_index_q) < NumChannels;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_busy_q <= 1'b0;
       scan_index_q <= '0;
+      scan_read_q <= 1'b0;
+      scan_read_index_q <= '0;
+      scan_read_pending_q <= 1'b0;
       scan_check_q <= 1'b0;
       scan_check_index_q <= '0;
       scan_pending_q <= 1'b0;
       scan_lo_eq_q <= 1'b0;
       scan_hi_eq_q <= 1'b0;
     end else begin
+      scan_read_q  <= 1'b0;
       scan_check_q <= 1'b0;
       if (round_advance_i) begin
         scan_busy_q  <= 1'b1;
         scan_index_q <= '0;
-      end else if (scan_busy_q && !scan_check_q && scan_index_q == channel_t'(NumChannels)) begin
+      end else if (scan_busy_q && !scan_read_q && !scan_check_q &&
+                   scan_index_q == channel_t'(NumChannels)) begin
         scan_busy_q <= 1'b0;
-      end else if (scan_busy_q && 32'(scan_index_q) < NumChannels) begin
-        scan_check_q <= 1'b1;
-        scan_check_index_q <= scan_index_q;
-        scan_pending_q <= pending_q[scan_index_q];
-        scan_lo_eq_q <= start_q[scan_index_q][31:0] == next_round_i[31:0];
-        scan_hi_eq_q <= start_q[scan_index_q][BlockW-1:32] == next_round_i[BlockW-1:32];
+      end else if (scan_read) begin
+        scan_read_q <= 1'b1;
+        scan_read_index_q <= scan_index_q;
+        scan_read_pending_q <= pending_q[scan_index_q];
         scan_index_q <= scan_index_q + 1'b1;
+      end
+
+      if (scan_read_q) begin
+        scan_check_q <= 1'b1;
+        scan_check_index_q <= scan_read_index_q;
+        scan_pending_q <= scan_read_pending_q;
+        scan_lo_eq_q <= scan_start_i[31:0] == next_round_i[31:0];
+        scan_hi_eq_q <= scan_start_i[BlockW-1:32] == next_round_i[BlockW-1:32];
       end
     end
   end
@@ -147,7 +167,6 @@ module hwk_sched_start
   // start bookkeeping
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_q   <= '0;
       pending_q <= '0;
       due_q     <= '0;
     end else begin
@@ -156,7 +175,6 @@ module hwk_sched_start
       end
       if (commit_accept) begin
         pending_q[commit_index] <= 1'b1;
-        start_q[commit_index] <= stg_start_i;
         due_q[commit_index] <= due_lo_eq_q && due_hi_eq_q;
       end
       if (inst_clear_i) begin
@@ -166,6 +184,8 @@ module hwk_sched_start
     end
   end
 
+  assign scan_read_o = scan_read;
+  assign scan_addr_o = scan_index_q;
   assign scan_busy_o = scan_busy_q;
   assign commit_idle_o = (commit_state_q == CommitIdle);
   assign commit_done_o = (commit_state_q == CommitDecide);
@@ -174,6 +194,7 @@ module hwk_sched_start
   assign pending_o = pending_q;
   assign due_o = due_q;
 
+  `HWK_ASSERT(scan_alone_a, scan_read |-> !commit_accept && !inst_clear_i, clk_i, rst_ni)
   `HWK_ASSERT(accept_on_decide_a, commit_accept |-> commit_state_q == CommitDecide, clk_i, rst_ni)
   `HWK_ASSERT(scan_in_range_a, scan_check_q |-> 32'(scan_check_index_q) < NumChannels, clk_i,
               rst_ni)

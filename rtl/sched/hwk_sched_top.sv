@@ -207,6 +207,9 @@ module hwk_sched_top
   logic     commit_accept;
   channel_t commit_index;
   logic     inst_clear;
+  logic     scan_read;
+  channel_t scan_addr;
+  block_t   scan_start;
 
   hwk_sched_start u_start (
       .clk_i          (clk_i),
@@ -222,6 +225,9 @@ module hwk_sched_top
       .stg_start_i    (stg_start),
       .inst_clear_i   (inst_clear),
       .inst_chan_i    (inst_chan_q),
+      .scan_read_o    (scan_read),
+      .scan_addr_o    (scan_addr),
+      .scan_start_i   (scan_start),
       .scan_busy_o    (scan_busy),
       .commit_idle_o  (commit_idle),
       .commit_done_o  (commit_done),
@@ -233,28 +239,38 @@ module hwk_sched_top
 
   assign commit_refused = !commit_accept;
 
-  // config store
+  // config store, one staging image and start block per channel
+  typedef struct packed {
+    block_t     start;
+    stage_cfg_t cfg;
+  } cfg_entry_t;
+
   logic       cfg_en;
   logic       cfg_we;
   channel_t   cfg_addr;
+  cfg_entry_t cfg_wdata;
+  cfg_entry_t cfg_entry;
   stage_cfg_t cfg_rdata;
   logic       inst_go;
 
-  assign cfg_en   = commit_accept || inst_go;
-  assign cfg_we   = commit_accept;
-  assign cfg_addr = commit_accept ? commit_index : inst_chan_q;
+  assign cfg_en = commit_accept || inst_go || scan_read;
+  assign cfg_we = commit_accept;
+  assign cfg_addr = commit_accept ? commit_index : (scan_read ? scan_addr : inst_chan_q);
+  assign cfg_wdata = '{start: stg_start, cfg: stg_cfg};
+  assign cfg_rdata = cfg_entry.cfg;
+  assign scan_start = cfg_entry.start;
 
   hwk_ram_sp #(
       .Depth(NumChannels),
-      .Width(StageCfgW)
+      .Width($bits(cfg_entry_t))
   ) u_cfg_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (cfg_en),
       .we_i   (cfg_we),
       .addr_i (cfg_addr),
-      .wdata_i(stg_cfg),
-      .rdata_o(cfg_rdata)
+      .wdata_i(cfg_wdata),
+      .rdata_o(cfg_entry)
   );
 
   // install
@@ -267,42 +283,14 @@ module hwk_sched_top
   assign inst_go = (round_state_q == InstWait) && inst_quiet && !commit_done;
   assign inst_req = (round_state_q == InstWrite);
   assign inst_clear = inst_req && inst_done;
-  // install images
-  // aiding applies to l2 channels only, so the enable is cleared on an l1 install
-  always_comb begin
-    staged_code_t code;
-    inst_ctl = '0;
-    inst_ctl.hold = cfg_rdata.hold;
-    inst_ctl.gen = inst_gen_q;
-    inst_ctl.mode = cfg_rdata.mode;
-    inst_ctl.prn = cfg_rdata.prn;
-    inst_ctl.coef_set = cfg_rdata.coef_set;
-    inst_ctl.early_spacing = cfg_rdata.early_spacing;
-    inst_ctl.very_early_spacing = cfg_rdata.very_early_spacing;
-    inst_ctl.cur.carr_rate = cfg_rdata.carr_rate;
-    inst_ctl.cur.code_rate = cfg_rdata.code_rate;
-    inst_ctl.cur.aid_en = cfg_rdata.aid_en && !is_l1(inst_chan_q);
-    inst_ctl.cur.int_len = cfg_rdata.int_len;
-    inst_ctl.cm_reset = cfg_rdata.cm_reset;
-    inst_ctl.cl_reset = cfg_rdata.cl_reset;
-
-    code.state_a = cfg_rdata.code_a;
-    code.state_b = cfg_rdata.code_b;
-    inst_dyn = '0;
-    inst_dyn.fresh = 1'b1;
-    inst_dyn.nco.carr_int = cfg_rdata.carr_int;
-    inst_dyn.nco.carr_frac = cfg_rdata.carr_frac;
-    inst_dyn.nco.code_period = cfg_rdata.code_period;
-    inst_dyn.nco.code_chip = cfg_rdata.code_chip;
-    inst_dyn.nco.code_frac = cfg_rdata.code_frac;
-    inst_dyn.code_gen = CodeGenW'(code);
-  end
+  assign inst_ctl = install_ctl(cfg_rdata, inst_gen_q, inst_chan_q);
+  assign inst_dyn = install_dyn(cfg_rdata);
 
   assign install_valid_o = (round_state_q == InstOffer);
-  assign install_o.chan  = inst_chan_q;
-  assign install_o.gen   = inst_gen_q;
+  assign install_o.chan = inst_chan_q;
+  assign install_o.gen = inst_gen_q;
   assign install_o.block = next_round_q[BlockTagW-1:0];
-  assign install_o.ctl   = inst_ctl;
+  assign install_o.ctl = inst_ctl;
 
   // round sequence
   logic round_done;
