@@ -96,6 +96,13 @@ decimator's ``sample_loss_i`` is driven by the OR of ``irq_sample_loss_o``
 and ``irq_fifo_overflow_o``, which pulse in the same cycle as the first pair
 after the loss.
 
+A sample reset reaches the FIFO write pointers only through synchronizers,
+so the capture keeps writing for two sample clocks after the reset asserts.
+Every pair written while the synchronized sample reset is asserted carries a
+discard bit in the L1 FIFO, and the core side drops such pairs before the
+rings. No pair captured after the reset asserts is written into a ring or
+counted in ``sample_index_o``.
+
 Scheduler to correlator
 ~~~~~~~~~~~~~~~~~~~~~~~
 
