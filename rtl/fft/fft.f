@@ -1,0 +1,1 @@
+${HWK_ROOT}/rtl/fft/hwk_fft_top.sv
