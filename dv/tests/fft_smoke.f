@@ -1,0 +1,3 @@
+-f ${HWK_ROOT}/rtl/common/common.f
+-f ${HWK_ROOT}/rtl/fft/fft.f
+${HWK_ROOT}/dv/unit/fft/tb_fft_smoke.sv

@@ -1,0 +1,96 @@
+package hwk_fft_pkg;
+
+  import hwk_pkg::*;
+
+  // frame tracking
+  localparam int unsigned FrameIdW = 3;
+  localparam int unsigned FrameIds = 2 ** FrameIdW;
+  localparam int unsigned NormW = 4;
+  localparam int unsigned ShiftCountW = 4;
+
+  typedef logic [FrameIdW-1:0] frame_id_t;
+  typedef logic [FftWordW-1:0] word_index_t;
+  typedef logic [NormW-1:0] norm_t;
+  typedef logic [ShiftCountW-1:0] shift_count_t;
+
+  typedef struct packed {
+    frame_id_t  id;
+    logic       inverse;
+    fft_sched_t shift;
+  } frame_ctl_t;
+
+  // arithmetic
+  localparam int unsigned WideW = 34;
+  localparam int unsigned MagW = FftDataW - 1;
+
+  typedef logic signed [WideW-1:0] wide_t;
+  typedef logic [MagW-1:0] mag_t;
+
+  localparam wide_t DataMax = wide_t'(32767);
+  localparam wide_t DataMin = -wide_t'(32768);
+
+  // twiddles, index m of exp(-j 2 pi m / 2048)
+  localparam int unsigned TwiddleIndexW = 11;
+  localparam int unsigned TwiddleAddrW = 9;
+  localparam int unsigned TwiddleMagW = 15;
+  localparam int unsigned OctantSize = 256;
+  localparam int unsigned QuadrantSize = 512;
+
+  typedef logic [TwiddleIndexW-1:0] twiddle_index_t;
+  typedef logic [TwiddleAddrW-1:0] twiddle_addr_t;
+  typedef logic [TwiddleMagW-1:0] twiddle_mag_t;
+
+  typedef enum logic [1:0] {
+    TwiddleOne,
+    TwiddleQuarter,
+    TwiddleGeneral
+  } twiddle_mode_t;
+
+  function automatic fft_data_t clip16(wide_t value);
+    if (value > DataMax) begin
+      return fft_data_t'(DataMax);
+    end
+    if (value < DataMin) begin
+      return fft_data_t'(DataMin);
+    end
+    return fft_data_t'(value);
+  endfunction
+
+  function automatic logic clips16(wide_t value);
+    return (value > DataMax) || (value < DataMin);
+  endfunction
+
+  // exact rotation by -j (forward) or +j (inverse)
+  function automatic fft_cplx_t rotate(fft_cplx_t value, logic inverse);
+    fft_cplx_t rotated;
+    if (inverse) begin
+      rotated.re = clip16(-wide_t'(value.im));
+      rotated.im = value.re;
+    end else begin
+      rotated.re = value.im;
+      rotated.im = clip16(-wide_t'(value.re));
+    end
+    return rotated;
+  endfunction
+
+  function automatic logic rotate_clips(fft_cplx_t value, logic inverse);
+    return inverse ? (value.im == fft_data_t'(DataMin)) : (value.re == fft_data_t'(DataMin));
+  endfunction
+
+  // bits below the sign that differ from it, for the clrsb minimum
+  function automatic mag_t magnitude(fft_data_t value);
+    return value[MagW-1:0] ^ {MagW{value[FftDataW-1]}};
+  endfunction
+
+  function automatic norm_t leading_zeros(mag_t value);
+    norm_t count;
+    count = norm_t'(MagW);
+    for (int i = 0; i < MagW; i++) begin
+      if (value[i]) begin
+        count = norm_t'(MagW - 1 - i);
+      end
+    end
+    return count;
+  endfunction
+
+endpackage

@@ -1,0 +1,135 @@
+`include "hwk_assert.svh"
+
+module hwk_fft_stage_odd
+  import hwk_pkg::*;
+  import hwk_fft_pkg::*;
+#(
+    parameter  int unsigned Stage   = 1,
+    parameter  int unsigned Delay   = 0,
+    localparam bit          Rotate  = (Stage != FftStages),
+    localparam int unsigned Latency = Delay + (Rotate ? 2 : 1)
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        in_valid_i,
+    input  logic        in_first_i,
+    input  word_index_t in_index_i,
+    input  frame_ctl_t  in_ctl_i,
+    input  fft_word_t   in_data_i,
+    output logic        out_valid_o,
+    output logic        out_first_o,
+    output word_index_t out_index_o,
+    output frame_ctl_t  out_ctl_o,
+    output fft_word_t   out_data_o,
+    output logic        out_sat_o
+);
+
+  localparam int unsigned Pairs = FftLanes / 2;
+
+  word_index_t            pair_index;
+  frame_ctl_t             pair_ctl;
+  fft_word_t              pair_data;
+  fft_word_t              bfly_data;
+  logic       [Pairs-1:0] bfly_sat;
+  logic       [Pairs-1:0] rotate_q;
+  logic                   inverse_q;
+
+  // pairing across lanes 0-1 and 2-3
+  if (Delay > 0) begin : g_commutator
+    localparam int unsigned Bit = $clog2(Delay);
+
+    logic unused_pair;
+
+    hwk_fft_commutator #(
+        .Delay(Delay)
+    ) u_commutator (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .cross_i(in_valid_i && in_index_i[Bit]),
+        .data_i (in_data_i),
+        .data_o (pair_data)
+    );
+
+    hwk_fft_frame_delay #(
+        .Delay(Delay)
+    ) u_pair_frame (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .first_i(in_first_i),
+        .ctl_i  (in_ctl_i),
+        .valid_o(unused_pair),
+        .first_o(),
+        .index_o(pair_index),
+        .ctl_o  (pair_ctl)
+    );
+  end else begin : g_direct
+    assign pair_data  = in_data_i;
+    assign pair_index = in_index_i;
+    assign pair_ctl   = in_ctl_i;
+  end
+
+  // butterflies
+  for (genvar g = 0; g < Pairs; g++) begin : g_pair
+    hwk_fft_bfly u_bfly (
+        .clk_i  (clk_i),
+        .shift_i(pair_ctl.shift[Stage-1]),
+        .a_i    (pair_data[2*g]),
+        .b_i    (pair_data[2*g+1]),
+        .u_o    (bfly_data[2*g]),
+        .v_o    (bfly_data[2*g+1]),
+        .sat_o  (bfly_sat[g])
+    );
+  end
+
+  if (Rotate) begin : g_rotate
+    fft_word_t out_q;
+    logic      sat_q;
+
+    // -j on the difference lanes of the n1 = n2 = 1 quarter
+    always_ff @(posedge clk_i) begin
+      inverse_q <= pair_ctl.inverse;
+      for (int g = 0; g < Pairs; g++) begin
+        if (Stage == FftStages - 2) begin
+          rotate_q[g] <= (g == 1);
+        end else begin
+          rotate_q[g] <= pair_index[FftStages-2-Stage];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      sat_q <= |bfly_sat;
+      for (int g = 0; g < Pairs; g++) begin
+        out_q[2*g] <= bfly_data[2*g];
+        out_q[2*g+1] <= rotate_q[g] ? rotate(bfly_data[2*g+1], inverse_q) : bfly_data[2*g+1];
+        if (rotate_q[g] && rotate_clips(bfly_data[2*g+1], inverse_q)) begin
+          sat_q <= 1'b1;
+        end
+      end
+    end
+
+    assign out_data_o = out_q;
+    assign out_sat_o  = sat_q;
+  end else begin : g_plain
+    assign inverse_q  = 1'b0;
+    assign rotate_q   = '0;
+    assign out_data_o = bfly_data;
+    assign out_sat_o  = |bfly_sat;
+  end
+
+  hwk_fft_frame_delay #(
+      .Delay(Latency)
+  ) u_out_frame (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .first_i(in_first_i),
+      .ctl_i  (in_ctl_i),
+      .valid_o(out_valid_o),
+      .first_o(out_first_o),
+      .index_o(out_index_o),
+      .ctl_o  (out_ctl_o)
+  );
+
+  `HWK_ASSERT(frame_length_a, in_valid_i && !in_first_i |-> in_index_i != '0, clk_i, rst_ni)
+
+endmodule
