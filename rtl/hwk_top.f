@@ -10,4 +10,5 @@
 -f ${HWK_ROOT}/rtl/meas/meas.f
 -f ${HWK_ROOT}/rtl/dma/dma.f
 -f ${HWK_ROOT}/rtl/regs/regs.f
+-f ${HWK_ROOT}/rtl/fft/fft.f
 ${HWK_ROOT}/rtl/top/hwk_top.sv

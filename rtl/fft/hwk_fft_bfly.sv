@@ -17,6 +17,14 @@ module hwk_fft_bfly
 
   typedef logic signed [SumW-1:0] sum_t;
 
+  sum_t      sum_re_short;
+  sum_t      sum_im_short;
+  sum_t      diff_re_short;
+  sum_t      diff_im_short;
+  sum_t      sum_re_round;
+  sum_t      sum_im_round;
+  sum_t      diff_re_round;
+  sum_t      diff_im_round;
   wide_t     sum_re;
   wide_t     sum_im;
   wide_t     diff_re;
@@ -26,10 +34,18 @@ module hwk_fft_bfly
   logic      sat_q;
 
   // sums rounded half up by the stage shift
-  assign sum_re  = wide_t'((sum_t'(a_i.re) + sum_t'(b_i.re) + sum_t'(shift_i)) >>> shift_i);
-  assign sum_im  = wide_t'((sum_t'(a_i.im) + sum_t'(b_i.im) + sum_t'(shift_i)) >>> shift_i);
-  assign diff_re = wide_t'((sum_t'(a_i.re) - sum_t'(b_i.re) + sum_t'(shift_i)) >>> shift_i);
-  assign diff_im = wide_t'((sum_t'(a_i.im) - sum_t'(b_i.im) + sum_t'(shift_i)) >>> shift_i);
+  assign sum_re_short  = sum_t'(a_i.re) + sum_t'(b_i.re) + sum_t'(shift_i);
+  assign sum_im_short  = sum_t'(a_i.im) + sum_t'(b_i.im) + sum_t'(shift_i);
+  assign diff_re_short = sum_t'(a_i.re) - sum_t'(b_i.re) + sum_t'(shift_i);
+  assign diff_im_short = sum_t'(a_i.im) - sum_t'(b_i.im) + sum_t'(shift_i);
+  assign sum_re_round  = sum_re_short >>> shift_i;
+  assign sum_im_round  = sum_im_short >>> shift_i;
+  assign diff_re_round = diff_re_short >>> shift_i;
+  assign diff_im_round = diff_im_short >>> shift_i;
+  assign sum_re        = wide_t'(sum_re_round);
+  assign sum_im        = wide_t'(sum_im_round);
+  assign diff_re       = wide_t'(diff_re_round);
+  assign diff_im       = wide_t'(diff_im_round);
 
   always_ff @(posedge clk_i) begin
     u_q.re <= clip16(sum_re);

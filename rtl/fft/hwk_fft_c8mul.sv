@@ -19,28 +19,28 @@ module hwk_fft_c8mul
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic signed [ProductW-1:0] product_t;
 
-  diff_t    plus;
-  diff_t    minus;
-  diff_t    re_diff;
-  diff_t    im_diff;
-  diff_t    re_q;
-  diff_t    im_q;
-  product_t re_high_q;
-  product_t re_mid_q;
-  product_t re_low_q;
-  product_t im_high_q;
-  product_t im_mid_q;
-  product_t im_low_q;
-  product_t re_upper_q;
-  product_t re_lower_q;
-  product_t im_upper_q;
-  product_t im_lower_q;
-  product_t re_product_q;
-  product_t im_product_q;
-  wide_t    re_round;
-  wide_t    im_round;
+  diff_t     plus;
+  diff_t     minus;
+  diff_t     re_diff;
+  diff_t     im_diff;
+  diff_t     re_q;
+  diff_t     im_q;
+  product_t  re_high_q;
+  product_t  re_mid_q;
+  product_t  re_low_q;
+  product_t  im_high_q;
+  product_t  im_mid_q;
+  product_t  im_low_q;
+  product_t  re_upper_q;
+  product_t  re_lower_q;
+  product_t  im_upper_q;
+  product_t  im_lower_q;
+  product_t  re_product_q;
+  product_t  im_product_q;
+  wide_t     re_round;
+  wide_t     im_round;
   fft_cplx_t p_q;
-  logic     sat_q;
+  logic      sat_q;
 
   // 23170 (a.re +- a.im) in either component, picked by exponent and direction
   assign plus  = diff_t'(a_i.re) + diff_t'(a_i.im);
@@ -80,7 +80,7 @@ module hwk_fft_c8mul
   assign re_round = (wide_t'(re_product_q) + wide_t'(1 << (FftDataW - 2))) >>> (FftDataW - 1);
   assign im_round = (wide_t'(im_product_q) + wide_t'(1 << (FftDataW - 2))) >>> (FftDataW - 1);
 
-  assign p_o   = p_q;
+  assign p_o = p_q;
   assign sat_o = sat_q;
 
   if (Exponent != 1 && Exponent != 3) begin : g_bad_exponent

@@ -13,6 +13,9 @@ module hwk_fft_delay #(
   if (Width * Delay <= 4096) begin : g_flops
 
     logic [Delay-1:0][Width-1:0] line_q;
+    logic                        unused_rst;
+
+    assign unused_rst = rst_ni;
 
     always_ff @(posedge clk_i) begin
       line_q[0] <= data_i;
@@ -30,13 +33,13 @@ module hwk_fft_delay #(
     localparam int unsigned Depth = Delay / 2;
     localparam int unsigned AddrW = $clog2(Depth);
 
-    logic                   phase_q;
-    logic [    AddrW-1:0]   pair_q;
-    logic [    AddrW-1:0]   pair_next;
-    logic [    AddrW-1:0]   addr;
-    logic [    Width-1:0]   hold_q;
-    logic [  2*Width-1:0]   rdata;
-    logic [    Width-1:0]   out_q;
+    logic               phase_q;
+    logic [  AddrW-1:0] pair_q;
+    logic [  AddrW-1:0] pair_next;
+    logic [  AddrW-1:0] addr;
+    logic [  Width-1:0] hold_q;
+    logic [2*Width-1:0] rdata;
+    logic [  Width-1:0] out_q;
 
     assign pair_next = (pair_q == AddrW'(Depth - 1)) ? '0 : pair_q + AddrW'(1);
     assign addr      = phase_q ? pair_q : pair_next;

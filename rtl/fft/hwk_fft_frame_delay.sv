@@ -30,9 +30,9 @@ module hwk_fft_frame_delay
   end else begin : g_count
     localparam int unsigned CountW = $clog2(Delay);
 
-    logic              pending_q;
-    logic [CountW-1:0] count_q;
-    frame_ctl_t        pending_ctl_q;
+    logic                    pending_q;
+    logic       [CountW-1:0] count_q;
+    frame_ctl_t              pending_ctl_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

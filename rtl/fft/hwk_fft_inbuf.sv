@@ -3,9 +3,7 @@
 module hwk_fft_inbuf
   import hwk_pkg::*;
   import hwk_fft_pkg::*;
-#(
-    localparam int unsigned Latency = FftWords + 3
-) (
+(
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic        in_valid_i,
@@ -23,28 +21,30 @@ module hwk_fft_inbuf
   localparam int unsigned Buffers = 2;
   localparam int unsigned SampleW = $bits(fft_cplx_t);
 
-  word_index_t                               write_index_q;
-  logic                                      write_sel_q;
-  frame_ctl_t                                write_ctl_q;
-  mag_t                                      peak_q;
-  mag_t                                      word_peak;
-  logic                                      write_last;
-  logic                                      read_start_q;
-  logic                                      read_active_q;
-  logic                                      read_sel_q;
-  word_index_t                               read_index_q;
-  frame_ctl_t                                read_ctl_q;
-  norm_t                                     read_norm_q;
-  logic                                      fetch_sel_q;
-  logic                                      fetch_swap_q;
-  norm_t                                     fetch_norm_q;
+  word_index_t                                          write_index_q;
+  logic                                                 write_sel_q;
+  frame_ctl_t                                           write_ctl_q;
+  mag_t                                                 peak_q;
+  mag_t                                                 word_peak;
+  logic                                                 write_last;
+  logic                                                 read_start_q;
+  logic                                                 read_active_q;
+  logic                                                 read_sel_q;
+  word_index_t                                          read_index_q;
+  frame_ctl_t                                           read_ctl_q;
+  norm_t                                                read_norm_q;
+  logic                                                 fetch_sel_q;
+  logic                                                 fetch_swap_q;
+  norm_t                                                fetch_norm_q;
   logic        [Buffers-1:0][FftLanes-1:0][SampleW-1:0] bank_rdata;
-  fft_word_t                                 fetched;
-  fft_word_t                                 routed_q;
-  norm_t                                     routed_norm_q;
-  fft_word_t                                 out_q;
+  fft_word_t                                            fetched;
+  fft_word_t                                            routed_q;
+  norm_t                                                routed_norm_q;
+  fft_word_t                                            out_q;
+  norm_t       [        2:0]                            norm_line_q;
 
-  // peak as the frame is written, the clrsb minimum is the leading zero count of the OR
+  // Peak of the frame as it is written. The smallest clrsb over the frame is
+  // the leading zero count of the OR of all magnitudes.
   always_comb begin
     word_peak = '0;
     for (int l = 0; l < FftLanes; l++) begin
@@ -103,9 +103,8 @@ module hwk_fft_inbuf
       fft_cplx_t   wdata;
 
       assign write = in_valid_i && (write_sel_q == 1'(b));
-      assign read  = read_active_q && (read_sel_q == 1'(b));
-      assign addr  = write ? write_index_q :
-          {BankLow ^ read_index_q[0], read_index_q[FftWordW-1:1]};
+      assign read = read_active_q && (read_sel_q == 1'(b));
+      assign addr = write ? write_index_q : {BankLow ^ read_index_q[0], read_index_q[FftWordW-1:1]};
       assign wdata = write_index_q[FftWordW-1] ?
           in_data_i[2*BankHigh+(1-BankLow)] : in_data_i[2*BankHigh+BankLow];
 
@@ -161,9 +160,7 @@ module hwk_fft_inbuf
       .ctl_o  (out_ctl_o)
   );
 
-  // the norm of the frame now leaving
-  norm_t [2:0] norm_line_q;
-
+  // norm of the frame now leaving
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       norm_line_q <= '0;

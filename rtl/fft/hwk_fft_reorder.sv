@@ -3,9 +3,7 @@
 module hwk_fft_reorder
   import hwk_pkg::*;
   import hwk_fft_pkg::*;
-#(
-    localparam int unsigned Latency = FftWords + 2
-) (
+(
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic        in_valid_i,
@@ -23,19 +21,21 @@ module hwk_fft_reorder
   localparam int unsigned SampleW = $bits(fft_cplx_t);
   localparam int unsigned RevW = FftWordW - 2;
 
-  logic                                      write_sel_q;
-  frame_ctl_t                                write_ctl_q;
-  logic                                      write_last;
-  logic                                      read_start_q;
-  logic                                      read_active_q;
-  logic                                      read_sel_q;
-  word_index_t                               read_index_q;
-  frame_ctl_t                                read_ctl_q;
-  logic        [RevW-1:0]                    read_rev;
-  logic                                      fetch_sel_q;
-  logic        [1:0]                         fetch_swap_q;
+  logic                                                 write_sel_q;
+  frame_ctl_t                                           write_ctl_q;
+  logic                                                 write_last;
+  logic                                                 read_start_q;
+  logic                                                 read_active_q;
+  logic                                                 read_sel_q;
+  word_index_t                                          read_index_q;
+  frame_ctl_t                                           read_ctl_q;
+  logic        [   RevW-1:0]                            read_rev;
+  logic                                                 fetch_sel_q;
+  logic        [        1:0]                            fetch_swap_q;
   logic        [Buffers-1:0][FftLanes-1:0][SampleW-1:0] bank_rdata;
-  fft_word_t                                 out_q;
+  fft_word_t                                            out_q;
+  word_index_t                                          out_index;
+  logic                                                 unused_out;
 
   assign write_last = in_valid_i && (in_index_i == word_index_t'(FftWords - 1));
 
@@ -87,12 +87,12 @@ module hwk_fft_reorder
       word_index_t addr;
       fft_cplx_t   wdata;
 
-      assign write    = in_valid_i && (write_sel_q == 1'(b));
-      assign read     = read_active_q && (read_sel_q == 1'(b));
-      assign out_low  = BankLow ^ read_index_q[FftWordW-1];
+      assign write = in_valid_i && (write_sel_q == 1'(b));
+      assign read = read_active_q && (read_sel_q == 1'(b));
+      assign out_low = BankLow ^ read_index_q[FftWordW-1];
       assign out_high = BankHigh ^ read_index_q[FftWordW-2];
-      assign addr     = write ? in_index_i : {out_low, out_high, read_rev};
-      assign wdata    = in_data_i[{BankHigh ^ in_index_i[FftWordW-2], BankLow ^ in_index_i[FftWordW-1]}];
+      assign addr = write ? in_index_i : {out_low, out_high, read_rev};
+      assign wdata = in_data_i[{BankHigh^in_index_i[FftWordW-2], BankLow^in_index_i[FftWordW-1]}];
 
       hwk_ram_sp #(
           .Depth(FftWords),
@@ -131,10 +131,12 @@ module hwk_fft_reorder
       .ctl_i  (read_ctl_q),
       .valid_o(out_valid_o),
       .first_o(out_first_o),
-      .index_o(),
+      .index_o(out_index),
       .ctl_o  (out_ctl_o)
   );
 
+
+  assign unused_out = ^out_index;
 
   `HWK_ASSERT(frame_start_a, in_first_i |-> in_valid_i && in_index_i == '0, clk_i, rst_ni)
 

@@ -26,19 +26,19 @@ module hwk_fft_stage_c8
   localparam int unsigned ExactDepth = 4;
   localparam int unsigned ProductDepth = 5;
 
-  fft_word_t                         bfly_data;
-  logic      [       Pairs-1:0]      bfly_sat;
-  logic                              odd_q;
-  logic                              inverse_q;
-  fft_word_t                         exact_q;
-  logic                              exact_sat_q;
-  fft_word_t [  ExactDepth-1:0]      exact_line_q;
-  logic      [  ExactDepth-1:0]      exact_sat_line_q;
-  logic      [ProductDepth-1:0]      odd_line_q;
-  fft_cplx_t [       Pairs-1:0]      product;
-  logic      [       Pairs-1:0]      product_sat;
-  fft_word_t                         out_q;
-  logic                              sat_q;
+  fft_word_t                    bfly_data;
+  logic      [       Pairs-1:0] bfly_sat;
+  logic                         odd_q;
+  logic                         inverse_q;
+  fft_word_t                    exact_q;
+  logic                         exact_sat_q;
+  fft_word_t [  ExactDepth-1:0] exact_line_q;
+  logic      [  ExactDepth-1:0] exact_sat_line_q;
+  logic      [ProductDepth-1:0] odd_line_q;
+  fft_cplx_t [       Pairs-1:0] product;
+  logic      [       Pairs-1:0] product_sat;
+  fft_word_t                    out_q;
+  logic                         sat_q;
 
   // butterflies across lanes 0-2 and 1-3
   for (genvar g = 0; g < Pairs; g++) begin : g_pair

@@ -25,27 +25,29 @@ module hwk_fft_stage_even
 
   localparam int unsigned Pairs = FftLanes / 2;
   localparam int unsigned Bit = $clog2(Delay);
-  localparam int unsigned OffsetW = Bit + 1;
+  localparam int unsigned QuarterW = Bit + 1;
   localparam int unsigned Scale = Stage - 2;
   localparam int unsigned AlignDepth = 3;
   localparam int unsigned ExactDepth = 4;
   localparam int unsigned ModeDepth = ExactDepth + 1;
   localparam int unsigned SatDepth = 9;
 
-  typedef logic [OffsetW-1:0] offset_t;
+  typedef logic [QuarterW-1:0] quarter_t;
 
-  logic                          pair_valid;
-  word_index_t                   pair_index;
-  frame_ctl_t                    pair_ctl;
-  fft_word_t                     pair_data;
-  fft_word_t                     bfly_data;
-  logic        [     Pairs-1:0]  bfly_sat;
-  fft_word_t   [AlignDepth-1:0]  align_q;
-  logic        [  SatDepth-1:0]  bfly_sat_q;
-  logic        [AlignDepth:0]    inverse_q;
-  logic        [  FftLanes-1:0]  lane_sat;
-  fft_word_t                     out_q;
-  logic                          sat_q;
+  logic                         pair_valid;
+  logic                         pair_first;
+  logic                         unused_pair;
+  word_index_t                  pair_index;
+  frame_ctl_t                   pair_ctl;
+  fft_word_t                    pair_data;
+  fft_word_t                    bfly_data;
+  logic        [     Pairs-1:0] bfly_sat;
+  fft_word_t   [AlignDepth-1:0] align_q;
+  logic        [  SatDepth-1:0] bfly_sat_q;
+  logic        [  AlignDepth:0] inverse_q;
+  logic        [  FftLanes-1:0] lane_sat;
+  fft_word_t                    out_q;
+  logic                         sat_q;
 
   // pairing across lanes 0-1 and 2-3
   hwk_fft_commutator #(
@@ -66,10 +68,12 @@ module hwk_fft_stage_even
       .first_i(in_first_i),
       .ctl_i  (in_ctl_i),
       .valid_o(pair_valid),
-      .first_o(),
+      .first_o(pair_first),
       .index_o(pair_index),
       .ctl_o  (pair_ctl)
   );
+
+  assign unused_pair = ^{pair_first, pair_ctl.id};
 
   // butterflies
   for (genvar g = 0; g < Pairs; g++) begin : g_pair
@@ -106,7 +110,7 @@ module hwk_fft_stage_even
     localparam logic LaneLow = 1'(l % 2);
     localparam logic LaneHigh = 1'(l / 2);
 
-    offset_t                         offset;
+    quarter_t                        offset;
     twiddle_index_t                  exponent;
     fft_cplx_t                       w;
     twiddle_mode_t                   mode;
@@ -114,9 +118,9 @@ module hwk_fft_stage_even
     logic                            product_sat;
     fft_cplx_t                       exact_q;
     logic                            exact_sat_q;
-    fft_cplx_t     [ExactDepth-1:0]  exact_line_q;
-    logic          [ExactDepth-1:0]  exact_sat_line_q;
-    twiddle_mode_t [ ModeDepth-1:0]  mode_line_q;
+    fft_cplx_t      [ExactDepth-1:0] exact_line_q;
+    logic           [ExactDepth-1:0] exact_sat_line_q;
+    twiddle_mode_t  [ ModeDepth-1:0] mode_line_q;
 
     assign offset = {pair_index[Bit-1:1], LaneHigh, pair_index[0]};
 
@@ -182,7 +186,7 @@ module hwk_fft_stage_even
   assign sat_q = |lane_sat || bfly_sat_q[SatDepth-1];
 
   assign out_data_o = out_q;
-  assign out_sat_o  = sat_q;
+  assign out_sat_o = sat_q;
 
   hwk_fft_frame_delay #(
       .Delay(Latency)
@@ -197,7 +201,8 @@ module hwk_fft_stage_even
       .ctl_o  (out_ctl_o)
   );
 
-  `HWK_ASSERT(pair_frame_a, pair_valid |-> in_valid_i || pair_index >= word_index_t'(FftWords - Delay),
-              clk_i, rst_ni)
+  `HWK_ASSERT(pair_frame_a,
+              pair_valid |-> in_valid_i || pair_index >= word_index_t'(FftWords - Delay), clk_i,
+              rst_ni)
 
 endmodule

@@ -26,19 +26,18 @@ module hwk_fft_stage_odd
 
   localparam int unsigned Pairs = FftLanes / 2;
 
-  word_index_t            pair_index;
-  frame_ctl_t             pair_ctl;
-  fft_word_t              pair_data;
-  fft_word_t              bfly_data;
-  logic       [Pairs-1:0] bfly_sat;
-  logic       [Pairs-1:0] rotate_q;
-  logic                   inverse_q;
+  logic                    pair_valid;
+  logic                    pair_first;
+  word_index_t             pair_index;
+  frame_ctl_t              pair_ctl;
+  fft_word_t               pair_data;
+  fft_word_t               bfly_data;
+  logic        [Pairs-1:0] bfly_sat;
+  logic                    unused_pair;
 
   // pairing across lanes 0-1 and 2-3
   if (Delay > 0) begin : g_commutator
     localparam int unsigned Bit = $clog2(Delay);
-
-    logic unused_pair;
 
     hwk_fft_commutator #(
         .Delay(Delay)
@@ -57,16 +56,20 @@ module hwk_fft_stage_odd
         .rst_ni (rst_ni),
         .first_i(in_first_i),
         .ctl_i  (in_ctl_i),
-        .valid_o(unused_pair),
-        .first_o(),
+        .valid_o(pair_valid),
+        .first_o(pair_first),
         .index_o(pair_index),
         .ctl_o  (pair_ctl)
     );
   end else begin : g_direct
+    assign pair_valid = in_valid_i;
+    assign pair_first = in_first_i;
     assign pair_data  = in_data_i;
     assign pair_index = in_index_i;
     assign pair_ctl   = in_ctl_i;
   end
+
+  assign unused_pair = ^{pair_valid, pair_first, pair_index, pair_ctl.id, pair_ctl.inverse};
 
   // butterflies
   for (genvar g = 0; g < Pairs; g++) begin : g_pair
@@ -82,8 +85,10 @@ module hwk_fft_stage_odd
   end
 
   if (Rotate) begin : g_rotate
-    fft_word_t out_q;
-    logic      sat_q;
+    fft_word_t             out_q;
+    logic                  sat_q;
+    logic      [Pairs-1:0] rotate_q;
+    logic                  inverse_q;
 
     // -j on the difference lanes of the n1 = n2 = 1 quarter
     always_ff @(posedge clk_i) begin
@@ -100,7 +105,7 @@ module hwk_fft_stage_odd
     always_ff @(posedge clk_i) begin
       sat_q <= |bfly_sat;
       for (int g = 0; g < Pairs; g++) begin
-        out_q[2*g] <= bfly_data[2*g];
+        out_q[2*g]   <= bfly_data[2*g];
         out_q[2*g+1] <= rotate_q[g] ? rotate(bfly_data[2*g+1], inverse_q) : bfly_data[2*g+1];
         if (rotate_q[g] && rotate_clips(bfly_data[2*g+1], inverse_q)) begin
           sat_q <= 1'b1;
@@ -111,8 +116,6 @@ module hwk_fft_stage_odd
     assign out_data_o = out_q;
     assign out_sat_o  = sat_q;
   end else begin : g_plain
-    assign inverse_q  = 1'b0;
-    assign rotate_q   = '0;
     assign out_data_o = bfly_data;
     assign out_sat_o  = |bfly_sat;
   end

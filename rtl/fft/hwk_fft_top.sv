@@ -59,50 +59,51 @@ module hwk_fft_top
       FftLatency - 2 - InBufLatency - pipeline_latency() - ReorderLatency;
 
   // input port
-  logic                                in_valid_q;
-  logic                                in_first_q;
-  frame_ctl_t                          in_ctl_q;
-  fft_meta_t                           in_meta_q;
-  fft_word_t                           in_data_q;
-  word_index_t                         in_count_q;
-  frame_id_t                           next_id_q;
-  frame_ctl_t                          in_ctl;
+  logic                        in_valid_q;
+  logic                        in_first_q;
+  frame_ctl_t                  in_ctl_q;
+  fft_meta_t                   in_meta_q;
+  fft_word_t                   in_data_q;
+  word_index_t                 in_count_q;
+  frame_id_t                   next_id_q;
+  frame_ctl_t                  in_ctl;
 
   // frame records by id
-  fft_meta_t    [FrameIds-1:0]         meta_q;
-  shift_count_t [FrameIds-1:0]         shift_count_q;
-  fft_exp_t     [FrameIds-1:0]         exp_q;
-  logic         [FrameIds-1:0]         sat_q;
+  fft_meta_t    [FrameIds-1:0] meta_q;
+  shift_count_t [FrameIds-1:0] shift_count_q;
+  fft_exp_t     [FrameIds-1:0] exp_q;
+  logic         [FrameIds-1:0] sat_q;
 
   // input buffer and pad
-  logic                                buf_valid;
-  logic                                buf_first;
-  word_index_t                         buf_index;
-  frame_ctl_t                          buf_ctl;
-  norm_t                               buf_norm;
-  fft_word_t                           buf_data;
+  logic                        buf_valid;
+  logic                        buf_first;
+  word_index_t                 buf_index;
+  frame_ctl_t                  buf_ctl;
+  norm_t                       buf_norm;
+  fft_word_t                   buf_data;
 
   // stage chain, entry 0 is the pad line
-  logic         [FftStages:0]          stage_valid;
-  logic         [FftStages:0]          stage_first;
-  word_index_t  [FftStages:0]          stage_index;
-  frame_ctl_t   [FftStages:0]          stage_ctl;
-  fft_word_t    [FftStages:0]          stage_data;
-  logic         [FftStages:1]          stage_sat;
-  logic         [FftStages:1]          sat_hit_q;
-  frame_id_t    [FftStages:1]          sat_id_q;
+  logic         [ FftStages:0] stage_valid;
+  logic         [ FftStages:0] stage_first;
+  word_index_t  [ FftStages:0] stage_index;
+  frame_ctl_t   [ FftStages:0] stage_ctl;
+  fft_word_t    [ FftStages:0] stage_data;
+  logic         [ FftStages:1] stage_sat;
+  logic         [ FftStages:1] sat_hit_q;
+  frame_id_t    [ FftStages:1] sat_id_q;
 
   // reorder buffer and output
-  logic                                ord_valid;
-  logic                                ord_first;
-  frame_ctl_t                          ord_ctl;
-  fft_word_t                           ord_data;
-  logic                                out_valid_q;
-  logic                                out_first_q;
-  fft_meta_t                           out_meta_q;
-  fft_exp_t                            out_exp_q;
-  logic                                out_sat_q;
-  fft_word_t                           out_data_q;
+  logic                        ord_valid;
+  logic                        ord_first;
+  frame_ctl_t                  ord_ctl;
+  fft_word_t                   ord_data;
+  logic                        out_valid_q;
+  logic                        out_first_q;
+  fft_meta_t                   out_meta_q;
+  fft_exp_t                    out_exp_q;
+  logic                        out_sat_q;
+  fft_word_t                   out_data_q;
+  logic                        unused_ord;
 
   // schedule and id sampled with word 0
   assign in_ctl.id      = next_id_q;
@@ -290,6 +291,8 @@ module hwk_fft_top
       .out_data_o (ord_data)
   );
 
+  assign unused_ord = ^{ord_ctl.inverse, ord_ctl.shift};
+
   // output, frame fields held for the whole frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -324,8 +327,8 @@ module hwk_fft_top
               in_valid_i && (in_count_q != word_index_t'(FftWords - 1)) |=> in_valid_i, clk_i,
               rst_ni)
   `HWK_ASSERT_KNOWN(out_valid_known_a, out_valid_o, clk_i, rst_ni)
-  `HWK_ASSERT(out_known_a,
-              out_valid_o |-> !$isunknown({out_first_o, out_meta_o, out_exp_o, out_sat_o, out_data_o}),
-              clk_i, rst_ni)
+  `HWK_ASSERT(out_known_a, out_valid_o |-> !$isunknown({out_first_o, out_meta_o, out_exp_o,
+                                                        out_sat_o, out_data_o}), clk_i, rst_ni)
+  `HWK_ASSERT(buf_first_a, buf_first |-> buf_valid && (buf_index == '0), clk_i, rst_ni)
   `HWK_ASSERT(out_first_valid_a, out_first_o |-> out_valid_o, clk_i, rst_ni)
 endmodule

@@ -31,6 +31,8 @@ module hwk_fft_twiddle
   logic           upper_rom_q;
   twiddle_mode_t  mode_rom_q;
   logic           inverse_rom_q;
+  twiddle_mag_t   octant_cos_mag;
+  twiddle_mag_t   octant_sin_mag;
   fft_data_t      octant_cos;
   fft_data_t      octant_sin;
   fft_data_t      cos_value;
@@ -42,12 +44,12 @@ module hwk_fft_twiddle
   assign offset = index_q[TwiddleAddrW-1:0];
 
   always_ff @(posedge clk_i) begin
-    index_q        <= index_i;
-    inverse_q      <= inverse_i;
-    upper_q        <= offset > twiddle_addr_t'(OctantSize);
+    index_q <= index_i;
+    inverse_q <= inverse_i;
+    upper_q <= offset > twiddle_addr_t'(OctantSize);
     addr_q         <= (offset > twiddle_addr_t'(OctantSize)) ?
         twiddle_addr_t'(QuadrantSize) - offset : offset;
-    quadrant_q     <= index_q[TwiddleIndexW-1:TwiddleAddrW];
+    quadrant_q <= index_q[TwiddleIndexW-1:TwiddleAddrW];
     inverse_fold_q <= inverse_q;
     if (index_q == '0) begin
       mode_q <= TwiddleOne;
@@ -75,8 +77,10 @@ module hwk_fft_twiddle
   end
 
   // unfold by octant and quadrant, conjugate for the forward direction
-  assign octant_cos = fft_data_t'(upper_rom_q ? sin_q : cos_q);
-  assign octant_sin = fft_data_t'(upper_rom_q ? cos_q : sin_q);
+  assign octant_cos_mag = upper_rom_q ? sin_q : cos_q;
+  assign octant_sin_mag = upper_rom_q ? cos_q : sin_q;
+  assign octant_cos     = fft_data_t'({1'b0, octant_cos_mag});
+  assign octant_sin     = fft_data_t'({1'b0, octant_sin_mag});
 
   always_comb begin
     case (quadrant_rom_q)

@@ -7,24 +7,24 @@ module tb_fft_smoke;
   localparam real Pi = 3.14159265358979323846;
 
   typedef struct {
-    int         re[N];
-    int         im[N];
-    logic       inverse;
+    int          re[N];
+    int          im[N];
+    logic        inverse;
     logic [15:0] tag;
-    fft_sched_t sched;
+    fft_sched_t  sched;
     int unsigned gap;
-    string      name;
+    string       name;
   } frame_t;
 
   typedef struct {
-    int         re[N];
-    int         im[N];
-    int         exponent;
-    logic       sat;
-    logic       inverse;
+    int          re[N];
+    int          im[N];
+    int          exponent;
+    logic        sat;
+    logic        inverse;
     logic [15:0] tag;
-    longint     start;
-    string      name;
+    longint      start;
+    string       name;
   } result_t;
 
   logic       clk;
@@ -65,10 +65,10 @@ module tb_fft_smoke;
   longint      cycle;
   int          errors;
   int          frames_checked;
-  frame_t      frames[$];
-  result_t     expected[$];
-  bit          valid_history[longint];
-  longint      starts[$];
+  frame_t      frames         [$];
+  result_t     expected       [$];
+  bit          valid_history  [longint];
+  longint      starts         [$];
   int          in_word;
   bit          sat_seen;
   bit          inverse_seen;
@@ -148,8 +148,8 @@ module tb_fft_smoke;
           ui = longint'(a_im[p]) + a_im[p+h];
           vr = longint'(a_re[p]) - a_re[p+h];
           vi = longint'(a_im[p]) - a_im[p+h];
-          a_re[p]   = sat16(rnd(ur, k), sat);
-          a_im[p]   = sat16(rnd(ui, k), sat);
+          a_re[p] = sat16(rnd(ur, k), sat);
+          a_im[p] = sat16(rnd(ui, k), sat);
           a_re[p+h] = sat16(rnd(vr, k), sat);
           a_im[p+h] = sat16(rnd(vi, k), sat);
         end
@@ -179,7 +179,7 @@ module tb_fft_smoke;
             rotate(a_re[n], a_im[n], frame.inverse, sat);
             continue;
           end
-          c  = int'(32767.0 * $cos(2.0 * Pi * e / len));
+          c = int'(32767.0 * $cos(2.0 * Pi * e / len));
           si = int'(32767.0 * $sin(2.0 * Pi * e / len));
           wr = c;
           wi = frame.inverse ? si : -si;
@@ -280,8 +280,9 @@ module tb_fft_smoke;
         int amplitude;
         gap = ($urandom_range(3, 0) == 0) ? $urandom_range(700, 1) : 0;
         amplitude = 1 << $urandom_range(15, 3);
-        frames.push_back(make_frame(f % 5 == 0 ? "tone" : "random", 1'(f % 2), amplitude,
-                                    random_sched() | 11'h7f0, gap));
+        frames.push_back(
+            make_frame(
+            f % 5 == 0 ? "tone" : "random", 1'(f % 2), amplitude, random_sched() | 11'h7f0, gap));
       end
     end
   endtask
@@ -325,7 +326,7 @@ module tb_fft_smoke;
   endtask
 
   // check every output word, the frame fields and the latency
-  int     out_word;
+  int      out_word;
   result_t current;
 
   always @(posedge clk) begin
@@ -338,7 +339,7 @@ module tb_fft_smoke;
       end
       if (cycle >= FftLatency) begin
         bit want;
-        want = valid_history.exists(cycle - FftLatency) ? valid_history[cycle - FftLatency] : 1'b0;
+        want = valid_history.exists(cycle - FftLatency) ? valid_history[cycle-FftLatency] : 1'b0;
         if (out_valid !== want) begin
           $display("TEST FAILED out_valid %b at cycle %0d, expected %b", out_valid, cycle, want);
           errors++;
@@ -367,10 +368,10 @@ module tb_fft_smoke;
         if (out_meta.inverse !== current.inverse || out_meta.tag !== current.tag ||
             int'(out_exp) != current.exponent || out_sat !== current.sat) begin
           if (errors < 20) begin
-            $display("TEST FAILED frame %0d (%s) word %0d fields inv %b tag %h exp %0d sat %b, expected %b %h %0d %b",
-                     frames_checked, current.name, out_word, out_meta.inverse, out_meta.tag,
-                     out_exp, out_sat, current.inverse, current.tag, current.exponent,
-                     current.sat);
+            $display(
+                "TEST FAILED frame %0d (%s) word %0d fields inv %b tag %h exp %0d sat %b, expected %b %h %0d %b",
+                frames_checked, current.name, out_word, out_meta.inverse, out_meta.tag, out_exp,
+                out_sat, current.inverse, current.tag, current.exponent, current.sat);
           end
           errors++;
         end
