@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+"""Write FFT test frames and their double-precision transforms.
+
+Each output file holds one input class in one direction, with one frame at
+each of the three input levels (0, -12 and -24 dB). A frame is a line
+"frame <level>" followed by 2048 lines "<input hex> <Re Y> <Im Y>", where the
+input word is the 16-bit real part above the 16-bit imaginary part and Y is
+numpy.fft.fft of the integer input (forward) or 2048 * numpy.fft.ifft
+(inverse, the unscaled sum with +j).
+
+Classes:
+  noise    complex Gaussian, sigma 8192 at full scale, clipped to 16 bits
+  tone     one complex tone of amplitude 29490 on bin 137, then one at
+           bin 137.37 (two frames per level)
+  snap     one millisecond of PRN 7 C/A code at 2.048 Msps, 45 dB-Hz,
+           Doppler 2350 Hz, in complex noise of sigma 5, quantized to the
+           odd levels -15 to 15, wiped off with a 64-entry carrier table of
+           8-bit entries at the 2000 Hz search bin, and scaled by 8
+  product  the double-precision spectrum of a snap frame times the
+           conjugated spectrum of the +-1 code replica, rounded so that its
+           largest component is 29490, at 40 and then 55 dB-Hz (two frames
+           per level, inverse only)
+
+Lower levels scale the full-scale frame by 10^(-12/20) and 10^(-24/20)
+before rounding.
+"""
+
+import argparse
+import pathlib
+
+import numpy as np
+
+POINTS = 2048
+LEVELS_DB = (0, -12, -24)
+SAMPLE_RATE = 2.048e6
+CHIP_RATE = 1.023e6
+TONE_AMPLITUDE = 29490
+PRN = 7
+DOPPLER_HZ = 2350.0
+SEARCH_BIN_HZ = 2000.0
+CODE_PHASE_CHIPS = 311.4
+NOISE_SIGMA = 5.0
+CARRIER_TABLE_BITS = 6
+CARRIER_TABLE_AMPLITUDE = 127
+SNAP_GAIN = 8
+
+# G2 output taps by PRN, IS-GPS-200 Table 3-Ia
+G2_TAPS = {
+    1: (2, 6), 2: (3, 7), 3: (4, 8), 4: (5, 9), 5: (1, 9), 6: (2, 10),
+    7: (1, 8), 8: (2, 9), 9: (3, 10), 10: (2, 3), 11: (3, 4), 12: (5, 6),
+}
+
+
+def ca_code(prn):
+    g1 = [1] * 10
+    g2 = [1] * 10
+    t1, t2 = G2_TAPS[prn]
+    chips = []
+    for _ in range(1023):
+        chips.append(g1[9] ^ g2[t1 - 1] ^ g2[t2 - 1])
+        g1 = [g1[2] ^ g1[9]] + g1[:9]
+        g2 = [g2[1] ^ g2[2] ^ g2[5] ^ g2[7] ^ g2[8] ^ g2[9]] + g2[:9]
+    return 1 - 2 * np.array(chips)
+
+
+def clip16(values):
+    return np.clip(values, -32768, 32767)
+
+
+def to_int_frame(values):
+    return clip16(np.round(values.real)) + 1j * clip16(np.round(values.imag))
+
+
+def replica(prn, phase_chips):
+    n = np.arange(POINTS)
+    chips = np.floor(n * CHIP_RATE / SAMPLE_RATE + phase_chips).astype(int) % 1023
+    return ca_code(prn)[chips]
+
+
+def snapshot(rng, cn0_dbhz):
+    n = np.arange(POINTS)
+    amplitude = np.sqrt(10 ** (cn0_dbhz / 10) * 2 * NOISE_SIGMA**2 / SAMPLE_RATE)
+    phase = 2 * np.pi * DOPPLER_HZ * n / SAMPLE_RATE + rng.uniform(0, 2 * np.pi)
+    analog = amplitude * replica(PRN, CODE_PHASE_CHIPS) * np.exp(1j * phase)
+    analog += rng.normal(0, NOISE_SIGMA, POINTS) + 1j * rng.normal(0, NOISE_SIGMA, POINTS)
+
+    def quantize(v):
+        return np.clip(2 * np.floor(v / 2) + 1, -15, 15)
+
+    samples = quantize(analog.real) + 1j * quantize(analog.imag)
+
+    # carrier table wipe-off as the search does it, phase from a 32-bit accumulator
+    size = 1 << CARRIER_TABLE_BITS
+    angles = 2 * np.pi * np.arange(size) / size
+    table = np.round(CARRIER_TABLE_AMPLITUDE * np.exp(-1j * angles))
+    step = int(round(SEARCH_BIN_HZ / SAMPLE_RATE * 2**32))
+    index = ((n * step) % 2**32) >> (32 - CARRIER_TABLE_BITS)
+    return samples * table[index]
+
+
+def frames(kind, rng):
+    scales = [10 ** (level / 20) for level in LEVELS_DB]
+    n = np.arange(POINTS)
+    if kind == "noise":
+        for level, scale in zip(LEVELS_DB, scales):
+            raw = rng.normal(0, 8192, POINTS) + 1j * rng.normal(0, 8192, POINTS)
+            yield level, to_int_frame(clip16(raw.real) * scale + 1j * clip16(raw.imag) * scale)
+    elif kind == "tone":
+        for level, scale in zip(LEVELS_DB, scales):
+            for bin_index in (137, 137.37):
+                tone = TONE_AMPLITUDE * np.exp(2j * np.pi * bin_index * n / POINTS + 1j * rng.uniform(0, 2 * np.pi))
+                yield level, to_int_frame(tone * scale)
+    elif kind == "snap":
+        for level, scale in zip(LEVELS_DB, scales):
+            yield level, to_int_frame(SNAP_GAIN * scale * snapshot(rng, 45.0))
+    elif kind == "product":
+        code_spectrum = np.fft.fft(replica(PRN, 0.0))
+        for level, scale in zip(LEVELS_DB, scales):
+            for cn0_dbhz in (40.0, 55.0):
+                spectrum = np.fft.fft(SNAP_GAIN * snapshot(rng, cn0_dbhz)) * np.conj(code_spectrum)
+                peak = max(np.abs(spectrum.real).max(), np.abs(spectrum.imag).max())
+                yield level, to_int_frame(spectrum * (TONE_AMPLITUDE * scale / peak))
+
+
+def write(path, kind, inverse, seed):
+    rng = np.random.default_rng(seed)
+    with open(path, "w", encoding="ascii") as out:
+        out.write("// generated by dv/tests/cases/gen_fft_frames.py\n")
+        out.write(f"// class {kind}, {'inverse' if inverse else 'forward'}, seed {seed}\n")
+        for level, x in frames(kind, rng):
+            y = POINTS * np.fft.ifft(x) if inverse else np.fft.fft(x)
+            out.write(f"frame {level}\n")
+            for value, spectrum in zip(x, y):
+                word = ((int(value.real) & 0xFFFF) << 16) | (int(value.imag) & 0xFFFF)
+                out.write(f"{word:08x} {spectrum.real:.1f} {spectrum.imag:.1f}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default=str(pathlib.Path(__file__).parent))
+    args = parser.parse_args()
+    jobs = [
+        ("noise", False, 11), ("noise", True, 12),
+        ("tone", False, 21), ("tone", True, 22),
+        ("snap", False, 31), ("snap", True, 32),
+        ("product", True, 42),
+    ]
+    for kind, inverse, seed in jobs:
+        name = f"fft_{kind}_{'inv' if inverse else 'fwd'}.txt"
+        write(pathlib.Path(args.out) / name, kind, inverse, seed)
+
+
+if __name__ == "__main__":
+    main()

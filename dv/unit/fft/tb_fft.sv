@@ -1,0 +1,340 @@
+module tb_fft;
+
+  import hwk_pkg::*;
+  import hwk_model_fft_pkg::*;
+  import tb_fft_pkg::*;
+
+  logic clk;
+
+  tb_fft_if bus (.clk(clk));
+
+  hwk_fft_top u_dut (
+      .clk_i      (clk),
+      .rst_ni     (bus.rst_n),
+      .sched_fwd_i(bus.sched_fwd),
+      .sched_inv_i(bus.sched_inv),
+      .in_valid_i (bus.in_valid),
+      .in_meta_i  (bus.in_meta),
+      .in_data_i  (bus.in_data),
+      .out_valid_o(bus.out_valid),
+      .out_first_o(bus.out_first),
+      .out_meta_o (bus.out_meta),
+      .out_exp_o  (bus.out_exp),
+      .out_sat_o  (bus.out_sat),
+      .out_data_o (bus.out_data)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  fft_driver     driver;
+  fft_monitor    monitor;
+  fft_scoreboard scoreboard;
+  fft_stimulus   stimulus;
+  int unsigned   seed;
+  string         test_name;
+  string         case_dir;
+  int            failures;
+  int            expected_frames;
+
+  task automatic fail(string message);
+    failures++;
+    $display("error: %s", message);
+  endtask
+
+  task automatic finish();
+    if (monitor != null) failures += monitor.errors;
+    if (scoreboard != null) failures += scoreboard.errors;
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED %0d errors", failures);
+    $finish;
+  endtask
+
+  task automatic reset_engine(int cycles);
+    bus.rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    scoreboard.flush();
+    monitor.flush();
+    bus.rst_n = 1'b1;
+  endtask
+
+  function automatic fft_frame copy_case(fft_case source, fft_sched_t sched_fwd, fft_sched_t sched_inv);
+    fft_frame frame;
+    frame = new();
+    frame.data = source.data;
+    frame.meta.inverse = source.inverse;
+    frame.meta.tag = FftTagW'(source.level);
+    frame.sched_fwd = sched_fwd;
+    frame.sched_inv = sched_inv;
+    frame.kind = "case";
+    return frame;
+  endfunction
+
+  // waits for every queued frame to come out, plus one frame time of quiet
+  task automatic drain(longint limit);
+    longint start;
+    start = bus.cycle;
+    while (scoreboard.frames < expected_frames) begin
+      @(negedge clk);
+      if (bus.cycle - start > limit) begin
+        fail($sformatf("%0d of %0d frames came out", scoreboard.frames, expected_frames));
+        return;
+      end
+    end
+    repeat (FftLatency + FftWords) @(negedge clk);
+    if (scoreboard.frames != expected_frames) begin
+      fail($sformatf("%0d frames came out, %0d sent", scoreboard.frames, expected_frames));
+    end
+  endtask
+
+  task automatic send(fft_frame frame);
+    driver.frames.put(frame);
+    expected_frames++;
+  endtask
+
+  // random frames, directions, gaps and schedules
+  task automatic test_random();
+    int count;
+    int gap_percent;
+    int max_gap;
+    int sched_percent;
+    bit alternate;
+    bit inverse;
+    longint cycles;
+    longint start;
+    if (!$value$plusargs("frames=%d", count)) count = 24;
+    if (!$value$plusargs("gap_pct=%d", gap_percent)) gap_percent = 50;
+    if (!$value$plusargs("max_gap=%d", max_gap)) max_gap = 700;
+    if (!$value$plusargs("sched_pct=%d", sched_percent)) sched_percent = 30;
+    alternate = $test$plusargs("alternate");
+    inverse = 1'b0;
+    for (int f = 0; f < count; f++) begin
+      fft_frame frame;
+      inverse = alternate ? !inverse : stimulus.random.range(0, 1) == 1;
+      frame = stimulus.make(inverse);
+      if (stimulus.random.range(0, 99) < sched_percent) begin
+        frame.sched_fwd = fft_sched_t'(stimulus.random.next());
+        frame.sched_inv = fft_sched_t'(stimulus.random.next());
+      end
+      frame.gap = 0;
+      if (stimulus.random.range(0, 99) < gap_percent) frame.gap = stimulus.random.range(1, max_gap);
+      send(frame);
+    end
+    start = bus.cycle;
+    drain(longint'(count) * (FftWords + max_gap) + 4 * FftLatency);
+    cycles = bus.cycle - start;
+    $display("%0d frames, %0d saturated, latency %0d to %0d cycles, %0d output words in %0d cycles",
+             scoreboard.frames, scoreboard.saturated, scoreboard.latency_min,
+             scoreboard.latency_max, monitor.valid_cycles, cycles);
+    if (gap_percent == 0 && monitor.valid_cycles != count * FftWords) begin
+      fail($sformatf("%0d output words for %0d frames", monitor.valid_cycles, count));
+    end
+  endtask
+
+  // peaks either side of a power of two must give exponents one apart
+  task automatic test_power_of_two();
+    int peaks[8] = '{16383, 16384, 8191, 8192, -16384, -16385, -8192, -8193};
+    int step[8] = '{1, 0, 2, 1, 1, 0, 2, 1};
+    int exponents[8];
+    fft_frame frames[8];
+    for (int f = 0; f < 8; f++) begin
+      frames[f] = stimulus.make(f % 4 >= 2);
+      frames[f].kind = $sformatf("peak %0d", peaks[f]);
+      stimulus.fill_noise(frames[f], 1000.0);
+      frames[f].data[stimulus.random.range(0, FftPoints - 1)].re = fft_data_t'(peaks[f]);
+      frames[f].sched_fwd = ResetSchedFwd;
+      frames[f].sched_inv = ResetSchedInv;
+      frames[f].gap = f == 4 ? 37 : 0;
+      send(frames[f]);
+    end
+    for (int f = 0; f < 8; f++) begin
+      while (scoreboard.frames <= f) @(negedge clk);
+      exponents[f] = int'(scoreboard.last_result.exponent);
+      if (clrsb16(peaks[f]) != step[f]) fail($sformatf("bench table wrong for peak %0d", peaks[f]));
+    end
+    drain(16 * FftLatency);
+    for (int f = 0; f < 8; f += 2) begin
+      $display("peak %0d exponent %0d, peak %0d exponent %0d", peaks[f], exponents[f], peaks[f+1],
+               exponents[f+1]);
+      if (exponents[f] - exponents[f+1] != step[f+1] - step[f]) begin
+        fail($sformatf("peaks %0d and %0d not told apart", peaks[f], peaks[f+1]));
+      end
+    end
+  endtask
+
+  // a schedule that clips sets the flag, and the next frame's flag is its own
+  task automatic test_saturation();
+    fft_frame frame;
+    bit expect_sat[6] = '{1, 0, 1, 0, 0, 1};
+    for (int f = 0; f < 6; f++) begin
+      frame = stimulus.make(f % 2 == 1);
+      stimulus.fill_noise(frame, 6000.0);
+      frame.kind = expect_sat[f] ? "clipping schedule" : "reset schedule";
+      frame.sched_fwd = expect_sat[f] ? 11'b000_0000_0000 : ResetSchedFwd;
+      frame.sched_inv = expect_sat[f] ? 11'b000_0000_0001 : ResetSchedInv;
+      frame.gap = f == 3 ? 100 : 0;
+      send(frame);
+    end
+    for (int f = 0; f < 6; f++) begin
+      while (scoreboard.frames <= f) @(negedge clk);
+      if (scoreboard.last_sat != expect_sat[f]) begin
+        fail($sformatf("frame %0d: model flag %0d, test meant %0d", f, scoreboard.last_sat,
+                       expect_sat[f]));
+      end
+      if (scoreboard.last_result.sat != expect_sat[f]) begin
+        fail($sformatf("frame %0d: flag %0d, expected %0d", f, scoreboard.last_result.sat,
+                       expect_sat[f]));
+      end
+    end
+    drain(16 * FftLatency);
+  endtask
+
+  // the first frame after a reset in mid-frame comes out alone and right
+  task automatic test_reset();
+    int resets;
+    if (!$value$plusargs("resets=%d", resets)) resets = 3;
+    for (int r = 0; r < resets; r++) begin
+      int wait_cycles;
+      for (int f = 0; f < 6; f++) begin
+        fft_frame frame;
+        frame = stimulus.make(stimulus.random.range(0, 1) == 1);
+        frame.gap = stimulus.random.range(0, 3) == 0 ? stimulus.random.range(1, 200) : 0;
+        driver.frames.put(frame);
+      end
+      wait_cycles = stimulus.random.range(FftWords + 1, 5 * FftWords);
+      repeat (wait_cycles) @(negedge clk);
+      while (!bus.in_valid) @(negedge clk);
+      @(posedge clk);
+      #2;
+      bus.rst_n = 1'b0;
+      while (driver.frames.num() != 0) begin
+        fft_frame dropped;
+        void'(driver.frames.try_get(dropped));
+      end
+      repeat (stimulus.random.range(1, 4)) @(negedge clk);
+      scoreboard.flush();
+      monitor.flush();
+      expected_frames = scoreboard.frames;
+      bus.rst_n = 1'b1;
+      for (int f = 0; f < 2; f++) begin
+        fft_frame frame;
+        frame = stimulus.make(stimulus.random.range(0, 1) == 1);
+        frame.gap = f == 0 ? stimulus.random.range(0, 3) : 0;
+        send(frame);
+      end
+      drain(8 * FftLatency);
+      $display("reset %0d after %0d cycles: %0d frames checked", r, wait_cycles, scoreboard.frames);
+    end
+  endtask
+
+  // case frames against the double-precision spectra
+  task automatic test_evm();
+    string name;
+    fft_case cases[$];
+    fft_sched_t sched_fwd;
+    fft_sched_t sched_inv;
+    real error[2][3];
+    real power[2][3];
+    int levels[3] = '{0, -12, -24};
+    bit present[2];
+    if (!$value$plusargs("class=%s", name)) name = "noise";
+    sched_fwd = ResetSchedFwd;
+    sched_inv = ResetSchedInv;
+    if (name == "tone") begin
+      sched_fwd = ToneSched;
+      sched_inv = ToneSched;
+    end
+
+    // the inverse reset schedule leaves stage 1 unshifted, which clips full-crest noise
+    if (name == "noise") sched_inv = ResetSchedFwd;
+    for (int d = 0; d < 2; d++) begin
+      string path;
+      int count;
+      path = {case_dir, "/fft_", name, d == 1 ? "_inv.txt" : "_fwd.txt"};
+      count = read_cases(path, d == 1, cases);
+      if (count > 0) present[d] = 1'b1;
+      if (count == 0 || (count < 0 && !(name == "product" && d == 0))) fail({"cannot read ", path});
+    end
+    if (cases.size() == 0) return;
+    foreach (cases[c]) begin
+      fft_frame frame;
+      frame = copy_case(cases[c], sched_fwd, sched_inv);
+      frame.gap = c % 3 == 2 ? 5 : 0;
+      send(frame);
+    end
+    foreach (cases[c]) begin
+      int level_index;
+      while (scoreboard.frames <= c) @(negedge clk);
+      level_index = cases[c].level == 0 ? 0 : (cases[c].level == -12 ? 1 : 2);
+      if (scoreboard.last_frame.meta.tag != FftTagW'(cases[c].level)) fail("frames out of order");
+      error_energy(scoreboard.last_result.outputs, int'(scoreboard.last_result.exponent),
+                   cases[c].reference,
+                   error[cases[c].inverse][level_index], power[cases[c].inverse][level_index]);
+    end
+    drain(16 * FftLatency);
+    $display("class %s, schedules fwd %b inv %b", name, sched_fwd, sched_inv);
+    $display("direction  level    EVM");
+    for (int d = 0; d < 2; d++) begin
+      if (!present[d]) continue;
+      for (int l = 0; l < 3; l++) begin
+        real evm;
+        evm = evm_db(error[d][l], power[d][l]);
+        $display("%-9s %4d dB  %6.2f dB%s", d == 1 ? "inverse" : "forward", levels[l], evm,
+                 evm > EvmBoundDb ? "  above bound" : "");
+        if (evm > EvmBoundDb) begin
+          fail($sformatf("%s EVM %.2f dB at %0d dB above %.0f dB", name, evm, levels[l], EvmBoundDb));
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = "dv/tests/cases";
+    void'($urandom(seed));
+    if (test_name == "schedules") begin
+      failures = fft_schedules::run(case_dir);
+      finish();
+    end
+
+    stimulus = new(seed);
+    driver = new(bus, seed + 1000);
+    monitor = new(bus);
+    scoreboard = new(driver.sent, monitor.results);
+    bus.rst_n = 1'b0;
+    bus.cycle = 0;
+    driver.idle();
+    fork
+      driver.run();
+      monitor.run();
+      scoreboard.run();
+    join_none
+    repeat (5) @(negedge clk);
+    bus.rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    case (test_name)
+      "random": test_random();
+      "pow2": test_power_of_two();
+      "saturation": test_saturation();
+      "reset": test_reset();
+      "evm": test_evm();
+      default: fail({"unknown test ", test_name});
+    endcase
+    $display("%0d frames checked against the model", scoreboard.frames);
+    if (scoreboard.frames == 0) fail("no frame checked");
+    finish();
+  end
+
+  initial begin
+    longint limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 2_000_000;
+    wait (bus.cycle > limit);
+    fail($sformatf("watchdog after %0d cycles", limit));
+    finish();
+  end
+
+endmodule
