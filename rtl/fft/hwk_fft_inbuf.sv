@@ -172,6 +172,6 @@ module hwk_fft_inbuf
   assign out_norm_o = norm_line_q[2];
 
   `HWK_ASSERT(frame_start_a, in_valid_i |-> in_first_i == (write_index_q == '0), clk_i, rst_ni)
-  `HWK_ASSERT(frame_contiguous_a, in_valid_i && !write_last |=> in_valid_i, clk_i, rst_ni)
+  `HWK_ASSERT(frame_contiguous_a, (write_index_q != '0) |-> in_valid_i, clk_i, rst_ni)
 
 endmodule

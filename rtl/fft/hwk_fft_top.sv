@@ -323,9 +323,8 @@ module hwk_fft_top
   assign out_sat_o   = out_sat_q;
   assign out_data_o  = out_data_q;
 
-  `HWK_ASSERT(input_contract_a,
-              in_valid_i && (in_count_q != word_index_t'(FftWords - 1)) |=> in_valid_i, clk_i,
-              rst_ni)
+  // a started frame must continue on every cycle until its last word
+  `HWK_ASSERT(input_contract_a, (in_count_q != '0) |-> in_valid_i, clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(out_valid_known_a, out_valid_o, clk_i, rst_ni)
   `HWK_ASSERT(out_known_a, out_valid_o |-> !$isunknown({out_first_o, out_meta_o, out_exp_o,
                                                         out_sat_o, out_data_o}), clk_i, rst_ni)

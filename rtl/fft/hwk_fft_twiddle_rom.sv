@@ -8,1040 +8,535 @@ module hwk_fft_twiddle_rom
     output twiddle_mag_t  sin_o
 );
 
+  twiddle_mag_t cos_table;
+  twiddle_mag_t sin_table;
+
+  // Cosine and sine sit in separate tables of 256 entries, and entry 256
+  // is decoded alone, so that no inferred rom exceeds 4,096 bits.
+  assign cos_o = addr_i[8] ? 15'd23170 : cos_table;
+  assign sin_o = addr_i[8] ? 15'd23170 : sin_table;
+
   always_comb begin
-    case (addr_i)
-      9'd0: begin
-        cos_o = 15'd32767;
-        sin_o = 15'd0;
-      end
-      9'd1: begin
-        cos_o = 15'd32767;
-        sin_o = 15'd101;
-      end
-      9'd2: begin
-        cos_o = 15'd32766;
-        sin_o = 15'd201;
-      end
-      9'd3: begin
-        cos_o = 15'd32766;
-        sin_o = 15'd302;
-      end
-      9'd4: begin
-        cos_o = 15'd32765;
-        sin_o = 15'd402;
-      end
-      9'd5: begin
-        cos_o = 15'd32763;
-        sin_o = 15'd503;
-      end
-      9'd6: begin
-        cos_o = 15'd32761;
-        sin_o = 15'd603;
-      end
-      9'd7: begin
-        cos_o = 15'd32759;
-        sin_o = 15'd704;
-      end
-      9'd8: begin
-        cos_o = 15'd32757;
-        sin_o = 15'd804;
-      end
-      9'd9: begin
-        cos_o = 15'd32755;
-        sin_o = 15'd905;
-      end
-      9'd10: begin
-        cos_o = 15'd32752;
-        sin_o = 15'd1005;
-      end
-      9'd11: begin
-        cos_o = 15'd32748;
-        sin_o = 15'd1106;
-      end
-      9'd12: begin
-        cos_o = 15'd32745;
-        sin_o = 15'd1206;
-      end
-      9'd13: begin
-        cos_o = 15'd32741;
-        sin_o = 15'd1307;
-      end
-      9'd14: begin
-        cos_o = 15'd32737;
-        sin_o = 15'd1407;
-      end
-      9'd15: begin
-        cos_o = 15'd32732;
-        sin_o = 15'd1507;
-      end
-      9'd16: begin
-        cos_o = 15'd32728;
-        sin_o = 15'd1608;
-      end
-      9'd17: begin
-        cos_o = 15'd32722;
-        sin_o = 15'd1708;
-      end
-      9'd18: begin
-        cos_o = 15'd32717;
-        sin_o = 15'd1809;
-      end
-      9'd19: begin
-        cos_o = 15'd32711;
-        sin_o = 15'd1909;
-      end
-      9'd20: begin
-        cos_o = 15'd32705;
-        sin_o = 15'd2009;
-      end
-      9'd21: begin
-        cos_o = 15'd32699;
-        sin_o = 15'd2110;
-      end
-      9'd22: begin
-        cos_o = 15'd32692;
-        sin_o = 15'd2210;
-      end
-      9'd23: begin
-        cos_o = 15'd32685;
-        sin_o = 15'd2310;
-      end
-      9'd24: begin
-        cos_o = 15'd32678;
-        sin_o = 15'd2410;
-      end
-      9'd25: begin
-        cos_o = 15'd32671;
-        sin_o = 15'd2511;
-      end
-      9'd26: begin
-        cos_o = 15'd32663;
-        sin_o = 15'd2611;
-      end
-      9'd27: begin
-        cos_o = 15'd32655;
-        sin_o = 15'd2711;
-      end
-      9'd28: begin
-        cos_o = 15'd32646;
-        sin_o = 15'd2811;
-      end
-      9'd29: begin
-        cos_o = 15'd32637;
-        sin_o = 15'd2911;
-      end
-      9'd30: begin
-        cos_o = 15'd32628;
-        sin_o = 15'd3012;
-      end
-      9'd31: begin
-        cos_o = 15'd32619;
-        sin_o = 15'd3112;
-      end
-      9'd32: begin
-        cos_o = 15'd32609;
-        sin_o = 15'd3212;
-      end
-      9'd33: begin
-        cos_o = 15'd32599;
-        sin_o = 15'd3312;
-      end
-      9'd34: begin
-        cos_o = 15'd32589;
-        sin_o = 15'd3412;
-      end
-      9'd35: begin
-        cos_o = 15'd32578;
-        sin_o = 15'd3512;
-      end
-      9'd36: begin
-        cos_o = 15'd32567;
-        sin_o = 15'd3612;
-      end
-      9'd37: begin
-        cos_o = 15'd32556;
-        sin_o = 15'd3712;
-      end
-      9'd38: begin
-        cos_o = 15'd32545;
-        sin_o = 15'd3811;
-      end
-      9'd39: begin
-        cos_o = 15'd32533;
-        sin_o = 15'd3911;
-      end
-      9'd40: begin
-        cos_o = 15'd32521;
-        sin_o = 15'd4011;
-      end
-      9'd41: begin
-        cos_o = 15'd32508;
-        sin_o = 15'd4111;
-      end
-      9'd42: begin
-        cos_o = 15'd32495;
-        sin_o = 15'd4210;
-      end
-      9'd43: begin
-        cos_o = 15'd32482;
-        sin_o = 15'd4310;
-      end
-      9'd44: begin
-        cos_o = 15'd32469;
-        sin_o = 15'd4410;
-      end
-      9'd45: begin
-        cos_o = 15'd32455;
-        sin_o = 15'd4509;
-      end
-      9'd46: begin
-        cos_o = 15'd32441;
-        sin_o = 15'd4609;
-      end
-      9'd47: begin
-        cos_o = 15'd32427;
-        sin_o = 15'd4708;
-      end
-      9'd48: begin
-        cos_o = 15'd32412;
-        sin_o = 15'd4808;
-      end
-      9'd49: begin
-        cos_o = 15'd32397;
-        sin_o = 15'd4907;
-      end
-      9'd50: begin
-        cos_o = 15'd32382;
-        sin_o = 15'd5007;
-      end
-      9'd51: begin
-        cos_o = 15'd32367;
-        sin_o = 15'd5106;
-      end
-      9'd52: begin
-        cos_o = 15'd32351;
-        sin_o = 15'd5205;
-      end
-      9'd53: begin
-        cos_o = 15'd32335;
-        sin_o = 15'd5305;
-      end
-      9'd54: begin
-        cos_o = 15'd32318;
-        sin_o = 15'd5404;
-      end
-      9'd55: begin
-        cos_o = 15'd32302;
-        sin_o = 15'd5503;
-      end
-      9'd56: begin
-        cos_o = 15'd32285;
-        sin_o = 15'd5602;
-      end
-      9'd57: begin
-        cos_o = 15'd32267;
-        sin_o = 15'd5701;
-      end
-      9'd58: begin
-        cos_o = 15'd32250;
-        sin_o = 15'd5800;
-      end
-      9'd59: begin
-        cos_o = 15'd32232;
-        sin_o = 15'd5899;
-      end
-      9'd60: begin
-        cos_o = 15'd32213;
-        sin_o = 15'd5998;
-      end
-      9'd61: begin
-        cos_o = 15'd32195;
-        sin_o = 15'd6096;
-      end
-      9'd62: begin
-        cos_o = 15'd32176;
-        sin_o = 15'd6195;
-      end
-      9'd63: begin
-        cos_o = 15'd32157;
-        sin_o = 15'd6294;
-      end
-      9'd64: begin
-        cos_o = 15'd32137;
-        sin_o = 15'd6393;
-      end
-      9'd65: begin
-        cos_o = 15'd32118;
-        sin_o = 15'd6491;
-      end
-      9'd66: begin
-        cos_o = 15'd32098;
-        sin_o = 15'd6590;
-      end
-      9'd67: begin
-        cos_o = 15'd32077;
-        sin_o = 15'd6688;
-      end
-      9'd68: begin
-        cos_o = 15'd32057;
-        sin_o = 15'd6786;
-      end
-      9'd69: begin
-        cos_o = 15'd32036;
-        sin_o = 15'd6885;
-      end
-      9'd70: begin
-        cos_o = 15'd32014;
-        sin_o = 15'd6983;
-      end
-      9'd71: begin
-        cos_o = 15'd31993;
-        sin_o = 15'd7081;
-      end
-      9'd72: begin
-        cos_o = 15'd31971;
-        sin_o = 15'd7179;
-      end
-      9'd73: begin
-        cos_o = 15'd31949;
-        sin_o = 15'd7277;
-      end
-      9'd74: begin
-        cos_o = 15'd31926;
-        sin_o = 15'd7375;
-      end
-      9'd75: begin
-        cos_o = 15'd31903;
-        sin_o = 15'd7473;
-      end
-      9'd76: begin
-        cos_o = 15'd31880;
-        sin_o = 15'd7571;
-      end
-      9'd77: begin
-        cos_o = 15'd31857;
-        sin_o = 15'd7669;
-      end
-      9'd78: begin
-        cos_o = 15'd31833;
-        sin_o = 15'd7767;
-      end
-      9'd79: begin
-        cos_o = 15'd31809;
-        sin_o = 15'd7864;
-      end
-      9'd80: begin
-        cos_o = 15'd31785;
-        sin_o = 15'd7962;
-      end
-      9'd81: begin
-        cos_o = 15'd31760;
-        sin_o = 15'd8059;
-      end
-      9'd82: begin
-        cos_o = 15'd31736;
-        sin_o = 15'd8157;
-      end
-      9'd83: begin
-        cos_o = 15'd31710;
-        sin_o = 15'd8254;
-      end
-      9'd84: begin
-        cos_o = 15'd31685;
-        sin_o = 15'd8351;
-      end
-      9'd85: begin
-        cos_o = 15'd31659;
-        sin_o = 15'd8448;
-      end
-      9'd86: begin
-        cos_o = 15'd31633;
-        sin_o = 15'd8545;
-      end
-      9'd87: begin
-        cos_o = 15'd31607;
-        sin_o = 15'd8642;
-      end
-      9'd88: begin
-        cos_o = 15'd31580;
-        sin_o = 15'd8739;
-      end
-      9'd89: begin
-        cos_o = 15'd31553;
-        sin_o = 15'd8836;
-      end
-      9'd90: begin
-        cos_o = 15'd31526;
-        sin_o = 15'd8933;
-      end
-      9'd91: begin
-        cos_o = 15'd31498;
-        sin_o = 15'd9030;
-      end
-      9'd92: begin
-        cos_o = 15'd31470;
-        sin_o = 15'd9126;
-      end
-      9'd93: begin
-        cos_o = 15'd31442;
-        sin_o = 15'd9223;
-      end
-      9'd94: begin
-        cos_o = 15'd31414;
-        sin_o = 15'd9319;
-      end
-      9'd95: begin
-        cos_o = 15'd31385;
-        sin_o = 15'd9416;
-      end
-      9'd96: begin
-        cos_o = 15'd31356;
-        sin_o = 15'd9512;
-      end
-      9'd97: begin
-        cos_o = 15'd31327;
-        sin_o = 15'd9608;
-      end
-      9'd98: begin
-        cos_o = 15'd31297;
-        sin_o = 15'd9704;
-      end
-      9'd99: begin
-        cos_o = 15'd31267;
-        sin_o = 15'd9800;
-      end
-      9'd100: begin
-        cos_o = 15'd31237;
-        sin_o = 15'd9896;
-      end
-      9'd101: begin
-        cos_o = 15'd31206;
-        sin_o = 15'd9992;
-      end
-      9'd102: begin
-        cos_o = 15'd31176;
-        sin_o = 15'd10087;
-      end
-      9'd103: begin
-        cos_o = 15'd31145;
-        sin_o = 15'd10183;
-      end
-      9'd104: begin
-        cos_o = 15'd31113;
-        sin_o = 15'd10278;
-      end
-      9'd105: begin
-        cos_o = 15'd31082;
-        sin_o = 15'd10374;
-      end
-      9'd106: begin
-        cos_o = 15'd31050;
-        sin_o = 15'd10469;
-      end
-      9'd107: begin
-        cos_o = 15'd31017;
-        sin_o = 15'd10564;
-      end
-      9'd108: begin
-        cos_o = 15'd30985;
-        sin_o = 15'd10659;
-      end
-      9'd109: begin
-        cos_o = 15'd30952;
-        sin_o = 15'd10754;
-      end
-      9'd110: begin
-        cos_o = 15'd30919;
-        sin_o = 15'd10849;
-      end
-      9'd111: begin
-        cos_o = 15'd30885;
-        sin_o = 15'd10944;
-      end
-      9'd112: begin
-        cos_o = 15'd30852;
-        sin_o = 15'd11039;
-      end
-      9'd113: begin
-        cos_o = 15'd30818;
-        sin_o = 15'd11133;
-      end
-      9'd114: begin
-        cos_o = 15'd30783;
-        sin_o = 15'd11228;
-      end
-      9'd115: begin
-        cos_o = 15'd30749;
-        sin_o = 15'd11322;
-      end
-      9'd116: begin
-        cos_o = 15'd30714;
-        sin_o = 15'd11417;
-      end
-      9'd117: begin
-        cos_o = 15'd30679;
-        sin_o = 15'd11511;
-      end
-      9'd118: begin
-        cos_o = 15'd30643;
-        sin_o = 15'd11605;
-      end
-      9'd119: begin
-        cos_o = 15'd30607;
-        sin_o = 15'd11699;
-      end
-      9'd120: begin
-        cos_o = 15'd30571;
-        sin_o = 15'd11793;
-      end
-      9'd121: begin
-        cos_o = 15'd30535;
-        sin_o = 15'd11886;
-      end
-      9'd122: begin
-        cos_o = 15'd30498;
-        sin_o = 15'd11980;
-      end
-      9'd123: begin
-        cos_o = 15'd30462;
-        sin_o = 15'd12074;
-      end
-      9'd124: begin
-        cos_o = 15'd30424;
-        sin_o = 15'd12167;
-      end
-      9'd125: begin
-        cos_o = 15'd30387;
-        sin_o = 15'd12260;
-      end
-      9'd126: begin
-        cos_o = 15'd30349;
-        sin_o = 15'd12353;
-      end
-      9'd127: begin
-        cos_o = 15'd30311;
-        sin_o = 15'd12446;
-      end
-      9'd128: begin
-        cos_o = 15'd30273;
-        sin_o = 15'd12539;
-      end
-      9'd129: begin
-        cos_o = 15'd30234;
-        sin_o = 15'd12632;
-      end
-      9'd130: begin
-        cos_o = 15'd30195;
-        sin_o = 15'd12725;
-      end
-      9'd131: begin
-        cos_o = 15'd30156;
-        sin_o = 15'd12817;
-      end
-      9'd132: begin
-        cos_o = 15'd30117;
-        sin_o = 15'd12910;
-      end
-      9'd133: begin
-        cos_o = 15'd30077;
-        sin_o = 15'd13002;
-      end
-      9'd134: begin
-        cos_o = 15'd30037;
-        sin_o = 15'd13094;
-      end
-      9'd135: begin
-        cos_o = 15'd29997;
-        sin_o = 15'd13187;
-      end
-      9'd136: begin
-        cos_o = 15'd29956;
-        sin_o = 15'd13279;
-      end
-      9'd137: begin
-        cos_o = 15'd29915;
-        sin_o = 15'd13370;
-      end
-      9'd138: begin
-        cos_o = 15'd29874;
-        sin_o = 15'd13462;
-      end
-      9'd139: begin
-        cos_o = 15'd29832;
-        sin_o = 15'd13554;
-      end
-      9'd140: begin
-        cos_o = 15'd29791;
-        sin_o = 15'd13645;
-      end
-      9'd141: begin
-        cos_o = 15'd29749;
-        sin_o = 15'd13736;
-      end
-      9'd142: begin
-        cos_o = 15'd29706;
-        sin_o = 15'd13828;
-      end
-      9'd143: begin
-        cos_o = 15'd29664;
-        sin_o = 15'd13919;
-      end
-      9'd144: begin
-        cos_o = 15'd29621;
-        sin_o = 15'd14010;
-      end
-      9'd145: begin
-        cos_o = 15'd29578;
-        sin_o = 15'd14101;
-      end
-      9'd146: begin
-        cos_o = 15'd29534;
-        sin_o = 15'd14191;
-      end
-      9'd147: begin
-        cos_o = 15'd29491;
-        sin_o = 15'd14282;
-      end
-      9'd148: begin
-        cos_o = 15'd29447;
-        sin_o = 15'd14372;
-      end
-      9'd149: begin
-        cos_o = 15'd29403;
-        sin_o = 15'd14462;
-      end
-      9'd150: begin
-        cos_o = 15'd29358;
-        sin_o = 15'd14553;
-      end
-      9'd151: begin
-        cos_o = 15'd29313;
-        sin_o = 15'd14643;
-      end
-      9'd152: begin
-        cos_o = 15'd29268;
-        sin_o = 15'd14732;
-      end
-      9'd153: begin
-        cos_o = 15'd29223;
-        sin_o = 15'd14822;
-      end
-      9'd154: begin
-        cos_o = 15'd29177;
-        sin_o = 15'd14912;
-      end
-      9'd155: begin
-        cos_o = 15'd29131;
-        sin_o = 15'd15001;
-      end
-      9'd156: begin
-        cos_o = 15'd29085;
-        sin_o = 15'd15090;
-      end
-      9'd157: begin
-        cos_o = 15'd29039;
-        sin_o = 15'd15180;
-      end
-      9'd158: begin
-        cos_o = 15'd28992;
-        sin_o = 15'd15269;
-      end
-      9'd159: begin
-        cos_o = 15'd28945;
-        sin_o = 15'd15358;
-      end
-      9'd160: begin
-        cos_o = 15'd28898;
-        sin_o = 15'd15446;
-      end
-      9'd161: begin
-        cos_o = 15'd28850;
-        sin_o = 15'd15535;
-      end
-      9'd162: begin
-        cos_o = 15'd28803;
-        sin_o = 15'd15623;
-      end
-      9'd163: begin
-        cos_o = 15'd28755;
-        sin_o = 15'd15712;
-      end
-      9'd164: begin
-        cos_o = 15'd28706;
-        sin_o = 15'd15800;
-      end
-      9'd165: begin
-        cos_o = 15'd28658;
-        sin_o = 15'd15888;
-      end
-      9'd166: begin
-        cos_o = 15'd28609;
-        sin_o = 15'd15976;
-      end
-      9'd167: begin
-        cos_o = 15'd28560;
-        sin_o = 15'd16063;
-      end
-      9'd168: begin
-        cos_o = 15'd28510;
-        sin_o = 15'd16151;
-      end
-      9'd169: begin
-        cos_o = 15'd28460;
-        sin_o = 15'd16238;
-      end
-      9'd170: begin
-        cos_o = 15'd28411;
-        sin_o = 15'd16325;
-      end
-      9'd171: begin
-        cos_o = 15'd28360;
-        sin_o = 15'd16413;
-      end
-      9'd172: begin
-        cos_o = 15'd28310;
-        sin_o = 15'd16499;
-      end
-      9'd173: begin
-        cos_o = 15'd28259;
-        sin_o = 15'd16586;
-      end
-      9'd174: begin
-        cos_o = 15'd28208;
-        sin_o = 15'd16673;
-      end
-      9'd175: begin
-        cos_o = 15'd28157;
-        sin_o = 15'd16759;
-      end
-      9'd176: begin
-        cos_o = 15'd28105;
-        sin_o = 15'd16846;
-      end
-      9'd177: begin
-        cos_o = 15'd28053;
-        sin_o = 15'd16932;
-      end
-      9'd178: begin
-        cos_o = 15'd28001;
-        sin_o = 15'd17018;
-      end
-      9'd179: begin
-        cos_o = 15'd27949;
-        sin_o = 15'd17104;
-      end
-      9'd180: begin
-        cos_o = 15'd27896;
-        sin_o = 15'd17189;
-      end
-      9'd181: begin
-        cos_o = 15'd27843;
-        sin_o = 15'd17275;
-      end
-      9'd182: begin
-        cos_o = 15'd27790;
-        sin_o = 15'd17360;
-      end
-      9'd183: begin
-        cos_o = 15'd27737;
-        sin_o = 15'd17445;
-      end
-      9'd184: begin
-        cos_o = 15'd27683;
-        sin_o = 15'd17530;
-      end
-      9'd185: begin
-        cos_o = 15'd27629;
-        sin_o = 15'd17615;
-      end
-      9'd186: begin
-        cos_o = 15'd27575;
-        sin_o = 15'd17700;
-      end
-      9'd187: begin
-        cos_o = 15'd27521;
-        sin_o = 15'd17784;
-      end
-      9'd188: begin
-        cos_o = 15'd27466;
-        sin_o = 15'd17869;
-      end
-      9'd189: begin
-        cos_o = 15'd27411;
-        sin_o = 15'd17953;
-      end
-      9'd190: begin
-        cos_o = 15'd27356;
-        sin_o = 15'd18037;
-      end
-      9'd191: begin
-        cos_o = 15'd27300;
-        sin_o = 15'd18121;
-      end
-      9'd192: begin
-        cos_o = 15'd27245;
-        sin_o = 15'd18204;
-      end
-      9'd193: begin
-        cos_o = 15'd27189;
-        sin_o = 15'd18288;
-      end
-      9'd194: begin
-        cos_o = 15'd27133;
-        sin_o = 15'd18371;
-      end
-      9'd195: begin
-        cos_o = 15'd27076;
-        sin_o = 15'd18454;
-      end
-      9'd196: begin
-        cos_o = 15'd27019;
-        sin_o = 15'd18537;
-      end
-      9'd197: begin
-        cos_o = 15'd26962;
-        sin_o = 15'd18620;
-      end
-      9'd198: begin
-        cos_o = 15'd26905;
-        sin_o = 15'd18703;
-      end
-      9'd199: begin
-        cos_o = 15'd26848;
-        sin_o = 15'd18785;
-      end
-      9'd200: begin
-        cos_o = 15'd26790;
-        sin_o = 15'd18868;
-      end
-      9'd201: begin
-        cos_o = 15'd26732;
-        sin_o = 15'd18950;
-      end
-      9'd202: begin
-        cos_o = 15'd26674;
-        sin_o = 15'd19032;
-      end
-      9'd203: begin
-        cos_o = 15'd26615;
-        sin_o = 15'd19113;
-      end
-      9'd204: begin
-        cos_o = 15'd26556;
-        sin_o = 15'd19195;
-      end
-      9'd205: begin
-        cos_o = 15'd26497;
-        sin_o = 15'd19276;
-      end
-      9'd206: begin
-        cos_o = 15'd26438;
-        sin_o = 15'd19357;
-      end
-      9'd207: begin
-        cos_o = 15'd26378;
-        sin_o = 15'd19438;
-      end
-      9'd208: begin
-        cos_o = 15'd26319;
-        sin_o = 15'd19519;
-      end
-      9'd209: begin
-        cos_o = 15'd26259;
-        sin_o = 15'd19600;
-      end
-      9'd210: begin
-        cos_o = 15'd26198;
-        sin_o = 15'd19680;
-      end
-      9'd211: begin
-        cos_o = 15'd26138;
-        sin_o = 15'd19761;
-      end
-      9'd212: begin
-        cos_o = 15'd26077;
-        sin_o = 15'd19841;
-      end
-      9'd213: begin
-        cos_o = 15'd26016;
-        sin_o = 15'd19921;
-      end
-      9'd214: begin
-        cos_o = 15'd25955;
-        sin_o = 15'd20000;
-      end
-      9'd215: begin
-        cos_o = 15'd25893;
-        sin_o = 15'd20080;
-      end
-      9'd216: begin
-        cos_o = 15'd25832;
-        sin_o = 15'd20159;
-      end
-      9'd217: begin
-        cos_o = 15'd25770;
-        sin_o = 15'd20238;
-      end
-      9'd218: begin
-        cos_o = 15'd25708;
-        sin_o = 15'd20317;
-      end
-      9'd219: begin
-        cos_o = 15'd25645;
-        sin_o = 15'd20396;
-      end
-      9'd220: begin
-        cos_o = 15'd25582;
-        sin_o = 15'd20475;
-      end
-      9'd221: begin
-        cos_o = 15'd25519;
-        sin_o = 15'd20553;
-      end
-      9'd222: begin
-        cos_o = 15'd25456;
-        sin_o = 15'd20631;
-      end
-      9'd223: begin
-        cos_o = 15'd25393;
-        sin_o = 15'd20709;
-      end
-      9'd224: begin
-        cos_o = 15'd25329;
-        sin_o = 15'd20787;
-      end
-      9'd225: begin
-        cos_o = 15'd25265;
-        sin_o = 15'd20865;
-      end
-      9'd226: begin
-        cos_o = 15'd25201;
-        sin_o = 15'd20942;
-      end
-      9'd227: begin
-        cos_o = 15'd25137;
-        sin_o = 15'd21019;
-      end
-      9'd228: begin
-        cos_o = 15'd25072;
-        sin_o = 15'd21096;
-      end
-      9'd229: begin
-        cos_o = 15'd25007;
-        sin_o = 15'd21173;
-      end
-      9'd230: begin
-        cos_o = 15'd24942;
-        sin_o = 15'd21250;
-      end
-      9'd231: begin
-        cos_o = 15'd24877;
-        sin_o = 15'd21326;
-      end
-      9'd232: begin
-        cos_o = 15'd24811;
-        sin_o = 15'd21403;
-      end
-      9'd233: begin
-        cos_o = 15'd24746;
-        sin_o = 15'd21479;
-      end
-      9'd234: begin
-        cos_o = 15'd24680;
-        sin_o = 15'd21554;
-      end
-      9'd235: begin
-        cos_o = 15'd24613;
-        sin_o = 15'd21630;
-      end
-      9'd236: begin
-        cos_o = 15'd24547;
-        sin_o = 15'd21705;
-      end
-      9'd237: begin
-        cos_o = 15'd24480;
-        sin_o = 15'd21781;
-      end
-      9'd238: begin
-        cos_o = 15'd24413;
-        sin_o = 15'd21856;
-      end
-      9'd239: begin
-        cos_o = 15'd24346;
-        sin_o = 15'd21930;
-      end
-      9'd240: begin
-        cos_o = 15'd24279;
-        sin_o = 15'd22005;
-      end
-      9'd241: begin
-        cos_o = 15'd24211;
-        sin_o = 15'd22079;
-      end
-      9'd242: begin
-        cos_o = 15'd24143;
-        sin_o = 15'd22154;
-      end
-      9'd243: begin
-        cos_o = 15'd24075;
-        sin_o = 15'd22227;
-      end
-      9'd244: begin
-        cos_o = 15'd24007;
-        sin_o = 15'd22301;
-      end
-      9'd245: begin
-        cos_o = 15'd23938;
-        sin_o = 15'd22375;
-      end
-      9'd246: begin
-        cos_o = 15'd23870;
-        sin_o = 15'd22448;
-      end
-      9'd247: begin
-        cos_o = 15'd23801;
-        sin_o = 15'd22521;
-      end
-      9'd248: begin
-        cos_o = 15'd23731;
-        sin_o = 15'd22594;
-      end
-      9'd249: begin
-        cos_o = 15'd23662;
-        sin_o = 15'd22667;
-      end
-      9'd250: begin
-        cos_o = 15'd23592;
-        sin_o = 15'd22739;
-      end
-      9'd251: begin
-        cos_o = 15'd23522;
-        sin_o = 15'd22812;
-      end
-      9'd252: begin
-        cos_o = 15'd23452;
-        sin_o = 15'd22884;
-      end
-      9'd253: begin
-        cos_o = 15'd23382;
-        sin_o = 15'd22956;
-      end
-      9'd254: begin
-        cos_o = 15'd23311;
-        sin_o = 15'd23027;
-      end
-      9'd255: begin
-        cos_o = 15'd23241;
-        sin_o = 15'd23099;
-      end
-      9'd256: begin
-        cos_o = 15'd23170;
-        sin_o = 15'd23170;
-      end
-      default: begin
-        cos_o = '0;
-        sin_o = '0;
-      end
+    case (addr_i[7:0])
+      8'd0: cos_table = 15'd32767;
+      8'd1: cos_table = 15'd32767;
+      8'd2: cos_table = 15'd32766;
+      8'd3: cos_table = 15'd32766;
+      8'd4: cos_table = 15'd32765;
+      8'd5: cos_table = 15'd32763;
+      8'd6: cos_table = 15'd32761;
+      8'd7: cos_table = 15'd32759;
+      8'd8: cos_table = 15'd32757;
+      8'd9: cos_table = 15'd32755;
+      8'd10: cos_table = 15'd32752;
+      8'd11: cos_table = 15'd32748;
+      8'd12: cos_table = 15'd32745;
+      8'd13: cos_table = 15'd32741;
+      8'd14: cos_table = 15'd32737;
+      8'd15: cos_table = 15'd32732;
+      8'd16: cos_table = 15'd32728;
+      8'd17: cos_table = 15'd32722;
+      8'd18: cos_table = 15'd32717;
+      8'd19: cos_table = 15'd32711;
+      8'd20: cos_table = 15'd32705;
+      8'd21: cos_table = 15'd32699;
+      8'd22: cos_table = 15'd32692;
+      8'd23: cos_table = 15'd32685;
+      8'd24: cos_table = 15'd32678;
+      8'd25: cos_table = 15'd32671;
+      8'd26: cos_table = 15'd32663;
+      8'd27: cos_table = 15'd32655;
+      8'd28: cos_table = 15'd32646;
+      8'd29: cos_table = 15'd32637;
+      8'd30: cos_table = 15'd32628;
+      8'd31: cos_table = 15'd32619;
+      8'd32: cos_table = 15'd32609;
+      8'd33: cos_table = 15'd32599;
+      8'd34: cos_table = 15'd32589;
+      8'd35: cos_table = 15'd32578;
+      8'd36: cos_table = 15'd32567;
+      8'd37: cos_table = 15'd32556;
+      8'd38: cos_table = 15'd32545;
+      8'd39: cos_table = 15'd32533;
+      8'd40: cos_table = 15'd32521;
+      8'd41: cos_table = 15'd32508;
+      8'd42: cos_table = 15'd32495;
+      8'd43: cos_table = 15'd32482;
+      8'd44: cos_table = 15'd32469;
+      8'd45: cos_table = 15'd32455;
+      8'd46: cos_table = 15'd32441;
+      8'd47: cos_table = 15'd32427;
+      8'd48: cos_table = 15'd32412;
+      8'd49: cos_table = 15'd32397;
+      8'd50: cos_table = 15'd32382;
+      8'd51: cos_table = 15'd32367;
+      8'd52: cos_table = 15'd32351;
+      8'd53: cos_table = 15'd32335;
+      8'd54: cos_table = 15'd32318;
+      8'd55: cos_table = 15'd32302;
+      8'd56: cos_table = 15'd32285;
+      8'd57: cos_table = 15'd32267;
+      8'd58: cos_table = 15'd32250;
+      8'd59: cos_table = 15'd32232;
+      8'd60: cos_table = 15'd32213;
+      8'd61: cos_table = 15'd32195;
+      8'd62: cos_table = 15'd32176;
+      8'd63: cos_table = 15'd32157;
+      8'd64: cos_table = 15'd32137;
+      8'd65: cos_table = 15'd32118;
+      8'd66: cos_table = 15'd32098;
+      8'd67: cos_table = 15'd32077;
+      8'd68: cos_table = 15'd32057;
+      8'd69: cos_table = 15'd32036;
+      8'd70: cos_table = 15'd32014;
+      8'd71: cos_table = 15'd31993;
+      8'd72: cos_table = 15'd31971;
+      8'd73: cos_table = 15'd31949;
+      8'd74: cos_table = 15'd31926;
+      8'd75: cos_table = 15'd31903;
+      8'd76: cos_table = 15'd31880;
+      8'd77: cos_table = 15'd31857;
+      8'd78: cos_table = 15'd31833;
+      8'd79: cos_table = 15'd31809;
+      8'd80: cos_table = 15'd31785;
+      8'd81: cos_table = 15'd31760;
+      8'd82: cos_table = 15'd31736;
+      8'd83: cos_table = 15'd31710;
+      8'd84: cos_table = 15'd31685;
+      8'd85: cos_table = 15'd31659;
+      8'd86: cos_table = 15'd31633;
+      8'd87: cos_table = 15'd31607;
+      8'd88: cos_table = 15'd31580;
+      8'd89: cos_table = 15'd31553;
+      8'd90: cos_table = 15'd31526;
+      8'd91: cos_table = 15'd31498;
+      8'd92: cos_table = 15'd31470;
+      8'd93: cos_table = 15'd31442;
+      8'd94: cos_table = 15'd31414;
+      8'd95: cos_table = 15'd31385;
+      8'd96: cos_table = 15'd31356;
+      8'd97: cos_table = 15'd31327;
+      8'd98: cos_table = 15'd31297;
+      8'd99: cos_table = 15'd31267;
+      8'd100: cos_table = 15'd31237;
+      8'd101: cos_table = 15'd31206;
+      8'd102: cos_table = 15'd31176;
+      8'd103: cos_table = 15'd31145;
+      8'd104: cos_table = 15'd31113;
+      8'd105: cos_table = 15'd31082;
+      8'd106: cos_table = 15'd31050;
+      8'd107: cos_table = 15'd31017;
+      8'd108: cos_table = 15'd30985;
+      8'd109: cos_table = 15'd30952;
+      8'd110: cos_table = 15'd30919;
+      8'd111: cos_table = 15'd30885;
+      8'd112: cos_table = 15'd30852;
+      8'd113: cos_table = 15'd30818;
+      8'd114: cos_table = 15'd30783;
+      8'd115: cos_table = 15'd30749;
+      8'd116: cos_table = 15'd30714;
+      8'd117: cos_table = 15'd30679;
+      8'd118: cos_table = 15'd30643;
+      8'd119: cos_table = 15'd30607;
+      8'd120: cos_table = 15'd30571;
+      8'd121: cos_table = 15'd30535;
+      8'd122: cos_table = 15'd30498;
+      8'd123: cos_table = 15'd30462;
+      8'd124: cos_table = 15'd30424;
+      8'd125: cos_table = 15'd30387;
+      8'd126: cos_table = 15'd30349;
+      8'd127: cos_table = 15'd30311;
+      8'd128: cos_table = 15'd30273;
+      8'd129: cos_table = 15'd30234;
+      8'd130: cos_table = 15'd30195;
+      8'd131: cos_table = 15'd30156;
+      8'd132: cos_table = 15'd30117;
+      8'd133: cos_table = 15'd30077;
+      8'd134: cos_table = 15'd30037;
+      8'd135: cos_table = 15'd29997;
+      8'd136: cos_table = 15'd29956;
+      8'd137: cos_table = 15'd29915;
+      8'd138: cos_table = 15'd29874;
+      8'd139: cos_table = 15'd29832;
+      8'd140: cos_table = 15'd29791;
+      8'd141: cos_table = 15'd29749;
+      8'd142: cos_table = 15'd29706;
+      8'd143: cos_table = 15'd29664;
+      8'd144: cos_table = 15'd29621;
+      8'd145: cos_table = 15'd29578;
+      8'd146: cos_table = 15'd29534;
+      8'd147: cos_table = 15'd29491;
+      8'd148: cos_table = 15'd29447;
+      8'd149: cos_table = 15'd29403;
+      8'd150: cos_table = 15'd29358;
+      8'd151: cos_table = 15'd29313;
+      8'd152: cos_table = 15'd29268;
+      8'd153: cos_table = 15'd29223;
+      8'd154: cos_table = 15'd29177;
+      8'd155: cos_table = 15'd29131;
+      8'd156: cos_table = 15'd29085;
+      8'd157: cos_table = 15'd29039;
+      8'd158: cos_table = 15'd28992;
+      8'd159: cos_table = 15'd28945;
+      8'd160: cos_table = 15'd28898;
+      8'd161: cos_table = 15'd28850;
+      8'd162: cos_table = 15'd28803;
+      8'd163: cos_table = 15'd28755;
+      8'd164: cos_table = 15'd28706;
+      8'd165: cos_table = 15'd28658;
+      8'd166: cos_table = 15'd28609;
+      8'd167: cos_table = 15'd28560;
+      8'd168: cos_table = 15'd28510;
+      8'd169: cos_table = 15'd28460;
+      8'd170: cos_table = 15'd28411;
+      8'd171: cos_table = 15'd28360;
+      8'd172: cos_table = 15'd28310;
+      8'd173: cos_table = 15'd28259;
+      8'd174: cos_table = 15'd28208;
+      8'd175: cos_table = 15'd28157;
+      8'd176: cos_table = 15'd28105;
+      8'd177: cos_table = 15'd28053;
+      8'd178: cos_table = 15'd28001;
+      8'd179: cos_table = 15'd27949;
+      8'd180: cos_table = 15'd27896;
+      8'd181: cos_table = 15'd27843;
+      8'd182: cos_table = 15'd27790;
+      8'd183: cos_table = 15'd27737;
+      8'd184: cos_table = 15'd27683;
+      8'd185: cos_table = 15'd27629;
+      8'd186: cos_table = 15'd27575;
+      8'd187: cos_table = 15'd27521;
+      8'd188: cos_table = 15'd27466;
+      8'd189: cos_table = 15'd27411;
+      8'd190: cos_table = 15'd27356;
+      8'd191: cos_table = 15'd27300;
+      8'd192: cos_table = 15'd27245;
+      8'd193: cos_table = 15'd27189;
+      8'd194: cos_table = 15'd27133;
+      8'd195: cos_table = 15'd27076;
+      8'd196: cos_table = 15'd27019;
+      8'd197: cos_table = 15'd26962;
+      8'd198: cos_table = 15'd26905;
+      8'd199: cos_table = 15'd26848;
+      8'd200: cos_table = 15'd26790;
+      8'd201: cos_table = 15'd26732;
+      8'd202: cos_table = 15'd26674;
+      8'd203: cos_table = 15'd26615;
+      8'd204: cos_table = 15'd26556;
+      8'd205: cos_table = 15'd26497;
+      8'd206: cos_table = 15'd26438;
+      8'd207: cos_table = 15'd26378;
+      8'd208: cos_table = 15'd26319;
+      8'd209: cos_table = 15'd26259;
+      8'd210: cos_table = 15'd26198;
+      8'd211: cos_table = 15'd26138;
+      8'd212: cos_table = 15'd26077;
+      8'd213: cos_table = 15'd26016;
+      8'd214: cos_table = 15'd25955;
+      8'd215: cos_table = 15'd25893;
+      8'd216: cos_table = 15'd25832;
+      8'd217: cos_table = 15'd25770;
+      8'd218: cos_table = 15'd25708;
+      8'd219: cos_table = 15'd25645;
+      8'd220: cos_table = 15'd25582;
+      8'd221: cos_table = 15'd25519;
+      8'd222: cos_table = 15'd25456;
+      8'd223: cos_table = 15'd25393;
+      8'd224: cos_table = 15'd25329;
+      8'd225: cos_table = 15'd25265;
+      8'd226: cos_table = 15'd25201;
+      8'd227: cos_table = 15'd25137;
+      8'd228: cos_table = 15'd25072;
+      8'd229: cos_table = 15'd25007;
+      8'd230: cos_table = 15'd24942;
+      8'd231: cos_table = 15'd24877;
+      8'd232: cos_table = 15'd24811;
+      8'd233: cos_table = 15'd24746;
+      8'd234: cos_table = 15'd24680;
+      8'd235: cos_table = 15'd24613;
+      8'd236: cos_table = 15'd24547;
+      8'd237: cos_table = 15'd24480;
+      8'd238: cos_table = 15'd24413;
+      8'd239: cos_table = 15'd24346;
+      8'd240: cos_table = 15'd24279;
+      8'd241: cos_table = 15'd24211;
+      8'd242: cos_table = 15'd24143;
+      8'd243: cos_table = 15'd24075;
+      8'd244: cos_table = 15'd24007;
+      8'd245: cos_table = 15'd23938;
+      8'd246: cos_table = 15'd23870;
+      8'd247: cos_table = 15'd23801;
+      8'd248: cos_table = 15'd23731;
+      8'd249: cos_table = 15'd23662;
+      8'd250: cos_table = 15'd23592;
+      8'd251: cos_table = 15'd23522;
+      8'd252: cos_table = 15'd23452;
+      8'd253: cos_table = 15'd23382;
+      8'd254: cos_table = 15'd23311;
+      8'd255: cos_table = 15'd23241;
+      default: cos_table = '0;
+    endcase
+  end
+
+  always_comb begin
+    case (addr_i[7:0])
+      8'd0: sin_table = 15'd0;
+      8'd1: sin_table = 15'd101;
+      8'd2: sin_table = 15'd201;
+      8'd3: sin_table = 15'd302;
+      8'd4: sin_table = 15'd402;
+      8'd5: sin_table = 15'd503;
+      8'd6: sin_table = 15'd603;
+      8'd7: sin_table = 15'd704;
+      8'd8: sin_table = 15'd804;
+      8'd9: sin_table = 15'd905;
+      8'd10: sin_table = 15'd1005;
+      8'd11: sin_table = 15'd1106;
+      8'd12: sin_table = 15'd1206;
+      8'd13: sin_table = 15'd1307;
+      8'd14: sin_table = 15'd1407;
+      8'd15: sin_table = 15'd1507;
+      8'd16: sin_table = 15'd1608;
+      8'd17: sin_table = 15'd1708;
+      8'd18: sin_table = 15'd1809;
+      8'd19: sin_table = 15'd1909;
+      8'd20: sin_table = 15'd2009;
+      8'd21: sin_table = 15'd2110;
+      8'd22: sin_table = 15'd2210;
+      8'd23: sin_table = 15'd2310;
+      8'd24: sin_table = 15'd2410;
+      8'd25: sin_table = 15'd2511;
+      8'd26: sin_table = 15'd2611;
+      8'd27: sin_table = 15'd2711;
+      8'd28: sin_table = 15'd2811;
+      8'd29: sin_table = 15'd2911;
+      8'd30: sin_table = 15'd3012;
+      8'd31: sin_table = 15'd3112;
+      8'd32: sin_table = 15'd3212;
+      8'd33: sin_table = 15'd3312;
+      8'd34: sin_table = 15'd3412;
+      8'd35: sin_table = 15'd3512;
+      8'd36: sin_table = 15'd3612;
+      8'd37: sin_table = 15'd3712;
+      8'd38: sin_table = 15'd3811;
+      8'd39: sin_table = 15'd3911;
+      8'd40: sin_table = 15'd4011;
+      8'd41: sin_table = 15'd4111;
+      8'd42: sin_table = 15'd4210;
+      8'd43: sin_table = 15'd4310;
+      8'd44: sin_table = 15'd4410;
+      8'd45: sin_table = 15'd4509;
+      8'd46: sin_table = 15'd4609;
+      8'd47: sin_table = 15'd4708;
+      8'd48: sin_table = 15'd4808;
+      8'd49: sin_table = 15'd4907;
+      8'd50: sin_table = 15'd5007;
+      8'd51: sin_table = 15'd5106;
+      8'd52: sin_table = 15'd5205;
+      8'd53: sin_table = 15'd5305;
+      8'd54: sin_table = 15'd5404;
+      8'd55: sin_table = 15'd5503;
+      8'd56: sin_table = 15'd5602;
+      8'd57: sin_table = 15'd5701;
+      8'd58: sin_table = 15'd5800;
+      8'd59: sin_table = 15'd5899;
+      8'd60: sin_table = 15'd5998;
+      8'd61: sin_table = 15'd6096;
+      8'd62: sin_table = 15'd6195;
+      8'd63: sin_table = 15'd6294;
+      8'd64: sin_table = 15'd6393;
+      8'd65: sin_table = 15'd6491;
+      8'd66: sin_table = 15'd6590;
+      8'd67: sin_table = 15'd6688;
+      8'd68: sin_table = 15'd6786;
+      8'd69: sin_table = 15'd6885;
+      8'd70: sin_table = 15'd6983;
+      8'd71: sin_table = 15'd7081;
+      8'd72: sin_table = 15'd7179;
+      8'd73: sin_table = 15'd7277;
+      8'd74: sin_table = 15'd7375;
+      8'd75: sin_table = 15'd7473;
+      8'd76: sin_table = 15'd7571;
+      8'd77: sin_table = 15'd7669;
+      8'd78: sin_table = 15'd7767;
+      8'd79: sin_table = 15'd7864;
+      8'd80: sin_table = 15'd7962;
+      8'd81: sin_table = 15'd8059;
+      8'd82: sin_table = 15'd8157;
+      8'd83: sin_table = 15'd8254;
+      8'd84: sin_table = 15'd8351;
+      8'd85: sin_table = 15'd8448;
+      8'd86: sin_table = 15'd8545;
+      8'd87: sin_table = 15'd8642;
+      8'd88: sin_table = 15'd8739;
+      8'd89: sin_table = 15'd8836;
+      8'd90: sin_table = 15'd8933;
+      8'd91: sin_table = 15'd9030;
+      8'd92: sin_table = 15'd9126;
+      8'd93: sin_table = 15'd9223;
+      8'd94: sin_table = 15'd9319;
+      8'd95: sin_table = 15'd9416;
+      8'd96: sin_table = 15'd9512;
+      8'd97: sin_table = 15'd9608;
+      8'd98: sin_table = 15'd9704;
+      8'd99: sin_table = 15'd9800;
+      8'd100: sin_table = 15'd9896;
+      8'd101: sin_table = 15'd9992;
+      8'd102: sin_table = 15'd10087;
+      8'd103: sin_table = 15'd10183;
+      8'd104: sin_table = 15'd10278;
+      8'd105: sin_table = 15'd10374;
+      8'd106: sin_table = 15'd10469;
+      8'd107: sin_table = 15'd10564;
+      8'd108: sin_table = 15'd10659;
+      8'd109: sin_table = 15'd10754;
+      8'd110: sin_table = 15'd10849;
+      8'd111: sin_table = 15'd10944;
+      8'd112: sin_table = 15'd11039;
+      8'd113: sin_table = 15'd11133;
+      8'd114: sin_table = 15'd11228;
+      8'd115: sin_table = 15'd11322;
+      8'd116: sin_table = 15'd11417;
+      8'd117: sin_table = 15'd11511;
+      8'd118: sin_table = 15'd11605;
+      8'd119: sin_table = 15'd11699;
+      8'd120: sin_table = 15'd11793;
+      8'd121: sin_table = 15'd11886;
+      8'd122: sin_table = 15'd11980;
+      8'd123: sin_table = 15'd12074;
+      8'd124: sin_table = 15'd12167;
+      8'd125: sin_table = 15'd12260;
+      8'd126: sin_table = 15'd12353;
+      8'd127: sin_table = 15'd12446;
+      8'd128: sin_table = 15'd12539;
+      8'd129: sin_table = 15'd12632;
+      8'd130: sin_table = 15'd12725;
+      8'd131: sin_table = 15'd12817;
+      8'd132: sin_table = 15'd12910;
+      8'd133: sin_table = 15'd13002;
+      8'd134: sin_table = 15'd13094;
+      8'd135: sin_table = 15'd13187;
+      8'd136: sin_table = 15'd13279;
+      8'd137: sin_table = 15'd13370;
+      8'd138: sin_table = 15'd13462;
+      8'd139: sin_table = 15'd13554;
+      8'd140: sin_table = 15'd13645;
+      8'd141: sin_table = 15'd13736;
+      8'd142: sin_table = 15'd13828;
+      8'd143: sin_table = 15'd13919;
+      8'd144: sin_table = 15'd14010;
+      8'd145: sin_table = 15'd14101;
+      8'd146: sin_table = 15'd14191;
+      8'd147: sin_table = 15'd14282;
+      8'd148: sin_table = 15'd14372;
+      8'd149: sin_table = 15'd14462;
+      8'd150: sin_table = 15'd14553;
+      8'd151: sin_table = 15'd14643;
+      8'd152: sin_table = 15'd14732;
+      8'd153: sin_table = 15'd14822;
+      8'd154: sin_table = 15'd14912;
+      8'd155: sin_table = 15'd15001;
+      8'd156: sin_table = 15'd15090;
+      8'd157: sin_table = 15'd15180;
+      8'd158: sin_table = 15'd15269;
+      8'd159: sin_table = 15'd15358;
+      8'd160: sin_table = 15'd15446;
+      8'd161: sin_table = 15'd15535;
+      8'd162: sin_table = 15'd15623;
+      8'd163: sin_table = 15'd15712;
+      8'd164: sin_table = 15'd15800;
+      8'd165: sin_table = 15'd15888;
+      8'd166: sin_table = 15'd15976;
+      8'd167: sin_table = 15'd16063;
+      8'd168: sin_table = 15'd16151;
+      8'd169: sin_table = 15'd16238;
+      8'd170: sin_table = 15'd16325;
+      8'd171: sin_table = 15'd16413;
+      8'd172: sin_table = 15'd16499;
+      8'd173: sin_table = 15'd16586;
+      8'd174: sin_table = 15'd16673;
+      8'd175: sin_table = 15'd16759;
+      8'd176: sin_table = 15'd16846;
+      8'd177: sin_table = 15'd16932;
+      8'd178: sin_table = 15'd17018;
+      8'd179: sin_table = 15'd17104;
+      8'd180: sin_table = 15'd17189;
+      8'd181: sin_table = 15'd17275;
+      8'd182: sin_table = 15'd17360;
+      8'd183: sin_table = 15'd17445;
+      8'd184: sin_table = 15'd17530;
+      8'd185: sin_table = 15'd17615;
+      8'd186: sin_table = 15'd17700;
+      8'd187: sin_table = 15'd17784;
+      8'd188: sin_table = 15'd17869;
+      8'd189: sin_table = 15'd17953;
+      8'd190: sin_table = 15'd18037;
+      8'd191: sin_table = 15'd18121;
+      8'd192: sin_table = 15'd18204;
+      8'd193: sin_table = 15'd18288;
+      8'd194: sin_table = 15'd18371;
+      8'd195: sin_table = 15'd18454;
+      8'd196: sin_table = 15'd18537;
+      8'd197: sin_table = 15'd18620;
+      8'd198: sin_table = 15'd18703;
+      8'd199: sin_table = 15'd18785;
+      8'd200: sin_table = 15'd18868;
+      8'd201: sin_table = 15'd18950;
+      8'd202: sin_table = 15'd19032;
+      8'd203: sin_table = 15'd19113;
+      8'd204: sin_table = 15'd19195;
+      8'd205: sin_table = 15'd19276;
+      8'd206: sin_table = 15'd19357;
+      8'd207: sin_table = 15'd19438;
+      8'd208: sin_table = 15'd19519;
+      8'd209: sin_table = 15'd19600;
+      8'd210: sin_table = 15'd19680;
+      8'd211: sin_table = 15'd19761;
+      8'd212: sin_table = 15'd19841;
+      8'd213: sin_table = 15'd19921;
+      8'd214: sin_table = 15'd20000;
+      8'd215: sin_table = 15'd20080;
+      8'd216: sin_table = 15'd20159;
+      8'd217: sin_table = 15'd20238;
+      8'd218: sin_table = 15'd20317;
+      8'd219: sin_table = 15'd20396;
+      8'd220: sin_table = 15'd20475;
+      8'd221: sin_table = 15'd20553;
+      8'd222: sin_table = 15'd20631;
+      8'd223: sin_table = 15'd20709;
+      8'd224: sin_table = 15'd20787;
+      8'd225: sin_table = 15'd20865;
+      8'd226: sin_table = 15'd20942;
+      8'd227: sin_table = 15'd21019;
+      8'd228: sin_table = 15'd21096;
+      8'd229: sin_table = 15'd21173;
+      8'd230: sin_table = 15'd21250;
+      8'd231: sin_table = 15'd21326;
+      8'd232: sin_table = 15'd21403;
+      8'd233: sin_table = 15'd21479;
+      8'd234: sin_table = 15'd21554;
+      8'd235: sin_table = 15'd21630;
+      8'd236: sin_table = 15'd21705;
+      8'd237: sin_table = 15'd21781;
+      8'd238: sin_table = 15'd21856;
+      8'd239: sin_table = 15'd21930;
+      8'd240: sin_table = 15'd22005;
+      8'd241: sin_table = 15'd22079;
+      8'd242: sin_table = 15'd22154;
+      8'd243: sin_table = 15'd22227;
+      8'd244: sin_table = 15'd22301;
+      8'd245: sin_table = 15'd22375;
+      8'd246: sin_table = 15'd22448;
+      8'd247: sin_table = 15'd22521;
+      8'd248: sin_table = 15'd22594;
+      8'd249: sin_table = 15'd22667;
+      8'd250: sin_table = 15'd22739;
+      8'd251: sin_table = 15'd22812;
+      8'd252: sin_table = 15'd22884;
+      8'd253: sin_table = 15'd22956;
+      8'd254: sin_table = 15'd23027;
+      8'd255: sin_table = 15'd23099;
+      default: sin_table = '0;
     endcase
   end
 
