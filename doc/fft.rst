@@ -187,3 +187,132 @@ The error vector magnitude is
 
 over all bins of all frames of a class, where Y is the double-precision
 transform of the same integer input.
+
+Structure
+---------
+
+The engine is a feedforward pipeline of four paths. A frame passes, in order,
+through the input port register, the input buffer, a pad line, the eleven
+stages, the reorder buffer and the output register. Every block runs on every
+cycle whether or not it holds a frame, and each block carries the position of
+the frame it holds as a word index, a start marker and a small record (frame
+id, direction and the frame's schedule). No block stalls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Module
+     - Latency (cycles)
+   * - Input port register
+     - ``hwk_fft_top``
+     - 1
+   * - Input buffer
+     - ``hwk_fft_inbuf``
+     - 515
+   * - Pad line
+     - ``hwk_fft_delay``
+     - 448
+   * - Stage 1
+     - ``hwk_fft_stage_odd``
+     - 2
+   * - Stages 3, 5, 7 and 9
+     - ``hwk_fft_stage_odd``
+     - D + 2
+   * - Stages 2, 4, 6 and 8
+     - ``hwk_fft_stage_even``
+     - D + 10
+   * - Stage 10
+     - ``hwk_fft_stage_c8``
+     - 7
+   * - Stage 11
+     - ``hwk_fft_stage_odd``
+     - 2
+   * - Reorder buffer
+     - ``hwk_fft_reorder``
+     - 514
+   * - Output register
+     - ``hwk_fft_top``
+     - 1
+
+D is the commutator delay of a stage, 2^(10-s) words for stage s from 2 to 9
+and one word for stage 11. The delays add up to 511 cycles, and the pad line
+takes whatever the other blocks leave of the 2048 cycles.
+
+Lane order
+~~~~~~~~~~
+
+Sample n has index bits b10 to b0. The input buffer writes word w with lanes
+(b1, b0) as it arrives. Once the whole frame is in, and its normalization m is
+known, it reads the frame out with lane bits (b1, b10) and word index
+(b9..b2, b0), shifting every component left by m. Stage 1 therefore pairs
+lanes 0 with 1 and 2 with 3 inside the word.
+
+Stages 2 to 9 each start with a delay commutator. Lanes 1 and 3 are delayed by
+D words, a switch crosses the lane pairs while word-index bit log2(D) is set,
+and lanes 0 and 2 are delayed by D words after the switch. Both delays share
+one line. This exchanges the stage's pairing bit, held in word-index bit
+log2(D), with the already processed bit in lane bit 0. Stage 10 pairs lanes
+0 with 2 and 1 with 3 across lane bit 1 (b1). Stage 11 swaps b0 from
+word-index bit 0 into lane bit 0 with a one-word commutator. The frame then
+leaves the stages in natural order of the array a, and the reorder buffer
+returns bin k from a[bitrev11(k)].
+
+Both buffers hold two frames in four banks each, one bank per lane. The input
+buffer places sample n in bank (b1, b0 XOR b10), and the reorder buffer places
+element n in bank (b1 XOR b9, b0 XOR b10). A written word then falls into four
+different banks, and so do the four samples of a read word.
+
+Twiddles
+~~~~~~~~
+
+Every lane of an even stage has its own twiddle lookup (``hwk_fft_twiddle``)
+and multiplier (``hwk_fft_cmul``). The lookup takes the exponent m = e·4^j of
+W_2048, folds it into the first octant, reads the generated table
+(``hwk_fft_twiddle_rom``, made by ``rtl/fft/gen_fft_twiddle.py``) and unfolds
+the result by octant, quadrant and direction in four cycles. The multiplier
+registers its operands, forms each 16x16 product from two registered 16x8
+partial products, then the two sums, then the rounded and clipped result, in
+five cycles. Elements with e = 0 or e = L/4 take a delay-matched bypass. In
+stage 10 the lanes that need W_8^1 and W_8^3 share the single constant 23170,
+which ``hwk_fft_c8mul`` applies by shift and add to the exact sum or difference
+of the two components, so the rounding is that of the general multiplier.
+
+Frame records
+~~~~~~~~~~~~~
+
+Each frame receives a three-bit id as its word 0 enters. The top keeps the
+frame's metadata, schedule bit count, block exponent and saturation flag by id.
+Every stage reports clipping together with the id of the frame at its output,
+and the flags are gathered into the frame's entry. Eight ids cover the at most
+five frames in flight. The output register copies the entry at word 0 and holds
+it for the frame.
+
+Memories
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Organisation
+   * - Input buffer
+     - 2 frames of 2048 samples × 32 bits
+     - eight ``hwk_ram_sp`` of 512 × 32
+   * - Reorder buffer
+     - 2 frames of 2048 samples × 32 bits
+     - eight ``hwk_ram_sp`` of 512 × 32
+   * - Pad line
+     - 448 words × 128 bits
+     - ``hwk_ram_sp`` of 224 × 256, alternate cycles
+   * - Stage 2, 3 and 4 commutators
+     - 256, 128 and 64 words × 128 bits
+     - ``hwk_ram_sp`` of 128, 64 and 32 × 256, alternate cycles
+   * - Commutators of stages 5 to 11
+     - 32 words × 128 bits or fewer
+     - flops
+
+A delay line held in a single-port RAM writes two words to one entry on odd
+cycles and reads the oldest entry on even cycles. The twiddle tables are
+constant logic, and no twiddle is stored in RAM.
