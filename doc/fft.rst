@@ -181,7 +181,7 @@ Reset schedules are chosen by the thesis's method: candidate schedules are
 run through the bit-accurate model of this document, their outputs are scaled
 by 2^E and compared with a double-precision transform, and the schedule with
 the lowest worst-case error vector magnitude over the input classes is kept.
-The error vector magnitude is
+The error vector magnitude is::
 
     EVM = 10·log10( sum |2^E·X[k] - Y[k]|^2 / sum |Y[k]|^2 )
 
