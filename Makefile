@@ -8,7 +8,7 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-sty
 	--x-assign unique --x-initial unique -O2 -j 2 +incdir+$(HWK_ROOT)/rtl/common \
 	+incdir+$(HWK_ROOT)/dv/env
 
-.PHONY: all ci lint test elab accept mutants clean
+.PHONY: all ci lint lint-fft test elab accept mutants clean
 
 all: lint test elab
 
@@ -17,6 +17,11 @@ ci: lint elab test mutants
 lint:
 	verilator --lint-only -Wall $(VLT) -f $(TOP_F) --top-module hwk_top
 	slang --quiet -Werror -f $(TOP_F) --top hwk_top
+
+# the fft engine alone, with no other unit in the file list
+lint-fft:
+	verilator --lint-only -Wall $(VLT) -f rtl/common/common.f -f rtl/fft/fft.f --top-module hwk_fft_top
+	slang --quiet -Werror -f rtl/common/common.f -f rtl/fft/fft.f --top hwk_fft_top
 
 elab:
 	mkdir -p $(BUILD)/elab
