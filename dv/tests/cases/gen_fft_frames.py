@@ -10,8 +10,8 @@ numpy.fft.fft of the integer input (forward) or 2048 * numpy.fft.ifft
 
 Classes:
   noise    complex Gaussian, sigma 8192 at full scale, clipped to 16 bits
-  tone     one complex tone of amplitude 29490 on bin 137, then one at
-           bin 137.37 (two frames per level)
+  tone_on  one complex tone of amplitude 29490 on bin 137
+  tone_off the same tone at bin 137.37
   snap     one millisecond of PRN 7 C/A code at 2.048 Msps, 45 dB-Hz,
            Doppler 2350 Hz, in complex noise of sigma 5, quantized to the
            odd levels -15 to 15, wiped off with a 64-entry carrier table of
@@ -105,11 +105,11 @@ def frames(kind, rng):
         for level, scale in zip(LEVELS_DB, scales):
             raw = rng.normal(0, 8192, POINTS) + 1j * rng.normal(0, 8192, POINTS)
             yield level, to_int_frame(clip16(raw.real) * scale + 1j * clip16(raw.imag) * scale)
-    elif kind == "tone":
+    elif kind in ("tone_on", "tone_off"):
+        bin_index = 137 if kind == "tone_on" else 137.37
         for level, scale in zip(LEVELS_DB, scales):
-            for bin_index in (137, 137.37):
-                tone = TONE_AMPLITUDE * np.exp(2j * np.pi * bin_index * n / POINTS + 1j * rng.uniform(0, 2 * np.pi))
-                yield level, to_int_frame(tone * scale)
+            tone = TONE_AMPLITUDE * np.exp(2j * np.pi * bin_index * n / POINTS + 1j * rng.uniform(0, 2 * np.pi))
+            yield level, to_int_frame(tone * scale)
     elif kind == "snap":
         for level, scale in zip(LEVELS_DB, scales):
             yield level, to_int_frame(SNAP_GAIN * scale * snapshot(rng, 45.0))
@@ -141,7 +141,8 @@ def main():
     args = parser.parse_args()
     jobs = [
         ("noise", False, 11), ("noise", True, 12),
-        ("tone", False, 21), ("tone", True, 22),
+        ("tone_on", False, 21), ("tone_on", True, 22),
+        ("tone_off", False, 23), ("tone_off", True, 24),
         ("snap", False, 31), ("snap", True, 32),
         ("product", True, 42),
     ]

@@ -171,9 +171,9 @@ module tb_fft;
     for (int f = 0; f < 6; f++) begin
       frame = stimulus.make(f % 2 == 1);
       stimulus.fill_noise(frame, 6000.0);
-      frame.kind = expect_sat[f] ? "clipping schedule" : "reset schedule";
+      frame.kind = expect_sat[f] ? "clipping schedule" : "noise schedule";
       frame.sched_fwd = expect_sat[f] ? 11'b000_0000_0000 : ResetSchedFwd;
-      frame.sched_inv = expect_sat[f] ? 11'b000_0000_0001 : ResetSchedInv;
+      frame.sched_inv = expect_sat[f] ? 11'b000_0000_0001 : ResetSchedFwd;
       frame.gap = f == 3 ? 100 : 0;
       send(frame);
     end
@@ -208,16 +208,20 @@ module tb_fft;
       while (!bus.in_valid) @(negedge clk);
       @(posedge clk);
       #2;
+      // hold reset across at least one rising edge, because Verilator checks disable iff
+      // only at the clock and would fire the engine's input contract assertion
       bus.rst_n = 1'b0;
+      $display("reset %0d asserted in cycle %0d", r, bus.cycle);
       while (driver.frames.num() != 0) begin
         fft_frame dropped;
         void'(driver.frames.try_get(dropped));
       end
-      repeat (stimulus.random.range(1, 4)) @(negedge clk);
+      repeat (stimulus.random.range(2, 5)) @(negedge clk);
       scoreboard.flush();
       monitor.flush();
       expected_frames = scoreboard.frames;
       bus.rst_n = 1'b1;
+      $display("reset %0d released in cycle %0d", r, bus.cycle);
       for (int f = 0; f < 2; f++) begin
         fft_frame frame;
         frame = stimulus.make(stimulus.random.range(0, 1) == 1);
@@ -227,6 +231,69 @@ module tb_fft;
       drain(8 * FftLatency);
       $display("reset %0d after %0d cycles: %0d frames checked", r, wait_cycles, scoreboard.frames);
     end
+  endtask
+
+  // idle gaps around the word and frame counts of the pipeline
+  task automatic test_gaps();
+    int gaps[] = '{0, 1, 2, 3, 0, 511, 512, 513, 0, 1023, 1024, 1025, 1535, 2047, 2048, 2049, 0, 0,
+                   4095, 4096, 4097, 6000, 1, 0};
+    foreach (gaps[g]) begin
+      fft_frame frame;
+      frame = stimulus.make(g % 2 == 1);
+      frame.gap = gaps[g];
+      send(frame);
+    end
+    drain(64 * FftLatency);
+  endtask
+
+  // exponent limits and the corners of the -j rotation
+  task automatic test_extremes();
+    fft_frame frame;
+    int exponents[$];
+    int expected[$];
+
+    // all zero and all -1 with no shift give -15
+    for (int f = 0; f < 4; f++) begin
+      frame = stimulus.make(f % 2 == 1);
+      stimulus.fill_constant(frame, f < 2 ? 0 : -1, f < 2 ? 0 : -1);
+      frame.sched_fwd = '0;
+      frame.sched_inv = '0;
+      send(frame);
+      expected.push_back(-15);
+    end
+
+    // full scale with every stage shifted gives 11
+    for (int f = 0; f < 2; f++) begin
+      frame = stimulus.make(f % 2 == 1);
+      stimulus.fill_tone(frame, 32767.0, 5.0, 0.0);
+      frame.sched_fwd = ToneSched;
+      frame.sched_inv = ToneSched;
+      send(frame);
+      expected.push_back(11);
+    end
+
+    // -32768 on every component reaches the negation of the rotations
+    for (int f = 0; f < 4; f++) begin
+      frame = stimulus.make(f % 2 == 1);
+      stimulus.fill_constant(frame, 0, 0);
+      for (int n = 0; n < FftPoints; n += 1 + f) begin
+        frame.data[n].re = -16'sd32768;
+        frame.data[n].im = -16'sd32768;
+      end
+      frame.sched_fwd = f < 2 ? ToneSched : '0;
+      frame.sched_inv = f < 2 ? ToneSched : '0;
+      send(frame);
+      expected.push_back(f < 2 ? 11 : 0);
+    end
+
+    foreach (expected[f]) begin
+      while (scoreboard.frames <= f) @(negedge clk);
+      exponents.push_back(int'(scoreboard.last_result.exponent));
+      if (exponents[f] != expected[f]) begin
+        fail($sformatf("frame %0d exponent %0d, expected %0d", f, exponents[f], expected[f]));
+      end
+    end
+    drain(16 * FftLatency);
   endtask
 
   // case frames against the double-precision spectra
@@ -242,13 +309,15 @@ module tb_fft;
     if (!$value$plusargs("class=%s", name)) name = "noise";
     sched_fwd = ResetSchedFwd;
     sched_inv = ResetSchedInv;
-    if (name == "tone") begin
+    if (name == "tone_on" || name == "tone_off") begin
       sched_fwd = ToneSched;
       sched_inv = ToneSched;
     end
 
     // the inverse reset schedule leaves stage 1 unshifted, which clips full-crest noise
     if (name == "noise") sched_inv = ResetSchedFwd;
+    void'($value$plusargs("fwd_sched=%b", sched_fwd));
+    void'($value$plusargs("inv_sched=%b", sched_inv));
     for (int d = 0; d < 2; d++) begin
       string path;
       int count;
@@ -281,8 +350,7 @@ module tb_fft;
       for (int l = 0; l < 3; l++) begin
         real evm;
         evm = evm_db(error[d][l], power[d][l]);
-        $display("%-9s %4d dB  %6.2f dB%s", d == 1 ? "inverse" : "forward", levels[l], evm,
-                 evm > EvmBoundDb ? "  above bound" : "");
+        $display("%-9s %4d dB  %6.2f dB", d == 1 ? "inverse" : "forward", levels[l], evm);
         if (evm > EvmBoundDb) begin
           fail($sformatf("%s EVM %.2f dB at %0d dB above %.0f dB", name, evm, levels[l], EvmBoundDb));
         end
@@ -296,12 +364,13 @@ module tb_fft;
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "dv/tests/cases";
     void'($urandom(seed));
     if (test_name == "schedules") begin
-      failures = fft_schedules::run(case_dir);
+      failures = fft_schedules::run(case_dir, $test$plusargs("tone"));
       finish();
     end
 
     stimulus = new(seed);
     driver = new(bus, seed + 1000);
+    driver.verbose = $test$plusargs("verbose");
     monitor = new(bus);
     scoreboard = new(driver.sent, monitor.results);
     bus.rst_n = 1'b0;
@@ -321,6 +390,8 @@ module tb_fft;
       "pow2": test_power_of_two();
       "saturation": test_saturation();
       "reset": test_reset();
+      "gaps": test_gaps();
+      "extremes": test_extremes();
       "evm": test_evm();
       default: fail({"unknown test ", test_name});
     endcase

@@ -200,6 +200,7 @@ package tb_fft_pkg;
     mailbox #(fft_frame) sent;
     fft_random random;
     bit junk;
+    bit verbose;
     bit busy;
     int aborted;
 
@@ -251,6 +252,7 @@ package tb_fft_pkg;
           end
           if (w == 0) begin
             frame.start_cycle = vif.cycle;
+            if (verbose) $display("frame starts in cycle %0d", vif.cycle);
             vif.in_meta = frame.meta;
             vif.sched_fwd = frame.sched_fwd;
             vif.sched_inv = frame.sched_inv;
@@ -458,7 +460,7 @@ package tb_fft_pkg;
       return worst;
     endfunction
 
-    static function int run(string case_dir);
+    static function int run(string case_dir, bit tone);
       hwk_model_fft model;
       fft_case classes[2][$];
       string files[2][$];
@@ -469,10 +471,14 @@ package tb_fft_pkg;
       int shown;
       model = new();
       failures = 0;
-      reset_sched[0] = ResetSchedFwd;
-      reset_sched[1] = ResetSchedInv;
+      reset_sched[0] = tone ? ToneSched : ResetSchedFwd;
+      reset_sched[1] = tone ? ToneSched : ResetSchedInv;
       files[0] = '{"fft_noise_fwd.txt", "fft_snap_fwd.txt"};
       files[1] = '{"fft_product_inv.txt"};
+      if (tone) begin
+        files[0] = '{"fft_tone_on_fwd.txt", "fft_tone_off_fwd.txt"};
+        files[1] = '{"fft_tone_on_inv.txt", "fft_tone_off_inv.txt"};
+      end
       if (!$value$plusargs("min_shifts=%d", min_shifts)) min_shifts = 0;
       if (!$value$plusargs("max_shifts=%d", max_shifts)) max_shifts = FftStages;
       if (!$value$plusargs("show=%d", shown)) shown = 8;
@@ -515,13 +521,15 @@ package tb_fft_pkg;
                      scores[k].worst);
           end
         end
-        $display("best %b at %.2f dB, reset schedule %b", best[0].sched, best[0].worst,
-                 reset_sched[d]);
+        $display("best %b at %.2f dB, %s schedule %b", best[0].sched, best[0].worst,
+                 tone ? "tone" : "reset", reset_sched[d]);
         if (best[0].sched != reset_sched[d]) begin
-          $display("error: the reset schedule is not the best candidate");
+          $display("error: the %s schedule is not the best candidate", tone ? "tone" : "reset");
           failures++;
         end
-        if (best[0].worst > EvmBoundDb) begin
+        if (best[0].worst > EvmBoundDb && tone) begin
+          $display("no candidate reaches %.0f dB on tones, which the tone EVM run reports", EvmBoundDb);
+        end else if (best[0].worst > EvmBoundDb) begin
           $display("error: no candidate reaches %.0f dB", EvmBoundDb);
           failures++;
         end
