@@ -187,3 +187,187 @@ The error vector magnitude is
 
 over all bins of all frames of a class, where Y is the double-precision
 transform of the same integer input.
+
+Reset schedules
+---------------
+
+The acquisition registers reset to the forward schedule ``01010101011`` and
+the inverse schedule ``11110101010``. Schedules are written here with
+stage 11 on the left and stage 1 on the right. Both were chosen by the
+scaling method above, with every one of the 2048 possible schedules run
+through the bit-accurate model for each direction.
+
+The input classes are those the acquisition path feeds, each with one frame
+at 0, -12 and -24 dB. Forward frames are complex Gaussian noise and
+snapshot-like frames (4-bit odd-level samples of a C/A code at 2.048 Msps,
+45 dB-Hz, wiped off with a carrier table). Inverse frames are the products
+of a snapshot spectrum with the conjugated spectrum of the code replica, at
+40 dB-Hz and at 55 dB-Hz, the latter with a strong correlation peak. The
+frames and their double-precision transforms are written by
+``dv/tests/cases/gen_fft_frames.py``. A schedule's worst case is its highest
+EVM over the classes and levels.
+
+.. list-table:: Forward schedules
+   :header-rows: 1
+
+   * - Schedule
+     - 0 dB
+     - -12 dB
+     - -24 dB
+     - Worst
+   * - ``01010101011`` (chosen)
+     - -68.43
+     - -71.60
+     - -68.11
+     - -68.11
+   * - ``01010100111``
+     - -68.00
+     - -71.07
+     - -67.56
+     - -67.56
+   * - ``01010011011``
+     - -67.72
+     - -71.03
+     - -67.52
+     - -67.52
+   * - ``00000111111``
+     - -59.69
+     - -63.43
+     - -59.54
+     - -59.54
+   * - ``10101010101``
+     - -70.66
+     - -27.41
+     - -45.17
+     - -27.41
+   * - ``11111111111``
+     - -44.24
+     - -48.19
+     - -43.94
+     - -43.94
+
+.. list-table:: Inverse schedules
+   :header-rows: 1
+
+   * - Schedule
+     - 0 dB
+     - -12 dB
+     - -24 dB
+     - Worst
+   * - ``11110101010`` (chosen)
+     - -64.23
+     - -66.04
+     - -65.15
+     - -64.23
+   * - ``11110100110``
+     - -64.14
+     - -65.96
+     - -65.02
+     - -64.14
+   * - ``01110100011``
+     - -65.45
+     - -68.76
+     - -64.04
+     - -64.04
+   * - ``00000111111``
+     - -55.50
+     - -57.56
+     - -56.40
+     - -55.50
+   * - ``10101010101``
+     - -66.38
+     - -40.57
+     - -40.11
+     - -40.11
+   * - ``11111111111``
+     - -40.72
+     - -42.23
+     - -41.31
+     - -40.72
+
+EVM values are in dB. The search is the ``fft/schedules`` run of
+``make test`` (``tb_fft +test=schedules``), which prints the best eight
+schedules of each direction and fails if the reset schedules are not the
+best.
+
+The inverse reset schedule leaves stage 1 unshifted. It suits correlation
+products, but it clips full-crest noise fed as an inverse frame (-26.7 dB
+at 0 dB, ``tb_fft +test=evm +class=noise +inv_sched=11110101010``). Noise
+frames are therefore tested with the forward reset schedule in both
+directions.
+
+A single tone needs every stage shifted (``11111111111``), because its
+energy gathers in one bin. No schedule brings an off-bin tone to -60 dB,
+and the best, all ones, gives -56.1 dB in the worst case (the
+``fft/schedules_tone`` run of ``make accept``). The -60 dB bound is met by
+tones that fall on a bin.
+
+The engine, fed the case frames, gives the following EVM with the
+schedules named.
+
+.. list-table:: EVM of the engine against NumPy
+   :header-rows: 1
+
+   * - Class
+     - Direction
+     - Schedule
+     - 0 dB
+     - -12 dB
+     - -24 dB
+   * - noise
+     - forward
+     - ``01010101011``
+     - -70.26
+     - -71.60
+     - -71.87
+   * - noise
+     - inverse
+     - ``01010101011``
+     - -70.22
+     - -71.31
+     - -72.09
+   * - snapshot
+     - forward
+     - ``01010101011``
+     - -68.43
+     - -73.43
+     - -68.11
+   * - snapshot
+     - inverse
+     - ``11110101010``
+     - -67.81
+     - -67.77
+     - -68.01
+   * - product
+     - inverse
+     - ``11110101010``
+     - -64.23
+     - -66.04
+     - -65.15
+   * - tone on bin 137
+     - forward
+     - ``11111111111``
+     - -63.26
+     - -62.89
+     - -62.46
+   * - tone on bin 137
+     - inverse
+     - ``11111111111``
+     - -63.19
+     - -63.24
+     - -62.69
+   * - tone at bin 137.37
+     - forward
+     - ``11111111111``
+     - -56.30
+     - -56.21
+     - -56.33
+   * - tone at bin 137.37
+     - inverse
+     - ``11111111111``
+     - -56.06
+     - -56.23
+     - -56.10
+
+These are the ``fft/evm_*`` runs of ``make test``. The off-bin tone run
+fails its bound and is listed as a known issue.

@@ -45,8 +45,8 @@ package hwk_model_fft_pkg;
 
     int      twiddle_cos[FftPoints];
     int      twiddle_sin[FftPoints];
-    action_e action     [FftStages][FftPoints];
-    int      angle      [FftStages][FftPoints];
+    action_e action     [FftStages] [FftPoints];
+    int      angle      [FftStages] [FftPoints];
     int      reversed   [FftPoints];
     int      data_re    [FftPoints];
     int      data_im    [FftPoints];
@@ -83,7 +83,7 @@ package hwk_model_fft_pkg;
               action[s][n] = RotateElement;
             end else if (e != 0) begin
               action[s][n] = MultiplyElement;
-              angle[s][n] = e * (FftPoints / block);
+              angle[s][n]  = e * (FftPoints / block);
             end
           end
         end

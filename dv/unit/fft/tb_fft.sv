@@ -60,7 +60,8 @@ module tb_fft;
     bus.rst_n = 1'b1;
   endtask
 
-  function automatic fft_frame copy_case(fft_case source, fft_sched_t sched_fwd, fft_sched_t sched_inv);
+  function automatic fft_frame copy_case(fft_case source, fft_sched_t sched_fwd,
+                                         fft_sched_t sched_inv);
     fft_frame frame;
     frame = new();
     frame.data = source.data;
@@ -109,11 +110,11 @@ module tb_fft;
     if (!$value$plusargs("max_gap=%d", max_gap)) max_gap = 700;
     if (!$value$plusargs("sched_pct=%d", sched_percent)) sched_percent = 30;
     alternate = $test$plusargs("alternate");
-    inverse = 1'b0;
+    inverse   = 1'b0;
     for (int f = 0; f < count; f++) begin
       fft_frame frame;
       inverse = alternate ? !inverse : stimulus.random.range(0, 1) == 1;
-      frame = stimulus.make(inverse);
+      frame   = stimulus.make(inverse);
       if (stimulus.random.range(0, 99) < sched_percent) begin
         frame.sched_fwd = fft_sched_t'(stimulus.random.next());
         frame.sched_inv = fft_sched_t'(stimulus.random.next());
@@ -143,7 +144,7 @@ module tb_fft;
       frames[f] = stimulus.make(f % 4 >= 2);
       frames[f].kind = $sformatf("peak %0d", peaks[f]);
       stimulus.fill_noise(frames[f], 1000.0);
-      frames[f].data[stimulus.random.range(0, FftPoints - 1)].re = fft_data_t'(peaks[f]);
+      frames[f].data[stimulus.random.range(0, FftPoints-1)].re = fft_data_t'(peaks[f]);
       frames[f].sched_fwd = ResetSchedFwd;
       frames[f].sched_inv = ResetSchedInv;
       frames[f].gap = f == 4 ? 37 : 0;
@@ -180,12 +181,12 @@ module tb_fft;
     for (int f = 0; f < 6; f++) begin
       while (scoreboard.frames <= f) @(negedge clk);
       if (scoreboard.last_sat != expect_sat[f]) begin
-        fail($sformatf("frame %0d: model flag %0d, test meant %0d", f, scoreboard.last_sat,
-                       expect_sat[f]));
+        fail($sformatf(
+             "frame %0d: model flag %0d, test meant %0d", f, scoreboard.last_sat, expect_sat[f]));
       end
       if (scoreboard.last_result.sat != expect_sat[f]) begin
-        fail($sformatf("frame %0d: flag %0d, expected %0d", f, scoreboard.last_result.sat,
-                       expect_sat[f]));
+        fail($sformatf(
+             "frame %0d: flag %0d, expected %0d", f, scoreboard.last_result.sat, expect_sat[f]));
       end
     end
     drain(16 * FftLatency);
@@ -235,8 +236,32 @@ module tb_fft;
 
   // idle gaps around the word and frame counts of the pipeline
   task automatic test_gaps();
-    int gaps[] = '{0, 1, 2, 3, 0, 511, 512, 513, 0, 1023, 1024, 1025, 1535, 2047, 2048, 2049, 0, 0,
-                   4095, 4096, 4097, 6000, 1, 0};
+    int gaps[] = '{
+        0,
+        1,
+        2,
+        3,
+        0,
+        511,
+        512,
+        513,
+        0,
+        1023,
+        1024,
+        1025,
+        1535,
+        2047,
+        2048,
+        2049,
+        0,
+        0,
+        4095,
+        4096,
+        4097,
+        6000,
+        1,
+        0
+    };
     foreach (gaps[g]) begin
       fft_frame frame;
       frame = stimulus.make(g % 2 == 1);
@@ -321,7 +346,7 @@ module tb_fft;
     for (int d = 0; d < 2; d++) begin
       string path;
       int count;
-      path = {case_dir, "/fft_", name, d == 1 ? "_inv.txt" : "_fwd.txt"};
+      path  = {case_dir, "/fft_", name, d == 1 ? "_inv.txt" : "_fwd.txt"};
       count = read_cases(path, d == 1, cases);
       if (count > 0) present[d] = 1'b1;
       if (count == 0 || (count < 0 && !(name == "product" && d == 0))) fail({"cannot read ", path});
@@ -339,8 +364,8 @@ module tb_fft;
       level_index = cases[c].level == 0 ? 0 : (cases[c].level == -12 ? 1 : 2);
       if (scoreboard.last_frame.meta.tag != FftTagW'(cases[c].level)) fail("frames out of order");
       error_energy(scoreboard.last_result.outputs, int'(scoreboard.last_result.exponent),
-                   cases[c].reference,
-                   error[cases[c].inverse][level_index], power[cases[c].inverse][level_index]);
+                   cases[c].reference, error[cases[c].inverse][level_index],
+                   power[cases[c].inverse][level_index]);
     end
     drain(16 * FftLatency);
     $display("class %s, schedules fwd %b inv %b", name, sched_fwd, sched_inv);
@@ -352,7 +377,8 @@ module tb_fft;
         evm = evm_db(error[d][l], power[d][l]);
         $display("%-9s %4d dB  %6.2f dB", d == 1 ? "inverse" : "forward", levels[l], evm);
         if (evm > EvmBoundDb) begin
-          fail($sformatf("%s EVM %.2f dB at %0d dB above %.0f dB", name, evm, levels[l], EvmBoundDb));
+          fail($sformatf("%s EVM %.2f dB at %0d dB above %.0f dB", name, evm, levels[l], EvmBoundDb
+               ));
         end
       end
     end

@@ -167,7 +167,9 @@ package tb_fft_pkg;
     if (fd == 0) return -1;
     count = 0;
     index = 0;
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       if (line.len() < 2 || line.substr(0, 1) == "//") continue;
       if (line.substr(0, 4) == "frame") begin
         void'($sscanf(line, "frame %d", level));
@@ -180,7 +182,9 @@ package tb_fft_pkg;
         index = 0;
         continue;
       end
-      if ($sscanf(line, "%h %f %f", word, re, im) != 3 || current == null || index >= FftPoints) begin
+      if ($sscanf(
+              line, "%h %f %f", word, re, im
+          ) != 3 || current == null || index >= FftPoints) begin
         $fclose(fd);
         return -1;
       end
@@ -216,8 +220,8 @@ package tb_fft_pkg;
     function void idle();
       vif.in_valid = 1'b0;
       if (junk) begin
-        vif.in_data = fft_word_t'({random.next(), random.next()});
-        vif.in_meta = fft_meta_t'(random.next());
+        vif.in_data   = fft_word_t'({random.next(), random.next()});
+        vif.in_meta   = fft_meta_t'(random.next());
         vif.sched_fwd = fft_sched_t'(random.next());
         vif.sched_inv = fft_sched_t'(random.next());
       end
@@ -253,7 +257,7 @@ package tb_fft_pkg;
           if (w == 0) begin
             frame.start_cycle = vif.cycle;
             if (verbose) $display("frame starts in cycle %0d", vif.cycle);
-            vif.in_meta = frame.meta;
+            vif.in_meta   = frame.meta;
             vif.sched_fwd = frame.sched_fwd;
             vif.sched_inv = frame.sched_inv;
             sent.put(frame);
@@ -274,7 +278,7 @@ package tb_fft_pkg;
 
     function new(virtual tb_fft_if vif);
       this.vif = vif;
-      results = new();
+      results  = new();
     endfunction
 
     function void error(string message);
@@ -284,7 +288,7 @@ package tb_fft_pkg;
 
     function void flush();
       current = null;
-      words = 0;
+      words   = 0;
     endfunction
 
     task run();
@@ -322,7 +326,7 @@ package tb_fft_pkg;
         if (words == FftWords) begin
           results.put(current);
           current = null;
-          words = 0;
+          words   = 0;
         end
       end
     endtask
@@ -344,7 +348,7 @@ package tb_fft_pkg;
     int last_exponent;
     bit last_sat;
 
-    function new(mailbox #(fft_frame) sent, mailbox #(fft_result) results);
+    function new(mailbox#(fft_frame) sent, mailbox#(fft_result) results);
       this.sent = sent;
       this.results = results;
       model = new();
@@ -359,7 +363,9 @@ package tb_fft_pkg;
 
     function void flush();
       fft_frame frame;
-      while (sent.try_get(frame)) begin
+      while (sent.try_get(
+          frame
+      )) begin
       end
     endfunction
 
@@ -367,12 +373,17 @@ package tb_fft_pkg;
       int latency;
       int wrong;
       string label;
-      model.transform(frame.data, frame.meta.inverse, frame.sched_fwd, frame.sched_inv, last_outputs,
-                      last_exponent, last_sat);
+      model.transform(frame.data, frame.meta.inverse, frame.sched_fwd, frame.sched_inv,
+                      last_outputs, last_exponent, last_sat);
       last_frame = frame;
       last_result = result;
-      label = $sformatf("frame %0d (%s, %s, tag %h)", frames, frame.kind,
-                        frame.meta.inverse ? "inverse" : "forward", frame.meta.tag);
+      label = $sformatf(
+          "frame %0d (%s, %s, tag %h)",
+          frames,
+          frame.kind,
+          frame.meta.inverse ? "inverse" : "forward",
+          frame.meta.tag
+      );
       latency = int'(result.first_cycle - frame.start_cycle);
       latency_min = latency < latency_min ? latency : latency_min;
       latency_max = latency > latency_max ? latency : latency_max;
@@ -390,9 +401,15 @@ package tb_fft_pkg;
       for (int k = 0; k < FftPoints; k++) begin
         if (result.outputs[k] != last_outputs[k]) begin
           if (wrong < 4) begin
-            error($sformatf("%s bin %0d is (%0d, %0d), expected (%0d, %0d)", label, k,
-                            result.outputs[k].re, result.outputs[k].im, last_outputs[k].re,
-                            last_outputs[k].im));
+            error($sformatf(
+                  "%s bin %0d is (%0d, %0d), expected (%0d, %0d)",
+                  label,
+                  k,
+                  result.outputs[k].re,
+                  result.outputs[k].im,
+                  last_outputs[k].re,
+                  last_outputs[k].im
+                  ));
           end
           wrong++;
         end
@@ -405,7 +422,7 @@ package tb_fft_pkg;
     // pairs each output frame with the oldest frame sent
     task run();
       fft_result result;
-      fft_frame frame;
+      fft_frame  frame;
       forever begin
         results.get(result);
         if (!sent.try_get(frame)) begin
@@ -506,8 +523,9 @@ package tb_fft_pkg;
         end
         best = scores.find with (1'b1);
         best.sort with (item.worst);
-        $display("%s schedules, %0d candidates with %0d to %0d shifts, %0d frames", d == 1 ?
-                 "inverse" : "forward", candidates, min_shifts, max_shifts, classes[d].size());
+        $display("%s schedules, %0d candidates with %0d to %0d shifts, %0d frames",
+                 d == 1 ? "inverse" : "forward", candidates, min_shifts, max_shifts,
+                 classes[d].size());
         $display("schedule (stage 11..1)  0 dB     -12 dB   -24 dB   worst");
         for (int k = 0; k < shown && k < best.size(); k++) begin
           $display("%b            %7.2f  %7.2f  %7.2f  %7.2f", best[k].sched, best[k].level_evm[0],
@@ -528,7 +546,8 @@ package tb_fft_pkg;
           failures++;
         end
         if (best[0].worst > EvmBoundDb && tone) begin
-          $display("no candidate reaches %.0f dB on tones, which the tone EVM run reports", EvmBoundDb);
+          $display("no candidate reaches %.0f dB on tones, which the tone EVM run reports",
+                   EvmBoundDb);
         end else if (best[0].worst > EvmBoundDb) begin
           $display("error: no candidate reaches %.0f dB", EvmBoundDb);
           failures++;
