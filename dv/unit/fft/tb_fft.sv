@@ -29,15 +29,41 @@ module tb_fft;
     forever #5 clk = !clk;
   end
 
-  fft_driver     driver;
-  fft_monitor    monitor;
-  fft_scoreboard scoreboard;
-  fft_stimulus   stimulus;
-  int unsigned   seed;
-  string         test_name;
-  string         case_dir;
-  int            failures;
-  int            expected_frames;
+  fft_driver           driver;
+  fft_monitor          monitor;
+  fft_scoreboard       scoreboard;
+  fft_stimulus         stimulus;
+  int unsigned         seed;
+  string               test_name;
+  string               case_dir;
+  int                  failures;
+  int                  expected_frames;
+
+  // output valid and first follow the input exactly FftLatency cycles later
+  logic          [1:0] history         [FftLatency];
+  int                  history_index;
+  int                  input_word;
+  int                  framing_errors;
+
+  always @(posedge clk) begin
+    logic [1:0] expected;
+    if (!bus.rst_n) begin
+      foreach (history[k]) history[k] = 2'b00;
+      input_word = 0;
+    end else begin
+      expected = history[history_index];
+      if ({bus.out_valid, bus.out_first} != expected) begin
+        framing_errors++;
+        if (framing_errors <= 10) begin
+          $display("error: out_valid_o %b out_first_o %b in cycle %0d, expected %b %b",
+                   bus.out_valid, bus.out_first, bus.cycle, expected[1], expected[0]);
+        end
+      end
+      history[history_index] = {bus.in_valid, bus.in_valid && input_word == 0};
+      if (bus.in_valid) input_word = (input_word + 1) % FftWords;
+    end
+    history_index = (history_index + 1) % FftLatency;
+  end
 
   task automatic fail(string message);
     failures++;
@@ -47,6 +73,7 @@ module tb_fft;
   task automatic finish();
     if (monitor != null) failures += monitor.errors;
     if (scoreboard != null) failures += scoreboard.errors;
+    failures += framing_errors;
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED %0d errors", failures);
     $finish;
