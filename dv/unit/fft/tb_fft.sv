@@ -156,6 +156,27 @@ module tb_fft;
     $display("%0d frames, %0d saturated, latency %0d to %0d cycles, %0d output words in %0d cycles",
              scoreboard.frames, scoreboard.saturated, scoreboard.latency_min,
              scoreboard.latency_max, monitor.valid_cycles, cycles);
+    foreach (scoreboard.tally[key]) $display("%5d  %s", scoreboard.tally[key], key);
+    if (count >= 200) begin
+      string kinds[] = '{
+          "noise",
+          "tone",
+          "full",
+          "sparse",
+          "extreme",
+          "constant",
+          "zero",
+          "minus_one"
+      };
+      foreach (kinds[k]) begin
+        int seen;
+        seen = 0;
+        foreach (scoreboard.tally[key]) begin
+          if (key.substr(0, kinds[k].len()) == {kinds[k], " "}) seen += scoreboard.tally[key];
+        end
+        if (seen == 0) fail({"no frame of kind ", kinds[k]});
+      end
+    end
     if (gap_percent == 0 && monitor.valid_cycles != count * FftWords) begin
       fail($sformatf("%0d output words for %0d frames", monitor.valid_cycles, count));
     end

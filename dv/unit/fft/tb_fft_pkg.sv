@@ -340,6 +340,7 @@ package tb_fft_pkg;
     int frames;
     int errors;
     int saturated;
+    int tally[string];
     int latency_min;
     int latency_max;
     fft_frame last_frame;
@@ -416,6 +417,12 @@ package tb_fft_pkg;
       end
       if (wrong > 4) error($sformatf("%s has %0d wrong outputs", label, wrong));
       saturated += int'(last_sat);
+      tally[$sformatf(
+          "%s %s %s",
+          frame.kind,
+          frame.meta.inverse?"inverse" : "forward",
+          last_sat?"clipped" : "clean"
+      )]++;
       frames++;
     endfunction
 
