@@ -83,6 +83,17 @@ Benches
      - ``hwk_meas_top``, ``hwk_dma_top``
      - Record sets and the view, epoch scheduling and refusals, ring
        pointers, full ring and FIFO, error responses, reset under traffic
+   * - ``tb_fft``
+     - ``hwk_fft_top``
+     - Every output word, block exponent and saturation flag against the
+       bit-accurate model ``hwk_model_fft_pkg`` for random frames, levels,
+       directions, schedules and idle gaps, with directions alternating
+       back to back. The latency of every frame, and ``out_valid_o`` and
+       ``out_first_o`` on every cycle against the input 2048 cycles
+       earlier. Peaks either side of a power of two, the exponent limits,
+       clipping and clean schedules, and resets in mid-frame. EVM against
+       NumPy spectra at three levels (see the FFT specification, section
+       "Reset schedules"), and the search for the reset schedules
 
 Cases not yet covered
 ---------------------
@@ -105,8 +116,6 @@ need is not built. They are also in the README's known-issues list.
    * - Capture and epoch on one sample
      - Snapshot and epoch latches in one block, and a CM window taken from the
        L1 latch with epochs at 100 Hz.
-   * - FFT error vector magnitude
-     - Against NumPy spectra at three input levels spanning 24 dB.
    * - CL handover
      - Correct phase found at every CL phase class, including 74, at 38 dB-Hz.
    * - Aiding mid-track
