@@ -79,14 +79,6 @@ module tb_fft;
     $finish;
   endtask
 
-  task automatic reset_engine(int cycles);
-    bus.rst_n = 1'b0;
-    repeat (cycles) @(negedge clk);
-    scoreboard.flush();
-    monitor.flush();
-    bus.rst_n = 1'b1;
-  endtask
-
   function automatic fft_frame copy_case(fft_case source, fft_sched_t sched_fwd,
                                          fft_sched_t sched_inv);
     fft_frame frame;
@@ -100,7 +92,7 @@ module tb_fft;
     return frame;
   endfunction
 
-  // waits for every queued frame to come out, plus one frame time of quiet
+  // wait for every queued frame, then for a latency and a frame of quiet
   task automatic drain(longint limit);
     longint start;
     start = bus.cycle;
@@ -257,14 +249,15 @@ module tb_fft;
       while (!bus.in_valid) @(negedge clk);
       @(posedge clk);
       #2;
-      // hold reset across at least one rising edge, because Verilator checks disable iff
-      // only at the clock and would fire the engine's input contract assertion
       bus.rst_n = 1'b0;
       $display("reset %0d asserted in cycle %0d", r, bus.cycle);
       while (driver.frames.num() != 0) begin
         fft_frame dropped;
         void'(driver.frames.try_get(dropped));
       end
+
+      // hold reset across at least one rising edge, because Verilator checks disable iff
+      // only at the clock and would fire the engine's input contract assertion
       repeat (stimulus.random.range(2, 5)) @(negedge clk);
       scoreboard.flush();
       monitor.flush();
@@ -357,6 +350,18 @@ module tb_fft;
       frame.sched_inv = f < 2 ? ToneSched : '0;
       send(frame);
       expected.push_back(f < 2 ? 11 : 0);
+    end
+
+    // only 0 and -1 normalize by 15, and a single 1 among them by 14
+    for (int f = 0; f < 2; f++) begin
+      frame = stimulus.make(1'b0);
+      for (int n = 0; n < FftPoints; n++) begin
+        frame.data[n].re = -fft_data_t'(stimulus.random.range(0, 1));
+        frame.data[n].im = -fft_data_t'(stimulus.random.range(0, 1));
+      end
+      if (f == 1) frame.data[stimulus.random.range(0, FftPoints-1)].im = 16'sd1;
+      send(frame);
+      expected.push_back($countones(ResetSchedFwd) - 15 + f);
     end
 
     foreach (expected[f]) begin
