@@ -5,6 +5,10 @@ package hwk_model_fft_pkg;
   localparam real Pi = 3.14159265358979323846;
   localparam int TwiddleScale = 32767;
 
+  // reset values of the acquisition's schedule registers, chosen by EVM
+  localparam fft_sched_t FftSchedFwdReset = 11'b010_1010_1011;
+  localparam fft_sched_t FftSchedInvReset = 11'b111_1010_1010;
+
   typedef fft_cplx_t fft_frame_t[FftPoints];
 
   // double-precision spectrum for error measurements

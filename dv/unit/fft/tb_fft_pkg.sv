@@ -3,9 +3,8 @@ package tb_fft_pkg;
   import hwk_pkg::*;
   import hwk_model_fft_pkg::*;
 
-  // reset schedules, chosen by the schedules run
-  localparam fft_sched_t ResetSchedFwd = 11'b010_1010_1011;
-  localparam fft_sched_t ResetSchedInv = 11'b111_1010_1010;
+  localparam fft_sched_t ResetSchedFwd = FftSchedFwdReset;
+  localparam fft_sched_t ResetSchedInv = FftSchedInvReset;
   localparam fft_sched_t ToneSched = 11'b111_1111_1111;
   localparam real EvmBoundDb = -60.0;
 
@@ -267,7 +266,7 @@ package tb_fft_pkg;
     endtask
   endclass
 
-  // collects output frames and checks the frame framing
+  // collects output frames and checks that they stay whole
   class fft_monitor;
     virtual tb_fft_if vif;
     mailbox #(fft_result) results;
