@@ -238,9 +238,15 @@ package tb_fft_pkg;
         end
         busy = 1'b1;
         frames.get(frame);
+        // a reset during the gap drops the frame, which the test no longer expects
         for (int g = 0; g < frame.gap; g++) begin
           @(negedge vif.clk);
           idle();
+          if (!vif.rst_n) break;
+        end
+        if (!vif.rst_n) begin
+          aborted++;
+          continue;
         end
         for (int w = 0; w < FftWords; w++) begin
           @(negedge vif.clk);
