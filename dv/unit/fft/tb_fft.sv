@@ -241,12 +241,21 @@ module tb_fft;
       for (int f = 0; f < 6; f++) begin
         fft_frame frame;
         frame = stimulus.make(stimulus.random.range(0, 1) == 1);
-        frame.gap = stimulus.random.range(0, 3) == 0 ? stimulus.random.range(1, 200) : 0;
+        frame.gap = stimulus.random.range(0, 2) == 0 ? stimulus.random.range(1, 1500) : 0;
         driver.frames.put(frame);
       end
       wait_cycles = stimulus.random.range(FftWords + 1, 5 * FftWords);
       repeat (wait_cycles) @(negedge clk);
-      while (!bus.in_valid) @(negedge clk);
+
+      // every other reset lands while only the output is busy, if the gaps allow it
+      if (r % 2 == 1) begin
+        for (int c = 0; c < 2 * FftLatency && !(!bus.in_valid && bus.out_valid); c++) begin
+          @(negedge clk);
+        end
+      end
+      while (!bus.in_valid && !bus.out_valid) @(negedge clk);
+      $display("reset %0d with input %s and output %s", r, bus.in_valid ? "busy" : "idle",
+               bus.out_valid ? "busy" : "idle");
       @(posedge clk);
       #2;
       bus.rst_n = 1'b0;
