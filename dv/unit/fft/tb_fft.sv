@@ -29,15 +29,41 @@ module tb_fft;
     forever #5 clk = !clk;
   end
 
-  fft_driver     driver;
-  fft_monitor    monitor;
-  fft_scoreboard scoreboard;
-  fft_stimulus   stimulus;
-  int unsigned   seed;
-  string         test_name;
-  string         case_dir;
-  int            failures;
-  int            expected_frames;
+  fft_driver           driver;
+  fft_monitor          monitor;
+  fft_scoreboard       scoreboard;
+  fft_stimulus         stimulus;
+  int unsigned         seed;
+  string               test_name;
+  string               case_dir;
+  int                  failures;
+  int                  expected_frames;
+
+  // output valid and first follow the input exactly FftLatency cycles later
+  logic          [1:0] history         [FftLatency];
+  int                  history_index;
+  int                  input_word;
+  int                  framing_errors;
+
+  always @(posedge clk) begin
+    logic [1:0] expected;
+    if (!bus.rst_n) begin
+      foreach (history[k]) history[k] = 2'b00;
+      input_word = 0;
+    end else begin
+      expected = history[history_index];
+      if ({bus.out_valid, bus.out_first} != expected) begin
+        framing_errors++;
+        if (framing_errors <= 10) begin
+          $display("error: out_valid_o %b out_first_o %b in cycle %0d, expected %b %b",
+                   bus.out_valid, bus.out_first, bus.cycle, expected[1], expected[0]);
+        end
+      end
+      history[history_index] = {bus.in_valid, bus.in_valid && input_word == 0};
+      if (bus.in_valid) input_word = (input_word + 1) % FftWords;
+    end
+    history_index = (history_index + 1) % FftLatency;
+  end
 
   task automatic fail(string message);
     failures++;
@@ -47,20 +73,14 @@ module tb_fft;
   task automatic finish();
     if (monitor != null) failures += monitor.errors;
     if (scoreboard != null) failures += scoreboard.errors;
+    failures += framing_errors;
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED %0d errors", failures);
     $finish;
   endtask
 
-  task automatic reset_engine(int cycles);
-    bus.rst_n = 1'b0;
-    repeat (cycles) @(negedge clk);
-    scoreboard.flush();
-    monitor.flush();
-    bus.rst_n = 1'b1;
-  endtask
-
-  function automatic fft_frame copy_case(fft_case source, fft_sched_t sched_fwd, fft_sched_t sched_inv);
+  function automatic fft_frame copy_case(fft_case source, fft_sched_t sched_fwd,
+                                         fft_sched_t sched_inv);
     fft_frame frame;
     frame = new();
     frame.data = source.data;
@@ -72,7 +92,7 @@ module tb_fft;
     return frame;
   endfunction
 
-  // waits for every queued frame to come out, plus one frame time of quiet
+  // wait for every queued frame, then for a latency and a frame of quiet
   task automatic drain(longint limit);
     longint start;
     start = bus.cycle;
@@ -109,11 +129,11 @@ module tb_fft;
     if (!$value$plusargs("max_gap=%d", max_gap)) max_gap = 700;
     if (!$value$plusargs("sched_pct=%d", sched_percent)) sched_percent = 30;
     alternate = $test$plusargs("alternate");
-    inverse = 1'b0;
+    inverse   = 1'b0;
     for (int f = 0; f < count; f++) begin
       fft_frame frame;
       inverse = alternate ? !inverse : stimulus.random.range(0, 1) == 1;
-      frame = stimulus.make(inverse);
+      frame   = stimulus.make(inverse);
       if (stimulus.random.range(0, 99) < sched_percent) begin
         frame.sched_fwd = fft_sched_t'(stimulus.random.next());
         frame.sched_inv = fft_sched_t'(stimulus.random.next());
@@ -128,6 +148,27 @@ module tb_fft;
     $display("%0d frames, %0d saturated, latency %0d to %0d cycles, %0d output words in %0d cycles",
              scoreboard.frames, scoreboard.saturated, scoreboard.latency_min,
              scoreboard.latency_max, monitor.valid_cycles, cycles);
+    foreach (scoreboard.tally[key]) $display("%5d  %s", scoreboard.tally[key], key);
+    if (count >= 200) begin
+      string kinds[] = '{
+          "noise",
+          "tone",
+          "full",
+          "sparse",
+          "extreme",
+          "constant",
+          "zero",
+          "minus_one"
+      };
+      foreach (kinds[k]) begin
+        int seen;
+        seen = 0;
+        foreach (scoreboard.tally[key]) begin
+          if (key.substr(0, kinds[k].len()) == {kinds[k], " "}) seen += scoreboard.tally[key];
+        end
+        if (seen == 0) fail({"no frame of kind ", kinds[k]});
+      end
+    end
     if (gap_percent == 0 && monitor.valid_cycles != count * FftWords) begin
       fail($sformatf("%0d output words for %0d frames", monitor.valid_cycles, count));
     end
@@ -143,7 +184,7 @@ module tb_fft;
       frames[f] = stimulus.make(f % 4 >= 2);
       frames[f].kind = $sformatf("peak %0d", peaks[f]);
       stimulus.fill_noise(frames[f], 1000.0);
-      frames[f].data[stimulus.random.range(0, FftPoints - 1)].re = fft_data_t'(peaks[f]);
+      frames[f].data[stimulus.random.range(0, FftPoints-1)].re = fft_data_t'(peaks[f]);
       frames[f].sched_fwd = ResetSchedFwd;
       frames[f].sched_inv = ResetSchedInv;
       frames[f].gap = f == 4 ? 37 : 0;
@@ -171,21 +212,21 @@ module tb_fft;
     for (int f = 0; f < 6; f++) begin
       frame = stimulus.make(f % 2 == 1);
       stimulus.fill_noise(frame, 6000.0);
-      frame.kind = expect_sat[f] ? "clipping schedule" : "reset schedule";
+      frame.kind = expect_sat[f] ? "clipping schedule" : "noise schedule";
       frame.sched_fwd = expect_sat[f] ? 11'b000_0000_0000 : ResetSchedFwd;
-      frame.sched_inv = expect_sat[f] ? 11'b000_0000_0001 : ResetSchedInv;
+      frame.sched_inv = expect_sat[f] ? 11'b000_0000_0001 : ResetSchedFwd;
       frame.gap = f == 3 ? 100 : 0;
       send(frame);
     end
     for (int f = 0; f < 6; f++) begin
       while (scoreboard.frames <= f) @(negedge clk);
       if (scoreboard.last_sat != expect_sat[f]) begin
-        fail($sformatf("frame %0d: model flag %0d, test meant %0d", f, scoreboard.last_sat,
-                       expect_sat[f]));
+        fail($sformatf(
+             "frame %0d: model flag %0d, test meant %0d", f, scoreboard.last_sat, expect_sat[f]));
       end
       if (scoreboard.last_result.sat != expect_sat[f]) begin
-        fail($sformatf("frame %0d: flag %0d, expected %0d", f, scoreboard.last_result.sat,
-                       expect_sat[f]));
+        fail($sformatf(
+             "frame %0d: flag %0d, expected %0d", f, scoreboard.last_result.sat, expect_sat[f]));
       end
     end
     drain(16 * FftLatency);
@@ -200,24 +241,38 @@ module tb_fft;
       for (int f = 0; f < 6; f++) begin
         fft_frame frame;
         frame = stimulus.make(stimulus.random.range(0, 1) == 1);
-        frame.gap = stimulus.random.range(0, 3) == 0 ? stimulus.random.range(1, 200) : 0;
+        frame.gap = stimulus.random.range(0, 2) == 0 ? stimulus.random.range(1, 1500) : 0;
         driver.frames.put(frame);
       end
       wait_cycles = stimulus.random.range(FftWords + 1, 5 * FftWords);
       repeat (wait_cycles) @(negedge clk);
-      while (!bus.in_valid) @(negedge clk);
+
+      // every other reset lands while only the output is busy, if the gaps allow it
+      if (r % 2 == 1) begin
+        for (int c = 0; c < 2 * FftLatency && !(!bus.in_valid && bus.out_valid); c++) begin
+          @(negedge clk);
+        end
+      end
+      while (!bus.in_valid && !bus.out_valid) @(negedge clk);
+      $display("reset %0d with input %s and output %s", r, bus.in_valid ? "busy" : "idle",
+               bus.out_valid ? "busy" : "idle");
       @(posedge clk);
       #2;
       bus.rst_n = 1'b0;
+      $display("reset %0d asserted in cycle %0d", r, bus.cycle);
       while (driver.frames.num() != 0) begin
         fft_frame dropped;
         void'(driver.frames.try_get(dropped));
       end
-      repeat (stimulus.random.range(1, 4)) @(negedge clk);
+
+      // hold reset across at least one rising edge, because Verilator checks disable iff
+      // only at the clock and would fire the engine's input contract assertion
+      repeat (stimulus.random.range(2, 5)) @(negedge clk);
       scoreboard.flush();
       monitor.flush();
       expected_frames = scoreboard.frames;
       bus.rst_n = 1'b1;
+      $display("reset %0d released in cycle %0d", r, bus.cycle);
       for (int f = 0; f < 2; f++) begin
         fft_frame frame;
         frame = stimulus.make(stimulus.random.range(0, 1) == 1);
@@ -227,6 +282,105 @@ module tb_fft;
       drain(8 * FftLatency);
       $display("reset %0d after %0d cycles: %0d frames checked", r, wait_cycles, scoreboard.frames);
     end
+  endtask
+
+  // idle gaps around the word and frame counts of the pipeline
+  task automatic test_gaps();
+    int gaps[] = '{
+        0,
+        1,
+        2,
+        3,
+        0,
+        511,
+        512,
+        513,
+        0,
+        1023,
+        1024,
+        1025,
+        1535,
+        2047,
+        2048,
+        2049,
+        0,
+        0,
+        4095,
+        4096,
+        4097,
+        6000,
+        1,
+        0
+    };
+    foreach (gaps[g]) begin
+      fft_frame frame;
+      frame = stimulus.make(g % 2 == 1);
+      frame.gap = gaps[g];
+      send(frame);
+    end
+    drain(64 * FftLatency);
+  endtask
+
+  // exponent limits and the corners of the -j rotation
+  task automatic test_extremes();
+    fft_frame frame;
+    int exponents[$];
+    int expected[$];
+
+    // all zero and all -1 with no shift give -15
+    for (int f = 0; f < 4; f++) begin
+      frame = stimulus.make(f % 2 == 1);
+      stimulus.fill_constant(frame, f < 2 ? 0 : -1, f < 2 ? 0 : -1);
+      frame.sched_fwd = '0;
+      frame.sched_inv = '0;
+      send(frame);
+      expected.push_back(-15);
+    end
+
+    // full scale with every stage shifted gives 11
+    for (int f = 0; f < 2; f++) begin
+      frame = stimulus.make(f % 2 == 1);
+      stimulus.fill_tone(frame, 32767.0, 5.0, 0.0);
+      frame.sched_fwd = ToneSched;
+      frame.sched_inv = ToneSched;
+      send(frame);
+      expected.push_back(11);
+    end
+
+    // -32768 on every component reaches the negation of the rotations
+    for (int f = 0; f < 4; f++) begin
+      frame = stimulus.make(f % 2 == 1);
+      stimulus.fill_constant(frame, 0, 0);
+      for (int n = 0; n < FftPoints; n += 1 + f) begin
+        frame.data[n].re = -16'sd32768;
+        frame.data[n].im = -16'sd32768;
+      end
+      frame.sched_fwd = f < 2 ? ToneSched : '0;
+      frame.sched_inv = f < 2 ? ToneSched : '0;
+      send(frame);
+      expected.push_back(f < 2 ? 11 : 0);
+    end
+
+    // only 0 and -1 normalize by 15, and a single 1 among them by 14
+    for (int f = 0; f < 2; f++) begin
+      frame = stimulus.make(1'b0);
+      for (int n = 0; n < FftPoints; n++) begin
+        frame.data[n].re = -fft_data_t'(stimulus.random.range(0, 1));
+        frame.data[n].im = -fft_data_t'(stimulus.random.range(0, 1));
+      end
+      if (f == 1) frame.data[stimulus.random.range(0, FftPoints-1)].im = 16'sd1;
+      send(frame);
+      expected.push_back($countones(ResetSchedFwd) - 15 + f);
+    end
+
+    foreach (expected[f]) begin
+      while (scoreboard.frames <= f) @(negedge clk);
+      exponents.push_back(int'(scoreboard.last_result.exponent));
+      if (exponents[f] != expected[f]) begin
+        fail($sformatf("frame %0d exponent %0d, expected %0d", f, exponents[f], expected[f]));
+      end
+    end
+    drain(16 * FftLatency);
   endtask
 
   // case frames against the double-precision spectra
@@ -242,17 +396,19 @@ module tb_fft;
     if (!$value$plusargs("class=%s", name)) name = "noise";
     sched_fwd = ResetSchedFwd;
     sched_inv = ResetSchedInv;
-    if (name == "tone") begin
+    if (name == "tone_on" || name == "tone_off") begin
       sched_fwd = ToneSched;
       sched_inv = ToneSched;
     end
 
     // the inverse reset schedule leaves stage 1 unshifted, which clips full-crest noise
     if (name == "noise") sched_inv = ResetSchedFwd;
+    void'($value$plusargs("fwd_sched=%b", sched_fwd));
+    void'($value$plusargs("inv_sched=%b", sched_inv));
     for (int d = 0; d < 2; d++) begin
       string path;
       int count;
-      path = {case_dir, "/fft_", name, d == 1 ? "_inv.txt" : "_fwd.txt"};
+      path  = {case_dir, "/fft_", name, d == 1 ? "_inv.txt" : "_fwd.txt"};
       count = read_cases(path, d == 1, cases);
       if (count > 0) present[d] = 1'b1;
       if (count == 0 || (count < 0 && !(name == "product" && d == 0))) fail({"cannot read ", path});
@@ -270,8 +426,8 @@ module tb_fft;
       level_index = cases[c].level == 0 ? 0 : (cases[c].level == -12 ? 1 : 2);
       if (scoreboard.last_frame.meta.tag != FftTagW'(cases[c].level)) fail("frames out of order");
       error_energy(scoreboard.last_result.outputs, int'(scoreboard.last_result.exponent),
-                   cases[c].reference,
-                   error[cases[c].inverse][level_index], power[cases[c].inverse][level_index]);
+                   cases[c].reference, error[cases[c].inverse][level_index],
+                   power[cases[c].inverse][level_index]);
     end
     drain(16 * FftLatency);
     $display("class %s, schedules fwd %b inv %b", name, sched_fwd, sched_inv);
@@ -281,10 +437,10 @@ module tb_fft;
       for (int l = 0; l < 3; l++) begin
         real evm;
         evm = evm_db(error[d][l], power[d][l]);
-        $display("%-9s %4d dB  %6.2f dB%s", d == 1 ? "inverse" : "forward", levels[l], evm,
-                 evm > EvmBoundDb ? "  above bound" : "");
+        $display("%-9s %4d dB  %6.2f dB", d == 1 ? "inverse" : "forward", levels[l], evm);
         if (evm > EvmBoundDb) begin
-          fail($sformatf("%s EVM %.2f dB at %0d dB above %.0f dB", name, evm, levels[l], EvmBoundDb));
+          fail($sformatf("%s EVM %.2f dB at %0d dB above %.0f dB", name, evm, levels[l], EvmBoundDb
+               ));
         end
       end
     end
@@ -296,12 +452,13 @@ module tb_fft;
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "dv/tests/cases";
     void'($urandom(seed));
     if (test_name == "schedules") begin
-      failures = fft_schedules::run(case_dir);
+      failures = fft_schedules::run(case_dir, $test$plusargs("tone"));
       finish();
     end
 
     stimulus = new(seed);
     driver = new(bus, seed + 1000);
+    driver.verbose = $test$plusargs("verbose");
     monitor = new(bus);
     scoreboard = new(driver.sent, monitor.results);
     bus.rst_n = 1'b0;
@@ -321,6 +478,8 @@ module tb_fft;
       "pow2": test_power_of_two();
       "saturation": test_saturation();
       "reset": test_reset();
+      "gaps": test_gaps();
+      "extremes": test_extremes();
       "evm": test_evm();
       default: fail({"unknown test ", test_name});
     endcase

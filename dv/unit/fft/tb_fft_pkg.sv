@@ -3,9 +3,8 @@ package tb_fft_pkg;
   import hwk_pkg::*;
   import hwk_model_fft_pkg::*;
 
-  // reset schedules, chosen by the schedules run
-  localparam fft_sched_t ResetSchedFwd = 11'b010_1010_1011;
-  localparam fft_sched_t ResetSchedInv = 11'b111_1010_1010;
+  localparam fft_sched_t ResetSchedFwd = FftSchedFwdReset;
+  localparam fft_sched_t ResetSchedInv = FftSchedInvReset;
   localparam fft_sched_t ToneSched = 11'b111_1111_1111;
   localparam real EvmBoundDb = -60.0;
 
@@ -167,7 +166,9 @@ package tb_fft_pkg;
     if (fd == 0) return -1;
     count = 0;
     index = 0;
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       if (line.len() < 2 || line.substr(0, 1) == "//") continue;
       if (line.substr(0, 4) == "frame") begin
         void'($sscanf(line, "frame %d", level));
@@ -180,7 +181,9 @@ package tb_fft_pkg;
         index = 0;
         continue;
       end
-      if ($sscanf(line, "%h %f %f", word, re, im) != 3 || current == null || index >= FftPoints) begin
+      if ($sscanf(
+              line, "%h %f %f", word, re, im
+          ) != 3 || current == null || index >= FftPoints) begin
         $fclose(fd);
         return -1;
       end
@@ -200,6 +203,7 @@ package tb_fft_pkg;
     mailbox #(fft_frame) sent;
     fft_random random;
     bit junk;
+    bit verbose;
     bit busy;
     int aborted;
 
@@ -215,8 +219,8 @@ package tb_fft_pkg;
     function void idle();
       vif.in_valid = 1'b0;
       if (junk) begin
-        vif.in_data = fft_word_t'({random.next(), random.next()});
-        vif.in_meta = fft_meta_t'(random.next());
+        vif.in_data   = fft_word_t'({random.next(), random.next()});
+        vif.in_meta   = fft_meta_t'(random.next());
         vif.sched_fwd = fft_sched_t'(random.next());
         vif.sched_inv = fft_sched_t'(random.next());
       end
@@ -234,9 +238,15 @@ package tb_fft_pkg;
         end
         busy = 1'b1;
         frames.get(frame);
+        // a reset during the gap drops the frame, which the test no longer expects
         for (int g = 0; g < frame.gap; g++) begin
           @(negedge vif.clk);
           idle();
+          if (!vif.rst_n) break;
+        end
+        if (!vif.rst_n) begin
+          aborted++;
+          continue;
         end
         for (int w = 0; w < FftWords; w++) begin
           @(negedge vif.clk);
@@ -251,7 +261,8 @@ package tb_fft_pkg;
           end
           if (w == 0) begin
             frame.start_cycle = vif.cycle;
-            vif.in_meta = frame.meta;
+            if (verbose) $display("frame starts in cycle %0d", vif.cycle);
+            vif.in_meta   = frame.meta;
             vif.sched_fwd = frame.sched_fwd;
             vif.sched_inv = frame.sched_inv;
             sent.put(frame);
@@ -261,7 +272,7 @@ package tb_fft_pkg;
     endtask
   endclass
 
-  // collects output frames and checks the frame framing
+  // collects output frames and checks that they stay whole
   class fft_monitor;
     virtual tb_fft_if vif;
     mailbox #(fft_result) results;
@@ -272,7 +283,7 @@ package tb_fft_pkg;
 
     function new(virtual tb_fft_if vif);
       this.vif = vif;
-      results = new();
+      results  = new();
     endfunction
 
     function void error(string message);
@@ -282,7 +293,7 @@ package tb_fft_pkg;
 
     function void flush();
       current = null;
-      words = 0;
+      words   = 0;
     endfunction
 
     task run();
@@ -320,7 +331,7 @@ package tb_fft_pkg;
         if (words == FftWords) begin
           results.put(current);
           current = null;
-          words = 0;
+          words   = 0;
         end
       end
     endtask
@@ -334,6 +345,7 @@ package tb_fft_pkg;
     int frames;
     int errors;
     int saturated;
+    int tally[string];
     int latency_min;
     int latency_max;
     fft_frame last_frame;
@@ -342,7 +354,7 @@ package tb_fft_pkg;
     int last_exponent;
     bit last_sat;
 
-    function new(mailbox #(fft_frame) sent, mailbox #(fft_result) results);
+    function new(mailbox#(fft_frame) sent, mailbox#(fft_result) results);
       this.sent = sent;
       this.results = results;
       model = new();
@@ -357,7 +369,9 @@ package tb_fft_pkg;
 
     function void flush();
       fft_frame frame;
-      while (sent.try_get(frame)) begin
+      while (sent.try_get(
+          frame
+      )) begin
       end
     endfunction
 
@@ -365,12 +379,17 @@ package tb_fft_pkg;
       int latency;
       int wrong;
       string label;
-      model.transform(frame.data, frame.meta.inverse, frame.sched_fwd, frame.sched_inv, last_outputs,
-                      last_exponent, last_sat);
+      model.transform(frame.data, frame.meta.inverse, frame.sched_fwd, frame.sched_inv,
+                      last_outputs, last_exponent, last_sat);
       last_frame = frame;
       last_result = result;
-      label = $sformatf("frame %0d (%s, %s, tag %h)", frames, frame.kind,
-                        frame.meta.inverse ? "inverse" : "forward", frame.meta.tag);
+      label = $sformatf(
+          "frame %0d (%s, %s, tag %h)",
+          frames,
+          frame.kind,
+          frame.meta.inverse ? "inverse" : "forward",
+          frame.meta.tag
+      );
       latency = int'(result.first_cycle - frame.start_cycle);
       latency_min = latency < latency_min ? latency : latency_min;
       latency_max = latency > latency_max ? latency : latency_max;
@@ -388,22 +407,34 @@ package tb_fft_pkg;
       for (int k = 0; k < FftPoints; k++) begin
         if (result.outputs[k] != last_outputs[k]) begin
           if (wrong < 4) begin
-            error($sformatf("%s bin %0d is (%0d, %0d), expected (%0d, %0d)", label, k,
-                            result.outputs[k].re, result.outputs[k].im, last_outputs[k].re,
-                            last_outputs[k].im));
+            error($sformatf(
+                  "%s bin %0d is (%0d, %0d), expected (%0d, %0d)",
+                  label,
+                  k,
+                  result.outputs[k].re,
+                  result.outputs[k].im,
+                  last_outputs[k].re,
+                  last_outputs[k].im
+                  ));
           end
           wrong++;
         end
       end
       if (wrong > 4) error($sformatf("%s has %0d wrong outputs", label, wrong));
       saturated += int'(last_sat);
+      tally[$sformatf(
+          "%s %s %s",
+          frame.kind,
+          frame.meta.inverse?"inverse" : "forward",
+          last_sat?"clipped" : "clean"
+      )]++;
       frames++;
     endfunction
 
     // pairs each output frame with the oldest frame sent
     task run();
       fft_result result;
-      fft_frame frame;
+      fft_frame  frame;
       forever begin
         results.get(result);
         if (!sent.try_get(frame)) begin
@@ -458,7 +489,7 @@ package tb_fft_pkg;
       return worst;
     endfunction
 
-    static function int run(string case_dir);
+    static function int run(string case_dir, bit tone);
       hwk_model_fft model;
       fft_case classes[2][$];
       string files[2][$];
@@ -469,10 +500,14 @@ package tb_fft_pkg;
       int shown;
       model = new();
       failures = 0;
-      reset_sched[0] = ResetSchedFwd;
-      reset_sched[1] = ResetSchedInv;
+      reset_sched[0] = tone ? ToneSched : ResetSchedFwd;
+      reset_sched[1] = tone ? ToneSched : ResetSchedInv;
       files[0] = '{"fft_noise_fwd.txt", "fft_snap_fwd.txt"};
       files[1] = '{"fft_product_inv.txt"};
+      if (tone) begin
+        files[0] = '{"fft_tone_on_fwd.txt", "fft_tone_off_fwd.txt"};
+        files[1] = '{"fft_tone_on_inv.txt", "fft_tone_off_inv.txt"};
+      end
       if (!$value$plusargs("min_shifts=%d", min_shifts)) min_shifts = 0;
       if (!$value$plusargs("max_shifts=%d", max_shifts)) max_shifts = FftStages;
       if (!$value$plusargs("show=%d", shown)) shown = 8;
@@ -500,8 +535,9 @@ package tb_fft_pkg;
         end
         best = scores.find with (1'b1);
         best.sort with (item.worst);
-        $display("%s schedules, %0d candidates with %0d to %0d shifts, %0d frames", d == 1 ?
-                 "inverse" : "forward", candidates, min_shifts, max_shifts, classes[d].size());
+        $display("%s schedules, %0d candidates with %0d to %0d shifts, %0d frames",
+                 d == 1 ? "inverse" : "forward", candidates, min_shifts, max_shifts,
+                 classes[d].size());
         $display("schedule (stage 11..1)  0 dB     -12 dB   -24 dB   worst");
         for (int k = 0; k < shown && k < best.size(); k++) begin
           $display("%b            %7.2f  %7.2f  %7.2f  %7.2f", best[k].sched, best[k].level_evm[0],
@@ -515,13 +551,16 @@ package tb_fft_pkg;
                      scores[k].worst);
           end
         end
-        $display("best %b at %.2f dB, reset schedule %b", best[0].sched, best[0].worst,
-                 reset_sched[d]);
+        $display("best %b at %.2f dB, %s schedule %b", best[0].sched, best[0].worst,
+                 tone ? "tone" : "reset", reset_sched[d]);
         if (best[0].sched != reset_sched[d]) begin
-          $display("error: the reset schedule is not the best candidate");
+          $display("error: the %s schedule is not the best candidate", tone ? "tone" : "reset");
           failures++;
         end
-        if (best[0].worst > EvmBoundDb) begin
+        if (best[0].worst > EvmBoundDb && tone) begin
+          $display("no candidate reaches %.0f dB on tones, which the tone EVM run reports",
+                   EvmBoundDb);
+        end else if (best[0].worst > EvmBoundDb) begin
           $display("error: no candidate reaches %.0f dB", EvmBoundDb);
           failures++;
         end
