@@ -299,10 +299,10 @@ Memories
      - Organisation
    * - Input buffer
      - 2 frames of 2048 samples × 32 bits
-     - eight ``hwk_ram_sp`` of 512 × 32
+     - eight banks (``hwk_fft_bank``) of 512 × 32
    * - Reorder buffer
      - 2 frames of 2048 samples × 32 bits
-     - eight ``hwk_ram_sp`` of 512 × 32
+     - eight banks (``hwk_fft_bank``) of 512 × 32
    * - Pad line
      - 448 words × 128 bits
      - ``hwk_ram_sp`` of 224 × 256, alternate cycles
@@ -313,7 +313,9 @@ Memories
      - 32 words × 128 bits or fewer
      - flops
 
-A delay line held in a single-port RAM writes two words to one entry on odd
+A bank is two ``hwk_ram_sp`` of 256 × 32, one for each half of its
+addresses, so that it maps to two 256 × 32 macros instead of one 2048-entry
+macro. A delay line held in a single-port RAM writes two words to one entry on odd
 cycles and reads the oldest entry on even cycles. The twiddle tables are
 constant logic, and no twiddle is stored in RAM.
 

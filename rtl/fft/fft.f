@@ -2,6 +2,7 @@ ${HWK_ROOT}/rtl/fft/hwk_fft_pkg.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_twiddle_rom.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_frame_delay.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_delay.sv
+${HWK_ROOT}/rtl/fft/hwk_fft_bank.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_commutator.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_bfly.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_cmul.sv

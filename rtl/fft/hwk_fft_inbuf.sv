@@ -108,10 +108,7 @@ module hwk_fft_inbuf
       assign wdata = write_index_q[FftWordW-1] ?
           in_data_i[2*BankHigh+(1-BankLow)] : in_data_i[2*BankHigh+BankLow];
 
-      hwk_ram_sp #(
-          .Depth(FftWords),
-          .Width(SampleW)
-      ) u_ram (
+      hwk_fft_bank u_bank (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
           .en_i   (write || read),

@@ -94,10 +94,7 @@ module hwk_fft_reorder
       assign addr = write ? in_index_i : {out_low, out_high, read_rev};
       assign wdata = in_data_i[{BankHigh^in_index_i[FftWordW-2], BankLow^in_index_i[FftWordW-1]}];
 
-      hwk_ram_sp #(
-          .Depth(FftWords),
-          .Width(SampleW)
-      ) u_ram (
+      hwk_fft_bank u_bank (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
           .en_i   (write || read),
