@@ -313,9 +313,9 @@ Memories
      - 32 words × 128 bits or fewer
      - flops
 
-A bank is two ``hwk_ram_sp`` of 256 × 32, one for each half of its
-addresses, so that it maps to two 256 × 32 macros instead of one 2048-entry
-macro. A delay line held in a single-port RAM writes two words to one entry on odd
+A bank is two ``hwk_ram_sp`` of 256 × 32, one for each half of its addresses,
+so that it maps to two 256 × 32 macros instead of one 2048-entry macro. A
+delay line held in a single-port RAM writes two words to one entry on odd
 cycles and reads the oldest entry on even cycles. The twiddle tables are
 constant logic, and no twiddle is stored in RAM.
 
