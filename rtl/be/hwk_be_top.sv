@@ -134,29 +134,6 @@ module hwk_be_top
     end
   end
 
-  // channel settings and report fields
-  chan_cfg_t [NumChannels-1:0] cfg_q;
-  report_t   [NumChannels-1:0] report_q;
-
-  // reads of the per-channel flops; channel numbers past 39 read as zero
-  function automatic chan_cfg_t cfg_of(channel_t c);
-    chan_cfg_t value;
-    value = '0;
-    for (int unsigned k = 0; k < NumChannels; k++) begin
-      if (32'(c) == k) value = cfg_q[k];
-    end
-    return value;
-  endfunction
-
-  function automatic report_t report_of(channel_t c);
-    report_t value;
-    value = '0;
-    for (int unsigned k = 0; k < NumChannels; k++) begin
-      if (32'(c) == k) value = report_q[k];
-    end
-    return value;
-  endfunction
-
   // dispatch, one entry per slot
   logic [RobCountW-1:0] rob_count;
   logic rob_in_ready;
@@ -174,7 +151,6 @@ module hwk_be_top
   dump_ctx_t entry_ctx;
   rob_entry_t rob_in;
 
-  assign entry_cfg = cfg_of(entry_q.chan);
   assign entry_stale = !entry_cfg.active || (entry_cfg.gen != entry_q.gen);
   assign entry_dump = entry_valid_q && (entry_q.kind == EntryDump) && !entry_stale;
   assign entry_l2 = (32'(entry_q.chan) >= NumL1Channels);
@@ -476,135 +452,45 @@ module hwk_be_top
   );
 
   // completion, strictly in queue order
-  typedef enum logic [2:0] {
-    DoneIdle,
-    DoneOwn,
-    DonePartner,
-    DoneDrain,
-    DoneFinish
-  } done_state_e;
-
-  done_state_e done_state_q;
   dump_ctx_t done_ctx;
-  logic rob_dump;
   logic rob_token;
   logic rob_marker;
   logic release_now;
+  logic done_idle;
   channel_t partner;
   chan_cfg_t partner_cfg;
-  logic partner_write;
-  logic split_ready_q;
-  carr_rate_t split_quot_q;
-  aid_rem_t split_rem_q;
-  logic [1:0] ops_out_q;
-  logic op_accept;
 
   assign done_ctx = dump_ctx_q[done_ptr_q];
-  assign rob_dump = rob_valid && (rob_head.kind == EntryDump) && !rob_head.stale;
-  assign rob_token = rob_valid && (rob_head.kind == EntryEpoch) && (done_state_q == DoneIdle);
-  assign rob_marker = rob_valid && (rob_head.kind == EntryMarker) && (done_state_q == DoneIdle);
-  assign partner = done_ctx.l2 ? done_ctx.chan : channel_t'(32'(done_ctx.chan) + NumL1Channels);
-  assign partner_cfg = cfg_of(partner);
-  assign partner_write = !done_ctx.l2 && partner_cfg.active && partner_cfg.aid_on;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_state_q <= DoneIdle;
-      split_ready_q <= 1'b0;
-      ops_out_q <= '0;
-    end else begin
-      ops_out_q <= ops_out_q + 2'(op_accept) - 2'(op_done && (done_state_q != DoneIdle));
-      if (split_out_valid) begin
-        split_ready_q <= 1'b1;
-      end else if (done_split_valid) begin
-        split_ready_q <= 1'b0;
-      end
-      unique case (done_state_q)
-        DoneIdle: begin
-          if (rob_dump && result_fifo_valid) begin
-            done_state_q <= done_ctx.hold ? DoneFinish : DoneOwn;
-          end
-        end
-        DoneOwn: begin
-          if (op_accept) begin
-            done_state_q <= partner_write ? DonePartner : DoneDrain;
-          end
-        end
-        DonePartner: begin
-          if (op_accept) begin
-            done_state_q <= DoneDrain;
-          end
-        end
-        DoneDrain: begin
-          if ((ops_out_q == 2'd0) || ((ops_out_q == 2'd1) && op_done)) begin
-            done_state_q <= DoneFinish;
-          end
-        end
-        DoneFinish: begin
-          done_state_q <= DoneIdle;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (split_out_valid) begin
-      split_quot_q <= carr_rate_t'(split_quot);
-      split_rem_q  <= split_rem;
-    end
-  end
-
-  // the partner update reads its context while the own update merges, and the split of the
-  // new l1 doppler runs meanwhile
-  assign op_accept = done_op_valid && op_ready;
-  assign done_split_valid = (done_state_q == DoneOwn) && op_accept && !done_ctx.l2;
-  assign done_op_valid = ((done_state_q == DoneOwn) || ((done_state_q == DonePartner) && split_ready_q))
-      && !inst_op_valid;
-
-  always_comb begin
-    done_op = '0;
-    done_op.eff = done_ctx.tag.block[BlockTagW-1:0] + 1'b1;
-    done_op.l2 = done_ctx.l2;
-    if (done_state_q == DonePartner) begin
-      done_op.kind = OpAidTerms;
-      done_op.chan = partner;
-      done_op.gen = partner_cfg.gen;
-      done_op.aid_q = split_quot_q;
-      done_op.aid_r = split_rem_q;
-      done_op.l2 = 1'b1;
-    end else begin
-      done_op.kind = OpDump;
-      done_op.chan = done_ctx.chan;
-      done_op.gen = done_ctx.gen;
-      done_op.carr_rate = result_head.carr_rate;
-      done_op.code_part = result_head.code_part;
-      done_op.doppler = result_head.doppler;
-      done_op.step_valid = done_ctx.lock.align_valid;
-      done_op.period_adj = done_ctx.lock.period_adj;
-      done_op.int_len = done_ctx.lock.int_len;
-    end
-  end
-
-  // finish a dump with its state, report and release
-  assign done_pop = (done_state_q == DoneFinish);
-  assign done_state_we = done_pop;
-  assign done_state_addr = done_ctx.chan;
-
-  always_comb begin
-    done_state_wdata = done_ctx.state;
-    done_state_wdata.prev_valid = 1'b1;
-    done_state_wdata.prev = done_ctx.prompt;
-    if (!done_ctx.hold) begin
-      done_state_wdata.accel = result_head.accel;
-      done_state_wdata.freq  = result_head.freq;
-      done_state_wdata.code  = result_head.code;
-      done_state_wdata.rate  = result_head.carr_rate;
-    end
-  end
-
-  assign release_now = done_pop || (rob_valid && (rob_head.kind == EntryDump) && rob_head.stale
-      && (done_state_q == DoneIdle));
-  assign rob_pop = release_now || rob_token || rob_marker;
+  hwk_be_done u_done (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rob_valid_i      (rob_valid),
+      .rob_head_i       (rob_head),
+      .rob_pop_o        (rob_pop),
+      .token_o          (rob_token),
+      .marker_o         (rob_marker),
+      .release_o        (release_now),
+      .ctx_i            (done_ctx),
+      .result_valid_i   (result_fifo_valid),
+      .result_i         (result_head),
+      .pop_o            (done_pop),
+      .partner_o        (partner),
+      .partner_cfg_i    (partner_cfg),
+      .inst_op_valid_i  (inst_op_valid),
+      .op_valid_o       (done_op_valid),
+      .op_ready_i       (op_ready),
+      .op_o             (done_op),
+      .op_done_i        (op_done),
+      .split_valid_o    (done_split_valid),
+      .split_out_valid_i(split_out_valid),
+      .split_quot_i     (split_quot),
+      .split_rem_i      (split_rem),
+      .state_we_o       (done_state_we),
+      .state_addr_o     (done_state_addr),
+      .state_wdata_o    (done_state_wdata),
+      .idle_o           (done_idle)
+  );
 
   // install
   logic install_done;
@@ -613,6 +499,7 @@ module hwk_be_top
   channel_t aid_on_chan;
   logic aid_on_value;
   logic idle;
+  chan_cfg_t [NumChannels-1:0] cfg;
 
   hwk_be_install u_install (
       .clk_i            (clk_i),
@@ -621,7 +508,7 @@ module hwk_be_top
       .install_i        (install_i),
       .l1_if_rate_i     (l1_if_rate_i),
       .l2_if_rate_i     (l2_if_rate),
-      .cfg_i            (cfg_q),
+      .cfg_i            (cfg),
       .busy_o           (install_busy),
       .done_o           (install_done),
       .state_en_o       (inst_state_en),
@@ -649,69 +536,38 @@ module hwk_be_top
   assign install_take = install_valid_i && install_ready_o;
   assign install_chan = install_i.chan;
 
-  // channel settings
-  logic install_aid_want;
+  // channel settings and report fields
+  report_t token_report;
 
-  assign install_aid_want = install_i.ctl.cur.aid_en && (install_i.ctl.mode != ModeOff)
-      && (32'(install_i.chan) >= NumL1Channels);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_q <= '0;
-    end else begin
-      if (install_take) begin
-        cfg_q[install_i.chan] <= '{
-            active: (install_i.ctl.mode != ModeOff),
-            gen: install_i.gen,
-            mode: install_i.ctl.mode,
-            hold: install_i.ctl.hold,
-            coef_set: install_i.ctl.coef_set,
-            int_len: install_i.ctl.cur.int_len,
-            aid_want: install_aid_want,
-            aid_on: 1'b0
-        };
-      end
-      if (aid_on_valid) begin
-        cfg_q[aid_on_chan].aid_on <= aid_on_value;
-      end
-      if (done_pop && !done_ctx.hold && done_ctx.lock.align_valid) begin
-        cfg_q[done_ctx.chan].int_len <= done_ctx.lock.int_len;
-      end
-    end
-  end
-
-  // report fields and the sticky slip
-  assign slip_rise = done_pop && done_ctx.lock.flags.slip && !report_of(done_ctx.chan).flags.slip;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      report_q <= '0;
-    end else begin
-      if (install_take) begin
-        report_q[install_i.chan] <= '0;
-      end
-      if (rob_token) begin
-        report_q[rob_head.chan].flags.slip <= 1'b0;
-      end
-      if (done_pop) begin
-        report_q[done_ctx.chan].prompt <= done_ctx.prompt;
-        report_q[done_ctx.chan].flags <= done_ctx.lock.flags;
-        report_q[done_ctx.chan].flags.slip <= done_ctx.lock.flags.slip || report_of(
-            done_ctx.chan
-        ).flags.slip;
-        report_q[done_ctx.chan].cn0 <= done_ctx.lock.cn0;
-      end
-    end
-  end
+  hwk_be_chan u_chan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .install_take_i(install_take),
+      .install_i     (install_i),
+      .aid_on_valid_i(aid_on_valid),
+      .aid_on_chan_i (aid_on_chan),
+      .aid_on_i      (aid_on_value),
+      .done_pop_i    (done_pop),
+      .done_ctx_i    (done_ctx),
+      .token_i       (rob_token),
+      .token_chan_i  (rob_head.chan),
+      .entry_chan_i  (entry_q.chan),
+      .entry_cfg_o   (entry_cfg),
+      .partner_chan_i(partner),
+      .partner_cfg_o (partner_cfg),
+      .token_report_o(token_report),
+      .slip_rise_o   (slip_rise),
+      .cfg_o         (cfg)
+  );
 
   // outputs
   always_comb begin
     fields_o = '0;
     fields_o.chan = rob_head.chan;
     fields_o.gen = rob_head.gen;
-    fields_o.prompt = report_of(rob_head.chan).prompt;
-    fields_o.lock = report_of(rob_head.chan).flags;
-    fields_o.cn0 = report_of(rob_head.chan).cn0;
+    fields_o.prompt = token_report.prompt;
+    fields_o.lock = token_report.flags;
+    fields_o.cn0 = token_report.cn0;
   end
 
   assign fields_valid_o = rob_token && !rob_head.stale;
@@ -732,12 +588,9 @@ module hwk_be_top
   `HWK_ASSERT(result_space_a, filter_valid |-> result_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(disc_order_a, lock_send |-> (disc_head_chan == lock_ctx.chan), clk_i, rst_ni)
   `HWK_ASSERT(lock_order_a, filter_issue |-> (lock_head.chan == filter_ctx.chan), clk_i, rst_ni)
-  `HWK_ASSERT(release_order_a, done_pop |-> (rob_head.chan == done_ctx.chan) && rob_dump, clk_i,
-              rst_ni)
+  `HWK_ASSERT(release_order_a, done_pop |-> (rob_head.chan == done_ctx.chan), clk_i, rst_ni)
   `HWK_ASSERT(install_when_idle_a, install_take |-> !be_valid_i, clk_i, rst_ni)
   `HWK_ASSERT(no_entry_while_install_a, install_busy |-> !rob_valid, clk_i, rst_ni)
-  `HWK_ASSERT(ops_exclusive_a, !(inst_op_valid && done_op_valid), clk_i, rst_ni)
-  `HWK_ASSERT(ops_bounded_a, ops_out_q != 2'd3, clk_i, rst_ni)
-  `HWK_ASSERT(install_done_idle_a, install_done |-> (done_state_q == DoneIdle), clk_i, rst_ni)
+  `HWK_ASSERT(install_done_idle_a, install_done |-> done_idle, clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,114 @@
+`include "hwk_assert.svh"
+
+module hwk_be_chan
+  import hwk_pkg::*;
+  import hwk_loop_pkg::*;
+  import hwk_be_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        install_take_i,
+    input  install_t                    install_i,
+    input  logic                        aid_on_valid_i,
+    input  channel_t                    aid_on_chan_i,
+    input  logic                        aid_on_i,
+    input  logic                        done_pop_i,
+    input  dump_ctx_t                   done_ctx_i,
+    input  logic                        token_i,
+    input  channel_t                    token_chan_i,
+    input  channel_t                    entry_chan_i,
+    output chan_cfg_t                   entry_cfg_o,
+    input  channel_t                    partner_chan_i,
+    output chan_cfg_t                   partner_cfg_o,
+    output report_t                     token_report_o,
+    output logic                        slip_rise_o,
+    output chan_cfg_t [NumChannels-1:0] cfg_o
+);
+
+  chan_cfg_t [NumChannels-1:0] cfg_q;
+  report_t   [NumChannels-1:0] report_q;
+  report_t                     done_report;
+
+  // reads of the per-channel flops; channel numbers past 39 read as zero
+  function automatic chan_cfg_t cfg_of(channel_t c);
+    chan_cfg_t value;
+    value = '0;
+    for (int unsigned k = 0; k < NumChannels; k++) begin
+      if (32'(c) == k) value = cfg_q[k];
+    end
+    return value;
+  endfunction
+
+  function automatic report_t report_of(channel_t c);
+    report_t value;
+    value = '0;
+    for (int unsigned k = 0; k < NumChannels; k++) begin
+      if (32'(c) == k) value = report_q[k];
+    end
+    return value;
+  endfunction
+
+  assign entry_cfg_o = cfg_of(entry_chan_i);
+  assign partner_cfg_o = cfg_of(partner_chan_i);
+  assign token_report_o = report_of(token_chan_i);
+  assign done_report = report_of(done_ctx_i.chan);
+  assign cfg_o = cfg_q;
+
+  // channel settings
+  logic install_aid_want;
+
+  assign install_aid_want = install_i.ctl.cur.aid_en && (install_i.ctl.mode != ModeOff)
+      && (32'(install_i.chan) >= NumL1Channels);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      if (install_take_i) begin
+        cfg_q[install_i.chan] <= '{
+            active: (install_i.ctl.mode != ModeOff),
+            gen: install_i.gen,
+            mode: install_i.ctl.mode,
+            hold: install_i.ctl.hold,
+            coef_set: install_i.ctl.coef_set,
+            int_len: install_i.ctl.cur.int_len,
+            aid_want: install_aid_want,
+            aid_on: 1'b0
+        };
+      end
+      if (aid_on_valid_i) begin
+        cfg_q[aid_on_chan_i].aid_on <= aid_on_i;
+      end
+      if (done_pop_i && !done_ctx_i.hold && done_ctx_i.lock.align_valid) begin
+        cfg_q[done_ctx_i.chan].int_len <= done_ctx_i.lock.int_len;
+      end
+    end
+  end
+
+  // report fields and the sticky slip
+  assign slip_rise_o = done_pop_i && done_ctx_i.lock.flags.slip && !done_report.flags.slip;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else begin
+      if (install_take_i) begin
+        report_q[install_i.chan] <= '0;
+      end
+      if (token_i) begin
+        report_q[token_chan_i].flags.slip <= 1'b0;
+      end
+      if (done_pop_i) begin
+        report_q[done_ctx_i.chan].prompt <= done_ctx_i.prompt;
+        report_q[done_ctx_i.chan].flags <= done_ctx_i.lock.flags;
+        report_q[done_ctx_i.chan].flags.slip <= done_ctx_i.lock.flags.slip
+            || done_report.flags.slip;
+        report_q[done_ctx_i.chan].cn0 <= done_ctx_i.lock.cn0;
+      end
+    end
+  end
+
+  `HWK_ASSERT(install_chan_legal_a, install_take_i |-> (32'(install_i.chan) < NumChannels), clk_i,
+              rst_ni)
+
+endmodule
