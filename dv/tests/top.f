@@ -2,6 +2,7 @@
 +incdir+${HWK_ROOT}/dv/env
 +incdir+${HWK_ROOT}/dv/top
 ${HWK_ROOT}/dv/env/hwk_model_pkg.sv
+${HWK_ROOT}/dv/env/hwk_model_be_pkg.sv
 ${HWK_ROOT}/dv/env/hwk_env_pkg.sv
 ${HWK_ROOT}/dv/env/hwk_env_if.sv
 ${HWK_ROOT}/dv/env/hwk_env_rf.sv
