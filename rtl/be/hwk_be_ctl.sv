@@ -61,27 +61,25 @@ module hwk_be_ctl
   end
 
   // carrier aiding of the code rate
-  doppler_t doppler_q;
+  // the aided doppler goes straight into the multiplier's operand register, which pays for
+  // the extra adder level of the four-slice multiply
+  doppler_t doppler;
   logic signed [ProductW-1:0] product;
   logic product_valid;
   code_rate_t code_rate_q;
 
-  always_ff @(posedge clk_i) begin
-    if (op_q.l2 && newest_q.aid_en) begin
-      doppler_q <= op_q.doppler + doppler_t'(newest_q.aid_q);
-    end else begin
-      doppler_q <= op_q.doppler;
-    end
-  end
+  assign doppler = (op_q.l2 && newest_q.aid_en) ? op_q.doppler + doppler_t'(newest_q.aid_q)
+      : op_q.doppler;
 
   hwk_loop_mul #(
-      .AW(DopplerW),
-      .BW(ScaleMulW)
+      .AW    (DopplerW),
+      .BW    (ScaleMulW),
+      .Slices(4)
   ) u_mul_aid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(1'b1),
-      .a_i    (doppler_q),
+      .a_i    (doppler),
       .b_i    ($signed({1'b0, op_q.l2 ? AidScaleL2 : AidScaleL1})),
       .valid_o(product_valid),
       .p_o    (product)

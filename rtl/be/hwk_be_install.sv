@@ -154,30 +154,30 @@ module hwk_be_install
   // initial loop state of the installed channel
   carr_rate_t if_rate;
   carr_rate_t own_doppler_q;
-  doppler_t init_doppler_q;
+  doppler_t init_doppler;
   logic signed [ProductW-1:0] init_product;
   code_rate_t code_offset_q;
 
   assign if_rate = l2_q ? l2_if_rate_i : l1_if_rate_i;
 
+  assign init_doppler = doppler_t'(inst_q.ctl.cur.carr_rate) - doppler_t'(if_rate)
+      + ((l2_q && aid_new_q) ? doppler_t'(quot_q) : doppler_t'(0));
+
   always_ff @(posedge clk_i) begin
     own_doppler_q <= inst_q.ctl.cur.carr_rate - if_rate;
-    if (l2_q && aid_new_q) begin
-      init_doppler_q <= doppler_t'(inst_q.ctl.cur.carr_rate) - doppler_t'(if_rate) + doppler_t'(quot_q);
-    end else begin
-      init_doppler_q <= doppler_t'(inst_q.ctl.cur.carr_rate) - doppler_t'(if_rate);
-    end
     code_offset_q <= inst_q.ctl.cur.code_rate - CodeRateNominal - code_rate_t'(init_product >>> 32);
   end
 
+  // the doppler feeds the multiplier's operand register directly, as in hwk_be_ctl
   hwk_loop_mul #(
-      .AW(DopplerW),
-      .BW(ScaleMulW)
+      .AW    (DopplerW),
+      .BW    (ScaleMulW),
+      .Slices(4)
   ) u_mul_aid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(1'b1),
-      .a_i    (init_doppler_q),
+      .a_i    (init_doppler),
       .b_i    ($signed({1'b0, l2_q ? AidScaleL2 : AidScaleL1})),
       .valid_o(init_valid),
       .p_o    (init_product)

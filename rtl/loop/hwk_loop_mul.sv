@@ -1,9 +1,12 @@
 `include "hwk_assert.svh"
 
 module hwk_loop_mul #(
-    parameter  int unsigned AW = 16,
-    parameter  int unsigned BW = 16,
-    localparam int unsigned PW = AW + BW
+    parameter int unsigned AW = 16,
+    parameter int unsigned BW = 16,
+    parameter int unsigned Slices = 2,
+    localparam int unsigned PW = AW + BW,
+    localparam int unsigned Levels = $clog2(Slices),
+    localparam int unsigned Latency = Levels + 2
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -14,35 +17,57 @@ module hwk_loop_mul #(
     output logic signed [PW-1:0] p_o
 );
 
-  localparam int unsigned LowW = BW / 2;
-  localparam int unsigned HighW = BW - LowW;
+  localparam int unsigned SliceW = BW / Slices;
+  localparam int unsigned TopW = BW - (Slices - 1) * SliceW;
+  localparam int unsigned LowProductW = AW + SliceW + 1;
+  localparam int unsigned TopProductW = AW + TopW;
 
-  logic [2:0] valid_q;
+  logic [Latency-1:0] valid_q;
   logic signed [AW-1:0] a_q;
   logic signed [BW-1:0] b_q;
-  logic signed [AW+LowW:0] low_q;
-  logic signed [AW+HighW-1:0] high_q;
-  logic signed [PW-1:0] p_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[1:0], valid_i};
+      valid_q <= {valid_q[Latency-2:0], valid_i};
     end
   end
 
-  // operands, partial products, sum
+  // operands
   always_ff @(posedge clk_i) begin
     a_q <= a_i;
     b_q <= b_i;
-    low_q <= (AW + LowW + 1)'(a_q) * (AW + LowW + 1)'($signed({1'b0, b_q[LowW-1:0]}));
-    high_q <= (AW + HighW)'(a_q) * (AW + HighW)'($signed(b_q[BW-1:LowW]));
-    p_q <= (PW'(high_q) <<< LowW) + PW'(low_q);
   end
 
-  assign valid_o = valid_q[2];
-  assign p_o = p_q;
+  // partial products of the slices of b, the top slice signed, then an adder tree with one
+  // level per stage
+  for (genvar l = 0; l <= Levels; l++) begin : g_level
+    logic signed [PW-1:0] sum_q[Slices>>l];
+
+    if (l == 0) begin : g_parts
+      for (genvar s = 0; s < Slices - 1; s++) begin : g_low
+        always_ff @(posedge clk_i) begin
+          sum_q[s] <= PW'(LowProductW'(a_q) *
+                          LowProductW'($signed({1'b0, b_q[s*SliceW+:SliceW]}))) <<< (s * SliceW);
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        sum_q[Slices-1] <= PW'(TopProductW'(a_q) * TopProductW'($signed(b_q[BW-1-:TopW]))) <<<
+            ((Slices - 1) * SliceW);
+      end
+    end else begin : g_adds
+      for (genvar j = 0; j < (Slices >> l); j++) begin : g_sum
+        always_ff @(posedge clk_i) begin
+          sum_q[j] <= g_level[l-1].sum_q[2*j] + g_level[l-1].sum_q[2*j+1];
+        end
+      end
+    end
+  end
+
+  assign valid_o = valid_q[Latency-1];
+  assign p_o = g_level[Levels].sum_q[0];
 
   `HWK_ASSERT_KNOWN(valid_known_a, valid_q, clk_i, rst_ni)
 
