@@ -201,9 +201,11 @@ module hwk_be_top
   logic [RobPtrW-1:0] write_ptr_q;
   logic [RobPtrW-1:0] lock_ptr_q;
   logic [RobPtrW-1:0] filter_ptr_q;
+  logic [RobPtrW-1:0] issue_ptr_q;
   logic [RobPtrW-1:0] done_ptr_q;
   logic lock_send;
   logic filter_issue;
+  logic issue_pop;
   logic done_pop;
   lock_out_t lock_head;
   logic [DiscResultW-1:0] disc_head;
@@ -230,11 +232,13 @@ module hwk_be_top
       write_ptr_q  <= '0;
       lock_ptr_q   <= '0;
       filter_ptr_q <= '0;
+      issue_ptr_q  <= '0;
       done_ptr_q   <= '0;
     end else begin
       write_ptr_q  <= write_ptr_q + RobPtrW'(entry_dump);
       lock_ptr_q   <= lock_ptr_q + RobPtrW'(lock_send);
       filter_ptr_q <= filter_ptr_q + RobPtrW'(filter_issue);
+      issue_ptr_q  <= issue_ptr_q + RobPtrW'(issue_pop);
       done_ptr_q   <= done_ptr_q + RobPtrW'(done_pop);
     end
   end
@@ -386,7 +390,7 @@ module hwk_be_top
       .in_ready_o (result_fifo_ready),
       .in_data_i  (filter_result),
       .out_valid_o(result_fifo_valid),
-      .out_ready_i(done_pop),
+      .out_ready_i(issue_pop),
       .out_data_o (result_head),
       .count_o    (result_count)
   );
@@ -452,6 +456,7 @@ module hwk_be_top
   );
 
   // completion, strictly in queue order
+  dump_ctx_t issue_ctx;
   dump_ctx_t done_ctx;
   logic rob_token;
   logic rob_marker;
@@ -460,6 +465,7 @@ module hwk_be_top
   channel_t partner;
   chan_cfg_t partner_cfg;
 
+  assign issue_ctx = dump_ctx_q[issue_ptr_q];
   assign done_ctx = dump_ctx_q[done_ptr_q];
 
   hwk_be_done u_done (
@@ -471,9 +477,11 @@ module hwk_be_top
       .token_o          (rob_token),
       .marker_o         (rob_marker),
       .release_o        (release_now),
-      .ctx_i            (done_ctx),
+      .issue_ctx_i      (issue_ctx),
       .result_valid_i   (result_fifo_valid),
       .result_i         (result_head),
+      .issue_pop_o      (issue_pop),
+      .retire_ctx_i     (done_ctx),
       .pop_o            (done_pop),
       .partner_o        (partner),
       .partner_cfg_i    (partner_cfg),

@@ -3,7 +3,8 @@
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'entry_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'lock_ctx'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'filter_ctx'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'ctx_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'issue_ctx_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'retire_ctx_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'partner_cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'rob_head_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'done_ctx_i'*"
