@@ -20,7 +20,12 @@ package hwk_be_pkg;
     period_count_t period;
   } dump_tag_t;
 
-  localparam int unsigned DumpWordW = $bits(acc_t);
+  typedef struct packed {
+    dump_tag_t tag;
+    acc_t      acc;
+  } dump_word_t;
+
+  localparam int unsigned DumpWordW = $bits(dump_word_t);
 
   // channel settings kept in flops
   typedef struct packed {

@@ -78,10 +78,15 @@ module hwk_be_queue
       .count_o    (marker_count)
   );
 
-  // dump buffer and dump tags, one slot per channel
+  // dump buffer, one word of sums and tag per channel
   logic dump_ram_en;
-  logic [DumpWordW-1:0] dump_ram_word;
-  dump_tag_t [NumChannels-1:0] dump_tag_q;
+  dump_word_t dump_ram_in;
+  dump_word_t dump_ram_word;
+
+  assign dump_ram_in = '{
+          tag: '{block: be_entry_i.block, offset: be_entry_i.offset, period: be_entry_i.period},
+          acc: be_acc_i
+      };
 
   hwk_ram_sp #(
       .Depth(NumChannels),
@@ -92,19 +97,9 @@ module hwk_be_queue
       .en_i   (dump_ram_en),
       .we_i   (push_dump),
       .addr_i (push_dump ? be_entry_i.chan : queue_head.chan),
-      .wdata_i(DumpWordW'(be_acc_i)),
+      .wdata_i(dump_ram_in),
       .rdata_o(dump_ram_word)
   );
-
-  always_ff @(posedge clk_i) begin
-    if (push_dump) begin
-      dump_tag_q[be_entry_i.chan] <= '{
-          block: be_entry_i.block,
-          offset: be_entry_i.offset,
-          period: be_entry_i.period
-      };
-    end
-  end
 
   // dispatch, one entry per slot
   // a dump arriving owns the buffer port for its cycle, so dispatch waits
@@ -135,17 +130,10 @@ module hwk_be_queue
     end
   end
 
-  // the tag of a channel past 39 reads as zero
-  always_comb begin
-    entry_tag_o = '0;
-    for (int unsigned k = 0; k < NumChannels; k++) begin
-      if (32'(entry_q.chan) == k) entry_tag_o = dump_tag_q[k];
-    end
-  end
-
   assign entry_valid_o = entry_valid_q;
   assign entry_o = entry_q;
-  assign entry_acc_o = acc_t'(dump_ram_word);
+  assign entry_tag_o = dump_ram_word.tag;
+  assign entry_acc_o = dump_ram_word.acc;
   assign busy_o = be_valid_i || queue_valid || entry_valid_q;
 
   `HWK_ASSERT(queue_never_full_a, be_valid_i |-> be_ready_o, clk_i, rst_ni)
