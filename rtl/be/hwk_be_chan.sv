@@ -5,29 +5,33 @@ module hwk_be_chan
   import hwk_loop_pkg::*;
   import hwk_be_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        install_take_i,
-    input  install_t                    install_i,
-    input  logic                        aid_on_valid_i,
-    input  channel_t                    aid_on_chan_i,
-    input  logic                        aid_on_i,
-    input  logic                        done_pop_i,
-    input  dump_ctx_t                   done_ctx_i,
-    input  logic                        token_i,
-    input  channel_t                    token_chan_i,
-    input  channel_t                    entry_chan_i,
-    output chan_cfg_t                   entry_cfg_o,
-    input  channel_t                    partner_chan_i,
-    output chan_cfg_t                   partner_cfg_o,
-    output report_t                     token_report_o,
-    output logic                        slip_rise_o,
-    output chan_cfg_t [NumChannels-1:0] cfg_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            install_take_i,
+    input  install_t                        install_i,
+    input  logic                            aid_on_valid_i,
+    input  channel_t                        aid_on_chan_i,
+    input  logic                            aid_on_i,
+    input  logic                            done_pop_i,
+    input  dump_ctx_t                       done_ctx_i,
+    input  logic                            token_i,
+    input  rob_entry_t                      token_entry_i,
+    input  logic                            dispatch_i,
+    input  channel_t                        dispatch_chan_i,
+    output chan_cfg_t                       entry_cfg_o,
+    input  channel_t                        partner_chan_i,
+    output chan_cfg_t                       partner_cfg_o,
+    output logic                            fields_valid_o,
+    output epoch_fields_t                   fields_o,
+    output logic                            irq_slip_o,
+    output chan_cfg_t     [NumChannels-1:0] cfg_o
 );
 
   chan_cfg_t [NumChannels-1:0] cfg_q;
   report_t   [NumChannels-1:0] report_q;
   report_t                     done_report;
+  report_t                     token_report;
+  logic                        slip_rise;
 
   // reads of the per-channel flops; channel numbers past 39 read as zero
   function automatic chan_cfg_t cfg_of(channel_t c);
@@ -48,11 +52,22 @@ module hwk_be_chan
     return value;
   endfunction
 
-  assign entry_cfg_o = cfg_of(entry_chan_i);
   assign partner_cfg_o = cfg_of(partner_chan_i);
-  assign token_report_o = report_of(token_chan_i);
+  assign token_report = report_of(token_entry_i.chan);
   assign done_report = report_of(done_ctx_i.chan);
   assign cfg_o = cfg_q;
+
+  // settings of the entry after dispatch, read a cycle early so the 40-way select has a stage
+  // of its own; no setting can change in that cycle, because installs and retires hold dispatch
+  chan_cfg_t entry_cfg_q;
+
+  always_ff @(posedge clk_i) begin
+    if (dispatch_i) begin
+      entry_cfg_q <= cfg_of(dispatch_chan_i);
+    end
+  end
+
+  assign entry_cfg_o = entry_cfg_q;
 
   // channel settings
   logic install_aid_want;
@@ -86,7 +101,7 @@ module hwk_be_chan
   end
 
   // report fields and the sticky slip
-  assign slip_rise_o = done_pop_i && done_ctx_i.lock.flags.slip && !done_report.flags.slip;
+  assign slip_rise = done_pop_i && done_ctx_i.lock.flags.slip && !done_report.flags.slip;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,7 +111,7 @@ module hwk_be_chan
         report_q[install_i.chan] <= '0;
       end
       if (token_i) begin
-        report_q[token_chan_i].flags.slip <= 1'b0;
+        report_q[token_entry_i.chan].flags.slip <= 1'b0;
       end
       if (done_pop_i) begin
         report_q[done_ctx_i.chan].prompt <= done_ctx_i.prompt;
@@ -107,6 +122,34 @@ module hwk_be_chan
       end
     end
   end
+
+  // epoch fields and the slip pulse, through flops because the report read is a 40-way select
+  logic fields_valid_q;
+  epoch_fields_t fields_q;
+  logic slip_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fields_valid_q <= 1'b0;
+      slip_q <= 1'b0;
+    end else begin
+      fields_valid_q <= token_i && !token_entry_i.stale;
+      slip_q <= slip_rise;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fields_q <= '0;
+    fields_q.chan <= token_entry_i.chan;
+    fields_q.gen <= token_entry_i.gen;
+    fields_q.prompt <= token_report.prompt;
+    fields_q.lock <= token_report.flags;
+    fields_q.cn0 <= token_report.cn0;
+  end
+
+  assign fields_valid_o = fields_valid_q;
+  assign fields_o = fields_q;
+  assign irq_slip_o = slip_q;
 
   `HWK_ASSERT(install_chan_legal_a, install_take_i |-> (32'(install_i.chan) < NumChannels), clk_i,
               rst_ni)

@@ -39,6 +39,14 @@ module hwk_be_top
   localparam int unsigned DiscResultW = 3 * DiscW;
   localparam int unsigned DiscFifoW = DiscResultW + ChannelW;
 
+  // the l1 if rate comes from another unit's register and is held here for a cycle, which is
+  // harmless for a value that the host changes only while the channels that use it are idle
+  carr_rate_t l1_if_rate_q;
+
+  always_ff @(posedge clk_i) begin
+    l1_if_rate_q <= l1_if_rate_i;
+  end
+
   // register block
   reg_req_t lock_req;
   reg_rsp_t lock_rsp;
@@ -67,6 +75,7 @@ module hwk_be_top
   acc_t dump_ram_rdata;
   block_t marker_fifo_block;
   logic queue_busy;
+  logic rob_marker;
 
   hwk_be_queue u_queue (
       .clk_i           (clk_i),
@@ -83,7 +92,7 @@ module hwk_be_top
       .entry_o         (entry_q),
       .entry_tag_o     (entry_tag),
       .entry_acc_o     (dump_ram_rdata),
-      .marker_pop_i    (marker_valid_o),
+      .marker_pop_i    (rob_marker),
       .marker_block_o  (marker_fifo_block),
       .busy_o          (queue_busy)
   );
@@ -370,7 +379,7 @@ module hwk_be_top
       .accel_i    (filter_ctx.state.accel),
       .freq_i     (filter_ctx.state.freq),
       .code_i     (filter_ctx.state.code),
-      .if_rate_i  (filter_ctx.l2 ? l2_if_rate : l1_if_rate_i),
+      .if_rate_i  (filter_ctx.l2 ? l2_if_rate : l1_if_rate_q),
       .valid_o    (filter_valid),
       .accel_o    (filter_result.accel),
       .freq_o     (filter_result.freq),
@@ -459,14 +468,13 @@ module hwk_be_top
   dump_ctx_t issue_ctx;
   dump_ctx_t done_ctx;
   logic rob_token;
-  logic rob_marker;
   logic release_now;
   logic done_idle;
   channel_t partner;
   chan_cfg_t partner_cfg;
 
   assign issue_ctx = dump_ctx_q[issue_ptr_q];
-  assign done_ctx = dump_ctx_q[done_ptr_q];
+  assign done_ctx  = dump_ctx_q[done_ptr_q];
 
   hwk_be_done u_done (
       .clk_i            (clk_i),
@@ -502,7 +510,6 @@ module hwk_be_top
 
   // install
   logic install_done;
-  logic slip_rise;
   logic aid_on_valid;
   channel_t aid_on_chan;
   logic aid_on_value;
@@ -514,7 +521,7 @@ module hwk_be_top
       .rst_ni           (rst_ni),
       .install_take_i   (install_take),
       .install_i        (install_i),
-      .l1_if_rate_i     (l1_if_rate_i),
+      .l1_if_rate_i     (l1_if_rate_q),
       .l2_if_rate_i     (l2_if_rate),
       .cfg_i            (cfg),
       .busy_o           (install_busy),
@@ -545,46 +552,53 @@ module hwk_be_top
   assign install_chan = install_i.chan;
 
   // channel settings and report fields
-  report_t token_report;
 
   hwk_be_chan u_chan (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .install_take_i(install_take),
-      .install_i     (install_i),
-      .aid_on_valid_i(aid_on_valid),
-      .aid_on_chan_i (aid_on_chan),
-      .aid_on_i      (aid_on_value),
-      .done_pop_i    (done_pop),
-      .done_ctx_i    (done_ctx),
-      .token_i       (rob_token),
-      .token_chan_i  (rob_head.chan),
-      .entry_chan_i  (entry_q.chan),
-      .entry_cfg_o   (entry_cfg),
-      .partner_chan_i(partner),
-      .partner_cfg_o (partner_cfg),
-      .token_report_o(token_report),
-      .slip_rise_o   (slip_rise),
-      .cfg_o         (cfg)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .install_take_i (install_take),
+      .install_i      (install_i),
+      .aid_on_valid_i (aid_on_valid),
+      .aid_on_chan_i  (aid_on_chan),
+      .aid_on_i       (aid_on_value),
+      .done_pop_i     (done_pop),
+      .done_ctx_i     (done_ctx),
+      .token_i        (rob_token),
+      .token_entry_i  (rob_head),
+      .dispatch_i     (dispatch),
+      .dispatch_chan_i(dispatch_chan),
+      .entry_cfg_o    (entry_cfg),
+      .partner_chan_i (partner),
+      .partner_cfg_o  (partner_cfg),
+      .fields_valid_o (fields_valid_o),
+      .fields_o       (fields_o),
+      .irq_slip_o     (irq_slip_o),
+      .cfg_o          (cfg)
   );
 
   // outputs
-  always_comb begin
-    fields_o = '0;
-    fields_o.chan = rob_head.chan;
-    fields_o.gen = rob_head.gen;
-    fields_o.prompt = token_report.prompt;
-    fields_o.lock = token_report.flags;
-    fields_o.cn0 = token_report.cn0;
+  // markers leave through flops to stay behind the fields of earlier tokens, which are
+  // registered in hwk_be_chan
+  logic   marker_valid_q;
+  block_t marker_block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_valid_q <= 1'b0;
+    end else begin
+      marker_valid_q <= rob_marker;
+    end
   end
 
-  assign fields_valid_o = rob_token && !rob_head.stale;
-  assign marker_valid_o = rob_marker;
-  assign marker_block_o = marker_fifo_block;
+  always_ff @(posedge clk_i) begin
+    marker_block_q <= marker_fifo_block;
+  end
+
+  assign marker_valid_o = marker_valid_q;
+  assign marker_block_o = marker_block_q;
   assign release_valid_o = release_now;
   assign release_chan_o = rob_head.chan;
   assign be_idle_o = idle;
-  assign irq_slip_o = slip_rise;
 
   `HWK_ASSERT(results_bounded_a,
               32'(disc_count) + 32'(lock_count) + 32'(result_count) <= 32'(rob_count), clk_i,

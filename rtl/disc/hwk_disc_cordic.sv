@@ -21,12 +21,39 @@ module hwk_disc_cordic
   typedef logic signed [CordicW-1:0] work_t;
 
   localparam logic [AngleW-1:0] AngleRound = 24'd128;
+  localparam int unsigned HalfW = CordicW / 2;
+  localparam int unsigned HighW = CordicW - HalfW;
+  localparam int unsigned Stages = 2 * CordicIters;
 
-  logic [CordicIters:0] valid_q;
+  // an add split at half width, with the low half done and the carry and high operands held
+  typedef struct packed {
+    logic [HalfW-1:0] low;
+    logic             carry;
+    logic [HighW-1:0] a;
+    logic [HighW-1:0] b;
+  } half_sum_t;
+
+  function automatic half_sum_t add_low(work_t a, work_t b, logic carry_in);
+    half_sum_t sum;
+    {sum.carry, sum.low} = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]} + (HalfW + 1)'(carry_in);
+    sum.a = a[CordicW-1:HalfW];
+    sum.b = b[CordicW-1:HalfW];
+    return sum;
+  endfunction
+
+  function automatic work_t add_high(half_sum_t sum);
+    return {sum.a + sum.b + HighW'(sum.carry), sum.low};
+  endfunction
+
+  logic [Stages:0] valid_q;
   work_t x_q[CordicIters+1];
   work_t y_q[CordicIters+1];
   logic [AngleW-1:0] z_q[CordicIters+1];
   logic [TagW-1:0] tag_q[CordicIters+1];
+  half_sum_t x_half_q[CordicIters];
+  half_sum_t y_half_q[CordicIters];
+  logic [AngleW-1:0] z_half_q[CordicIters];
+  logic [TagW-1:0] tag_half_q[CordicIters];
   logic out_valid_q;
   disc_t angle_q;
   mag_t mag_q;
@@ -37,8 +64,8 @@ module hwk_disc_cordic
       valid_q <= '0;
       out_valid_q <= 1'b0;
     end else begin
-      valid_q <= {valid_q[CordicIters-1:0], valid_i};
-      out_valid_q <= valid_q[CordicIters];
+      valid_q <= {valid_q[Stages-1:0], valid_i};
+      out_valid_q <= valid_q[Stages];
     end
   end
 
@@ -56,19 +83,26 @@ module hwk_disc_cordic
     tag_q[0] <= tag_i;
   end
 
-  // iterations, one per stage
+  // iterations over two stages each, the 38-bit adds split with the carry registered
   for (genvar i = 0; i < CordicIters; i++) begin : g_iter
     always_ff @(posedge clk_i) begin
       if (!y_q[i][CordicW-1]) begin
-        x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
-        y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
-        z_q[i+1] <= z_q[i] + AtanTable[i];
+        x_half_q[i] <= add_low(x_q[i], y_q[i] >>> i, 1'b0);
+        y_half_q[i] <= add_low(y_q[i], ~(x_q[i] >>> i), 1'b1);
+        z_half_q[i] <= z_q[i] + AtanTable[i];
       end else begin
-        x_q[i+1] <= x_q[i] - (y_q[i] >>> i);
-        y_q[i+1] <= y_q[i] + (x_q[i] >>> i);
-        z_q[i+1] <= z_q[i] - AtanTable[i];
+        x_half_q[i] <= add_low(x_q[i], ~(y_q[i] >>> i), 1'b1);
+        y_half_q[i] <= add_low(y_q[i], x_q[i] >>> i, 1'b0);
+        z_half_q[i] <= z_q[i] - AtanTable[i];
       end
-      tag_q[i+1] <= tag_q[i];
+      tag_half_q[i] <= tag_q[i];
+    end
+
+    always_ff @(posedge clk_i) begin
+      x_q[i+1]   <= add_high(x_half_q[i]);
+      y_q[i+1]   <= add_high(y_half_q[i]);
+      z_q[i+1]   <= z_half_q[i];
+      tag_q[i+1] <= tag_half_q[i];
     end
   end
 

@@ -10,6 +10,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'rob_head_i
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'done_ctx_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'done_report'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'install_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'token_entry_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_install.sv" -match "*'peer_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctl.sv" -match "*'newest_q'*"
 // the very early and very late arms stay in the dump buffer for multipath and handover use

@@ -20,7 +20,7 @@ module hwk_loop_aid_split
   localparam int unsigned RecipW = 39;
   localparam int unsigned RecipShift = 44;
   localparam int unsigned EstW = 34;
-  localparam int unsigned MulLatency = 3;
+  localparam int unsigned MulLatency = 4;
 
   // ceil(2^44 / 77)
   localparam logic signed [RecipW-1:0] Recip = 39'sd228469948629;
@@ -55,8 +55,9 @@ module hwk_loop_aid_split
   logic [TagW-1:0] tag_delay_q[MulLatency];
 
   hwk_loop_mul #(
-      .AW(ScaledW),
-      .BW(RecipW)
+      .AW    (ScaledW),
+      .BW    (RecipW),
+      .Slices(4)
   ) u_mul (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
