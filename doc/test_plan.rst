@@ -28,7 +28,9 @@ Benches
        bit), the phase-sum invariant with one and two channels at a fast
        sample clock, a code epoch, bit edge and measurement epoch on one
        sample at a block boundary, Doppler crossing zero, engine time with 40
-       channels at the true clock ratio, overrun with too many channels, a
+       channels at the true clock ratio, a round in which all 40 channels
+       dump, with epoch tokens, a marker and aiding writes, inside the round
+       budget at the true clock ratio, overrun with too many channels, a
        commit for a future block on a tracking channel with late and double
        commits refused, records in a host ring through an AXI slave with
        backpressure and error responses, a full ring, resets of each domain
@@ -59,7 +61,7 @@ Benches
    * - ``tb_be_smoke``, ``tb_be_lock``
      - ``hwk_be_top``
      - Loop arithmetic, installs with aiding on and off, hold, stale entries,
-       dump bursts and reset
+       dump bursts against a fast and a slow scheduler port, and reset
    * - ``tb_disc_cordic``, ``tb_disc_quot``, ``tb_loop_aid``
      - CORDIC, divider, 60/77 split
      - Bit-exact against the document's arithmetic and error bounds against

@@ -55,7 +55,8 @@ The input is pre-rotated into the right half-plane and scaled by four::
     else:      x0 =  4x,  y0 =  4y,  z0 = 0
 
 x, y and z are then carried at 38, 38 and 24 bits. Sixteen iterations
-i = 0 to 15 follow, each in its own pipeline stage::
+i = 0 to 15 follow, each over two pipeline stages (the low 19 bits of x and y
+in the first, the high 19 bits with the registered carry in the second)::
 
     if y_i >= 0:  x' = x + (y >>> i),  y' = y - (x >>> i),  z' = z + T_i
     else:         x' = x - (y >>> i),  y' = y + (x >>> i),  z' = z - T_i
@@ -500,11 +501,22 @@ The dump buffer holds one dump per channel, because a channel has at most one
 dump in the back end. The back end starts one entry every 16 cycles and keeps
 up to eight entries in flight.
 
-A dump spends about 48 cycles in the discriminators, the lock unit's latency,
+A dump spends about 64 cycles in the discriminators, the lock unit's latency,
 21 cycles in the loop filters and then its control-context updates. Each
-update is a read, a merge of 2 to 8 cycles and a write. The read of an L1
-dump's partner update overlaps the merge of its own update, because the two
-name different contexts. A read never passes an earlier write to the same
-context. Entries complete in queue order, and with a scheduler that answers a
-read in one cycle a burst of 40 dumps completes at the rate of one entry per
-16 cycles.
+update is a read, a merge of 2 to 8 cycles and a write. The control-context
+engine holds two updates and reads the context of the second while the first
+merges and writes, unless both name the same context, because a read never
+passes an earlier write to the same context. The updates of a dump are issued
+in queue order as soon as its loop results are ready, without waiting for the
+updates of the dump before it. When the last update of a dump has been
+written, the dump retires, which writes its loop state and report fields and
+releases the channel. Entries retire strictly in queue order.
+
+With the scheduler's two-beat context writes, an aided L1 dump occupies the
+engine for about 15 cycles and any other dump for about 10, so the back end
+takes one entry every 16 cycles for as long as the scheduler answers a read
+within the merge of the update before it and finishes a write within 3 cycles.
+In the back-end bench a burst of 40 dumps, half of them aided L1 dumps, takes
+about 730 cycles (the queue's spacing plus the pipeline latency), both with a
+scheduler that answers at once and with one that answers a read after 1 to 4
+cycles and holds off reads and writes a quarter of the time.
