@@ -1082,6 +1082,137 @@
     expect_read(RegSpStatus, 32'h3, 32'h0, RespOkay, "no overflow at four cycles per sample");
   endtask
 
+  // every channel dumps in one round at the true clock ratio, with tokens, a marker and aiding
+  task automatic test_dump_round();
+    longint round;
+    longint start;
+    longint dump_round;
+    longint epoch_sample;
+    longint last_round;
+    longint round_start_cycle = -1;
+    longint last_busy_cycle = 0;
+    longint prev_active = 0;
+    longint worst_span = 0;
+    longint worst_span_round = -1;
+    longint last_release = -1;
+    longint dump_push_cycle[NumChannels];
+    longint worst_dump_cycles = 0;
+    longint seen_round = -1;
+    int     dumps_in_back_end = 0;
+    int     dumps = 0;
+    int     tokens = 0;
+    int     markers = 0;
+    int     ctl_writes = 0;
+    int     l2_writes = 0;
+    bit     watching = 1'b1;
+    int     l2_channels = NumChannels - NumL1Channels;
+
+    u_rf.set_ratio(TrueSampleRatio);
+    reset_all();
+    wait_cycles(int'(256 * 2 * TrueSampleRatio));
+    current_round(round);
+    start = round + 8;
+
+    // the C/A epochs and the CM period ends all fall on one sample, 522.75 chips of 16 samples
+    // after the start of block start
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      hwk_env_chan_cfg cfg;
+      if (chan < NumL1Channels) begin
+        cfg = new_ca(chan, start, 0.0, 500.25);
+        cfg.carr_rate += rng.range(-200000, 200000);
+      end else begin
+        cfg = new_cm(chan, start + 1, 0.0);
+        cfg.code_chip = L2CompositeLength - 507;
+        cfg.code_frac = 32'h4000_0000;
+        cfg.set_code_state();
+        cfg.aid_en = 1'b1;
+        model_skip[chan] = 1'b1;
+        sb.ignore[chan] = 1'b1;
+      end
+      cfg.hold = 1'b0;
+      start_channel(cfg);
+    end
+    epoch_sample = 256 * start + 8364;
+    dump_round = epoch_sample / 256;
+    enable_epochs(epoch_sample + rng.range(-100, 60), 163680);
+    checking = 1'b1;
+
+    // round spans, queue entries and control writes
+    fork
+      while (watching) begin
+        @(posedge clk_core);
+        if (!rst_core_n) continue;
+        if (mon_ring_active_cycles != prev_active) last_busy_cycle = cycle;
+        prev_active = mon_ring_active_cycles;
+        if (longint'(dut.round) != seen_round) begin
+          if (round_start_cycle >= 0 && seen_round > start) begin
+            if (last_busy_cycle - round_start_cycle + 1 > worst_span) begin
+              worst_span = last_busy_cycle - round_start_cycle + 1;
+              worst_span_round = seen_round;
+            end
+            if (dumps_in_back_end != 0) begin
+              note_error($sformatf("%0d dumps of round %0d still in the back end when round %0d starts",
+                                   dumps_in_back_end, seen_round, dut.round));
+            end
+          end
+          seen_round = longint'(dut.round);
+          round_start_cycle = cycle;
+        end
+        if (dut.u_be.be_valid_i && dut.u_be.be_ready_o) begin
+          if (dut.u_be.be_entry_i.kind == EntryDump) begin
+            dumps_in_back_end++;
+            dump_push_cycle[dut.u_be.be_entry_i.chan] = cycle;
+          end
+          if (longint'(dut.round) == dump_round) begin
+            case (dut.u_be.be_entry_i.kind)
+              EntryDump: dumps++;
+              EntryEpoch: tokens++;
+              default: ;
+            endcase
+          end
+          if (dut.u_be.be_entry_i.kind == EntryMarker
+              && longint'(dut.u_be.be_entry_i.block) == dump_round) begin
+            markers++;
+          end
+        end
+        if (dut.u_be.release_valid_o) begin
+          dumps_in_back_end--;
+          if (cycle - dump_push_cycle[dut.u_be.release_chan_o] > worst_dump_cycles) begin
+            worst_dump_cycles = cycle - dump_push_cycle[dut.u_be.release_chan_o];
+          end
+          if (longint'(dut.round) == dump_round) last_release = cycle - round_start_cycle;
+        end
+        if (dut.u_be.ctl_wr_valid_o && dut.u_be.ctl_wr_ready_i && longint'(dut.round) == dump_round)
+        begin
+          ctl_writes++;
+          if (32'(dut.u_be.ctl_wr_o.chan) >= NumL1Channels) l2_writes++;
+        end
+      end
+    join_none
+
+    align();
+    last_round = dump_round + 3;
+    wait_round(last_round);
+    watching = 1'b0;
+    $display("round %0d: %0d dumps, %0d epoch tokens, %0d markers, %0d control writes (%0d to L2)",
+             dump_round, dumps, tokens, markers, ctl_writes, l2_writes);
+    $display("worst round span %0d cycles in round %0d (budget %0d of %0d)", worst_span,
+             worst_span_round, 40 * 132, int'(256.0 * TrueSampleRatio));
+    $display("longest dump from queue to release %0d cycles, last release %0d cycles into round %0d",
+             worst_dump_cycles, last_release, dump_round);
+    if (dumps != NumChannels) note_error($sformatf("%0d dumps in round %0d", dumps, dump_round));
+    if (tokens != NumChannels) note_error($sformatf("%0d epoch tokens in round %0d", tokens, dump_round));
+    if (markers != 1) note_error($sformatf("%0d markers for round %0d", markers, dump_round));
+    if (l2_writes != 2 * l2_channels || ctl_writes != NumChannels + l2_channels) begin
+      note_error($sformatf("%0d control writes, %0d to L2, in round %0d", ctl_writes, l2_writes,
+                           dump_round));
+    end
+    if (worst_span > 40 * 132) begin
+      note_error($sformatf("round %0d took %0d cycles", worst_span_round, worst_span));
+    end
+    settle(last_round - 2);
+  endtask
+
   task automatic run_test();
     case (test_name)
       "regs": test_regs();
@@ -1095,6 +1226,7 @@
       "dma": test_dma();
       "reset": test_reset();
       "overflow": test_overflow();
+      "dump_round": test_dump_round();
       default: fail_now($sformatf("unknown test %s", test_name));
     endcase
   endtask
