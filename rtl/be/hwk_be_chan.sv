@@ -57,8 +57,8 @@ module hwk_be_chan
   assign done_report = report_of(done_ctx_i.chan);
   assign cfg_o = cfg_q;
 
-  // settings of the entry after dispatch, read a cycle early so the 40-way select has a stage
-  // of its own; no setting can change in that cycle, because installs and retires hold dispatch
+  // the entry's settings are read at dispatch so the 40-way select has a stage of its own. No
+  // setting can change in that cycle, because installs and retires hold dispatch.
   chan_cfg_t entry_cfg_q;
 
   always_ff @(posedge clk_i) begin

@@ -55,8 +55,8 @@ module hwk_be_done
     IssuePartner
   } issue_state_e;
 
-  // issue: the control-context updates of each dump go out in queue order, without waiting
-  // for the updates of the dump before it to finish
+  // updates of each dump go out in queue order without waiting for the dump before it to
+  // retire
   issue_state_e issue_state_q;
   logic partner_write;
   logic split_ready_q;
@@ -184,8 +184,8 @@ module hwk_be_done
       .count_o    (retire_count)
   );
 
-  // updates accepted and not yet written, and updates written but not yet claimed by a retire;
-  // an install runs only with both at zero, so its own completions are not counted
+  // updates accepted but not written, and updates written but not yet retired. An install runs
+  // only with both at zero, so its own completions are left out.
   logic [OpCountW-1:0] ops_out_q;
   logic [DoneCountW-1:0] ops_done_q;
   logic dump_op_done;
@@ -203,7 +203,7 @@ module hwk_be_done
     end
   end
 
-  // retire in queue order: state, report and release of a dump once its updates are written
+  // retire in queue order once the updates are written
   logic rob_dump;
 
   assign rob_dump = rob_valid_i && (rob_head_i.kind == EntryDump) && !rob_head_i.stale;
