@@ -4,5 +4,6 @@ ${HWK_ROOT}/rtl/be/hwk_be_ctl.sv
 ${HWK_ROOT}/rtl/be/hwk_be_install.sv
 ${HWK_ROOT}/rtl/be/hwk_be_chan.sv
 ${HWK_ROOT}/rtl/be/hwk_be_done.sv
+${HWK_ROOT}/rtl/be/hwk_be_ctx_buf.sv
 ${HWK_ROOT}/rtl/be/hwk_be_queue.sv
 ${HWK_ROOT}/rtl/be/hwk_be_top.sv

@@ -206,12 +206,6 @@ module hwk_be_top
   );
 
   // dump contexts, with one pointer per step
-  dump_ctx_t dump_ctx_q[RobDepth];
-  logic [RobPtrW-1:0] write_ptr_q;
-  logic [RobPtrW-1:0] lock_ptr_q;
-  logic [RobPtrW-1:0] filter_ptr_q;
-  logic [RobPtrW-1:0] issue_ptr_q;
-  logic [RobPtrW-1:0] done_ptr_q;
   logic lock_send;
   logic filter_issue;
   logic issue_pop;
@@ -222,35 +216,27 @@ module hwk_be_top
   logic [RobCountW-1:0] lock_count;
   logic [RobCountW-1:0] result_count;
   channel_t disc_head_chan;
+  dump_ctx_t lock_ctx;
+  dump_ctx_t filter_ctx;
+  dump_ctx_t issue_ctx;
+  dump_ctx_t done_ctx;
 
-  always_ff @(posedge clk_i) begin
-    if (entry_dump) begin
-      dump_ctx_q[write_ptr_q] <= entry_ctx;
-    end
-    if (lock_send) begin
-      {dump_ctx_q[lock_ptr_q].phase_err, dump_ctx_q[lock_ptr_q].code_err,
-       dump_ctx_q[lock_ptr_q].freq_err} <= disc_head;
-    end
-    if (filter_issue) begin
-      dump_ctx_q[filter_ptr_q].lock <= lock_head;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_ptr_q  <= '0;
-      lock_ptr_q   <= '0;
-      filter_ptr_q <= '0;
-      issue_ptr_q  <= '0;
-      done_ptr_q   <= '0;
-    end else begin
-      write_ptr_q  <= write_ptr_q + RobPtrW'(entry_dump);
-      lock_ptr_q   <= lock_ptr_q + RobPtrW'(lock_send);
-      filter_ptr_q <= filter_ptr_q + RobPtrW'(filter_issue);
-      issue_ptr_q  <= issue_ptr_q + RobPtrW'(issue_pop);
-      done_ptr_q   <= done_ptr_q + RobPtrW'(done_pop);
-    end
-  end
+  hwk_be_ctx_buf u_ctx_buf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .entry_dump_i  (entry_dump),
+      .entry_ctx_i   (entry_ctx),
+      .lock_send_i   (lock_send),
+      .disc_i        (disc_head),
+      .filter_issue_i(filter_issue),
+      .lock_i        (lock_head),
+      .issue_pop_i   (issue_pop),
+      .done_pop_i    (done_pop),
+      .lock_ctx_o    (lock_ctx),
+      .filter_ctx_o  (filter_ctx),
+      .issue_ctx_o   (issue_ctx),
+      .done_ctx_o    (done_ctx)
+  );
 
   // discriminators
   logic disc_valid;
@@ -299,7 +285,6 @@ module hwk_be_top
   );
 
   // lock unit
-  dump_ctx_t lock_ctx;
   lock_in_t lock_in;
   logic lock_in_ready;
   logic lock_out_valid;
@@ -308,7 +293,6 @@ module hwk_be_top
   logic lock_fifo_valid;
   channel_t install_chan;
 
-  assign lock_ctx  = dump_ctx_q[lock_ptr_q];
   assign lock_send = disc_fifo_valid && lock_in_ready;
 
   always_comb begin
@@ -353,7 +337,6 @@ module hwk_be_top
   );
 
   // loop filters
-  dump_ctx_t filter_ctx;
   logic [CoefSetW-1:0] set_index;
   logic filter_valid;
   loop_result_t filter_result;
@@ -362,7 +345,6 @@ module hwk_be_top
   loop_result_t result_head;
   logic code_held;
 
-  assign filter_ctx = dump_ctx_q[filter_ptr_q];
   assign filter_issue = lock_fifo_valid;
   assign set_index = {filter_ctx.coef_set, lock_head.flags.state == LockPll};
   assign code_held = (filter_ctx.mode == ModeClSearch) || (filter_ctx.mode == ModeClVerify);
@@ -465,16 +447,12 @@ module hwk_be_top
   );
 
   // completion, strictly in queue order
-  dump_ctx_t issue_ctx;
-  dump_ctx_t done_ctx;
   logic rob_token;
   logic release_now;
   logic done_idle;
   channel_t partner;
   chan_cfg_t partner_cfg;
 
-  assign issue_ctx = dump_ctx_q[issue_ptr_q];
-  assign done_ctx  = dump_ctx_q[done_ptr_q];
 
   hwk_be_done u_done (
       .clk_i            (clk_i),
