@@ -77,6 +77,8 @@ measured it. Targets are the requirements' figures.
 | C/N0 error, whole tracking chain, at 35, 40, 45 and 50 dB-Hz | 1 dB | 0.56, 0.80, 0.86 and 0.69 dB | `make accept`, `loops/cn0_35_s7`, `loops/cn0_40_s8`, `loops/cn0_45_s9`, `loops/cn0_50_s10` |
 | C/N0 error, 35 to 50 dB-Hz, lock unit alone with synthetic prompts | 1 dB | 0.59 dB worst window | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
+| Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round | `make test`, `top/dump_round` |
+| Back-end burst of 40 dumps (20 aided L1 dumps), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 730 cycles (16 per entry plus the pipeline latency) | `make test`, `be_smoke/smoke_burst_slow` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 
 Synthesis (`make synth`, ASAP7, slow corner, before placement, ideal clocks)
@@ -84,6 +86,23 @@ gave 401,801 cells and 113,498 um2 with 22 RAM macros. The core clock misses
 533 MHz by 375.5 ps with the flow's speed-oriented ABC script and by
 100.6 ps with its area script. The failing paths and the fixes they need are
 listed under known issues. Place and route (`make pnr`) has not been run.
+
+The back end was then synthesized alone (top `hwk_be_top`, the same flow
+settings with the speed script, its ports given 20% of the period as io
+delay) before and after its timing changes:
+
+| Back end alone | Cells | Area (um2) | RAM macros | Worst slack (ps) | Failing endpoints |
+|---|---|---|---|---|---|
+| Before | 207,578 | 40,784 | 5 | -290.9 | 120 |
+| After | 208,025 | 42,704 | 6 | +100.2 | 0 |
+
+The sixth macro is the third column of the dump buffer, which now holds the
+dump tags. Before, it held only the very early and very late arms, which
+nothing read yet, so synthesis removed it. Standard cells grew by 410 um2
+and flops by 1,526. The two-stage CORDIC iterations, the extra multiply
+stages and the retire FIFO add flops, and moving the dump tags into the RAM
+removes 2,840. The worst remaining paths are the first stage of the sliced
+aiding multiplies (+100 ps).
 
 ## Known issues
 
@@ -96,15 +115,26 @@ yet built.
   the port, not yet re-synthesized); the scheduler's 56-bit next-round
   increment in one cycle, which also breaks the rule to split counters wider
   than 32 bits; the fan-out of the correlator's first-beat flop (needs
-  replication); the middle stage of the back end's 34 x 24 aiding multiply
-  and its 38-bit CORDIC iterations. The lock unit passes by 6.3 ps on a
-  25-bit carry chain. A second synthesis has not been run.
+  replication). The back end's failing paths (the 34 x 24 aiding multiplies,
+  the aiding split's 39 x 39 multiply, the 38-bit CORDIC iterations, the
+  40-way selects of channel settings and report fields in front of the
+  discriminators and the epoch fields, and the L1 IF rate into the install
+  and split arithmetic) now pass in the back end alone. The lock unit passes
+  by 6.3 ps on a 25-bit carry chain. A second synthesis of the whole design
+  has not been run.
+- Back-end area: no per-channel array in the back end exceeds 4,096 bits, so
+  the channel settings (40 x 22 bits) and report fields (40 x 86 bits) stay
+  in flops. Their reads at retire, for the aiding partner and for the
+  install peer remain 40-way selects without a stage of their own, because
+  they have slack. The eight dump contexts (8 x 475 bits) stay in flops
+  because four pipeline steps read them at once. The RAM wrapper keeps a copy
+  of the last read word in flops (936 bits for the back end's two RAMs).
 - Place and route, hold after placement and the gate-level simulation of the
   netlist have not been run.
-- The back end updates the control context of one dump at a time. It takes
-  about 16 cycles per dump with a scheduler that answers in one cycle and
-  about 21 with a slower one, against the specification's one entry every 16
-  cycles. The round budget still holds (40 dumps in well under a round).
+- The back end's rate of one entry every 16 cycles holds only while the
+  scheduler finishes a control-context write within 3 cycles and answers a
+  read within the merge of the update before it. A scheduler port busy with
+  prefetches for longer slows the back end, and dumps then wait in the queue.
 - A fresh L2 channel whose prompt lies within 3 composite chips after the
   start of a code period gives the arms behind the prompt stepped-back
   generator states for up to 3 chips of its first visit, which cannot be
