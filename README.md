@@ -78,7 +78,7 @@ measured it. Targets are the requirements' figures.
 | C/N0 error, 35 to 50 dB-Hz, lock unit alone with synthetic prompts | 1 dB | 0.59 dB worst window | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
 | Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round | `make test`, `top/dump_round` |
-| Back-end burst of 40 dumps (20 aided L1 dumps), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 730 cycles (16 per entry plus the pipeline latency) | `make test`, `be_smoke/smoke_burst_slow` |
+| Back-end burst of 40 dumps (20 aided L1 dumps), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 741 to 745 cycles (16 per entry plus the pipeline latency) | `make test`, `be_smoke/smoke_burst_slow` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 
 Synthesis (`make synth`, ASAP7, slow corner, before placement, ideal clocks)
