@@ -39,6 +39,14 @@ module hwk_be_top
   localparam int unsigned DiscResultW = 3 * DiscW;
   localparam int unsigned DiscFifoW = DiscResultW + ChannelW;
 
+  // the l1 if rate comes from another unit's register and is held here for a cycle, which is
+  // harmless for a value that the host changes only while the channels that use it are idle
+  carr_rate_t l1_if_rate_q;
+
+  always_ff @(posedge clk_i) begin
+    l1_if_rate_q <= l1_if_rate_i;
+  end
+
   // register block
   reg_req_t lock_req;
   reg_rsp_t lock_rsp;
@@ -67,6 +75,7 @@ module hwk_be_top
   acc_t dump_ram_rdata;
   block_t marker_fifo_block;
   logic queue_busy;
+  logic rob_marker;
 
   hwk_be_queue u_queue (
       .clk_i           (clk_i),
@@ -83,7 +92,7 @@ module hwk_be_top
       .entry_o         (entry_q),
       .entry_tag_o     (entry_tag),
       .entry_acc_o     (dump_ram_rdata),
-      .marker_pop_i    (marker_valid_o),
+      .marker_pop_i    (rob_marker),
       .marker_block_o  (marker_fifo_block),
       .busy_o          (queue_busy)
   );
@@ -134,29 +143,6 @@ module hwk_be_top
     end
   end
 
-  // channel settings and report fields
-  chan_cfg_t [NumChannels-1:0] cfg_q;
-  report_t   [NumChannels-1:0] report_q;
-
-  // reads of the per-channel flops; channel numbers past 39 read as zero
-  function automatic chan_cfg_t cfg_of(channel_t c);
-    chan_cfg_t value;
-    value = '0;
-    for (int unsigned k = 0; k < NumChannels; k++) begin
-      if (32'(c) == k) value = cfg_q[k];
-    end
-    return value;
-  endfunction
-
-  function automatic report_t report_of(channel_t c);
-    report_t value;
-    value = '0;
-    for (int unsigned k = 0; k < NumChannels; k++) begin
-      if (32'(c) == k) value = report_q[k];
-    end
-    return value;
-  endfunction
-
   // dispatch, one entry per slot
   logic [RobCountW-1:0] rob_count;
   logic rob_in_ready;
@@ -174,7 +160,6 @@ module hwk_be_top
   dump_ctx_t entry_ctx;
   rob_entry_t rob_in;
 
-  assign entry_cfg = cfg_of(entry_q.chan);
   assign entry_stale = !entry_cfg.active || (entry_cfg.gen != entry_q.gen);
   assign entry_dump = entry_valid_q && (entry_q.kind == EntryDump) && !entry_stale;
   assign entry_l2 = (32'(entry_q.chan) >= NumL1Channels);
@@ -221,13 +206,9 @@ module hwk_be_top
   );
 
   // dump contexts, with one pointer per step
-  dump_ctx_t dump_ctx_q[RobDepth];
-  logic [RobPtrW-1:0] write_ptr_q;
-  logic [RobPtrW-1:0] lock_ptr_q;
-  logic [RobPtrW-1:0] filter_ptr_q;
-  logic [RobPtrW-1:0] done_ptr_q;
   logic lock_send;
   logic filter_issue;
+  logic issue_pop;
   logic done_pop;
   lock_out_t lock_head;
   logic [DiscResultW-1:0] disc_head;
@@ -235,33 +216,27 @@ module hwk_be_top
   logic [RobCountW-1:0] lock_count;
   logic [RobCountW-1:0] result_count;
   channel_t disc_head_chan;
+  dump_ctx_t lock_ctx;
+  dump_ctx_t filter_ctx;
+  dump_ctx_t issue_ctx;
+  dump_ctx_t done_ctx;
 
-  always_ff @(posedge clk_i) begin
-    if (entry_dump) begin
-      dump_ctx_q[write_ptr_q] <= entry_ctx;
-    end
-    if (lock_send) begin
-      {dump_ctx_q[lock_ptr_q].phase_err, dump_ctx_q[lock_ptr_q].code_err,
-       dump_ctx_q[lock_ptr_q].freq_err} <= disc_head;
-    end
-    if (filter_issue) begin
-      dump_ctx_q[filter_ptr_q].lock <= lock_head;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_ptr_q  <= '0;
-      lock_ptr_q   <= '0;
-      filter_ptr_q <= '0;
-      done_ptr_q   <= '0;
-    end else begin
-      write_ptr_q  <= write_ptr_q + RobPtrW'(entry_dump);
-      lock_ptr_q   <= lock_ptr_q + RobPtrW'(lock_send);
-      filter_ptr_q <= filter_ptr_q + RobPtrW'(filter_issue);
-      done_ptr_q   <= done_ptr_q + RobPtrW'(done_pop);
-    end
-  end
+  hwk_be_ctx_buf u_ctx_buf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .entry_dump_i  (entry_dump),
+      .entry_ctx_i   (entry_ctx),
+      .lock_send_i   (lock_send),
+      .disc_i        (disc_head),
+      .filter_issue_i(filter_issue),
+      .lock_i        (lock_head),
+      .issue_pop_i   (issue_pop),
+      .done_pop_i    (done_pop),
+      .lock_ctx_o    (lock_ctx),
+      .filter_ctx_o  (filter_ctx),
+      .issue_ctx_o   (issue_ctx),
+      .done_ctx_o    (done_ctx)
+  );
 
   // discriminators
   logic disc_valid;
@@ -310,7 +285,6 @@ module hwk_be_top
   );
 
   // lock unit
-  dump_ctx_t lock_ctx;
   lock_in_t lock_in;
   logic lock_in_ready;
   logic lock_out_valid;
@@ -319,7 +293,6 @@ module hwk_be_top
   logic lock_fifo_valid;
   channel_t install_chan;
 
-  assign lock_ctx  = dump_ctx_q[lock_ptr_q];
   assign lock_send = disc_fifo_valid && lock_in_ready;
 
   always_comb begin
@@ -364,7 +337,6 @@ module hwk_be_top
   );
 
   // loop filters
-  dump_ctx_t filter_ctx;
   logic [CoefSetW-1:0] set_index;
   logic filter_valid;
   loop_result_t filter_result;
@@ -373,7 +345,6 @@ module hwk_be_top
   loop_result_t result_head;
   logic code_held;
 
-  assign filter_ctx = dump_ctx_q[filter_ptr_q];
   assign filter_issue = lock_fifo_valid;
   assign set_index = {filter_ctx.coef_set, lock_head.flags.state == LockPll};
   assign code_held = (filter_ctx.mode == ModeClSearch) || (filter_ctx.mode == ModeClVerify);
@@ -390,7 +361,7 @@ module hwk_be_top
       .accel_i    (filter_ctx.state.accel),
       .freq_i     (filter_ctx.state.freq),
       .code_i     (filter_ctx.state.code),
-      .if_rate_i  (filter_ctx.l2 ? l2_if_rate : l1_if_rate_i),
+      .if_rate_i  (filter_ctx.l2 ? l2_if_rate : l1_if_rate_q),
       .valid_o    (filter_valid),
       .accel_o    (filter_result.accel),
       .freq_o     (filter_result.freq),
@@ -410,7 +381,7 @@ module hwk_be_top
       .in_ready_o (result_fifo_ready),
       .in_data_i  (filter_result),
       .out_valid_o(result_fifo_valid),
-      .out_ready_i(done_pop),
+      .out_ready_i(issue_pop),
       .out_data_o (result_head),
       .count_o    (result_count)
   );
@@ -476,152 +447,61 @@ module hwk_be_top
   );
 
   // completion, strictly in queue order
-  typedef enum logic [2:0] {
-    DoneIdle,
-    DoneOwn,
-    DonePartner,
-    DoneDrain,
-    DoneFinish
-  } done_state_e;
-
-  done_state_e done_state_q;
-  dump_ctx_t done_ctx;
-  logic rob_dump;
   logic rob_token;
-  logic rob_marker;
   logic release_now;
+  logic done_idle;
   channel_t partner;
   chan_cfg_t partner_cfg;
-  logic partner_write;
-  logic split_ready_q;
-  carr_rate_t split_quot_q;
-  aid_rem_t split_rem_q;
-  logic [1:0] ops_out_q;
-  logic op_accept;
 
-  assign done_ctx = dump_ctx_q[done_ptr_q];
-  assign rob_dump = rob_valid && (rob_head.kind == EntryDump) && !rob_head.stale;
-  assign rob_token = rob_valid && (rob_head.kind == EntryEpoch) && (done_state_q == DoneIdle);
-  assign rob_marker = rob_valid && (rob_head.kind == EntryMarker) && (done_state_q == DoneIdle);
-  assign partner = done_ctx.l2 ? done_ctx.chan : channel_t'(32'(done_ctx.chan) + NumL1Channels);
-  assign partner_cfg = cfg_of(partner);
-  assign partner_write = !done_ctx.l2 && partner_cfg.active && partner_cfg.aid_on;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_state_q <= DoneIdle;
-      split_ready_q <= 1'b0;
-      ops_out_q <= '0;
-    end else begin
-      ops_out_q <= ops_out_q + 2'(op_accept) - 2'(op_done && (done_state_q != DoneIdle));
-      if (split_out_valid) begin
-        split_ready_q <= 1'b1;
-      end else if (done_split_valid) begin
-        split_ready_q <= 1'b0;
-      end
-      unique case (done_state_q)
-        DoneIdle: begin
-          if (rob_dump && result_fifo_valid) begin
-            done_state_q <= done_ctx.hold ? DoneFinish : DoneOwn;
-          end
-        end
-        DoneOwn: begin
-          if (op_accept) begin
-            done_state_q <= partner_write ? DonePartner : DoneDrain;
-          end
-        end
-        DonePartner: begin
-          if (op_accept) begin
-            done_state_q <= DoneDrain;
-          end
-        end
-        DoneDrain: begin
-          if ((ops_out_q == 2'd0) || ((ops_out_q == 2'd1) && op_done)) begin
-            done_state_q <= DoneFinish;
-          end
-        end
-        DoneFinish: begin
-          done_state_q <= DoneIdle;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (split_out_valid) begin
-      split_quot_q <= carr_rate_t'(split_quot);
-      split_rem_q  <= split_rem;
-    end
-  end
-
-  // the partner update reads its context while the own update merges, and the split of the
-  // new l1 doppler runs meanwhile
-  assign op_accept = done_op_valid && op_ready;
-  assign done_split_valid = (done_state_q == DoneOwn) && op_accept && !done_ctx.l2;
-  assign done_op_valid = ((done_state_q == DoneOwn) || ((done_state_q == DonePartner) && split_ready_q))
-      && !inst_op_valid;
-
-  always_comb begin
-    done_op = '0;
-    done_op.eff = done_ctx.tag.block[BlockTagW-1:0] + 1'b1;
-    done_op.l2 = done_ctx.l2;
-    if (done_state_q == DonePartner) begin
-      done_op.kind = OpAidTerms;
-      done_op.chan = partner;
-      done_op.gen = partner_cfg.gen;
-      done_op.aid_q = split_quot_q;
-      done_op.aid_r = split_rem_q;
-      done_op.l2 = 1'b1;
-    end else begin
-      done_op.kind = OpDump;
-      done_op.chan = done_ctx.chan;
-      done_op.gen = done_ctx.gen;
-      done_op.carr_rate = result_head.carr_rate;
-      done_op.code_part = result_head.code_part;
-      done_op.doppler = result_head.doppler;
-      done_op.step_valid = done_ctx.lock.align_valid;
-      done_op.period_adj = done_ctx.lock.period_adj;
-      done_op.int_len = done_ctx.lock.int_len;
-    end
-  end
-
-  // finish a dump with its state, report and release
-  assign done_pop = (done_state_q == DoneFinish);
-  assign done_state_we = done_pop;
-  assign done_state_addr = done_ctx.chan;
-
-  always_comb begin
-    done_state_wdata = done_ctx.state;
-    done_state_wdata.prev_valid = 1'b1;
-    done_state_wdata.prev = done_ctx.prompt;
-    if (!done_ctx.hold) begin
-      done_state_wdata.accel = result_head.accel;
-      done_state_wdata.freq  = result_head.freq;
-      done_state_wdata.code  = result_head.code;
-      done_state_wdata.rate  = result_head.carr_rate;
-    end
-  end
-
-  assign release_now = done_pop || (rob_valid && (rob_head.kind == EntryDump) && rob_head.stale
-      && (done_state_q == DoneIdle));
-  assign rob_pop = release_now || rob_token || rob_marker;
+  hwk_be_done u_done (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rob_valid_i      (rob_valid),
+      .rob_head_i       (rob_head),
+      .rob_pop_o        (rob_pop),
+      .token_o          (rob_token),
+      .marker_o         (rob_marker),
+      .release_o        (release_now),
+      .issue_ctx_i      (issue_ctx),
+      .result_valid_i   (result_fifo_valid),
+      .result_i         (result_head),
+      .issue_pop_o      (issue_pop),
+      .retire_ctx_i     (done_ctx),
+      .pop_o            (done_pop),
+      .partner_o        (partner),
+      .partner_cfg_i    (partner_cfg),
+      .inst_op_valid_i  (inst_op_valid),
+      .op_valid_o       (done_op_valid),
+      .op_ready_i       (op_ready),
+      .op_o             (done_op),
+      .op_done_i        (op_done),
+      .split_valid_o    (done_split_valid),
+      .split_out_valid_i(split_out_valid),
+      .split_quot_i     (split_quot),
+      .split_rem_i      (split_rem),
+      .state_we_o       (done_state_we),
+      .state_addr_o     (done_state_addr),
+      .state_wdata_o    (done_state_wdata),
+      .idle_o           (done_idle)
+  );
 
   // install
   logic install_done;
-  logic slip_rise;
   logic aid_on_valid;
   channel_t aid_on_chan;
   logic aid_on_value;
   logic idle;
+  chan_cfg_t [NumChannels-1:0] cfg;
 
   hwk_be_install u_install (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .install_take_i   (install_take),
       .install_i        (install_i),
-      .l1_if_rate_i     (l1_if_rate_i),
+      .l1_if_rate_i     (l1_if_rate_q),
       .l2_if_rate_i     (l2_if_rate),
-      .cfg_i            (cfg_q),
+      .cfg_i            (cfg),
       .busy_o           (install_busy),
       .done_o           (install_done),
       .state_en_o       (inst_state_en),
@@ -649,78 +529,54 @@ module hwk_be_top
   assign install_take = install_valid_i && install_ready_o;
   assign install_chan = install_i.chan;
 
-  // channel settings
-  logic install_aid_want;
+  // channel settings and report fields
 
-  assign install_aid_want = install_i.ctl.cur.aid_en && (install_i.ctl.mode != ModeOff)
-      && (32'(install_i.chan) >= NumL1Channels);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_q <= '0;
-    end else begin
-      if (install_take) begin
-        cfg_q[install_i.chan] <= '{
-            active: (install_i.ctl.mode != ModeOff),
-            gen: install_i.gen,
-            mode: install_i.ctl.mode,
-            hold: install_i.ctl.hold,
-            coef_set: install_i.ctl.coef_set,
-            int_len: install_i.ctl.cur.int_len,
-            aid_want: install_aid_want,
-            aid_on: 1'b0
-        };
-      end
-      if (aid_on_valid) begin
-        cfg_q[aid_on_chan].aid_on <= aid_on_value;
-      end
-      if (done_pop && !done_ctx.hold && done_ctx.lock.align_valid) begin
-        cfg_q[done_ctx.chan].int_len <= done_ctx.lock.int_len;
-      end
-    end
-  end
-
-  // report fields and the sticky slip
-  assign slip_rise = done_pop && done_ctx.lock.flags.slip && !report_of(done_ctx.chan).flags.slip;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      report_q <= '0;
-    end else begin
-      if (install_take) begin
-        report_q[install_i.chan] <= '0;
-      end
-      if (rob_token) begin
-        report_q[rob_head.chan].flags.slip <= 1'b0;
-      end
-      if (done_pop) begin
-        report_q[done_ctx.chan].prompt <= done_ctx.prompt;
-        report_q[done_ctx.chan].flags <= done_ctx.lock.flags;
-        report_q[done_ctx.chan].flags.slip <= done_ctx.lock.flags.slip || report_of(
-            done_ctx.chan
-        ).flags.slip;
-        report_q[done_ctx.chan].cn0 <= done_ctx.lock.cn0;
-      end
-    end
-  end
+  hwk_be_chan u_chan (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .install_take_i (install_take),
+      .install_i      (install_i),
+      .aid_on_valid_i (aid_on_valid),
+      .aid_on_chan_i  (aid_on_chan),
+      .aid_on_i       (aid_on_value),
+      .done_pop_i     (done_pop),
+      .done_ctx_i     (done_ctx),
+      .token_i        (rob_token),
+      .token_entry_i  (rob_head),
+      .dispatch_i     (dispatch),
+      .dispatch_chan_i(dispatch_chan),
+      .entry_cfg_o    (entry_cfg),
+      .partner_chan_i (partner),
+      .partner_cfg_o  (partner_cfg),
+      .fields_valid_o (fields_valid_o),
+      .fields_o       (fields_o),
+      .irq_slip_o     (irq_slip_o),
+      .cfg_o          (cfg)
+  );
 
   // outputs
-  always_comb begin
-    fields_o = '0;
-    fields_o.chan = rob_head.chan;
-    fields_o.gen = rob_head.gen;
-    fields_o.prompt = report_of(rob_head.chan).prompt;
-    fields_o.lock = report_of(rob_head.chan).flags;
-    fields_o.cn0 = report_of(rob_head.chan).cn0;
+  // markers leave through flops to stay behind the fields of earlier tokens, which are
+  // registered in hwk_be_chan
+  logic   marker_valid_q;
+  block_t marker_block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_valid_q <= 1'b0;
+    end else begin
+      marker_valid_q <= rob_marker;
+    end
   end
 
-  assign fields_valid_o = rob_token && !rob_head.stale;
-  assign marker_valid_o = rob_marker;
-  assign marker_block_o = marker_fifo_block;
+  always_ff @(posedge clk_i) begin
+    marker_block_q <= marker_fifo_block;
+  end
+
+  assign marker_valid_o = marker_valid_q;
+  assign marker_block_o = marker_block_q;
   assign release_valid_o = release_now;
   assign release_chan_o = rob_head.chan;
   assign be_idle_o = idle;
-  assign irq_slip_o = slip_rise;
 
   `HWK_ASSERT(results_bounded_a,
               32'(disc_count) + 32'(lock_count) + 32'(result_count) <= 32'(rob_count), clk_i,
@@ -732,12 +588,9 @@ module hwk_be_top
   `HWK_ASSERT(result_space_a, filter_valid |-> result_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(disc_order_a, lock_send |-> (disc_head_chan == lock_ctx.chan), clk_i, rst_ni)
   `HWK_ASSERT(lock_order_a, filter_issue |-> (lock_head.chan == filter_ctx.chan), clk_i, rst_ni)
-  `HWK_ASSERT(release_order_a, done_pop |-> (rob_head.chan == done_ctx.chan) && rob_dump, clk_i,
-              rst_ni)
+  `HWK_ASSERT(release_order_a, done_pop |-> (rob_head.chan == done_ctx.chan), clk_i, rst_ni)
   `HWK_ASSERT(install_when_idle_a, install_take |-> !be_valid_i, clk_i, rst_ni)
   `HWK_ASSERT(no_entry_while_install_a, install_busy |-> !rob_valid, clk_i, rst_ni)
-  `HWK_ASSERT(ops_exclusive_a, !(inst_op_valid && done_op_valid), clk_i, rst_ni)
-  `HWK_ASSERT(ops_bounded_a, ops_out_q != 2'd3, clk_i, rst_ni)
-  `HWK_ASSERT(install_done_idle_a, install_done |-> (done_state_q == DoneIdle), clk_i, rst_ni)
+  `HWK_ASSERT(install_done_idle_a, install_done |-> done_idle, clk_i, rst_ni)
 
 endmodule
