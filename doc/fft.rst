@@ -128,7 +128,8 @@ distance h = 2048 / 2^s. For every p with bit log2(h) clear, it forms
 
 on the real and imaginary parts separately, where k_s is bit s-1 of the
 frame's schedule (``sched_fwd_i`` for a forward frame, ``sched_inv_i`` for an
-inverse frame). The twiddle of the stage is then applied to a[p+h] only.
+inverse frame). The stage's twiddles, given below, then multiply the
+elements named there, which can be on either side of a pair.
 
 Stages come in pairs. For pair j = 0 to 4, stages 2j+1 and 2j+2 work on
 blocks of L = 2048 / 4^j elements. Within a block, an element's offset is
