@@ -1,9 +1,265 @@
 Acquisition path
 ================
 
-The acquisition path is not yet in the RTL. This document holds the rules
-that are already settled, so that the register interface and the tests can be
-written against them.
+The acquisition controller ``hwk_acq_top`` searches a 20 ms snapshot held by
+the snapshot decimator for a set of PRNs over a grid of Doppler bins. It
+correlates every millisecond of the snapshot against the code in the
+frequency domain with the FFT engine, adds the squared correlations of
+successive milliseconds on one scale, and reports for each PRN the strongest
+code phase and Doppler bin in a 64-byte record. This document defines the
+search bit for bit, so that a reference model reproduces every record field.
+
+Every quantity below is an integer. sat16(v) clips v to -32768 to 32767,
+sat32u(v) clips v to 0 to 2^32 - 1, and rnd(v, k) is floor((v + 2^(k-1)) /
+2^k) for k >= 1 and v for k = 0. FFT frames, block exponents and the
+engine's arithmetic are those of the FFT engine document.
+
+Search request
+--------------
+
+A search is described by the request registers (see Registers below):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - band, code
+     - the snapshot band and the code searched (C/A on L1)
+   * - PRN mask
+     - bit p-1 set searches PRN p, for p = 1 to 32
+   * - R_c, R_s
+     - Doppler centre and step as signed 32-bit carrier rates in cycles per
+       sample times 2^32 at 2.048 Msps (2097.152 per Hz)
+   * - N_b
+     - number of Doppler bins, 1 to 63
+   * - N_m
+     - noncoherent length in milliseconds, 1 to 20
+   * - S_f, S_i
+     - FFT stage-shift schedules for forward and inverse frames
+   * - k_p
+     - product rounding shift, 0 to 31
+
+PRNs are searched in ascending order. Bin b, for b = 0 to N_b - 1, has the
+carrier rate
+
+    R_b = (R_c + (b - floor(N_b / 2))·R_s) mod 2^32
+
+taken as a signed 32-bit value.
+
+Code spectrum
+-------------
+
+For PRN p the code frame is the C/A code of PRN p sampled at 2.048 Msps. Its
+sample m, for m = 0 to 2047, takes chip j = floor(m·1023 / 2048) of the code,
+where chip 0 is the first chip after the G1 and G2 registers are loaded with
+all ones. A chip value of 0 gives the sample 8192 + 0j and a chip value of 1
+gives -8192 + 0j.
+
+The code frame goes through a forward frame with schedule S_f. Its output
+X_c[k] and block exponent E_c are kept. The stored spectrum is the conjugate
+
+    C[k] = Re X_c[k] - j·sat16(-Im X_c[k])
+
+so that only the value -32768 changes (to 32767) and nothing else is
+rounded.
+
+Wipe-off
+--------
+
+Millisecond n of the snapshot, n = 0 to N_m - 1, is snapshot samples 2048n
+to 2048n + 2047 of the searched band. A snapshot sample with 4-bit codes
+(c_i, c_q) stands for the levels x_i = 2c_i + 1 and x_q = 2c_q + 1.
+
+For bin b, the carrier phase at snapshot sample s is
+
+    phi_b(s) = (R_b·s) mod 2^32
+
+with s counted from the first sample of the snapshot, so the phase is
+continuous across the milliseconds of one bin. The table index is t =
+floor(phi_b(s) / 2^24), and (c, d) are the cosine and sine entries of the
+256-entry carrier table of the correlator, c = round(127·cos(2πt/256)) and
+d = round(127·sin(2πt/256)). The forward frame of bin b and millisecond n
+has the sample
+
+    y[m] = (x_i·c + x_q·d) + j·(x_q·c - x_i·d)
+
+for s = 2048n + m, which is the snapshot sample times c - jd. No value
+exceeds 3810 in magnitude. The frame goes through a forward frame with
+schedule S_f and gives F[k] with block exponent E_f.
+
+Conjugate multiply
+------------------
+
+As F[k] leaves the engine it is multiplied by C[k]:
+
+    P_r = Re F[k]·Re C[k] - Im F[k]·Im C[k]
+    P_i = Re F[k]·Im C[k] + Im F[k]·Re C[k]
+
+formed exactly, and the inverse frame is fed with
+
+    Z[k] = sat16(rnd(P_r, k_p)) + j·sat16(rnd(P_i, k_p))
+
+The product's exponent is E_p = E_f + E_c. The constant k_p is not added,
+because it is the same for every frame of a search. A value changed by
+sat16 sets the product saturation flag of the PRN.
+
+The inverse frame goes through the engine with schedule S_i and gives z[l]
+with block exponent E_i. Output index l is the code delay in samples: a
+snapshot that holds the code frame delayed by l samples gives its peak at
+lag l.
+
+Squared magnitude and alignment
+-------------------------------
+
+Each lag gives the unsigned 32-bit power
+
+    q[l] = (Re z[l])^2 + (Im z[l])^2
+
+which is at most 2^31 and never clips. The frame's total exponent is
+
+    T = E_f + E_c + E_i
+
+and the reference T_ref is the total exponent of the first inverse frame of
+the PRN (bin 0, millisecond 0). The alignment shift is
+
+    d = 2·(T - T_ref) - H,   H = 6
+
+and the aligned power is
+
+    a[l] = sat32u(q[l]·2^d)       for d >= 0
+    a[l] = floor(q[l] / 2^(-d))   for d < 0
+
+so that a[l] is zero for d <= -32. The headroom H keeps the sum of 20
+milliseconds of equal exponent below full scale. A value changed by sat32u
+sets the accumulation saturation flag of the PRN.
+
+Accumulation
+------------
+
+The sums of bin b are
+
+    A_0[l] = a_0[l]
+    A_n[l] = sat32u(A_(n-1)[l] + a_n[l])    for n = 1 to N_m - 1
+
+where a_n is the aligned power of millisecond n. The sum of the bin is S_b[l]
+= A_(N_m - 1)[l]. A value changed by sat32u sets the accumulation
+saturation flag of the PRN.
+
+Peak, second peak and noise floor
+---------------------------------
+
+For bin b:
+
+- the peak P_b is the largest S_b[l], and its lag L_b is the smallest l at
+  which S_b[l] = P_b,
+- the second peak Q_b is the largest S_b[l] over the lags l whose circular
+  distance min(|l - L_b|, 2048 - |l - L_b|) from L_b is more than 2 (one chip
+  either side),
+- the noise floor N_b is floor((S_b[0] + ... + S_b[2047]) / 2048).
+
+The PRN's result is the bin with the largest P_b, the lowest such bin on a
+tie. The record carries that bin's P_b, Q_b, N_b, L_b, b and R_b.
+
+Record
+------
+
+Every searched PRN gives one 64-byte record to the acquisition ring, in PRN
+order. A record is eight 64-bit words, word 0 at the lowest address, each
+little endian. Unlisted bits are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:0
+     - search number (``ACQ_COUNT`` after this search ends)
+   * - 0
+     - 37:32
+     - PRN
+   * - 0
+     - 40
+     - band (0 L1, 1 L2)
+   * - 0
+     - 41
+     - code (0 C/A, 1 CM)
+   * - 0
+     - 51:48
+     - status (0 searched)
+   * - 0
+     - 56
+     - accumulation saturated
+   * - 0
+     - 57
+     - product saturated
+   * - 0
+     - 58
+     - an FFT frame of the PRN saturated (the engine's flag)
+   * - 1
+     - 63:0
+     - snapshot start sample index
+   * - 2
+     - 31:0
+     - peak P_b
+   * - 2
+     - 63:32
+     - second peak Q_b
+   * - 3
+     - 31:0
+     - noise floor N_b
+   * - 3
+     - 42:32
+     - lag L_b in samples
+   * - 3
+     - 53:48
+     - bin b
+   * - 4
+     - 31:0
+     - carrier rate R_b of the bin
+   * - 4
+     - 38:32
+     - reference exponent T_ref, signed
+   * - 4
+     - 44:40
+     - product shift k_p
+   * - 5
+     - 5:0
+     - N_b, the number of bins
+   * - 5
+     - 12:8
+     - N_m, the noncoherent length
+
+The newest record is also readable in the result view (``ACQ_RESULT``), and
+``IrqAcqDone`` (cause 9) is raised once after the last record of a search.
+
+Search schedule
+---------------
+
+A search of one PRN feeds the engine with one code frame and then 2·N_b·N_m
+signal frames, without gaps. The items (b, n) are taken in the order bin 0
+millisecond 0, bin 0 millisecond 1, and so on. A frame slot is 512 cycles,
+and a frame fed in slot t leaves in slot t + 4. Slot t carries the inverse
+frame of the item whose forward frame was fed in slot t - 4, and otherwise
+the forward frame of the next item, so the input carries four forward frames
+and then four inverse frames. The code frame goes in the slot before the
+first forward frame, and its spectrum is stored as it leaves, one slot
+before the first product is needed. The next PRN starts in the slot after
+the last inverse frame of the PRN before it.
+
+One PRN takes 2·N_b·N_m + 1 slots, and a search of 32 PRNs, 21 bins and
+10 ms takes 32 x 421 x 512 = 6,897,664 cycles plus the code generation of
+the first PRN (1023 cycles) and the tail of the last (four slots and the
+final peak search).
+
+The accumulation buffers are two single-port RAMs used in ping-pong. Every
+inverse frame writes its sums into one buffer and reads the previous frame's
+sums from the other. The sums of the last millisecond of a bin are written as
+well, and the next inverse frame, which starts a new bin and reads no sums,
+reads them back for the second peak. After the last bin of a PRN this read is
+made without an inverse frame.
 
 Snapshot ownership
 ------------------
@@ -17,7 +273,9 @@ that needs the L1 window after an L1 search) will follow.
 
 A capture is refused with SLVERR while a snapshot is held. A release is
 refused with SLVERR while a search is running or queued. A release with no
-snapshot held is accepted and does nothing.
+snapshot held is accepted and does nothing. The controller reports a search
+as running on its band from the accepted start until its last record has
+been handed to the DMA writer.
 
 Block exponents in noncoherent accumulation
 -------------------------------------------
@@ -31,3 +289,117 @@ inverse frame's own exponent. Squared outputs are aligned by twice the
 difference of that sum from the reference before they are added. Two
 milliseconds of equal signal power therefore add with equal weight, whatever
 the peaks of their frames were.
+
+Registers
+---------
+
+The acquisition range is 0x1000 to 0x1FFF. Offsets 0x1000 to 0x10FF belong
+to the snapshot decimator and are passed to it unchanged. The controller's
+own registers are listed below. Every other address in the range answers
+SLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x1100
+     - ``ACQ_START``
+     - WO
+     - 
+     - write 1 to start a search with the request registers
+   * - 0x1104
+     - ``ACQ_MODE``
+     - RW
+     - 0
+     - [0] band, [1] code
+   * - 0x1108
+     - ``ACQ_PRNS``
+     - RW
+     - 0
+     - PRN mask, bit p-1 for PRN p
+   * - 0x110C
+     - ``ACQ_CENTRE``
+     - RW
+     - 0
+     - Doppler centre R_c, signed
+   * - 0x1110
+     - ``ACQ_STEP``
+     - RW
+     - 1048576
+     - Doppler step R_s, signed (1048576 is 500 Hz)
+   * - 0x1114
+     - ``ACQ_BINS``
+     - RW
+     - 21
+     - N_b, 1 to 63
+   * - 0x1118
+     - ``ACQ_LENGTH``
+     - RW
+     - 10
+     - N_m, 1 to 20
+   * - 0x111C
+     - ``ACQ_SCHED``
+     - RW
+     - 0x07FF07FF
+     - [10:0] forward schedule S_f, [26:16] inverse schedule S_i
+   * - 0x1120
+     - ``ACQ_SHIFT``
+     - RW
+     - 0
+     - [4:0] product shift k_p
+   * - 0x1124
+     - ``ACQ_STATUS``
+     - RO
+     - 0
+     - [0] busy, [13:8] PRN being searched
+   * - 0x1128
+     - ``ACQ_COUNT``
+     - RO
+     - 0
+     - searches finished since reset
+   * - 0x112C
+     - ``ACQ_CYCLES``
+     - RO
+     - 0
+     - core cycles of the last finished search, from the accepted start to
+       the last record
+   * - 0x1140 to 0x117C
+     - ``ACQ_RESULT``
+     - RO
+     - 0
+     - the newest record, word k at 0x1140 + 4k as in the record view of
+       the measurement records
+
+Error outcomes
+--------------
+
+The request registers cannot be written while a search runs, and such a
+write is refused with SLVERR. Writes of read-only registers and of values
+outside a field's range (a bin count of 0 or over 63, a length of 0 or over
+20, set bits outside the listed fields) are refused with SLVERR and change
+nothing.
+
+A write of 1 to ``ACQ_START`` is refused with SLVERR, and no search starts,
+when any of the following holds:
+
+- a search is running,
+- the snapshot of the requested band is not valid (not captured, still
+  capturing, or marked invalid by the decimator),
+- the PRN mask is zero,
+- the code is CM or the band is L2, because the CM search is not built.
+
+A write of 0 to ``ACQ_START`` does nothing. A start and a snapshot release in
+the same cycle cannot meet, because the register port serves one access at a
+time. Once a start is accepted the search runs to its end and cannot be
+cancelled except by a core reset.
+
+Accumulation and product saturation do not stop a search. They are flagged
+in the record of the PRN. A record that meets a full or disabled acquisition
+ring is dropped and counted by the DMA writer, and it stays readable in
+``ACQ_RESULT`` until the next record replaces it. A core reset during a search
+abandons it with no record and no interrupt, and returns every register to
+its reset value.
