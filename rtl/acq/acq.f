@@ -1,0 +1,9 @@
+${HWK_ROOT}/rtl/acq/hwk_acq_pkg.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_mul.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_ctrl.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_wipe.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_prod.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_power.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_peak.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_regs.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_top.sv

@@ -1,0 +1,419 @@
+`include "hwk_assert.svh"
+
+module hwk_acq_ctrl
+  import hwk_pkg::*;
+  import hwk_code_pkg::*;
+  import hwk_acq_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       start_i,
+    input  acq_request_t               req_i,
+    output logic                       busy_o,
+    output prn_t                       prn_o,
+    output carr_rate_t                 first_rate_o,
+    output logic                       done_o,
+    output logic                       snap_rd_valid_o,
+    output snap_rd_req_t               snap_rd_req_o,
+    output logic                       issue_valid_o,
+    output fft_meta_t                  issue_meta_o,
+    output logic                       issue_code_o,
+    output logic         [FftLanes-1:0] issue_chips_o,
+    output phase_frac_t  [FftLanes-1:0] issue_phase_o,
+    input  logic                       inv_done_i,
+    input  logic                       rec_valid_i
+);
+
+  localparam int unsigned CodeFracW = 11;
+  localparam int unsigned GenCountW = 10;
+  localparam int unsigned CodeStep = FftLanes * CaLength - FftPoints;
+
+  typedef enum logic [2:0] {
+    MainIdle,
+    MainInit,
+    MainNextPrn,
+    MainCode,
+    MainFeed,
+    MainWait,
+    MainFinish
+  } main_state_e;
+
+  typedef enum logic [2:0] {
+    GenIdle,
+    GenFind,
+    GenLoad,
+    GenRun,
+    GenReady,
+    GenNone
+  } gen_state_e;
+
+  main_state_e main_q, main_d;
+  gen_state_e gen_q, gen_d;
+
+  // generator side
+  prn_t                    find_prn_q;
+  prn_t                    gen_prn_q;
+  logic [GenCountW-1:0]    gen_count_q;
+  logic [CaLength-1:0]     code_q;
+  logic [CodeFracW-1:0]    code_frac_q;
+  logic                    gen_start;
+  logic                    gen_load;
+  logic                    gen_step;
+  logic                    gen_chip;
+  gold_state_t             gen_g1;
+  gold_state_t             gen_g2;
+
+  // sequencing
+  prn_t                    prn_q;
+  bin_t                    bin_q;
+  ms_t                     ms_q;
+  word_index_t             word_q;
+  logic [2:0]              group_fed_q;
+  logic [2:0]              group_done_q;
+  logic [PrnW:0]           prns_started_q;
+  logic [PrnW:0]           records_q;
+  logic [BinW-1:0]         init_count_q;
+  carr_rate_t              first_rate_q;
+  carr_rate_t              rate_q;
+  carr_rate_t              rate3_q;
+  carr_rate_t              next_rate_q;
+  carr_rate_t              next_rate3_q;
+  phase_frac_t [FftLanes-1:0] phase_q;
+  logic                    word_last;
+  logic                    item_last_ms;
+  logic                    item_last_bin;
+  logic                    group_full;
+  logic                    items_done_q;
+
+  assign word_last = (word_q == word_index_t'(FftWords - 1));
+  assign item_last_ms = (ms_q == req_i.ms - 1'b1);
+  assign item_last_bin = (bin_q == req_i.bin_count - 1'b1);
+  assign group_full = (group_fed_q == 3'(GroupFrames - 1));
+
+  // main sequence
+  always_comb begin
+    main_d = main_q;
+    gen_start = 1'b0;
+    unique case (main_q)
+      MainIdle: begin
+        if (start_i) begin
+          main_d = MainInit;
+        end
+      end
+      MainInit: begin
+        if (init_count_q == '0) begin
+          main_d = MainNextPrn;
+          gen_start = 1'b1;
+        end
+      end
+      MainNextPrn: begin
+        if (gen_q == GenReady) begin
+          main_d = MainCode;
+        end else if (gen_q == GenNone) begin
+          main_d = MainFinish;
+        end
+      end
+      MainCode: begin
+        if (word_last) begin
+          main_d = MainFeed;
+          gen_start = 1'b1;
+        end
+      end
+      MainFeed: begin
+        if (word_last && (group_full || (item_last_ms && item_last_bin))) begin
+          main_d = MainWait;
+        end
+      end
+      MainWait: begin
+        if (group_done_q == group_fed_q) begin
+          main_d = items_done_q ? MainNextPrn : MainFeed;
+        end
+      end
+      MainFinish: begin
+        if (records_q == prns_started_q) begin
+          main_d = MainIdle;
+        end
+      end
+      default: main_d = MainIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_q <= MainIdle;
+    end else begin
+      main_q <= main_d;
+    end
+  end
+
+  assign busy_o = (main_q != MainIdle);
+  assign done_o = (main_q == MainFinish) && (main_d == MainIdle);
+  assign prn_o = prn_q;
+  assign first_rate_o = first_rate_q;
+
+  // prn search and code generation
+  always_comb begin
+    gen_d = gen_q;
+    gen_load = 1'b0;
+    gen_step = 1'b0;
+    unique case (gen_q)
+      GenIdle, GenReady, GenNone: begin
+        if (gen_start) begin
+          gen_d = GenFind;
+        end
+      end
+      GenFind: begin
+        if (find_prn_q == prn_t'(NumPrns)) begin
+          gen_d = GenNone;
+        end else if (req_i.prns[find_prn_q]) begin
+          gen_d = GenLoad;
+        end
+      end
+      GenLoad: begin
+        gen_load = 1'b1;
+        gen_d = GenRun;
+      end
+      GenRun: begin
+        gen_step = 1'b1;
+        if (gen_count_q == GenCountW'(CaLength - 1)) begin
+          gen_d = GenReady;
+        end
+      end
+      default: gen_d = GenIdle;
+    endcase
+  end
+
+  hwk_code_ca_gen u_ca_gen (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .load_i    (gen_load),
+      .load_prn_i(gen_prn_q),
+      .load_g1_i ('1),
+      .load_g2_i ('1),
+      .step_i    (gen_step),
+      .chip_o    (gen_chip),
+      .g1_o      (gen_g1),
+      .g2_o      (gen_g2)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q <= GenIdle;
+      find_prn_q <= '0;
+      gen_prn_q <= prn_t'(1);
+      gen_count_q <= '0;
+    end else begin
+      gen_q <= gen_d;
+      if (main_q == MainIdle) begin
+        find_prn_q <= '0;
+      end else if (gen_q == GenFind && gen_d == GenFind) begin
+        find_prn_q <= find_prn_q + 1'b1;
+      end else if (gen_q == GenLoad) begin
+        find_prn_q <= find_prn_q + 1'b1;
+      end
+      if (gen_q == GenFind) begin
+        gen_prn_q <= find_prn_q + 1'b1;
+      end
+      if (gen_load) begin
+        gen_count_q <= '0;
+      end else if (gen_step) begin
+        gen_count_q <= gen_count_q + 1'b1;
+      end
+    end
+  end
+
+  // code register, rotated by one or two chips per word while the code frame is fed
+  logic [CodeFracW:0] code_sum;
+  logic [1:0] code_advance;
+
+  assign code_sum = {1'b0, code_frac_q} + (CodeFracW + 1)'(CodeStep);
+  assign code_advance = code_sum[CodeFracW] ? 2'd2 : 2'd1;
+
+  always_ff @(posedge clk_i) begin
+    if (gen_step) begin
+      code_q <= {gen_chip, code_q[CaLength-1:1]};
+    end else if (main_q == MainCode) begin
+      code_q <= (code_advance == 2'd2) ? {code_q[1:0], code_q[CaLength-1:2]} :
+          {code_q[0], code_q[CaLength-1:1]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_frac_q <= '0;
+    end else if (main_q != MainCode) begin
+      code_frac_q <= '0;
+    end else begin
+      code_frac_q <= code_sum[CodeFracW-1:0];
+    end
+  end
+
+  // chips of the four lanes
+  logic [FftLanes-1:0] lane_chips;
+
+  always_comb begin
+    for (int unsigned l = 0; l < FftLanes; l++) begin
+      logic [CodeFracW+1:0] offset;
+      offset = (CodeFracW + 2)'(code_frac_q) + (CodeFracW + 2)'(l * CaLength);
+      lane_chips[l] = code_q[offset[CodeFracW+1:CodeFracW]];
+    end
+  end
+
+  // items, groups and the carrier nco
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prn_q <= '0;
+      bin_q <= '0;
+      ms_q <= '0;
+      word_q <= '0;
+      group_fed_q <= '0;
+      group_done_q <= '0;
+      prns_started_q <= '0;
+      records_q <= '0;
+      init_count_q <= '0;
+      first_rate_q <= '0;
+      rate_q <= '0;
+      rate3_q <= '0;
+      next_rate_q <= '0;
+      next_rate3_q <= '0;
+      phase_q <= '0;
+      items_done_q <= 1'b0;
+    end else begin
+      unique case (main_q)
+        MainIdle: begin
+          prns_started_q <= '0;
+          records_q <= '0;
+          init_count_q <= req_i.bin_count >> 1;
+          first_rate_q <= req_i.centre;
+        end
+        MainInit: begin
+          if (init_count_q != '0) begin
+            init_count_q <= init_count_q - 1'b1;
+            first_rate_q <= first_rate_q - req_i.step;
+          end
+        end
+        MainNextPrn: begin
+          bin_q <= '0;
+          ms_q <= '0;
+          group_fed_q <= '0;
+          group_done_q <= '0;
+          rate_q <= first_rate_q;
+          items_done_q <= 1'b0;
+          if (gen_q == GenReady) begin
+            prn_q <= gen_prn_q;
+            prns_started_q <= prns_started_q + 1'b1;
+          end
+        end
+        MainCode: begin
+          rate3_q <= rate_q + (rate_q <<< 1);
+          if (word_last) begin
+            phase_q[0] <= '0;
+            phase_q[1] <= rate_q;
+            phase_q[2] <= rate_q <<< 1;
+            phase_q[3] <= rate3_q;
+          end
+        end
+        MainFeed: begin
+          next_rate_q <= rate_q + req_i.step;
+          next_rate3_q <= next_rate_q + (next_rate_q <<< 1);
+          for (int unsigned l = 0; l < FftLanes; l++) begin
+            phase_q[l] <= phase_q[l] + (rate_q <<< 2);
+          end
+          if (word_last) begin
+            group_fed_q <= group_fed_q + 1'b1;
+            items_done_q <= item_last_ms && item_last_bin;
+            if (item_last_ms) begin
+              ms_q <= '0;
+              bin_q <= item_last_bin ? '0 : bin_q + 1'b1;
+              rate_q <= next_rate_q;
+              phase_q[0] <= '0;
+              phase_q[1] <= next_rate_q;
+              phase_q[2] <= next_rate_q <<< 1;
+              phase_q[3] <= next_rate3_q;
+            end else begin
+              ms_q <= ms_q + 1'b1;
+            end
+          end
+        end
+        MainWait: begin
+          if (main_d != MainWait) begin
+            group_fed_q <= '0;
+            group_done_q <= '0;
+          end
+        end
+        default: ;
+      endcase
+
+      if (main_q == MainCode || main_q == MainFeed) begin
+        word_q <= word_q + 1'b1;
+      end else begin
+        word_q <= '0;
+      end
+
+      if (inv_done_i && main_q != MainNextPrn) begin
+        group_done_q <= group_done_q + 1'b1;
+      end
+
+      if (rec_valid_i) begin
+        records_q <= records_q + 1'b1;
+      end
+    end
+  end
+
+  // issue: snapshot read and the side band that meets its data
+  typedef struct packed {
+    logic                       valid;
+    fft_meta_t                  meta;
+    logic                       code;
+    logic        [FftLanes-1:0] chips;
+    phase_frac_t [FftLanes-1:0] phase;
+  } issue_t;
+
+  issue_t issue;
+  issue_t [SnapReadLatency-1:0] issue_q;
+  acq_tag_t issue_tag;
+
+  always_comb begin
+    issue_tag = '0;
+    if (main_q == MainCode) begin
+      issue_tag.code = 1'b1;
+      issue_tag.bin = prn_q;
+    end else begin
+      issue_tag.first_ms = (ms_q == '0);
+      issue_tag.last_ms = item_last_ms;
+      issue_tag.bin = bin_q;
+    end
+    issue.valid = (main_q == MainCode) || (main_q == MainFeed);
+    issue.meta = '{inverse: 1'b0, tag: issue_tag};
+    issue.code = (main_q == MainCode);
+    issue.chips = lane_chips;
+    issue.phase = phase_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= '0;
+    end else begin
+      issue_q[0] <= issue;
+      for (int unsigned k = 1; k < SnapReadLatency; k++) begin
+        issue_q[k] <= issue_q[k-1];
+      end
+    end
+  end
+
+  assign snap_rd_valid_o = (main_q == MainFeed);
+  assign snap_rd_req_o = '{band: req_i.band, addr: {ms_q, word_q}};
+
+  assign issue_valid_o = issue_q[SnapReadLatency-1].valid;
+  assign issue_meta_o = issue_q[SnapReadLatency-1].meta;
+  assign issue_code_o = issue_q[SnapReadLatency-1].code;
+  assign issue_chips_o = issue_q[SnapReadLatency-1].chips;
+  assign issue_phase_o = issue_q[SnapReadLatency-1].phase;
+
+  `HWK_ASSERT(group_done_bounded_a, main_q == MainWait |-> group_done_q <= group_fed_q, clk_i,
+              rst_ni)
+  `HWK_ASSERT(code_ready_before_feed_a, main_q == MainCode |-> gen_q != GenRun, clk_i, rst_ni)
+  `HWK_ASSERT(records_bounded_a, records_q <= prns_started_q, clk_i, rst_ni)
+  `HWK_ASSERT_KNOWN(state_known_a, {main_q, gen_q}, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,96 @@
+package hwk_acq_pkg;
+
+  import hwk_pkg::*;
+
+  // search limits
+  localparam int unsigned MaxBins = 63;
+  localparam int unsigned MaxMs = SnapMs;
+  localparam int unsigned NumPrns = 32;
+  localparam int unsigned BinW = 6;
+  localparam int unsigned MsW = 5;
+  localparam int unsigned PrnW = 6;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned GroupFrames = FftLatencyFrames;
+
+  typedef logic [BinW-1:0] bin_t;
+  typedef logic [MsW-1:0] ms_t;
+  typedef logic [PrnW-1:0] prn_t;
+  typedef logic [ShiftW-1:0] shift_t;
+  typedef logic [FftWordW-1:0] word_index_t;
+  typedef logic [FftWordW+1:0] lag_t;
+
+  // reset schedules and scales
+  localparam fft_sched_t SchedFwdReset = 11'h7FF;
+  localparam fft_sched_t SchedInvReset = 11'h7FF;
+  localparam shift_t ProdShiftReset = 5'd0;
+  localparam int unsigned BinsReset = 21;
+  localparam int unsigned MsReset = 10;
+  localparam carr_rate_t StepReset = 32'sd1048576;
+
+  // aligned powers sit this many bits below the reference frame's squares
+  localparam int unsigned AlignHeadroom = 6;
+
+  // the exponent sum of three frames needs seven bits
+  localparam int unsigned ExpSumW = 7;
+  typedef logic signed [ExpSumW-1:0] exp_sum_t;
+
+  // code and signal frames carry their item in the fft tag
+  typedef struct packed {
+    logic     code;
+    logic     first_ms;
+    logic     last_ms;
+    bin_t     bin;
+    exp_sum_t exp_sum;
+  } acq_tag_t;
+
+  // search request
+  typedef struct packed {
+    band_e                band;
+    logic                 code_cm;
+    logic [NumPrns-1:0]   prns;
+    carr_rate_t           centre;
+    carr_rate_t           step;
+    bin_t                 bin_count;
+    ms_t                  ms;
+    fft_sched_t           sched_fwd;
+    fft_sched_t           sched_inv;
+    shift_t               prod_shift;
+  } acq_request_t;
+
+  // one bin's peak search
+  typedef struct packed {
+    logic [31:0] peak;
+    logic [31:0] second;
+    logic [31:0] noise;
+    lag_t        lag;
+    bin_t        bin;
+  } bin_result_t;
+
+  // per-prn result flags
+  typedef struct packed {
+    logic acc_sat;
+    logic prod_sat;
+    logic fft_sat;
+  } acq_flags_t;
+
+  // register offsets
+  localparam logic [RegAddrW-1:0] SnapRegEnd = 16'h10FF;
+  localparam logic [RegAddrW-1:0] AcqStartAddr = 16'h1100;
+  localparam logic [RegAddrW-1:0] AcqModeAddr = 16'h1104;
+  localparam logic [RegAddrW-1:0] AcqPrnsAddr = 16'h1108;
+  localparam logic [RegAddrW-1:0] AcqCentreAddr = 16'h110C;
+  localparam logic [RegAddrW-1:0] AcqStepAddr = 16'h1110;
+  localparam logic [RegAddrW-1:0] AcqBinsAddr = 16'h1114;
+  localparam logic [RegAddrW-1:0] AcqLengthAddr = 16'h1118;
+  localparam logic [RegAddrW-1:0] AcqSchedAddr = 16'h111C;
+  localparam logic [RegAddrW-1:0] AcqShiftAddr = 16'h1120;
+  localparam logic [RegAddrW-1:0] AcqStatusAddr = 16'h1124;
+  localparam logic [RegAddrW-1:0] AcqCountAddr = 16'h1128;
+  localparam logic [RegAddrW-1:0] AcqCyclesAddr = 16'h112C;
+  localparam logic [RegAddrW-1:0] AcqResultAddr = 16'h1140;
+  localparam logic [RegAddrW-1:0] AcqResultEnd = 16'h117C;
+
+  // record status
+  localparam logic [3:0] StatusSearched = 4'd0;
+
+endpackage

@@ -1,0 +1,235 @@
+`include "hwk_assert.svh"
+
+module hwk_acq_prod
+  import hwk_pkg::*;
+  import hwk_acq_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  shift_t     prod_shift_i,
+    input  bin_t       bin_count_i,
+    input  logic       fft_valid_i,
+    input  logic       fft_first_i,
+    input  fft_meta_t  fft_meta_i,
+    input  fft_exp_t   fft_exp_i,
+    input  logic       fft_sat_i,
+    input  fft_word_t  fft_data_i,
+    output logic       out_valid_o,
+    output fft_meta_t  out_meta_o,
+    output fft_word_t  out_data_o,
+    output logic       inv_done_o,
+    output prn_t       prn_o,
+    output acq_flags_t flags_o
+);
+
+  localparam int unsigned MulLatency = 3;
+  localparam int unsigned Latency = 1 + MulLatency + 3;
+  localparam int unsigned ProductW = 2 * FftDataW;
+  localparam int unsigned SumW = ProductW + 1;
+  localparam int unsigned RoundW = SumW + 1;
+
+  typedef logic signed [ProductW-1:0] product_t;
+  typedef logic signed [SumW-1:0] sum_t;
+  typedef logic signed [RoundW-1:0] round_t;
+
+  typedef struct packed {
+    logic      valid;
+    logic      last;
+    fft_meta_t meta;
+  } side_t;
+
+  acq_tag_t tag;
+  acq_tag_t out_tag;
+  logic code_frame;
+  logic signal_frame;
+  word_index_t word_q;
+  word_index_t word;
+  fft_exp_t code_exp_q;
+  prn_t prn_q;
+  acq_flags_t flags_q;
+  acq_flags_t flags_done_q;
+  prn_t prn_done_q;
+  side_t [Latency-1:0] side_q;
+  side_t side;
+  fft_word_t spectrum;
+  fft_word_t fwd_q;
+  fft_word_t conj;
+  product_t [FftLanes-1:0][3:0] product;
+  sum_t [FftLanes-1:0][1:0] sum_q;
+  round_t [FftLanes-1:0][1:0] round_q;
+  fft_word_t data_q;
+  logic [FftLanes-1:0][1:0] clip;
+  round_t round_add;
+
+  assign tag = acq_tag_t'(fft_meta_i.tag);
+  assign out_tag = acq_tag_t'(side_q[Latency-1].meta.tag);
+  assign code_frame = fft_valid_i && !fft_meta_i.inverse && tag.code;
+  assign signal_frame = fft_valid_i && !fft_meta_i.inverse && !tag.code;
+  assign word = fft_first_i ? '0 : word_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q <= '0;
+    end else if (fft_valid_i) begin
+      word_q <= word;
+    end
+  end
+
+  // conjugated code spectrum
+  function automatic fft_data_t negate_sat(fft_data_t value);
+    return (value == fft_data_t'(-32768)) ? fft_data_t'(32767) : -value;
+  endfunction
+
+  always_comb begin
+    for (int unsigned l = 0; l < FftLanes; l++) begin
+      conj[l].re = fft_data_i[l].re;
+      conj[l].im = negate_sat(fft_data_i[l].im);
+    end
+  end
+
+
+  for (genvar l = 0; l < FftLanes; l++) begin : g_bank
+    hwk_ram_sp #(
+        .Depth(FftWords),
+        .Width(2 * FftDataW)
+    ) u_spectrum (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .en_i   (code_frame || signal_frame),
+        .we_i   (code_frame),
+        .addr_i (word),
+        .wdata_i(conj[l]),
+        .rdata_o(spectrum[l])
+    );
+  end
+
+  // code exponent, prn and flags of the search in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_exp_q <= '0;
+      prn_q <= '0;
+      flags_q <= '0;
+      flags_done_q <= '0;
+      prn_done_q <= '0;
+    end else begin
+      if (code_frame && fft_first_i) begin
+        code_exp_q <= fft_exp_i;
+        prn_q <= tag.bin;
+        flags_q <= '{acc_sat: 1'b0, prod_sat: 1'b0, fft_sat: fft_sat_i};
+      end else begin
+        if (signal_frame && fft_sat_i) begin
+          flags_q.fft_sat <= 1'b1;
+        end
+        if (side_q[Latency-2].valid && |clip) begin
+          flags_q.prod_sat <= 1'b1;
+        end
+      end
+      if (inv_done_o && out_tag.last_ms && out_tag.bin == bin_count_i - 1'b1) begin
+        flags_done_q <= flags_q;
+        prn_done_q <= prn_q;
+      end
+    end
+  end
+
+  // inverse frame side band, tagged with the product exponent
+  always_comb begin
+    acq_tag_t inv_tag;
+    inv_tag = tag;
+    inv_tag.exp_sum = exp_sum_t'(fft_exp_i) + exp_sum_t'(code_exp_q);
+    side.valid = signal_frame;
+    side.last = (word == word_index_t'(FftWords - 1));
+    side.meta = '{inverse: 1'b1, tag: inv_tag};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_q <= '0;
+    end else begin
+      side_q[0] <= side;
+      for (int unsigned k = 1; k < Latency; k++) begin
+        side_q[k] <= side_q[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fwd_q <= fft_data_i;
+  end
+
+  // products: fr cr, fi ci, fr ci, fi cr
+  for (genvar l = 0; l < FftLanes; l++) begin : g_lane
+    hwk_acq_mul u_mul_rr (
+        .clk_i(clk_i),
+        .a_i  (fwd_q[l].re),
+        .b_i  (spectrum[l].re),
+        .p_o  (product[l][0])
+    );
+
+    hwk_acq_mul u_mul_ii (
+        .clk_i(clk_i),
+        .a_i  (fwd_q[l].im),
+        .b_i  (spectrum[l].im),
+        .p_o  (product[l][1])
+    );
+
+    hwk_acq_mul u_mul_ri (
+        .clk_i(clk_i),
+        .a_i  (fwd_q[l].re),
+        .b_i  (spectrum[l].im),
+        .p_o  (product[l][2])
+    );
+
+    hwk_acq_mul u_mul_ir (
+        .clk_i(clk_i),
+        .a_i  (fwd_q[l].im),
+        .b_i  (spectrum[l].re),
+        .p_o  (product[l][3])
+    );
+  end
+
+  // complex sum, rounding constant, shift and clip
+  assign round_add = (prod_shift_i == '0) ? '0 : round_t'(1) <<< (prod_shift_i - 1'b1);
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < FftLanes; l++) begin
+      sum_q[l][0] <= sum_t'(product[l][0]) - sum_t'(product[l][1]);
+      sum_q[l][1] <= sum_t'(product[l][2]) + sum_t'(product[l][3]);
+      for (int unsigned c = 0; c < 2; c++) begin
+        round_q[l][c] <= round_t'(sum_q[l][c]) + round_add;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < FftLanes; l++) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        round_t shifted;
+        shifted = round_q[l][c] >>> prod_shift_i;
+        clip[l][c] = (shifted > round_t'(32767)) || (shifted < -round_t'(32768));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < FftLanes; l++) begin
+      round_t shifted_re;
+      round_t shifted_im;
+      shifted_re = round_q[l][0] >>> prod_shift_i;
+      shifted_im = round_q[l][1] >>> prod_shift_i;
+      data_q[l].re <= clip[l][0] ? (shifted_re[RoundW-1] ? fft_data_t'(-32768) : fft_data_t'(32767))
+          : fft_data_t'(shifted_re);
+      data_q[l].im <= clip[l][1] ? (shifted_im[RoundW-1] ? fft_data_t'(-32768) : fft_data_t'(32767))
+          : fft_data_t'(shifted_im);
+    end
+  end
+
+  assign out_valid_o = side_q[Latency-1].valid;
+  assign out_meta_o = side_q[Latency-1].meta;
+  assign out_data_o = data_q;
+  assign inv_done_o = side_q[Latency-1].valid && side_q[Latency-1].last;
+  assign prn_o = prn_done_q;
+  assign flags_o = flags_done_q;
+
+  `HWK_ASSERT_KNOWN(valid_known_a, {out_valid_o, inv_done_o}, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,262 @@
+`include "hwk_assert.svh"
+
+module hwk_acq_top
+  import hwk_pkg::*;
+  import hwk_acq_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  reg_req_t                 reg_req_i,
+    output reg_rsp_t                 reg_rsp_o,
+    output reg_req_t                 snap_reg_req_o,
+    input  reg_rsp_t                 snap_reg_rsp_i,
+    input  snap_status_t       [1:0] snap_status_i,
+    output logic               [1:0] search_busy_o,
+    output logic                     snap_rd_valid_o,
+    output snap_rd_req_t             snap_rd_req_o,
+    input  snap_word_t               snap_rd_data_i,
+    output fft_sched_t               fft_sched_fwd_o,
+    output fft_sched_t               fft_sched_inv_o,
+    output logic                     fft_in_valid_o,
+    output fft_meta_t                fft_in_meta_o,
+    output fft_word_t                fft_in_data_o,
+    input  logic                     fft_out_valid_i,
+    input  logic                     fft_out_first_i,
+    input  fft_meta_t                fft_out_meta_i,
+    input  fft_exp_t                 fft_out_exp_i,
+    input  logic                     fft_out_sat_i,
+    input  fft_word_t                fft_out_data_i,
+    output logic                     rec_valid_o,
+    output record_t                  rec_o,
+    output logic                     irq_done_o
+);
+
+  // registers
+  logic [1:0] snap_ready;
+  logic busy;
+  prn_t prn;
+  logic done;
+  logic start;
+  acq_request_t req;
+  logic [31:0] count;
+
+  for (genvar b = 0; b < 2; b++) begin : g_snap_ready
+    assign snap_ready[b] = snap_status_i[b].valid && !snap_status_i[b].capturing
+                        && !snap_status_i[b].invalid;
+  end
+
+  hwk_acq_regs u_regs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .reg_req_i     (reg_req_i),
+      .reg_rsp_o     (reg_rsp_o),
+      .snap_reg_req_o(snap_reg_req_o),
+      .snap_reg_rsp_i(snap_reg_rsp_i),
+      .snap_ready_i  (snap_ready),
+      .busy_i        (busy),
+      .prn_i         (prn),
+      .done_i        (done),
+      .rec_valid_i   (rec_valid_o),
+      .rec_i         (rec_o),
+      .start_o       (start),
+      .req_o         (req),
+      .count_o       (count)
+  );
+
+  // sequencing and frame issue
+  carr_rate_t first_rate;
+  logic issue_valid;
+  fft_meta_t issue_meta;
+  logic issue_code;
+  logic [FftLanes-1:0] issue_chips;
+  phase_frac_t [FftLanes-1:0] issue_phase;
+  logic inv_done;
+
+  hwk_acq_ctrl u_ctrl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start),
+      .req_i          (req),
+      .busy_o         (busy),
+      .prn_o          (prn),
+      .first_rate_o   (first_rate),
+      .done_o         (done),
+      .snap_rd_valid_o(snap_rd_valid_o),
+      .snap_rd_req_o  (snap_rd_req_o),
+      .issue_valid_o  (issue_valid),
+      .issue_meta_o   (issue_meta),
+      .issue_code_o   (issue_code),
+      .issue_chips_o  (issue_chips),
+      .issue_phase_o  (issue_phase),
+      .inv_done_i     (inv_done),
+      .rec_valid_i    (rec_valid_o)
+  );
+
+  // forward frames
+  logic wipe_valid;
+  fft_meta_t wipe_meta;
+  fft_word_t wipe_data;
+
+  hwk_acq_wipe u_wipe (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (issue_valid),
+      .in_meta_i   (issue_meta),
+      .in_code_i   (issue_code),
+      .in_chips_i  (issue_chips),
+      .in_phase_i  (issue_phase),
+      .in_samples_i(snap_rd_data_i),
+      .out_valid_o (wipe_valid),
+      .out_meta_o  (wipe_meta),
+      .out_data_o  (wipe_data)
+  );
+
+  // code spectrum and inverse frames
+  logic prod_valid;
+  fft_meta_t prod_meta;
+  fft_word_t prod_data;
+  prn_t done_prn;
+  acq_flags_t prod_flags;
+
+  hwk_acq_prod u_prod (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .prod_shift_i(req.prod_shift),
+      .bin_count_i      (req.bin_count),
+      .fft_valid_i (fft_out_valid_i),
+      .fft_first_i (fft_out_first_i),
+      .fft_meta_i  (fft_out_meta_i),
+      .fft_exp_i   (fft_out_exp_i),
+      .fft_sat_i   (fft_out_sat_i),
+      .fft_data_i  (fft_out_data_i),
+      .out_valid_o (prod_valid),
+      .out_meta_o  (prod_meta),
+      .out_data_o  (prod_data),
+      .inv_done_o  (inv_done),
+      .prn_o       (done_prn),
+      .flags_o     (prod_flags)
+  );
+
+  // fft input
+  assign fft_sched_fwd_o = req.sched_fwd;
+  assign fft_sched_inv_o = req.sched_inv;
+  assign fft_in_valid_o = wipe_valid || prod_valid;
+  assign fft_in_meta_o = prod_valid ? prod_meta : wipe_meta;
+  assign fft_in_data_o = prod_valid ? prod_data : wipe_data;
+
+  // power and accumulation
+  logic sum_valid;
+  logic sum_first;
+  logic sum_last;
+  word_index_t sum_word;
+  bin_t sum_bin;
+  logic [FftLanes-1:0][31:0] sums;
+  logic pass_valid;
+  logic pass_first;
+  logic pass_last;
+  logic pass_flush;
+  word_index_t pass_word;
+  logic [FftLanes-1:0][31:0] pass_sums;
+  exp_sum_t reference;
+  logic acc_sat;
+  logic inv_fft_sat;
+
+  hwk_acq_power u_power (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .bin_count_i      (req.bin_count),
+      .fft_valid_i (fft_out_valid_i),
+      .fft_first_i (fft_out_first_i),
+      .fft_meta_i  (fft_out_meta_i),
+      .fft_exp_i   (fft_out_exp_i),
+      .fft_sat_i   (fft_out_sat_i),
+      .fft_data_i  (fft_out_data_i),
+      .sum_valid_o (sum_valid),
+      .sum_first_o (sum_first),
+      .sum_last_o  (sum_last),
+      .sum_word_o  (sum_word),
+      .sum_bin_o   (sum_bin),
+      .sum_o       (sums),
+      .pass_valid_o(pass_valid),
+      .pass_first_o(pass_first),
+      .pass_last_o (pass_last),
+      .pass_flush_o(pass_flush),
+      .pass_word_o (pass_word),
+      .pass_o      (pass_sums),
+      .reference_o (reference),
+      .acc_sat_o   (acc_sat),
+      .fft_sat_o   (inv_fft_sat)
+  );
+
+  // peak search
+  logic prn_done;
+  bin_result_t best;
+  carr_rate_t best_rate;
+
+  hwk_acq_peak u_peak (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .first_rate_i(first_rate),
+      .step_i      (req.step),
+      .sum_valid_i (sum_valid),
+      .sum_first_i (sum_first),
+      .sum_last_i  (sum_last),
+      .sum_word_i  (sum_word),
+      .sum_bin_i   (sum_bin),
+      .sum_i       (sums),
+      .pass_valid_i(pass_valid),
+      .pass_first_i(pass_first),
+      .pass_last_i (pass_last),
+      .pass_flush_i(pass_flush),
+      .pass_word_i (pass_word),
+      .pass_i      (pass_sums),
+      .done_o      (prn_done),
+      .best_o      (best),
+      .best_rate_o (best_rate)
+  );
+
+  // record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_o <= 1'b0;
+      rec_o <= '0;
+    end else begin
+      rec_valid_o <= prn_done;
+      if (prn_done) begin
+        record_t record;
+        record = '0;
+        record[31:0] = count + 1'b1;
+        record[37:32] = done_prn;
+        record[40] = req.band;
+        record[41] = req.code_cm;
+        record[51:48] = StatusSearched;
+        record[56] = acc_sat;
+        record[57] = prod_flags.prod_sat;
+        record[58] = prod_flags.fft_sat || inv_fft_sat;
+        record[64+:64] = snap_status_i[req.band].start;
+        record[128+:32] = best.peak;
+        record[160+:32] = best.second;
+        record[192+:32] = best.noise;
+        record[224+:11] = best.lag;
+        record[240+:6] = best.bin;
+        record[256+:32] = best_rate;
+        record[288+:7] = reference;
+        record[296+:5] = req.prod_shift;
+        record[320+:6] = req.bin_count;
+        record[328+:5] = req.ms;
+        rec_o <= record;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_busy
+    assign search_busy_o[b] = busy && (req.band == band_e'(b));
+  end
+
+  assign irq_done_o = done;
+
+  `HWK_ASSERT(one_fft_source_a, !(wipe_valid && prod_valid), clk_i, rst_ni)
+  `HWK_ASSERT(record_while_busy_a, rec_valid_o |-> busy, clk_i, rst_ni)
+  `HWK_ASSERT_KNOWN(fft_valid_known_a, fft_in_valid_o, clk_i, rst_ni)
+
+endmodule
