@@ -11,4 +11,6 @@
 -f ${HWK_ROOT}/rtl/dma/dma.f
 -f ${HWK_ROOT}/rtl/regs/regs.f
 -f ${HWK_ROOT}/rtl/fft/fft.f
+-f ${HWK_ROOT}/rtl/snap/snap.f
+-f ${HWK_ROOT}/rtl/acq/acq.f
 ${HWK_ROOT}/rtl/top/hwk_top.sv

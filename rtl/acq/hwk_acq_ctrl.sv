@@ -165,7 +165,7 @@ module hwk_acq_ctrl
       GenFind: begin
         if (find_prn_q == prn_t'(NumPrns)) begin
           gen_d = GenNone;
-        end else if (req_i.prns[find_prn_q]) begin
+        end else if (req_i.prns[find_prn_q[PrnW-2:0]]) begin
           gen_d = GenLoad;
         end
       end
@@ -250,12 +250,15 @@ module hwk_acq_ctrl
 
   // chips of the four lanes
   logic [FftLanes-1:0] lane_chips;
+  logic [2:0] code_head;
+
+  assign code_head = code_q[2:0];
 
   always_comb begin
     for (int unsigned l = 0; l < FftLanes; l++) begin
-      logic [CodeFracW+1:0] offset;
-      offset = (CodeFracW + 2)'(code_frac_q) + (CodeFracW + 2)'(l * CaLength);
-      lane_chips[l] = code_q[offset[CodeFracW+1:CodeFracW]];
+      logic [1:0] chip_offset;
+      chip_offset = 2'(((CodeFracW + 2)'(code_frac_q) + (CodeFracW + 2)'(l * CaLength)) >> CodeFracW);
+      lane_chips[l] = code_head[chip_offset];
     end
   end
 

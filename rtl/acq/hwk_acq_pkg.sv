@@ -66,12 +66,11 @@ package hwk_acq_pkg;
     bin_t        bin;
   } bin_result_t;
 
-  // per-prn result flags
+  // saturation seen on the way to the inverse frames
   typedef struct packed {
-    logic acc_sat;
     logic prod_sat;
     logic fft_sat;
-  } acq_flags_t;
+  } prod_flags_t;
 
   // register offsets
   localparam logic [RegAddrW-1:0] SnapRegEnd = 16'h10FF;

@@ -31,9 +31,7 @@ module hwk_acq_power
 );
 
   localparam int unsigned Depth = 9;
-  localparam int unsigned SquareOut = 4;
   localparam int unsigned PowerStage = 5;
-  localparam int unsigned ShiftStage = 6;
   localparam int unsigned ReadStage = 6;
   localparam int unsigned DataStage = 7;
   localparam int unsigned WriteStage = 8;

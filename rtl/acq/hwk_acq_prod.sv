@@ -19,7 +19,7 @@ module hwk_acq_prod
     output fft_word_t  out_data_o,
     output logic       inv_done_o,
     output prn_t       prn_o,
-    output acq_flags_t flags_o
+    output prod_flags_t flags_o
 );
 
   localparam int unsigned MulLatency = 3;
@@ -46,8 +46,8 @@ module hwk_acq_prod
   word_index_t word;
   fft_exp_t code_exp_q;
   prn_t prn_q;
-  acq_flags_t flags_q;
-  acq_flags_t flags_done_q;
+  prod_flags_t flags_q;
+  prod_flags_t flags_done_q;
   prn_t prn_done_q;
   side_t [Latency-1:0] side_q;
   side_t side;
@@ -115,7 +115,7 @@ module hwk_acq_prod
       if (code_frame && fft_first_i) begin
         code_exp_q <= fft_exp_i;
         prn_q <= tag.bin;
-        flags_q <= '{acc_sat: 1'b0, prod_sat: 1'b0, fft_sat: fft_sat_i};
+        flags_q <= '{prod_sat: 1'b0, fft_sat: fft_sat_i};
       end else begin
         if (signal_frame && fft_sat_i) begin
           flags_q.fft_sat <= 1'b1;

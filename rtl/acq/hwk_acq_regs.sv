@@ -21,7 +21,6 @@ module hwk_acq_regs
     output logic        [31:0] count_o
 );
 
-  localparam int unsigned ResultWords = RecordW / 32;
   localparam logic [31:0] SchedMask = 32'h07FF_07FF;
 
   acq_request_t req_q;

@@ -116,7 +116,7 @@ module hwk_acq_top
   fft_meta_t prod_meta;
   fft_word_t prod_data;
   prn_t done_prn;
-  acq_flags_t prod_flags;
+  prod_flags_t prod_flags;
 
   hwk_acq_prod u_prod (
       .clk_i       (clk_i),

@@ -274,6 +274,9 @@ module hwk_top
   );
 
   // dma writer
+  logic    acq_rec_valid;
+  record_t acq_rec;
+  logic    irq_acq_done;
   logic irq_meas_drop;
   logic irq_acq_drop;
   logic irq_meas_err;
@@ -284,8 +287,8 @@ module hwk_top
     .rst_ni          (rst_n),
     .meas_rec_valid_i(meas_rec_valid),
     .meas_rec_i      (meas_rec),
-    .acq_rec_valid_i (1'b0),
-    .acq_rec_i       ('0),
+    .acq_rec_valid_i (acq_rec_valid),
+    .acq_rec_i       (acq_rec),
     .m_axi_awid_o    (m_axi_awid_o),
     .m_axi_awaddr_o  (m_axi_awaddr_o),
     .m_axi_awlen_o   (m_axi_awlen_o),
@@ -312,18 +315,95 @@ module hwk_top
     .reg_rsp_o       (target_rsp[RegDma])
   );
 
-  // acquisition registers are not mapped yet
-  logic acq_req_valid_q;
+  // snapshot decimator
+  logic                snap_next_valid;
+  sample_index_t       snap_next;
+  logic          [1:0] search_busy;
+  logic                snap_rd_valid;
+  snap_rd_req_t        snap_rd_req;
+  snap_word_t          snap_rd_data;
+  snap_status_t  [1:0] snap_status;
+  logic                snap_release;
+  reg_req_t            snap_reg_req;
+  reg_rsp_t            snap_reg_rsp;
 
-  always_ff @(posedge clk_core_i or negedge rst_n) begin
-    if (!rst_n) begin
-      acq_req_valid_q <= 1'b0;
-    end else begin
-      acq_req_valid_q <= target_req[RegAcq].valid;
-    end
-  end
+  hwk_snap_top u_snap (
+    .clk_i            (clk_core_i),
+    .rst_ni           (rst_n),
+    .stream_valid_i   (stream_valid),
+    .stream_i         (stream),
+    .sample_index_i   (sample_index),
+    .sample_loss_i    (sample_loss),
+    .snap_next_valid_o(snap_next_valid),
+    .snap_next_o      (snap_next),
+    .snap_take_i      (1'b0),
+    .search_busy_i    (search_busy),
+    .rd_valid_i       (snap_rd_valid),
+    .rd_req_i         (snap_rd_req),
+    .rd_data_o        (snap_rd_data),
+    .status_o         (snap_status),
+    .release_o        (snap_release),
+    .reg_req_i        (snap_reg_req),
+    .reg_rsp_o        (snap_reg_rsp)
+  );
 
-  assign target_rsp[RegAcq] = '{ready: acq_req_valid_q, error: acq_req_valid_q, rdata: '0};
+  // fft engine
+  fft_sched_t fft_sched_fwd;
+  fft_sched_t fft_sched_inv;
+  logic       fft_in_valid;
+  fft_meta_t  fft_in_meta;
+  fft_word_t  fft_in_data;
+  logic       fft_out_valid;
+  logic       fft_out_first;
+  fft_meta_t  fft_out_meta;
+  fft_exp_t   fft_out_exp;
+  logic       fft_out_sat;
+  fft_word_t  fft_out_data;
+
+  hwk_fft_top u_fft (
+    .clk_i      (clk_core_i),
+    .rst_ni     (rst_n),
+    .sched_fwd_i(fft_sched_fwd),
+    .sched_inv_i(fft_sched_inv),
+    .in_valid_i (fft_in_valid),
+    .in_meta_i  (fft_in_meta),
+    .in_data_i  (fft_in_data),
+    .out_valid_o(fft_out_valid),
+    .out_first_o(fft_out_first),
+    .out_meta_o (fft_out_meta),
+    .out_exp_o  (fft_out_exp),
+    .out_sat_o  (fft_out_sat),
+    .out_data_o (fft_out_data)
+  );
+
+  // acquisition controller
+  hwk_acq_top u_acq (
+    .clk_i          (clk_core_i),
+    .rst_ni         (rst_n),
+    .reg_req_i      (target_req[RegAcq]),
+    .reg_rsp_o      (target_rsp[RegAcq]),
+    .snap_reg_req_o (snap_reg_req),
+    .snap_reg_rsp_i (snap_reg_rsp),
+    .snap_status_i  (snap_status),
+    .search_busy_o  (search_busy),
+    .snap_rd_valid_o(snap_rd_valid),
+    .snap_rd_req_o  (snap_rd_req),
+    .snap_rd_data_i (snap_rd_data),
+    .fft_sched_fwd_o(fft_sched_fwd),
+    .fft_sched_inv_o(fft_sched_inv),
+    .fft_in_valid_o (fft_in_valid),
+    .fft_in_meta_o  (fft_in_meta),
+    .fft_in_data_o  (fft_in_data),
+    .fft_out_valid_i(fft_out_valid),
+    .fft_out_first_i(fft_out_first),
+    .fft_out_meta_i (fft_out_meta),
+    .fft_out_exp_i  (fft_out_exp),
+    .fft_out_sat_i  (fft_out_sat),
+    .fft_out_data_i (fft_out_data),
+    .rec_valid_o    (acq_rec_valid),
+    .rec_o          (acq_rec),
+    .irq_done_o     (irq_acq_done)
+  );
 
   // interrupt causes
   irq_vec_t irq_events;
@@ -339,6 +419,7 @@ module hwk_top
     irq_events[IrqAcqDrop] = irq_acq_drop;
     irq_events[IrqMeasDmaErr] = irq_meas_err;
     irq_events[IrqAcqDmaErr] = irq_acq_err;
+    irq_events[IrqAcqDone] = irq_acq_done;
     irq_events[IrqSlip] = irq_slip;
   end
 
