@@ -1,4 +1,8 @@
+`ifdef HWK_ACQ_ENGINE
+module tb_acq_engine;
+`else
 module tb_acq_smoke;
+`endif
 
   import hwk_pkg::*;
 
@@ -270,6 +274,23 @@ module tb_acq_smoke;
     sat = model_sat;
   endfunction
 
+`ifdef HWK_ACQ_ENGINE
+  hwk_fft_top u_fft (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .sched_fwd_i(sched_fwd),
+      .sched_inv_i(sched_inv),
+      .in_valid_i (fft_in_valid),
+      .in_meta_i  (fft_in_meta),
+      .in_data_i  (fft_in_data),
+      .out_valid_o(fft_out_valid),
+      .out_first_o(fft_out_first),
+      .out_meta_o (fft_out_meta),
+      .out_exp_o  (fft_out_exp),
+      .out_sat_o  (fft_out_sat),
+      .out_data_o (fft_out_data)
+  );
+`else
   // the fft engine stand-in: 2048 cycles from word 0 in to word 0 out
   typedef struct {
     longint    start;
@@ -344,6 +365,7 @@ module tb_acq_smoke;
       end
     end
   end
+`endif
 
   // snapshot store stand-in
   snap_word_t snap_mem[2][SnapWords];
@@ -805,6 +827,32 @@ module tb_acq_smoke;
     end
   endtask
 
+  // full search: 32 prns, 21 bins, 10 ms against the 8 M cycle budget
+  task automatic run_budget();
+    logic [31:0] cycles;
+    build_snapshot(SignalPrn, SignalDelay, 64'd1048576, 2.0, 4.0);
+    snap_status[0] <= '{valid: 1'b1, capturing: 1'b0, invalid: 1'b0, start: 64'h1_2345_6700};
+    write_ok(16'h1108, 32'hFFFF_FFFF);
+    write_ok(16'h1100, 32'd1);
+    wait_idle(16_000_000);
+    repeat (10) @(posedge clk);
+    read_value(16'h112C, cycles);
+    $display("search of 32 prns, 21 bins, 10 ms took %0d cycles", cycles);
+    if (records.size() != 32 || irq_count != 1) begin
+      $display("TEST FAILED: %0d records and %0d interrupts", records.size(), irq_count);
+      errors++;
+    end else if (records[SignalPrn-1][234:224] != SignalDelay
+                 || records[SignalPrn-1][245:240] != 11) begin
+      $display("TEST FAILED: signal found at lag %0d bin %0d", records[SignalPrn-1][234:224],
+               records[SignalPrn-1][245:240]);
+      errors++;
+    end
+    if (cycles >= 8_000_000) begin
+      $display("TEST FAILED: %0d cycles, budget 8000000", cycles);
+      errors++;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "search";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -823,6 +871,7 @@ module tb_acq_smoke;
 
     if (test == "search") run_search();
     else if (test == "errors") run_errors();
+    else if (test == "budget") run_budget();
     else begin
       $display("TEST FAILED: unknown test %s", test);
       errors++;
@@ -834,7 +883,7 @@ module tb_acq_smoke;
   end
 
   initial begin
-    #(2 * MaxCycles * 2);
+    #(2 * 16_000_000 * 2);
     $display("TEST FAILED: timeout");
     $finish;
   end
