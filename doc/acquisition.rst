@@ -53,8 +53,10 @@ Code spectrum
 For PRN p the code frame is the C/A code of PRN p sampled at 2.048 Msps. Its
 sample m, for m = 0 to 2047, takes chip j = floor(m·1023 / 2048) of the code,
 where chip 0 is the first chip after the G1 and G2 registers are loaded with
-all ones. A chip value of 0 gives the sample 8192 + 0j and a chip value of 1
-gives -8192 + 0j.
+all ones. A chip value of 0 gives the sample 127 + 0j and a chip value of 1
+gives -127 + 0j. These are the values the wipe-off below gives for the levels
+x_i = ±1 and x_q = 0 at phase zero, because the code frame takes the same
+path.
 
 The code frame goes through a forward frame with schedule S_f. Its output
 X_c[k] and block exponent E_c are kept. The stored spectrum is the conjugate
@@ -68,7 +70,8 @@ Wipe-off
 --------
 
 Millisecond n of the snapshot, n = 0 to N_m - 1, is snapshot samples 2048n
-to 2048n + 2047 of the searched band. A snapshot sample with 4-bit codes
+to 2048n + 2047 of the searched band, read from snapshot words 512n to
+512n + 511 (sample 4a + i in lane i of word a). A snapshot sample with 4-bit codes
 (c_i, c_q) stands for the levels x_i = 2c_i + 1 and x_q = 2c_q + 1.
 
 For bin b, the carrier phase at snapshot sample s is
@@ -238,21 +241,22 @@ The newest record is also readable in the result view (``ACQ_RESULT``), and
 Search schedule
 ---------------
 
-A search of one PRN feeds the engine with one code frame and then 2·N_b·N_m
-signal frames, without gaps. The items (b, n) are taken in the order bin 0
-millisecond 0, bin 0 millisecond 1, and so on. A frame slot is 512 cycles,
-and a frame fed in slot t leaves in slot t + 4. Slot t carries the inverse
-frame of the item whose forward frame was fed in slot t - 4, and otherwise
-the forward frame of the next item, so the input carries four forward frames
-and then four inverse frames. The code frame goes in the slot before the
-first forward frame, and its spectrum is stored as it leaves, one slot
-before the first product is needed. The next PRN starts in the slot after
-the last inverse frame of the PRN before it.
+A search of one PRN feeds the engine with one code frame and then, for each
+item (b, n), a forward frame and an inverse frame. Items are taken in the
+order bin 0 millisecond 0, bin 0 millisecond 1, and so on. They are fed in
+groups of up to four. The forward frames of a group are fed back to back, and
+each inverse frame follows as its forward frame leaves the engine and passes
+the multiplier, so the input carries four forward frames, then four inverse
+frames. The next group starts after the last inverse frame of the group has
+been fed. The code frame is fed directly before the first group, and its
+spectrum is stored as it leaves, just before the first product needs it. The
+next PRN starts with its code frame after the last inverse frame of the PRN
+before it has been fed, and its code is generated while that PRN runs.
 
-One PRN takes 2·N_b·N_m + 1 slots, and a search of 32 PRNs, 21 bins and
-10 ms takes 32 x 421 x 512 = 6,897,664 cycles plus the code generation of
-the first PRN (1023 cycles) and the tail of the last (four slots and the
-final peak search).
+A frame slot is 512 cycles and the engine's latency is four slots, so one PRN
+takes about 2·N_b·N_m + 1 slots plus the time to drain the last group. A
+search of 32 PRNs, 21 bins and 10 ms took 6,961,214 cycles in the smoke
+bench (``acq_smoke budget``), against the budget of 8,000,000.
 
 The accumulation buffers are two single-port RAMs used in ping-pong. Every
 inverse frame writes its sums into one buffer and reads the previous frame's
@@ -439,8 +443,8 @@ SLVERR.
    * - 0x1100
      - ``ACQ_START``
      - WO
-     - 
-     - write 1 to start a search with the request registers
+     - 0
+     - write 1 to start a search with the request registers (reads as 0)
    * - 0x1104
      - ``ACQ_MODE``
      - RW
@@ -480,7 +484,7 @@ SLVERR.
      - ``ACQ_SHIFT``
      - RW
      - 0
-     - [4:0] product shift k_p
+     - [4:0] product shift k_p, to be chosen with the schedules
    * - 0x1124
      - ``ACQ_STATUS``
      - RO

@@ -150,6 +150,27 @@
 #define HWK_SNAP_L2_START_HI      0x102Cu
 #define HWK_SNAP_WORDS            10240u
 
+/* acquisition controller */
+#define HWK_ACQ_START             0x1100u
+#define HWK_ACQ_MODE              0x1104u
+#define HWK_ACQ_MODE_VALUE(band, cm) (((uint32_t)(band) & 1u) | (((uint32_t)(cm) & 1u) << 1))
+#define HWK_ACQ_PRNS              0x1108u
+#define HWK_ACQ_PRN_BIT(prn)      (1u << ((uint32_t)(prn) - 1u))
+#define HWK_ACQ_CENTRE            0x110Cu
+#define HWK_ACQ_STEP              0x1110u
+#define HWK_ACQ_BINS              0x1114u
+#define HWK_ACQ_LENGTH            0x1118u
+#define HWK_ACQ_SCHED             0x111Cu
+#define HWK_ACQ_SCHED_VALUE(fwd, inv) (((uint32_t)(fwd) & 0x7FFu) | (((uint32_t)(inv) & 0x7FFu) << 16))
+#define HWK_ACQ_SHIFT             0x1120u
+#define HWK_ACQ_STATUS            0x1124u
+#define HWK_ACQ_STATUS_BUSY       (1u << 0)
+#define HWK_ACQ_STATUS_PRN(v)     (((uint32_t)(v) >> 8) & 0x3Fu)
+#define HWK_ACQ_COUNT             0x1128u
+#define HWK_ACQ_CYCLES            0x112Cu
+#define HWK_ACQ_RESULT(word)      (0x1140u + 4u * (uint32_t)(word))
+#define HWK_ACQ_RATE_PER_HZ       2097.152
+
 /* measurement record, eight little-endian 64-bit words */
 struct hwk_record {
   uint64_t sample;
@@ -189,5 +210,35 @@ struct hwk_record {
 #define HWK_RECORD_SAMPLE_LOSS     (1ull << 30)
 #define HWK_RECORD_LOCK_STATE(r)   ((uint32_t)((r)->status >> 32) & 0x3u)
 #define HWK_RECORD_EPOCH(r)        ((uint32_t)(r)->epoch)
+
+/* acquisition record, eight little-endian 64-bit words */
+struct hwk_acq_record {
+  uint64_t header;
+  uint64_t snap_start;
+  uint64_t peaks;
+  uint64_t position;
+  uint64_t scale;
+  uint64_t request;
+  uint64_t spare[2];
+};
+
+#define HWK_ACQ_REC_SEARCH(r)      ((uint32_t)(r)->header)
+#define HWK_ACQ_REC_PRN(r)         ((uint32_t)((r)->header >> 32) & 0x3Fu)
+#define HWK_ACQ_REC_BAND(r)        ((uint32_t)((r)->header >> 40) & 0x1u)
+#define HWK_ACQ_REC_CODE(r)        ((uint32_t)((r)->header >> 41) & 0x1u)
+#define HWK_ACQ_REC_STATUS(r)      ((uint32_t)((r)->header >> 48) & 0xFu)
+#define HWK_ACQ_REC_ACC_SAT        (1ull << 56)
+#define HWK_ACQ_REC_PROD_SAT       (1ull << 57)
+#define HWK_ACQ_REC_FFT_SAT        (1ull << 58)
+#define HWK_ACQ_REC_PEAK(r)        ((uint32_t)(r)->peaks)
+#define HWK_ACQ_REC_SECOND(r)      ((uint32_t)((r)->peaks >> 32))
+#define HWK_ACQ_REC_NOISE(r)       ((uint32_t)(r)->position)
+#define HWK_ACQ_REC_LAG(r)         ((uint32_t)((r)->position >> 32) & 0x7FFu)
+#define HWK_ACQ_REC_BIN(r)         ((uint32_t)((r)->position >> 48) & 0x3Fu)
+#define HWK_ACQ_REC_RATE(r)        ((int32_t)(uint32_t)(r)->scale)
+#define HWK_ACQ_REC_REFERENCE(r)   ((int32_t)((int8_t)((uint8_t)(((r)->scale >> 32) & 0x7Fu) << 1) >> 1))
+#define HWK_ACQ_REC_SHIFT(r)       ((uint32_t)((r)->scale >> 40) & 0x1Fu)
+#define HWK_ACQ_REC_BINS(r)        ((uint32_t)(r)->request & 0x3Fu)
+#define HWK_ACQ_REC_LENGTH(r)      ((uint32_t)((r)->request >> 8) & 0x1Fu)
 
 #endif
