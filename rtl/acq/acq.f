@@ -5,5 +5,6 @@ ${HWK_ROOT}/rtl/acq/hwk_acq_wipe.sv
 ${HWK_ROOT}/rtl/acq/hwk_acq_prod.sv
 ${HWK_ROOT}/rtl/acq/hwk_acq_power.sv
 ${HWK_ROOT}/rtl/acq/hwk_acq_peak.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_latch.sv
 ${HWK_ROOT}/rtl/acq/hwk_acq_regs.sv
 ${HWK_ROOT}/rtl/acq/hwk_acq_top.sv

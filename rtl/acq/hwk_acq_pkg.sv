@@ -86,8 +86,11 @@ package hwk_acq_pkg;
   localparam logic [RegAddrW-1:0] AcqStatusAddr = 16'h1124;
   localparam logic [RegAddrW-1:0] AcqCountAddr = 16'h1128;
   localparam logic [RegAddrW-1:0] AcqCyclesAddr = 16'h112C;
+  localparam logic [RegAddrW-1:0] AcqLatchHeldAddr = 16'h1130;
   localparam logic [RegAddrW-1:0] AcqResultAddr = 16'h1140;
   localparam logic [RegAddrW-1:0] AcqResultEnd = 16'h117C;
+  localparam logic [RegAddrW-1:0] AcqLatchAddr = 16'h1200;
+  localparam logic [RegAddrW-1:0] AcqLatchEnd = 16'h16FC;
 
   // record status
   localparam logic [3:0] StatusSearched = 4'd0;

@@ -16,6 +16,11 @@ module hwk_acq_regs
     input  logic               done_i,
     input  logic               rec_valid_i,
     input  record_t            rec_i,
+    input  logic [NumL1Channels-1:0] latch_held_i,
+    output logic               latch_rd_valid_o,
+    output channel_t           latch_rd_chan_o,
+    input  logic               latch_rd_done_i,
+    input  latch_t             latch_rd_data_i,
     output logic               start_o,
     output acq_request_t       req_o,
     output logic        [31:0] count_o
@@ -40,12 +45,38 @@ module hwk_acq_regs
   logic [31:0] rsp_rdata_q;
   logic [31:0] wdata;
   logic in_result;
+  logic in_latch;
+  logic latch_read;
+  logic latch_wait_q;
+  logic [3:0] latch_word_q;
+
+  // latch view word k of one channel
+  function automatic logic [31:0] latch_word(latch_t entry, logic [3:0] k);
+    unique case (k)
+      4'd0: return entry.sample[31:0];
+      4'd1: return entry.sample[63:32];
+      4'd2: return entry.nco.carr_frac;
+      4'd3: return entry.nco.carr_int;
+      4'd4: return entry.nco.code_frac;
+      4'd5: return {1'b0, entry.nco.aid_rem, 1'b0, entry.nco.code_period, 1'b0, entry.nco.code_chip};
+      4'd6: return entry.rates.carr_rate;
+      4'd7: return entry.rates.code_rate;
+      4'd8: return entry.rates.aid_q;
+      4'd9: return {19'h0, entry.rates.int_len, entry.rates.aid_en, entry.rates.aid_r};
+      4'd10: return {15'h0, entry.kind, 2'h0, entry.chan, entry.gen};
+      default: return '0;
+    endcase
+  endfunction
 
   assign wdata = reg_req_i.wdata;
   assign local_valid = reg_req_i.valid && (reg_req_i.addr > SnapRegEnd);
   assign full_word = (reg_req_i.addr[1:0] == 2'b00)
                   && (!reg_req_i.write || (reg_req_i.wstrb == 4'hF));
   assign in_result = (reg_req_i.addr >= AcqResultAddr) && (reg_req_i.addr <= AcqResultEnd);
+  assign in_latch = (reg_req_i.addr >= AcqLatchAddr) && (reg_req_i.addr <= AcqLatchEnd);
+  assign latch_read = local_valid && !reg_req_i.write && full_word && in_latch;
+  assign latch_rd_valid_o = latch_read;
+  assign latch_rd_chan_o = channel_t'((reg_req_i.addr - AcqLatchAddr) >> 6);
   assign start_ok = !busy_i && (req_q.band == BandL1) && !req_q.code_cm
                  && snap_ready_i[req_q.band] && (req_q.prns != '0);
 
@@ -81,6 +112,8 @@ module hwk_acq_regs
     read_data = '0;
     if (in_result) begin
       read_data = result_q[32*reg_req_i.addr[5:2]+:32];
+    end else if (in_latch) begin
+      read_data = '0;
     end else begin
       unique case (reg_req_i.addr)
         AcqStartAddr: read_data = '0;
@@ -95,6 +128,7 @@ module hwk_acq_regs
         AcqStatusAddr: read_data = {18'h0, prn_i, 7'h0, busy_i};
         AcqCountAddr: read_data = count_q;
         AcqCyclesAddr: read_data = cycles_q;
+        AcqLatchHeldAddr: read_data = 32'(latch_held_i);
         default: read_error = 1'b1;
       endcase
     end
@@ -159,16 +193,30 @@ module hwk_acq_regs
     end
   end
 
-  // local response, one cycle after the request
+  // local response one cycle after the request, or after the latch store has answered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
       rsp_error_q <= 1'b0;
       rsp_rdata_q <= '0;
+      latch_wait_q <= 1'b0;
+      latch_word_q <= '0;
     end else begin
-      rsp_valid_q <= local_valid;
-      rsp_error_q <= reg_req_i.write ? write_error : read_error;
-      rsp_rdata_q <= (reg_req_i.write || read_error) ? '0 : read_data;
+      if (latch_read) begin
+        latch_wait_q <= 1'b1;
+        latch_word_q <= reg_req_i.addr[5:2];
+      end else if (latch_rd_done_i) begin
+        latch_wait_q <= 1'b0;
+      end
+      if (latch_wait_q && latch_rd_done_i) begin
+        rsp_valid_q <= 1'b1;
+        rsp_error_q <= 1'b0;
+        rsp_rdata_q <= latch_word(latch_rd_data_i, latch_word_q);
+      end else begin
+        rsp_valid_q <= local_valid && !latch_read;
+        rsp_error_q <= reg_req_i.write ? write_error : read_error;
+        rsp_rdata_q <= (reg_req_i.write || read_error) ? '0 : read_data;
+      end
     end
   end
 

@@ -28,7 +28,10 @@ module hwk_acq_top
     input  fft_word_t                fft_out_data_i,
     output logic                     rec_valid_o,
     output record_t                  rec_o,
-    output logic                     irq_done_o
+    output logic                     irq_done_o,
+    input  logic                     latch_valid_i,
+    input  latch_t                   latch_i,
+    input  logic                     snap_release_i
 );
 
   // registers
@@ -45,6 +48,26 @@ module hwk_acq_top
                         && !snap_status_i[b].invalid;
   end
 
+  // snapshot latch store
+  logic [NumL1Channels-1:0] latch_held;
+  logic latch_rd_valid;
+  channel_t latch_rd_chan;
+  logic latch_rd_done;
+  latch_t latch_rd_data;
+
+  hwk_acq_latch u_latch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .latch_valid_i(latch_valid_i),
+      .latch_i      (latch_i),
+      .release_i    (snap_release_i),
+      .rd_valid_i   (latch_rd_valid),
+      .rd_chan_i    (latch_rd_chan),
+      .rd_done_o    (latch_rd_done),
+      .rd_data_o    (latch_rd_data),
+      .held_o       (latch_held)
+  );
+
   hwk_acq_regs u_regs (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -58,6 +81,11 @@ module hwk_acq_top
       .done_i        (done),
       .rec_valid_i   (rec_valid_o),
       .rec_i         (rec_o),
+      .latch_held_i  (latch_held),
+      .latch_rd_valid_o(latch_rd_valid),
+      .latch_rd_chan_o(latch_rd_chan),
+      .latch_rd_done_i(latch_rd_done),
+      .latch_rd_data_i(latch_rd_data),
       .start_o       (start),
       .req_o         (req),
       .count_o       (count)

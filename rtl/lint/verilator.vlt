@@ -5,6 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/hwk_pkg.sv"
 lint_off -rule SYNCASYNCNET
 // the jump rows feed the cl handover sequencer, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/hwk_top.sv" -match "*jump_rows*"
-// the scheduler's snapshot-start ports and the snapshot latch store are not connected yet
+// the scheduler's snapshot-start ports are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/hwk_top.sv" -match "*snap_next*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/hwk_top.sv" -match "*snap_release*"

@@ -402,7 +402,10 @@ module hwk_top
     .fft_out_data_i (fft_out_data),
     .rec_valid_o    (acq_rec_valid),
     .rec_o          (acq_rec),
-    .irq_done_o     (irq_acq_done)
+    .irq_done_o     (irq_acq_done),
+    .latch_valid_i  (latch_valid),
+    .latch_i        (latch),
+    .snap_release_i (snap_release)
   );
 
   // interrupt causes

@@ -42,6 +42,9 @@ module tb_acq_smoke;
   logic rec_valid;
   record_t rec;
   logic irq_done;
+  logic latch_valid;
+  latch_t latch;
+  logic snap_release;
 
   hwk_acq_top u_dut (
       .clk_i          (clk),
@@ -68,7 +71,10 @@ module tb_acq_smoke;
       .fft_out_data_i (fft_out_data),
       .rec_valid_o    (rec_valid),
       .rec_o          (rec),
-      .irq_done_o     (irq_done)
+      .irq_done_o     (irq_done),
+      .latch_valid_i  (latch_valid),
+      .latch_i        (latch),
+      .snap_release_i (snap_release)
   );
 
   // run settings
@@ -827,6 +833,115 @@ module tb_acq_smoke;
     end
   endtask
 
+  // snapshot latch store: latches of both kinds, reads that meet writes, release
+  function automatic logic [31:0] latch_view(latch_t entry, int k);
+    case (k)
+      0: return entry.sample[31:0];
+      1: return entry.sample[63:32];
+      2: return entry.nco.carr_frac;
+      3: return entry.nco.carr_int;
+      4: return entry.nco.code_frac;
+      5:
+      return {
+        1'b0, entry.nco.aid_rem, 1'b0, entry.nco.code_period, 1'b0, entry.nco.code_chip
+      };
+      6: return entry.rates.carr_rate;
+      7: return entry.rates.code_rate;
+      8: return entry.rates.aid_q;
+      9: return {19'h0, entry.rates.int_len, entry.rates.aid_en, entry.rates.aid_r};
+      10: return {15'h0, entry.kind, 2'h0, entry.chan, entry.gen};
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic latch_t random_latch(latch_kind_e kind, int chan);
+    latch_t entry;
+    logic [$bits(latch_t)-1:0] bits;
+    for (int b = 0; b < $bits(latch_t); b += 32) bits[b+:32] = $urandom;
+    entry = latch_t'(bits);
+    entry.kind = kind;
+    entry.chan = channel_t'(chan);
+    return entry;
+  endfunction
+
+  latch_t latch_model[NumL1Channels];
+  bit latch_held[NumL1Channels];
+
+  task automatic send_latch(latch_t entry);
+    @(posedge clk);
+    latch_valid <= 1'b1;
+    latch <= entry;
+    @(posedge clk);
+    latch_valid <= 1'b0;
+    if (entry.kind == LatchSnapshot && entry.chan < NumL1Channels) begin
+      latch_model[entry.chan] = entry;
+      latch_held[entry.chan] = 1'b1;
+    end
+  endtask
+
+  task automatic check_latches(string what);
+    logic [31:0] held = '0;
+    for (int c = 0; c < NumL1Channels; c++) held[c] = latch_held[c];
+    read_check(16'h1130, held, {what, ": held mask"});
+    for (int c = 0; c < NumL1Channels; c++) begin
+      for (int k = 0; k < 16; k++) begin
+        logic [31:0] expected = latch_held[c] ? latch_view(latch_model[c], k) : '0;
+        read_check(16'h1200 + 16'(64 * c + 4 * k), expected, $sformatf("%s: channel %0d word %0d",
+                                                                      what, c, k));
+      end
+    end
+  endtask
+
+  task automatic run_latches();
+    check_latches("after reset");
+
+    // snapshot latches of every l1 channel, epoch latches and l2 latches are ignored
+    for (int c = 0; c < NumL1Channels; c++) begin
+      send_latch(random_latch(LatchSnapshot, c));
+      send_latch(random_latch(LatchEpoch, c));
+    end
+    send_latch(random_latch(LatchSnapshot, 25));
+    check_latches("all channels");
+
+    // reads while latches stream in every cycle
+    fork
+      begin
+        for (int k = 0; k < 200; k++) begin
+          latch_t entry = random_latch(LatchSnapshot, $urandom_range(NumL1Channels - 1));
+          @(posedge clk);
+          latch_valid <= 1'b1;
+          latch <= entry;
+          latch_model[entry.chan] = entry;
+        end
+        @(posedge clk);
+        latch_valid <= 1'b0;
+      end
+      begin
+        for (int k = 0; k < 20; k++) begin
+          logic [31:0] value;
+          read_value(16'h1130, value);
+          if (value != 32'h000F_FFFF) begin
+            $display("TEST FAILED: held mask 0x%08x during the stream", value);
+            errors++;
+          end
+          read_value(16'h1200 + 16'(64 * $urandom_range(19) + 4 * $urandom_range(10)), value);
+        end
+      end
+    join
+    repeat (4) @(posedge clk);
+    check_latches("after the stream");
+
+    // a release drops every entry
+    @(posedge clk);
+    snap_release <= 1'b1;
+    @(posedge clk);
+    snap_release <= 1'b0;
+    for (int c = 0; c < NumL1Channels; c++) latch_held[c] = 1'b0;
+    check_latches("after the release");
+    send_latch(random_latch(LatchSnapshot, 4));
+    check_latches("new snapshot");
+  endtask
+
   // full search: 32 prns, 21 bins, 10 ms against the 8 M cycle budget
   task automatic run_budget();
     logic [31:0] cycles;
@@ -860,6 +975,9 @@ module tb_acq_smoke;
     errors = 0;
     irq_count = 0;
     reg_req = '0;
+    latch_valid = 1'b0;
+    latch = '0;
+    snap_release = 1'b0;
     snap_status = '0;
     rst_n = 1'b0;
     build_ca();
@@ -872,6 +990,7 @@ module tb_acq_smoke;
     if (test == "search") run_search();
     else if (test == "errors") run_errors();
     else if (test == "budget") run_budget();
+    else if (test == "latches") run_latches();
     else begin
       $display("TEST FAILED: unknown test %s", test);
       errors++;
