@@ -5,23 +5,23 @@ module hwk_acq_ctrl
   import hwk_code_pkg::*;
   import hwk_acq_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       start_i,
-    input  acq_request_t               req_i,
-    output logic                       busy_o,
-    output prn_t                       prn_o,
-    output carr_rate_t                 first_rate_o,
-    output logic                       done_o,
-    output logic                       snap_rd_valid_o,
-    output snap_rd_req_t               snap_rd_req_o,
-    output logic                       issue_valid_o,
-    output fft_meta_t                  issue_meta_o,
-    output logic                       issue_code_o,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        start_i,
+    input  acq_request_t                req_i,
+    output logic                        busy_o,
+    output prn_t                        prn_o,
+    output carr_rate_t                  first_rate_o,
+    output logic                        done_o,
+    output logic                        snap_rd_valid_o,
+    output snap_rd_req_t                snap_rd_req_o,
+    output logic                        issue_valid_o,
+    output fft_meta_t                   issue_meta_o,
+    output logic                        issue_code_o,
     output logic         [FftLanes-1:0] issue_chips_o,
     output phase_frac_t  [FftLanes-1:0] issue_phase_o,
-    input  logic                       inv_done_i,
-    input  logic                       rec_valid_i
+    input  logic                        inv_done_i,
+    input  logic                        rec_valid_i
 );
 
   localparam int unsigned CodeFracW = 11;
@@ -51,39 +51,39 @@ module hwk_acq_ctrl
   gen_state_e gen_q, gen_d;
 
   // generator side
-  prn_t                    find_prn_q;
-  prn_t                    gen_prn_q;
-  logic [GenCountW-1:0]    gen_count_q;
-  logic [CaLength-1:0]     code_q;
-  logic [CodeFracW-1:0]    code_frac_q;
-  logic                    gen_start;
-  logic                    gen_load;
-  logic                    gen_step;
-  logic                    gen_chip;
-  gold_state_t             gen_g1;
-  gold_state_t             gen_g2;
+  prn_t                        find_prn_q;
+  prn_t                        gen_prn_q;
+  logic        [GenCountW-1:0] gen_count_q;
+  logic        [ CaLength-1:0] code_q;
+  logic        [CodeFracW-1:0] code_frac_q;
+  logic                        gen_start;
+  logic                        gen_load;
+  logic                        gen_step;
+  logic                        gen_chip;
+  gold_state_t                 gen_g1;
+  gold_state_t                 gen_g2;
 
   // sequencing
-  prn_t                    prn_q;
-  bin_t                    bin_q;
-  ms_t                     ms_q;
-  word_index_t             word_q;
-  logic [2:0]              group_fed_q;
-  logic [2:0]              group_done_q;
-  logic [PrnW:0]           prns_started_q;
-  logic [PrnW:0]           records_q;
-  logic [BinW-1:0]         init_count_q;
-  carr_rate_t              first_rate_q;
-  carr_rate_t              rate_q;
-  carr_rate_t              rate3_q;
-  carr_rate_t              next_rate_q;
-  carr_rate_t              next_rate3_q;
-  phase_frac_t [FftLanes-1:0] phase_q;
-  logic                    word_last;
-  logic                    item_last_ms;
-  logic                    item_last_bin;
-  logic                    group_full;
-  logic                    items_done_q;
+  prn_t                        prn_q;
+  bin_t                        bin_q;
+  ms_t                         ms_q;
+  word_index_t                 word_q;
+  logic        [          2:0] group_fed_q;
+  logic        [          2:0] group_done_q;
+  logic        [       PrnW:0] prns_started_q;
+  logic        [       PrnW:0] records_q;
+  logic        [     BinW-1:0] init_count_q;
+  carr_rate_t                  first_rate_q;
+  carr_rate_t                  rate_q;
+  carr_rate_t                  rate3_q;
+  carr_rate_t                  next_rate_q;
+  carr_rate_t                  next_rate3_q;
+  phase_frac_t [ FftLanes-1:0] phase_q;
+  logic                        word_last;
+  logic                        item_last_ms;
+  logic                        item_last_bin;
+  logic                        group_full;
+  logic                        items_done_q;
 
   assign word_last = (word_q == word_index_t'(FftWords - 1));
   assign item_last_ms = (ms_q == req_i.ms - 1'b1);
@@ -317,13 +317,13 @@ module hwk_acq_ctrl
           end
         end
         MainFeed: begin
-          next_rate_q <= rate_q + req_i.step;
+          next_rate_q  <= rate_q + req_i.step;
           next_rate3_q <= next_rate_q + (next_rate_q <<< 1);
           for (int unsigned l = 0; l < FftLanes; l++) begin
             phase_q[l] <= phase_q[l] + (rate_q <<< 2);
           end
           if (word_last) begin
-            group_fed_q <= group_fed_q + 1'b1;
+            group_fed_q  <= group_fed_q + 1'b1;
             items_done_q <= item_last_ms && item_last_bin;
             if (item_last_ms) begin
               ms_q <= '0;
@@ -340,7 +340,7 @@ module hwk_acq_ctrl
         end
         MainWait: begin
           if (main_d != MainWait) begin
-            group_fed_q <= '0;
+            group_fed_q  <= '0;
             group_done_q <= '0;
           end
         end
@@ -368,7 +368,7 @@ module hwk_acq_ctrl
     logic                       valid;
     fft_meta_t                  meta;
     logic                       code;
-    logic        [FftLanes-1:0] chips;
+    logic [FftLanes-1:0]        chips;
     phase_frac_t [FftLanes-1:0] phase;
   } issue_t;
 
@@ -380,15 +380,15 @@ module hwk_acq_ctrl
     issue_tag = '0;
     if (main_q == MainCode) begin
       issue_tag.code = 1'b1;
-      issue_tag.bin = prn_q;
+      issue_tag.bin  = prn_q;
     end else begin
       issue_tag.first_ms = (ms_q == '0);
       issue_tag.last_ms = item_last_ms;
       issue_tag.bin = bin_q;
     end
     issue.valid = (main_q == MainCode) || (main_q == MainFeed);
-    issue.meta = '{inverse: 1'b0, tag: issue_tag};
-    issue.code = (main_q == MainCode);
+    issue.meta  = '{inverse: 1'b0, tag: issue_tag};
+    issue.code  = (main_q == MainCode);
     issue.chips = lane_chips;
     issue.phase = phase_q;
   end

@@ -3,16 +3,16 @@
 module hwk_acq_latch
   import hwk_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          latch_valid_i,
-    input  latch_t                        latch_i,
-    input  logic                          release_i,
-    input  logic                          rd_valid_i,
-    input  channel_t                      rd_chan_i,
-    output logic                          rd_done_o,
-    output latch_t                        rd_data_o,
-    output logic    [NumL1Channels-1:0]   held_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         latch_valid_i,
+    input  latch_t                       latch_i,
+    input  logic                         release_i,
+    input  logic                         rd_valid_i,
+    input  channel_t                     rd_chan_i,
+    output logic                         rd_done_o,
+    output latch_t                       rd_data_o,
+    output logic     [NumL1Channels-1:0] held_o
 );
 
   localparam int unsigned EntryW = $bits(latch_t);
@@ -50,7 +50,7 @@ module hwk_acq_latch
         read_chan_q <= rd_chan_i[AddrW-1:0];
       end
       read_pending_q <= (rd_valid_i || read_pending_q) && write;
-      read_issued_q <= read;
+      read_issued_q  <= read;
       if (read) begin
         issued_chan_q <= rd_valid_i ? rd_chan_i[AddrW-1:0] : read_chan_q;
       end

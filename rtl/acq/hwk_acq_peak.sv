@@ -56,8 +56,13 @@ module hwk_acq_peak
       s1_q <= '0;
       s2_q <= '0;
     end else begin
-      s1_q <= '{valid: sum_valid_i, first: sum_first_i, last: sum_last_i, word: sum_word_i,
-                bin: sum_bin_i};
+      s1_q <= '{
+          valid: sum_valid_i,
+          first: sum_first_i,
+          last: sum_last_i,
+          word: sum_word_i,
+          bin: sum_bin_i
+      };
       s2_q <= s1_q;
     end
   end
@@ -65,10 +70,10 @@ module hwk_acq_peak
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < 2; p++) begin
       if (sum_i[2*p+1] > sum_i[2*p]) begin
-        pair_max_q[p] <= sum_i[2*p+1];
+        pair_max_q[p]  <= sum_i[2*p+1];
         pair_lane_q[p] <= lane_t'(2 * p + 1);
       end else begin
-        pair_max_q[p] <= sum_i[2*p];
+        pair_max_q[p]  <= sum_i[2*p];
         pair_lane_q[p] <= lane_t'(2 * p);
       end
       pair_sum_q[p] <= {1'b0, sum_i[2*p]} + {1'b0, sum_i[2*p+1]};
@@ -110,7 +115,7 @@ module hwk_acq_peak
         s3_bin_q <= s2_q.bin;
         if (s2_q.first || word_max_q > peak_q) begin
           peak_q <= word_max_q;
-          lag_q <= word_lag_q;
+          lag_q  <= word_lag_q;
         end
         low_sum = {1'b0, (s2_q.first ? '0 : noise_low_q)} + {1'b0, word_sum_q[NoiseLowW-1:0]};
         noise_low_q <= low_sum[NoiseLowW-1:0];
@@ -163,8 +168,13 @@ module hwk_acq_peak
       t3_q <= '0;
       ctx_pass_q <= '0;
     end else begin
-      pass_side_q[0] <= '{valid: pass_valid_i, first: pass_first_i, last: pass_last_i,
-                         flush: pass_flush_i, word: pass_word_i};
+      pass_side_q[0] <= '{
+          valid: pass_valid_i,
+          first: pass_first_i,
+          last: pass_last_i,
+          flush: pass_flush_i,
+          word: pass_word_i
+      };
       for (int unsigned k = 1; k < PassDelay; k++) begin
         pass_side_q[k] <= pass_side_q[k-1];
       end
@@ -225,7 +235,7 @@ module hwk_acq_peak
       bin_done_q <= t3_q.valid && t3_q.last;
       prn_done_q <= t3_q.valid && t3_q.last && t3_q.flush;
       if (bin_done_q) begin
-        carr_rate_t bin_rate;
+        carr_rate_t  bin_rate;
         bin_result_t result;
         bin_rate = (ctx_pass_q.bin == '0) ? first_rate_i : rate_q + step_i;
         rate_q <= bin_rate;

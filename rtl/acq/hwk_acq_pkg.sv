@@ -45,16 +45,16 @@ package hwk_acq_pkg;
 
   // search request
   typedef struct packed {
-    band_e                band;
-    logic                 code_cm;
-    logic [NumPrns-1:0]   prns;
-    carr_rate_t           centre;
-    carr_rate_t           step;
-    bin_t                 bin_count;
-    ms_t                  ms;
-    fft_sched_t           sched_fwd;
-    fft_sched_t           sched_inv;
-    shift_t               prod_shift;
+    band_e              band;
+    logic               code_cm;
+    logic [NumPrns-1:0] prns;
+    carr_rate_t         centre;
+    carr_rate_t         step;
+    bin_t               bin_count;
+    ms_t                ms;
+    fft_sched_t         sched_fwd;
+    fft_sched_t         sched_inv;
+    shift_t             prod_shift;
   } acq_request_t;
 
   // one bin's peak search

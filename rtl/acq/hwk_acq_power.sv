@@ -4,30 +4,30 @@ module hwk_acq_power
   import hwk_pkg::*;
   import hwk_acq_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  bin_t                          bin_count_i,
-    input  logic                          fft_valid_i,
-    input  logic                          fft_first_i,
-    input  fft_meta_t                     fft_meta_i,
-    input  fft_exp_t                      fft_exp_i,
-    input  logic                          fft_sat_i,
-    input  fft_word_t                     fft_data_i,
-    output logic                          sum_valid_o,
-    output logic                          sum_first_o,
-    output logic                          sum_last_o,
-    output word_index_t                   sum_word_o,
-    output bin_t                          sum_bin_o,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  bin_t                             bin_count_i,
+    input  logic                             fft_valid_i,
+    input  logic                             fft_first_i,
+    input  fft_meta_t                        fft_meta_i,
+    input  fft_exp_t                         fft_exp_i,
+    input  logic                             fft_sat_i,
+    input  fft_word_t                        fft_data_i,
+    output logic                             sum_valid_o,
+    output logic                             sum_first_o,
+    output logic                             sum_last_o,
+    output word_index_t                      sum_word_o,
+    output bin_t                             sum_bin_o,
     output logic        [FftLanes-1:0][31:0] sum_o,
-    output logic                          pass_valid_o,
-    output logic                          pass_first_o,
-    output logic                          pass_last_o,
-    output logic                          pass_flush_o,
-    output word_index_t                   pass_word_o,
+    output logic                             pass_valid_o,
+    output logic                             pass_first_o,
+    output logic                             pass_last_o,
+    output logic                             pass_flush_o,
+    output word_index_t                      pass_word_o,
     output logic        [FftLanes-1:0][31:0] pass_o,
-    output exp_sum_t                      reference_o,
-    output logic                          acc_sat_o,
-    output logic                          fft_sat_o
+    output exp_sum_t                         reference_o,
+    output logic                             acc_sat_o,
+    output logic                             fft_sat_o
 );
 
   localparam int unsigned Depth = 9;
@@ -92,8 +92,8 @@ module hwk_acq_power
     side.buffer = frame_start ? !buffer_q : buffer_q;
     if (flush_q) begin
       side.first = (flush_word_q == '0);
-      side.last = (flush_word_q == word_index_t'(FftWords - 1));
-      side.word = flush_word_q;
+      side.last  = (flush_word_q == word_index_t'(FftWords - 1));
+      side.word  = flush_word_q;
     end else begin
       side.first = fft_first_i;
       side.last = (word == word_index_t'(FftWords - 1));
@@ -198,7 +198,7 @@ module hwk_acq_power
         wide_q[l] <= {32'h0, power_q[l] >> ((-shift > align_t'(32)) ? 6'd32 : 6'(-shift))};
       end
       align_sat_q[l] <= |wide_q[l][63:32];
-      aligned_q[l] <= (|wide_q[l][63:32]) ? '1 : wide_q[l][31:0];
+      aligned_q[l]   <= (|wide_q[l][63:32]) ? '1 : wide_q[l][31:0];
     end
   end
 
@@ -214,8 +214,8 @@ module hwk_acq_power
   side_t data_side;
   side_t write_side;
 
-  assign read_side = side_q[ReadStage-1];
-  assign data_side = side_q[DataStage-1];
+  assign read_side  = side_q[ReadStage-1];
+  assign data_side  = side_q[DataStage-1];
   assign write_side = side_q[WriteStage-1];
 
   always_comb begin
@@ -257,7 +257,8 @@ module hwk_acq_power
                     !(write_side.valid && !write_side.flush && write_side.buffer == b
                       && write_side.word[FftWordW-1] == h
                       && read_side.valid && read_side.buffer != b
-                      && read_side.word[FftWordW-1] == h), clk_i, rst_ni)
+                      && read_side.word[FftWordW-1] == h),
+                    clk_i, rst_ni)
       end
     end
   end

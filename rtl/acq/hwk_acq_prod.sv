@@ -4,21 +4,21 @@ module hwk_acq_prod
   import hwk_pkg::*;
   import hwk_acq_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  shift_t     prod_shift_i,
-    input  bin_t       bin_count_i,
-    input  logic       fft_valid_i,
-    input  logic       fft_first_i,
-    input  fft_meta_t  fft_meta_i,
-    input  fft_exp_t   fft_exp_i,
-    input  logic       fft_sat_i,
-    input  fft_word_t  fft_data_i,
-    output logic       out_valid_o,
-    output fft_meta_t  out_meta_o,
-    output fft_word_t  out_data_o,
-    output logic       inv_done_o,
-    output prn_t       prn_o,
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  shift_t      prod_shift_i,
+    input  bin_t        bin_count_i,
+    input  logic        fft_valid_i,
+    input  logic        fft_first_i,
+    input  fft_meta_t   fft_meta_i,
+    input  fft_exp_t    fft_exp_i,
+    input  logic        fft_sat_i,
+    input  fft_word_t   fft_data_i,
+    output logic        out_valid_o,
+    output fft_meta_t   out_meta_o,
+    output fft_word_t   out_data_o,
+    output logic        inv_done_o,
+    output prn_t        prn_o,
     output prod_flags_t flags_o
 );
 
@@ -126,7 +126,7 @@ module hwk_acq_prod
       end
       if (inv_done_o && out_tag.last_ms && out_tag.bin == bin_count_i - 1'b1) begin
         flags_done_q <= flags_q;
-        prn_done_q <= prn_q;
+        prn_done_q   <= prn_q;
       end
     end
   end

@@ -4,26 +4,26 @@ module hwk_acq_regs
   import hwk_pkg::*;
   import hwk_acq_pkg::*;
 (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  reg_req_t           reg_req_i,
-    output reg_rsp_t           reg_rsp_o,
-    output reg_req_t           snap_reg_req_o,
-    input  reg_rsp_t           snap_reg_rsp_i,
-    input  logic         [1:0] snap_ready_i,
-    input  logic               busy_i,
-    input  prn_t               prn_i,
-    input  logic               done_i,
-    input  logic               rec_valid_i,
-    input  record_t            rec_i,
-    input  logic [NumL1Channels-1:0] latch_held_i,
-    output logic               latch_rd_valid_o,
-    output channel_t           latch_rd_chan_o,
-    input  logic               latch_rd_done_i,
-    input  latch_t             latch_rd_data_i,
-    output logic               start_o,
-    output acq_request_t       req_o,
-    output logic        [31:0] count_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  reg_req_t                         reg_req_i,
+    output reg_rsp_t                         reg_rsp_o,
+    output reg_req_t                         snap_reg_req_o,
+    input  reg_rsp_t                         snap_reg_rsp_i,
+    input  logic         [              1:0] snap_ready_i,
+    input  logic                             busy_i,
+    input  prn_t                             prn_i,
+    input  logic                             done_i,
+    input  logic                             rec_valid_i,
+    input  record_t                          rec_i,
+    input  logic         [NumL1Channels-1:0] latch_held_i,
+    output logic                             latch_rd_valid_o,
+    output channel_t                         latch_rd_chan_o,
+    input  logic                             latch_rd_done_i,
+    input  latch_t                           latch_rd_data_i,
+    output logic                             start_o,
+    output acq_request_t                     req_o,
+    output logic         [             31:0] count_o
 );
 
   localparam logic [31:0] SchedMask = 32'h07FF_07FF;
@@ -58,7 +58,8 @@ module hwk_acq_regs
       4'd2: return entry.nco.carr_frac;
       4'd3: return entry.nco.carr_int;
       4'd4: return entry.nco.code_frac;
-      4'd5: return {1'b0, entry.nco.aid_rem, 1'b0, entry.nco.code_period, 1'b0, entry.nco.code_chip};
+      4'd5:
+      return {1'b0, entry.nco.aid_rem, 1'b0, entry.nco.code_period, 1'b0, entry.nco.code_chip};
       4'd6: return entry.rates.carr_rate;
       4'd7: return entry.rates.code_rate;
       4'd8: return entry.rates.aid_q;
@@ -104,12 +105,12 @@ module hwk_acq_regs
   end
 
   assign write_ok = local_valid && reg_req_i.write && !write_error;
-  assign start_o = write_ok && (reg_req_i.addr == AcqStartAddr) && wdata[0];
+  assign start_o  = write_ok && (reg_req_i.addr == AcqStartAddr) && wdata[0];
 
   // read mux
   always_comb begin
     read_error = !full_word;
-    read_data = '0;
+    read_data  = '0;
     if (in_result) begin
       read_data = result_q[32*reg_req_i.addr[5:2]+:32];
     end else if (in_latch) begin
@@ -184,7 +185,7 @@ module hwk_acq_regs
         cycles_run_q <= cycles_run_q + 1'b1;
       end
       if (done_i) begin
-        count_q <= count_q + 1'b1;
+        count_q  <= count_q + 1'b1;
         cycles_q <= cycles_run_q;
       end
       if (rec_valid_i) begin
@@ -196,9 +197,9 @@ module hwk_acq_regs
   // local response one cycle after the request, or after the latch store has answered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      rsp_error_q <= 1'b0;
-      rsp_rdata_q <= '0;
+      rsp_valid_q  <= 1'b0;
+      rsp_error_q  <= 1'b0;
+      rsp_rdata_q  <= '0;
       latch_wait_q <= 1'b0;
       latch_word_q <= '0;
     end else begin
@@ -228,7 +229,7 @@ module hwk_acq_regs
     end
   end
 
-  assign req_o = req_q;
+  assign req_o   = req_q;
   assign count_o = count_q;
 
   `HWK_ASSERT(one_answer_a, !(rsp_valid_q && snap_reg_rsp_i.ready), clk_i, rst_ni)

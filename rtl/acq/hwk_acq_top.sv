@@ -4,34 +4,34 @@ module hwk_acq_top
   import hwk_pkg::*;
   import hwk_acq_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  reg_req_t                 reg_req_i,
-    output reg_rsp_t                 reg_rsp_o,
-    output reg_req_t                 snap_reg_req_o,
-    input  reg_rsp_t                 snap_reg_rsp_i,
-    input  snap_status_t       [1:0] snap_status_i,
-    output logic               [1:0] search_busy_o,
-    output logic                     snap_rd_valid_o,
-    output snap_rd_req_t             snap_rd_req_o,
-    input  snap_word_t               snap_rd_data_i,
-    output fft_sched_t               fft_sched_fwd_o,
-    output fft_sched_t               fft_sched_inv_o,
-    output logic                     fft_in_valid_o,
-    output fft_meta_t                fft_in_meta_o,
-    output fft_word_t                fft_in_data_o,
-    input  logic                     fft_out_valid_i,
-    input  logic                     fft_out_first_i,
-    input  fft_meta_t                fft_out_meta_i,
-    input  fft_exp_t                 fft_out_exp_i,
-    input  logic                     fft_out_sat_i,
-    input  fft_word_t                fft_out_data_i,
-    output logic                     rec_valid_o,
-    output record_t                  rec_o,
-    output logic                     irq_done_o,
-    input  logic                     latch_valid_i,
-    input  latch_t                   latch_i,
-    input  logic                     snap_release_i
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  reg_req_t           reg_req_i,
+    output reg_rsp_t           reg_rsp_o,
+    output reg_req_t           snap_reg_req_o,
+    input  reg_rsp_t           snap_reg_rsp_i,
+    input  snap_status_t [1:0] snap_status_i,
+    output logic         [1:0] search_busy_o,
+    output logic               snap_rd_valid_o,
+    output snap_rd_req_t       snap_rd_req_o,
+    input  snap_word_t         snap_rd_data_i,
+    output fft_sched_t         fft_sched_fwd_o,
+    output fft_sched_t         fft_sched_inv_o,
+    output logic               fft_in_valid_o,
+    output fft_meta_t          fft_in_meta_o,
+    output fft_word_t          fft_in_data_o,
+    input  logic               fft_out_valid_i,
+    input  logic               fft_out_first_i,
+    input  fft_meta_t          fft_out_meta_i,
+    input  fft_exp_t           fft_out_exp_i,
+    input  logic               fft_out_sat_i,
+    input  fft_word_t          fft_out_data_i,
+    output logic               rec_valid_o,
+    output record_t            rec_o,
+    output logic               irq_done_o,
+    input  logic               latch_valid_i,
+    input  latch_t             latch_i,
+    input  logic               snap_release_i
 );
 
   // registers
@@ -69,26 +69,26 @@ module hwk_acq_top
   );
 
   hwk_acq_regs u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .reg_req_i     (reg_req_i),
-      .reg_rsp_o     (reg_rsp_o),
-      .snap_reg_req_o(snap_reg_req_o),
-      .snap_reg_rsp_i(snap_reg_rsp_i),
-      .snap_ready_i  (snap_ready),
-      .busy_i        (busy),
-      .prn_i         (prn),
-      .done_i        (done),
-      .rec_valid_i   (rec_valid_o),
-      .rec_i         (rec_o),
-      .latch_held_i  (latch_held),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .reg_req_i       (reg_req_i),
+      .reg_rsp_o       (reg_rsp_o),
+      .snap_reg_req_o  (snap_reg_req_o),
+      .snap_reg_rsp_i  (snap_reg_rsp_i),
+      .snap_ready_i    (snap_ready),
+      .busy_i          (busy),
+      .prn_i           (prn),
+      .done_i          (done),
+      .rec_valid_i     (rec_valid_o),
+      .rec_i           (rec_o),
+      .latch_held_i    (latch_held),
       .latch_rd_valid_o(latch_rd_valid),
-      .latch_rd_chan_o(latch_rd_chan),
-      .latch_rd_done_i(latch_rd_done),
-      .latch_rd_data_i(latch_rd_data),
-      .start_o       (start),
-      .req_o         (req),
-      .count_o       (count)
+      .latch_rd_chan_o (latch_rd_chan),
+      .latch_rd_done_i (latch_rd_done),
+      .latch_rd_data_i (latch_rd_data),
+      .start_o         (start),
+      .req_o           (req),
+      .count_o         (count)
   );
 
   // sequencing and frame issue
@@ -150,7 +150,7 @@ module hwk_acq_top
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .prod_shift_i(req.prod_shift),
-      .bin_count_i      (req.bin_count),
+      .bin_count_i (req.bin_count),
       .fft_valid_i (fft_out_valid_i),
       .fft_first_i (fft_out_first_i),
       .fft_meta_i  (fft_out_meta_i),
@@ -168,9 +168,9 @@ module hwk_acq_top
   // fft input
   assign fft_sched_fwd_o = req.sched_fwd;
   assign fft_sched_inv_o = req.sched_inv;
-  assign fft_in_valid_o = wipe_valid || prod_valid;
-  assign fft_in_meta_o = prod_valid ? prod_meta : wipe_meta;
-  assign fft_in_data_o = prod_valid ? prod_data : wipe_data;
+  assign fft_in_valid_o  = wipe_valid || prod_valid;
+  assign fft_in_meta_o   = prod_valid ? prod_meta : wipe_meta;
+  assign fft_in_data_o   = prod_valid ? prod_data : wipe_data;
 
   // power and accumulation
   logic sum_valid;
@@ -192,7 +192,7 @@ module hwk_acq_top
   hwk_acq_power u_power (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .bin_count_i      (req.bin_count),
+      .bin_count_i (req.bin_count),
       .fft_valid_i (fft_out_valid_i),
       .fft_first_i (fft_out_first_i),
       .fft_meta_i  (fft_out_meta_i),

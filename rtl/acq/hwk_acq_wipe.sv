@@ -4,17 +4,17 @@ module hwk_acq_wipe
   import hwk_pkg::*;
   import hwk_acq_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         in_valid_i,
-    input  fft_meta_t                    in_meta_i,
-    input  logic                         in_code_i,
-    input  logic        [  FftLanes-1:0] in_chips_i,
-    input  phase_frac_t [  FftLanes-1:0] in_phase_i,
-    input  snap_word_t                   in_samples_i,
-    output logic                         out_valid_o,
-    output fft_meta_t                    out_meta_o,
-    output fft_word_t                    out_data_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       in_valid_i,
+    input  fft_meta_t                  in_meta_i,
+    input  logic                       in_code_i,
+    input  logic        [FftLanes-1:0] in_chips_i,
+    input  phase_frac_t [FftLanes-1:0] in_phase_i,
+    input  snap_word_t                 in_samples_i,
+    output logic                       out_valid_o,
+    output fft_meta_t                  out_meta_o,
+    output fft_word_t                  out_data_o
 );
 
   localparam int unsigned LevelW = SampleCodeW + 1;
@@ -137,8 +137,8 @@ module hwk_acq_wipe
   end
 
   assign out_valid_o = side_q[Latency-1].valid;
-  assign out_meta_o = side_q[Latency-1].meta;
-  assign out_data_o = data_q;
+  assign out_meta_o  = side_q[Latency-1].meta;
+  assign out_data_o  = data_q;
 
   `HWK_ASSERT_KNOWN(valid_known_a, out_valid_o, clk_i, rst_ni)
 

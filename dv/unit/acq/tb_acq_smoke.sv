@@ -1,8 +1,6 @@
-`ifdef HWK_ACQ_ENGINE
-module tb_acq_engine;
-`else
-module tb_acq_smoke;
-`endif
+module tb_acq_smoke #(
+    parameter bit UseEngine = 1'b0
+);
 
   import hwk_pkg::*;
 
@@ -184,7 +182,7 @@ module tb_acq_smoke;
   function automatic int clrsb16(int value);
     logic [15:0] bits;
     int count;
-    bits = 16'(value);
+    bits  = 16'(value);
     count = 0;
     for (int b = 14; b >= 0; b--) begin
       if (bits[b] != bits[15]) break;
@@ -213,8 +211,8 @@ module tb_acq_smoke;
   endfunction
 
   function automatic void model_fft(input frame_t xr, input frame_t xi, input bit inverse,
-                                    input logic [10:0] sched, output frame_t yr,
-                                    output frame_t yi, output int exponent, output bit sat);
+                                    input logic [10:0] sched, output frame_t yr, output frame_t yi,
+                                    output int exponent, output bit sat);
     longint ar[N];
     longint ai[N];
     int norm;
@@ -240,8 +238,8 @@ module tb_acq_smoke;
           longint ui = ai[p] + ai[p+h];
           longint vr = ar[p] - ar[p+h];
           longint vi = ai[p] - ai[p+h];
-          ar[p] = sat16(rnd(ur, k));
-          ai[p] = sat16(rnd(ui, k));
+          ar[p]   = sat16(rnd(ur, k));
+          ai[p]   = sat16(rnd(ui, k));
           ar[p+h] = sat16(rnd(vr, k));
           ai[p+h] = sat16(rnd(vi, k));
         end
@@ -280,101 +278,101 @@ module tb_acq_smoke;
     sat = model_sat;
   endfunction
 
-`ifdef HWK_ACQ_ENGINE
-  hwk_fft_top u_fft (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .sched_fwd_i(sched_fwd),
-      .sched_inv_i(sched_inv),
-      .in_valid_i (fft_in_valid),
-      .in_meta_i  (fft_in_meta),
-      .in_data_i  (fft_in_data),
-      .out_valid_o(fft_out_valid),
-      .out_first_o(fft_out_first),
-      .out_meta_o (fft_out_meta),
-      .out_exp_o  (fft_out_exp),
-      .out_sat_o  (fft_out_sat),
-      .out_data_o (fft_out_data)
-  );
-`else
-  // the fft engine stand-in: 2048 cycles from word 0 in to word 0 out
-  typedef struct {
-    longint    start;
-    fft_meta_t meta;
-    int        exponent;
-    bit        sat;
-    frame_t    re;
-    frame_t    im;
-  } out_frame_t;
+  if (UseEngine) begin : g_engine
+    hwk_fft_top u_fft (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .sched_fwd_i(sched_fwd),
+        .sched_inv_i(sched_inv),
+        .in_valid_i (fft_in_valid),
+        .in_meta_i  (fft_in_meta),
+        .in_data_i  (fft_in_data),
+        .out_valid_o(fft_out_valid),
+        .out_first_o(fft_out_first),
+        .out_meta_o (fft_out_meta),
+        .out_exp_o  (fft_out_exp),
+        .out_sat_o  (fft_out_sat),
+        .out_data_o (fft_out_data)
+    );
+  end else begin : g_model
+    // the fft engine stand-in: 2048 cycles from word 0 in to word 0 out
+    typedef struct {
+      longint    start;
+      fft_meta_t meta;
+      int        exponent;
+      bit        sat;
+      frame_t    re;
+      frame_t    im;
+    } out_frame_t;
 
-  out_frame_t out_queue[$];
-  frame_t in_re;
-  frame_t in_im;
-  int in_word;
-  longint in_start;
-  fft_meta_t in_meta;
-  logic [10:0] in_sched_fwd;
-  logic [10:0] in_sched_inv;
+    out_frame_t out_queue[$];
+    frame_t in_re;
+    frame_t in_im;
+    int in_word;
+    longint in_start;
+    fft_meta_t in_meta;
+    logic [10:0] in_sched_fwd;
+    logic [10:0] in_sched_inv;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_word <= 0;
-      out_queue.delete();
-    end else if (fft_in_valid) begin
-      if (in_word == 0) begin
-        in_start <= cycle;
-        in_meta <= fft_in_meta;
-        in_sched_fwd <= sched_fwd;
-        in_sched_inv <= sched_inv;
-      end
-      for (int l = 0; l < 4; l++) begin
-        in_re[4*in_word+l] = fft_in_data[l].re;
-        in_im[4*in_word+l] = fft_in_data[l].im;
-      end
-      if (in_word == FftWords - 1) begin
-        out_frame_t frame;
-        fft_meta_t meta;
-        meta = (in_word == 0) ? fft_in_meta : in_meta;
-        frame.start = in_start;
-        frame.meta = meta;
-        model_fft(in_re, in_im, meta.inverse, meta.inverse ? in_sched_inv : in_sched_fwd,
-                  frame.re, frame.im, frame.exponent, frame.sat);
-        out_queue.push_back(frame);
+    always @(posedge clk) begin
+      if (!rst_n) begin
         in_word <= 0;
-      end else begin
-        in_word <= in_word + 1;
-      end
-    end else if (in_word != 0) begin
-      $display("TEST FAILED: fft input idles inside a frame at cycle %0d", cycle);
-      errors++;
-      in_word <= 0;
-    end
-  end
-
-  always @(posedge clk) begin
-    fft_out_valid <= 1'b0;
-    fft_out_first <= 1'b0;
-    if (rst_n && out_queue.size() > 0) begin
-      longint word;
-      word = cycle + 1 - out_queue[0].start - FftLatency;
-      if (word >= 0 && word < FftWords) begin
-        fft_out_valid <= 1'b1;
-        fft_out_first <= (word == 0);
-        fft_out_meta <= out_queue[0].meta;
-        fft_out_exp <= fft_exp_t'(out_queue[0].exponent);
-        fft_out_sat <= out_queue[0].sat;
-        for (int l = 0; l < 4; l++) begin
-          fft_out_data[l].re <= fft_data_t'(out_queue[0].re[4*word+l]);
-          fft_out_data[l].im <= fft_data_t'(out_queue[0].im[4*word+l]);
+        out_queue.delete();
+      end else if (fft_in_valid) begin
+        if (in_word == 0) begin
+          in_start <= cycle;
+          in_meta <= fft_in_meta;
+          in_sched_fwd <= sched_fwd;
+          in_sched_inv <= sched_inv;
         end
-        if (word == FftWords - 1) void'(out_queue.pop_front());
+        for (int l = 0; l < 4; l++) begin
+          in_re[4*in_word+l] = fft_in_data[l].re;
+          in_im[4*in_word+l] = fft_in_data[l].im;
+        end
+        if (in_word == FftWords - 1) begin
+          out_frame_t frame;
+          fft_meta_t  meta;
+          meta = (in_word == 0) ? fft_in_meta : in_meta;
+          frame.start = in_start;
+          frame.meta = meta;
+          model_fft(in_re, in_im, meta.inverse, meta.inverse ? in_sched_inv : in_sched_fwd,
+                    frame.re, frame.im, frame.exponent, frame.sat);
+          out_queue.push_back(frame);
+          in_word <= 0;
+        end else begin
+          in_word <= in_word + 1;
+        end
+      end else if (in_word != 0) begin
+        $display("TEST FAILED: fft input idles inside a frame at cycle %0d", cycle);
+        errors++;
+        in_word <= 0;
+      end
+    end
+
+    always @(posedge clk) begin
+      fft_out_valid <= 1'b0;
+      fft_out_first <= 1'b0;
+      if (rst_n && out_queue.size() > 0) begin
+        longint word;
+        word = cycle + 1 - out_queue[0].start - FftLatency;
+        if (word >= 0 && word < FftWords) begin
+          fft_out_valid <= 1'b1;
+          fft_out_first <= (word == 0);
+          fft_out_meta  <= out_queue[0].meta;
+          fft_out_exp   <= fft_exp_t'(out_queue[0].exponent);
+          fft_out_sat   <= out_queue[0].sat;
+          for (int l = 0; l < 4; l++) begin
+            fft_out_data[l].re <= fft_data_t'(out_queue[0].re[4*word+l]);
+            fft_out_data[l].im <= fft_data_t'(out_queue[0].im[4*word+l]);
+          end
+          if (word == FftWords - 1) void'(out_queue.pop_front());
+        end
       end
     end
   end
-`endif
 
   // snapshot store stand-in
-  snap_word_t snap_mem[2][SnapWords];
+  snap_word_t snap_mem [2] [SnapWords];
   snap_word_t snap_pipe[2];
 
   always_ff @(posedge clk) begin
@@ -464,8 +462,8 @@ module tb_acq_smoke;
   function automatic void build_snapshot(int prn, int delay, longint rate, real amplitude,
                                          real sigma);
     for (int s = 0; s < SnapSamples; s++) begin
-      int m = (s - delay + N) % N;
-      int chip = m * 1023 / N;
+      int  m = (s - delay + N) % N;
+      int  chip = m * 1023 / N;
       real sign = ca_code[prn][chip] ? -1.0 : 1.0;
       real phase = 2.0 * Pi * real'((rate * s) % Two32) / real'(Two32);
       real re = amplitude * sign * $cos(phase) + sigma * gauss();
@@ -563,13 +561,13 @@ module tb_acq_smoke;
           acc[l] = (n == 0) ? a : sat32u(acc[l] + a);
         end
       end
-      peak = -1;
+      peak  = -1;
       total = 0;
       for (int l = 0; l < N; l++) begin
         total += acc[l];
         if (acc[l] > peak) begin
           peak = acc[l];
-          lag = l;
+          lag  = l;
         end
       end
       second = 0;
@@ -587,7 +585,7 @@ module tb_acq_smoke;
       end
     end
     result.reference = reference;
-    result.acc_sat = acc_flag;
+    result.acc_sat   = acc_flag;
     return result;
   endfunction
 
@@ -625,7 +623,7 @@ module tb_acq_smoke;
     check_field("rate", r[287:256], e.rate, e.prn);
     check_field("reference", longint'($signed(r[294:288])), e.reference, e.prn);
     check_field("product shift", r[300:296], kp, e.prn);
-    check_field("bin_count", r[325:320], bin_count, e.prn);
+    check_field("bins", r[325:320], bin_count, e.prn);
     check_field("length", r[332:328], ms, e.prn);
     check_field("unused bits", r[511:333], 0, e.prn);
   endfunction
@@ -633,8 +631,8 @@ module tb_acq_smoke;
   // fft model against a double-precision transform
   task automatic check_fft_model();
     frame_t xr, xi, yr, yi;
-    int exponent;
-    bit sat;
+    int  exponent;
+    bit  sat;
     real error_power = 0.0;
     real signal_power = 0.0;
     for (int n = 0; n < N; n++) begin
@@ -698,8 +696,8 @@ module tb_acq_smoke;
     build_snapshot(SignalPrn, SignalDelay, rate, 2.0, 4.0);
 
     write_ok(16'h1104, 32'd0);
-    write_ok(16'h1108, (32'd1 << (prns[0] - 1)) | (32'd1 << (prns[1] - 1)) |
-             (32'd1 << (prns[2] - 1)));
+    write_ok(16'h1108,
+             (32'd1 << (prns[0] - 1)) | (32'd1 << (prns[1] - 1)) | (32'd1 << (prns[2] - 1)));
     write_ok(16'h110C, centre);
     write_ok(16'h1110, step);
     write_ok(16'h1114, bin_count);
@@ -723,7 +721,8 @@ module tb_acq_smoke;
     read_check(16'h1114, bin_count, "bin_count unchanged");
 
     for (int p = 0; p < 3; p++) begin
-      expected[p] = model_search(prns[p], BandL1, centre, step, bin_count, ms, 11'h7FF, 11'h7FF, kp);
+      expected[p] =
+          model_search(prns[p], BandL1, centre, step, bin_count, ms, 11'h7FF, 11'h7FF, kp);
     end
 
     wait_idle(MaxCycles);
@@ -755,7 +754,7 @@ module tb_acq_smoke;
     read_check(16'h1128, 32'd1, "search count");
     read_check(16'h1124, {18'h0, 6'(prns[2]), 7'h0, 1'b0}, "status after search");
     read_value(16'h112C, cycles);
-    $display("search of 3 prns, %0d bin_count, %0d ms took %0d cycles", bin_count, ms, cycles);
+    $display("search of 3 prns, %0d bins, %0d ms took %0d cycles", bin_count, ms, cycles);
     for (int p = 0; p < 3; p++) begin
       $display("prn %0d: peak %0d second %0d noise %0d lag %0d bin %0d", records[p][37:32],
                records[p][159:128], records[p][191:160], records[p][223:192], records[p][234:224],
@@ -841,10 +840,7 @@ module tb_acq_smoke;
       2: return entry.nco.carr_frac;
       3: return entry.nco.carr_int;
       4: return entry.nco.code_frac;
-      5:
-      return {
-        1'b0, entry.nco.aid_rem, 1'b0, entry.nco.code_period, 1'b0, entry.nco.code_chip
-      };
+      5: return {1'b0, entry.nco.aid_rem, 1'b0, entry.nco.code_period, 1'b0, entry.nco.code_chip};
       6: return entry.rates.carr_rate;
       7: return entry.rates.code_rate;
       8: return entry.rates.aid_q;
@@ -875,7 +871,7 @@ module tb_acq_smoke;
     latch_valid <= 1'b0;
     if (entry.kind == LatchSnapshot && entry.chan < NumL1Channels) begin
       latch_model[entry.chan] = entry;
-      latch_held[entry.chan] = 1'b1;
+      latch_held[entry.chan]  = 1'b1;
     end
   endtask
 
@@ -886,8 +882,8 @@ module tb_acq_smoke;
     for (int c = 0; c < NumL1Channels; c++) begin
       for (int k = 0; k < 16; k++) begin
         logic [31:0] expected = latch_held[c] ? latch_view(latch_model[c], k) : '0;
-        read_check(16'h1200 + 16'(64 * c + 4 * k), expected, $sformatf("%s: channel %0d word %0d",
-                                                                      what, c, k));
+        read_check(16'h1200 + 16'(64 * c + 4 * k), expected, $sformatf(
+                   "%s: channel %0d word %0d", what, c, k));
       end
     end
   endtask
