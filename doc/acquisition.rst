@@ -501,12 +501,74 @@ SLVERR.
      - 0
      - core cycles of the last finished search, from the accepted start to
        the last record
+   * - 0x1130
+     - ``ACQ_LATCH_HELD``
+     - RO
+     - 0
+     - [19:0] snapshot latch of L1 channel ch held
    * - 0x1140 to 0x117C
      - ``ACQ_RESULT``
      - RO
      - 0
      - the newest record, word k at 0x1140 + 4k as in the record view of
        the measurement records
+   * - 0x1200 to 0x16FC
+     - ``ACQ_LATCH``
+     - RO
+     - 0
+     - snapshot latch of L1 channel ch, word k at 0x1200 + 64 ch + 4k
+
+Snapshot latch store
+--------------------
+
+The controller keeps the snapshot latches of L1 channels 0 to 19 in its own
+store, apart from the epoch latches of the measurement unit, so that a capture
+and an epoch on one sample or in one block never overwrite each other. Every
+latch of kind snapshot from the correlator is written into the entry of its
+channel and marks the entry held. Latches of kind epoch, and latches of
+channels 20 and above, are ignored. A snapshot release clears every held
+mark, and the next capture fills the store again. An entry that is not held
+reads as zero.
+
+.. list-table:: ``ACQ_LATCH`` words of one channel
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0, 1
+     - 31:0
+     - latch sample index, bits 31:0 and 63:32
+   * - 2
+     - 31:0
+     - carr_frac
+   * - 3
+     - 31:0
+     - carr_int
+   * - 4
+     - 31:0
+     - code_frac
+   * - 5
+     - 14:0, 22:16, 30:24
+     - code_chip, code_period, aiding remainder
+   * - 6
+     - 31:0
+     - carrier rate
+   * - 7
+     - 31:0
+     - code rate
+   * - 8
+     - 31:0
+     - aiding term q
+   * - 9
+     - 6:0, 7, 12:8
+     - aiding term r, aiding enabled, integration length
+   * - 10
+     - 7:0, 13:8, 16
+     - generation, channel, kind (1 for a snapshot latch)
+
+Words 11 to 15 read as zero. A read of the store waits while latches are being
+written, so its answer can take a few cycles longer than other registers.
 
 Error outcomes
 --------------
@@ -537,3 +599,52 @@ ring is dropped and counted by the DMA writer, and it stays readable in
 ``ACQ_RESULT`` until the next record replaces it. A core reset during a search
 abandons it with no record and no interrupt, and returns every register to
 its reset value.
+
+Implementation
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hwk_acq_top``
+     - unit top, FFT input selection, record assembly
+   * - ``hwk_acq_regs``
+     - request, status, result view and latch view registers, decimator range
+       forwarding
+   * - ``hwk_acq_ctrl``
+     - PRN selection, C/A code generation (``hwk_code_ca_gen``), item and
+       group sequencing, carrier NCO, snapshot reads
+   * - ``hwk_acq_wipe``
+     - carrier table and rotation of four samples per clock
+   * - ``hwk_acq_prod``
+     - code spectrum RAM and conjugate multiply with rounding
+   * - ``hwk_acq_power``
+     - squared magnitude, exponent alignment, accumulation RAMs
+   * - ``hwk_acq_peak``
+     - first pass (peak and noise floor), second pass (second peak), best bin
+   * - ``hwk_acq_latch``
+     - snapshot latch store
+   * - ``hwk_acq_mul``
+     - signed multiplier with registered operands, split partial products and
+       a registered sum
+
+The FFT engine is a separate unit under ``hwk_top``. The controller drives
+its input from either the wipe-off or the multiplier, never both in one cycle,
+and reads its output into both the multiplier and the power stage. The code
+spectrum is four 512 x 32 RAMs, one per lane. Each accumulation buffer is
+eight 256 x 32 RAMs (four lanes, two halves). The halves are separate because
+a frame reads its first words while the frame before it still writes its last
+two words into the same buffer.
+
+An inverse frame enters the engine seven cycles after its forward frame left
+it. The power stage writes a sum eight cycles after the engine gave the
+inverse output, and the record leaves a few cycles after the second-peak pass
+of the PRN's last bin. Every multiplier has registered operands, an internal
+stage and a registered product. The alignment shift and the saturating add
+each take one stage.
+
+The CM search is not built. A start with the CM code or the L2 band is
+refused, as listed under error outcomes.
+

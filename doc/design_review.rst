@@ -58,8 +58,11 @@ First review
      - data corruption
      - A separate 20-entry snapshot latch store in the acquisition
        controller, latches tagged with kind, sample index and generation.
-     - Latch kinds are checked in ``tb_corr``. The acquisition controller is
-       not built, so the capture-and-epoch test is not written yet.
+     - Latch kinds are checked in ``tb_corr``. The store keeps snapshot
+       latches only, ignores epoch and L2 latches and clears on release in
+       ``acq_smoke/latches``. The top-level test with a capture and an epoch
+       on one sample is not written yet, because the scheduler does not yet
+       take the snapshot start.
    * - DR5
      - The prefetch read a context before the guards, so with one or two
        channels at a fast sample clock a visit could start from stale state
@@ -144,8 +147,10 @@ Second review
      - The forward frame's exponent and the code spectrum's exponent are
        carried with the product and added to the inverse frame's exponent
        before alignment. The rule is in the acquisition specification.
-     - Not written yet; the acquisition controller is not built. The case
-       (frame peaks on both sides of a power of two) is in the test plan.
+     - The rule is modelled bit for bit in the acquisition smoke bench and
+       its records match on every field (``acq_smoke/search``, and
+       ``acq_engine/search`` with the FFT engine). A directed case with frame
+       peaks on both sides of a power of two is not written yet.
    * - SR4
      - Nothing released a snapshot, so a capture repeated without a search
        was refused forever, and a CM search after an L1 search could lose
@@ -154,8 +159,9 @@ Second review
      - A host release command frees the snapshot and its latches, and is
        accepted only when no search is running or queued. The rule is in
        the acquisition specification.
-     - Not written yet; the acquisition controller is not built. The case
-       is in the test plan.
+     - The controller reports a search as running on its band to the
+       decimator, which refuses the release. No test drives a release
+       during a search yet.
    * - SR5
      - With the IF at exactly fs/4 and zero Doppler, the noise-free input
        quantizes to the same few phases on every sample, which biases the

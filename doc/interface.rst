@@ -482,7 +482,7 @@ Register map
      - tracking loops, lock and sync
    * - 0x1000 to 0x10FF
      - snapshot decimator
-   * - 0x1100 to 0x11FF
+   * - 0x1100 to 0x16FF
      - acquisition controller
    * - 0x2000 to 0x29FF
      - measurement record view
@@ -491,7 +491,7 @@ The arithmetic of the tracking loops, the lock indicators and C/N0, and the
 registers from 0x0800 to 0x0FFF are part of this specification and are given
 in the documents "Tracking back end" and "Lock and sync"
 of this manual. The acquisition search, its records and the registers
-from 0x1100 to 0x11FF are given in the document "Acquisition path". Every
+from 0x1100 to 0x16FF are given in the document "Acquisition path". Every
 other address from 0x1000 to 0x1FFF answers SLVERR. The C header ``sw/include/hwk_regs.h`` names every register.
 
 Identification, interrupts and time base

@@ -168,7 +168,9 @@
 #define HWK_ACQ_STATUS_PRN(v)     (((uint32_t)(v) >> 8) & 0x3Fu)
 #define HWK_ACQ_COUNT             0x1128u
 #define HWK_ACQ_CYCLES            0x112Cu
+#define HWK_ACQ_LATCH_HELD        0x1130u
 #define HWK_ACQ_RESULT(word)      (0x1140u + 4u * (uint32_t)(word))
+#define HWK_ACQ_LATCH(ch, word)   (0x1200u + 64u * (uint32_t)(ch) + 4u * (uint32_t)(word))
 #define HWK_ACQ_RATE_PER_HZ       2097.152
 
 /* measurement record, eight little-endian 64-bit words */
