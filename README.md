@@ -56,11 +56,16 @@ What is built and tested at the top level:
 - AXI4-Lite register block with SLVERR rules and sticky, individually
   enabled interrupt causes; AXI4 write master with two rings, four bursts in
   flight per ring, drop counting and stop on error.
+- Acquisition controller for C/A searches of up to 32 PRNs on the L1
+  snapshot: code spectra from the C/A generator, carrier wipe-off,
+  conjugate multiply, noncoherent sums over 1 to 20 ms and up to 63 Doppler
+  bins aligned by the three block exponents, peak, second peak and noise
+  floor, one record per PRN to the acquisition ring and a result view, the
+  `ACQ_DONE` cause, and the 20-entry snapshot latch store.
 
-Not built yet: the snapshot decimator, the FFT engine and the acquisition
-controller, the CL handover sequencer, and L2 tracking tests at the top
-level. The register map reserves 0x1000 to 0x1FFF for acquisition, and those
-addresses answer SLVERR.
+Not built yet: the CM search of the acquisition controller, the scheduler's
+snapshot-start ports (the decimator's start offer is not taken yet), the CL
+handover sequencer, and L2 tracking tests at the top level.
 
 ## Measured results
 
@@ -78,6 +83,7 @@ measured it. Targets are the requirements' figures.
 | C/N0 error, 35 to 50 dB-Hz, lock unit alone with synthetic prompts | 1 dB | 0.59 dB worst window | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
+| Search of 32 PRNs, 21 bins, 10 ms | 8 M core cycles | 6,961,214 cycles | `make accept`, `acq_smoke/budget` (bench FFT model with the engine's latency) |
 
 Synthesis (`make synth`, ASAP7, slow corner, before placement, ideal clocks)
 gave 401,801 cells and 113,498 um2 with 22 RAM macros. The core clock misses
@@ -140,11 +146,26 @@ yet built.
   and no proof runs in CI), and M20 and M27 are waived with
   their reasons in `dv/mutants/waived.txt`, because they change nothing
   under legal inputs but were not proved.
-- Not built: the snapshot decimator, the FFT engine and the acquisition
-  controller, the CL handover sequencer, and top-level L2 tracking tests.
-  Their review cases (DR4, DR6 to DR9, SR3, SR4) have no test yet, and
-  coverage and formal targets are not in CI until the block is feature
+- Not built: the CM search, the scheduler's snapshot-start ports, the CL
+  handover sequencer, and top-level L2 tracking tests. Review cases DR6,
+  DR7 and SR4 have no test yet, DR4 and SR3 are covered at unit level only,
+  and coverage and formal targets are not in CI until the block is feature
   complete.
+- Acquisition: no top-level test runs a capture and a search through
+  `hwk_top`, because the scheduler does not take the snapshot start yet
+  (`snap_take_i` is tied low). The unit bench checks records bit for bit
+  against its own model, with a bench FFT model (`acq_smoke`) and with the
+  FFT engine (`acq_engine`). The full-search cycle count was measured with
+  the bench FFT model only, whose latency matches the engine on the reduced
+  search (52,955 cycles in both). Accumulation saturation is never reached
+  by the bench's inputs, so that flag is checked only at zero. The reset
+  schedules (all stages shifting) and product shift (0) are placeholders for
+  the values the FFT verifier chooses. The unit has not been synthesized.
+- Acquisition mutation rows: M31 and M32 are killed by `acq_smoke/search`.
+  M33 (an out-of-range write in a shift loop) and M34 (the reset value of a
+  wait flag that is always set again before it is read) survive and are
+  equivalent by inspection. An eqy proof of M33 did not finish within 15
+  minutes. `acq` is therefore not yet listed in `dv/mutants/units.txt`.
 
 ## Layout
 
