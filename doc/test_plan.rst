@@ -83,6 +83,17 @@ Benches
      - ``hwk_meas_top``, ``hwk_dma_top``
      - Record sets and the view, epoch scheduling and refusals, ring
        pointers, full ring and FIFO, error responses, reset under traffic
+   * - ``tb_acq_smoke``, ``tb_acq_engine``
+     - ``hwk_acq_top`` with a bench FFT model or with ``hwk_fft_top``
+     - A reduced search (three PRNs, five bins, 3 ms) on a synthetic snapshot
+       with one satellite, every record field against a model of the search
+       written in the bench, the peak on the right lag and bin, the result
+       view and the done interrupt. Refusals of illegal fields, writes while
+       busy, starts without a valid snapshot, with no PRN or with CM, a core
+       reset during a search, and a one-bin, 1 ms search after it. The
+       snapshot latch store with reads during a stream of latches and a
+       release. The full 32-PRN, 21-bin, 10 ms search against the cycle
+       budget is the long run ``acq_smoke/budget``.
 
 Cases not yet covered
 ---------------------
@@ -98,7 +109,12 @@ need is not built. They are also in the README's known-issues list.
      - Test to write
    * - Noncoherent sums across frame exponents
      - Two milliseconds of equal signal power whose wiped-off frame peaks lie
-       on both sides of a power of two must add with equal weight.
+       on both sides of a power of two must add with equal weight. The rule
+       is already checked bit for bit in ``tb_acq_smoke``, but no input is
+       chosen to place the peaks on both sides.
+   * - Acquisition through ``hwk_top``
+     - A capture, a search and its records in the acquisition ring, once the
+       scheduler takes the snapshot start.
    * - Snapshot release
      - A capture repeated without a search, and a CM search after an L1 search
        on one snapshot, with the release command refused while a search runs.
