@@ -90,7 +90,9 @@ Benches
        written in the bench, the peak on the right lag and bin, the result
        view and the done interrupt. Refusals of illegal fields, writes while
        busy, starts without a valid snapshot, with no PRN or with CM, a core
-       reset during a search, and a one-bin, 1 ms search after it. The
+       reset during a search, and a one-bin, 1 ms search after it. A faint
+       first millisecond followed by two loud ones drives the accumulation
+       into saturation. The
        snapshot latch store with reads during a stream of latches and a
        release. The full 32-PRN, 21-bin, 10 ms search against the cycle
        budget is the long run ``acq_smoke/budget``.

@@ -832,6 +832,37 @@ module tb_acq_smoke #(
     end
   endtask
 
+  // saturation: a faint first millisecond sets the reference, a loud second one clips
+  task automatic run_saturate();
+    expect_t e;
+    build_snapshot(SignalPrn, SignalDelay, 0, 14.0, 0.5);
+    for (int s = 0; s < N; s++) begin
+      snap_mem[0][s/4][s%4] = '{
+          i: sample_code_t'($urandom_range(1) ? 0 : -1),
+          q: sample_code_t'($urandom_range(1) ? 0 : -1)
+      };
+    end
+    snap_status[0] <= '{valid: 1'b1, capturing: 1'b0, invalid: 1'b0, start: 64'h1_2345_6700};
+    write_ok(16'h1108, 32'd1 << (SignalPrn - 1));
+    write_ok(16'h1114, 32'd1);
+    write_ok(16'h1118, 32'd3);
+    write_ok(16'h1120, 32'd2);
+    write_ok(16'h1100, 32'd1);
+    e = model_search(SignalPrn, BandL1, 0, 1048576, 1, 3, 11'h7FF, 11'h7FF, 2);
+    wait_idle(MaxCycles);
+    repeat (10) @(posedge clk);
+    if (!e.acc_sat) begin
+      $display("TEST FAILED: the model does not saturate on this input");
+      errors++;
+    end
+    if (records.size() != 1) begin
+      $display("TEST FAILED: %0d records, expected 1", records.size());
+      errors++;
+    end else begin
+      check_record(records[0], e, 1, 1, 3, 2);
+    end
+  endtask
+
   // snapshot latch store: latches of both kinds, reads that meet writes, release
   function automatic logic [31:0] latch_view(latch_t entry, int k);
     case (k)
@@ -987,6 +1018,7 @@ module tb_acq_smoke #(
     else if (test == "errors") run_errors();
     else if (test == "budget") run_budget();
     else if (test == "latches") run_latches();
+    else if (test == "saturate") run_saturate();
     else begin
       $display("TEST FAILED: unknown test %s", test);
       errors++;

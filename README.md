@@ -157,8 +157,7 @@ yet built.
   against its own model, with a bench FFT model (`acq_smoke`) and with the
   FFT engine (`acq_engine`). The full-search cycle count was measured with
   the bench FFT model only, whose latency matches the engine on the reduced
-  search (52,955 cycles in both). Accumulation saturation is never reached
-  by the bench's inputs, so that flag is checked only at zero. The reset
+  search (52,955 cycles in both). The reset
   schedules (all stages shifting) and product shift (0) are placeholders for
   the values the FFT verifier chooses. The unit has not been synthesized.
 - Acquisition mutation rows: M31 and M32 are killed by `acq_smoke/search`.
