@@ -5,6 +5,10 @@ package hwk_model_fft_pkg;
   localparam real Pi = 3.14159265358979323846;
   localparam int TwiddleScale = 32767;
 
+  // reset values of the acquisition's schedule registers, chosen by EVM
+  localparam fft_sched_t FftSchedFwdReset = 11'b010_1010_1011;
+  localparam fft_sched_t FftSchedInvReset = 11'b111_1010_1010;
+
   typedef fft_cplx_t fft_frame_t[FftPoints];
 
   // double-precision spectrum for error measurements
@@ -45,8 +49,8 @@ package hwk_model_fft_pkg;
 
     int      twiddle_cos[FftPoints];
     int      twiddle_sin[FftPoints];
-    action_e action     [FftStages][FftPoints];
-    int      angle      [FftStages][FftPoints];
+    action_e action     [FftStages] [FftPoints];
+    int      angle      [FftStages] [FftPoints];
     int      reversed   [FftPoints];
     int      data_re    [FftPoints];
     int      data_im    [FftPoints];
@@ -83,7 +87,7 @@ package hwk_model_fft_pkg;
               action[s][n] = RotateElement;
             end else if (e != 0) begin
               action[s][n] = MultiplyElement;
-              angle[s][n] = e * (FftPoints / block);
+              angle[s][n]  = e * (FftPoints / block);
             end
           end
         end
