@@ -478,13 +478,13 @@ SLVERR.
    * - 0x111C
      - ``ACQ_SCHED``
      - RW
-     - 0x07FF07FF
+     - 0x07AA02AB
      - [10:0] forward schedule S_f, [26:16] inverse schedule S_i
    * - 0x1120
      - ``ACQ_SHIFT``
      - RW
-     - 0
-     - [4:0] product shift k_p, to be chosen with the schedules
+     - 16
+     - [4:0] product shift k_p
    * - 0x1124
      - ``ACQ_STATUS``
      - RO
@@ -569,6 +569,11 @@ reads as zero.
 
 Words 11 to 15 read as zero. A read of the store waits while latches are being
 written, so its answer can take a few cycles longer than other registers.
+
+The reset schedules are those chosen in the FFT engine document. With them a
+product shift of 16 is the smallest that left every product of the smoke
+bench's search unclipped (a strong satellite in noise). Smaller shifts keep
+more bits of weak signals but clip strong ones, which the record flags.
 
 Error outcomes
 --------------

@@ -20,9 +20,9 @@ package hwk_acq_pkg;
   typedef logic [FftWordW+1:0] lag_t;
 
   // reset schedules and scales
-  localparam fft_sched_t SchedFwdReset = 11'h7FF;
-  localparam fft_sched_t SchedInvReset = 11'h7FF;
-  localparam shift_t ProdShiftReset = 5'd0;
+  localparam fft_sched_t SchedFwdReset = 11'b01010101011;
+  localparam fft_sched_t SchedInvReset = 11'b11110101010;
+  localparam shift_t ProdShiftReset = 5'd16;
   localparam int unsigned BinsReset = 21;
   localparam int unsigned MsReset = 10;
   localparam carr_rate_t StepReset = 32'sd1048576;

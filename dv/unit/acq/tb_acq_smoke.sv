@@ -9,6 +9,9 @@ module tb_acq_smoke #(
   localparam int unsigned Headroom = 6;
   localparam longint Two32 = 64'h1_0000_0000;
   localparam real Pi = 3.14159265358979323846;
+  localparam logic [10:0] SchedFwd = 11'b01010101011;
+  localparam logic [10:0] SchedInv = 11'b11110101010;
+  localparam int ShiftReset = 16;
 
   logic clk;
   logic rst_n;
@@ -685,13 +688,14 @@ module tb_acq_smoke #(
     int prns[3] = '{3, SignalPrn, 12};
     int bin_count = 5;
     int ms = 3;
-    int kp = 4;
+    int kp;
     logic [31:0] centre = 32'h0010_0000;
     logic [31:0] step = 32'd1048576;
     logic [31:0] cycles;
     longint rate;
     expect_t expected[3];
 
+    if (!$value$plusargs("kp=%d", kp)) kp = 12;
     rate = longint'(centre) + longint'(SignalBin - bin_count / 2) * step + 1000;
     build_snapshot(SignalPrn, SignalDelay, rate, 2.0, 4.0);
 
@@ -703,7 +707,7 @@ module tb_acq_smoke #(
     write_ok(16'h1114, bin_count);
     write_ok(16'h1118, ms);
     write_ok(16'h1120, kp);
-    read_check(16'h111C, 32'h07FF_07FF, "schedule reset value");
+    read_check(16'h111C, {5'h0, SchedInv, 5'h0, SchedFwd}, "schedule reset value");
 
     // start refused without a snapshot
     write_refused(16'h1100, 32'd1, "start without snapshot");
@@ -722,7 +726,7 @@ module tb_acq_smoke #(
 
     for (int p = 0; p < 3; p++) begin
       expected[p] =
-          model_search(prns[p], BandL1, centre, step, bin_count, ms, 11'h7FF, 11'h7FF, kp);
+          model_search(prns[p], BandL1, centre, step, bin_count, ms, SchedFwd, SchedInv, kp);
     end
 
     wait_idle(MaxCycles);
@@ -756,9 +760,9 @@ module tb_acq_smoke #(
     read_value(16'h112C, cycles);
     $display("search of 3 prns, %0d bins, %0d ms took %0d cycles", bin_count, ms, cycles);
     for (int p = 0; p < 3; p++) begin
-      $display("prn %0d: peak %0d second %0d noise %0d lag %0d bin %0d", records[p][37:32],
-               records[p][159:128], records[p][191:160], records[p][223:192], records[p][234:224],
-               records[p][245:240]);
+      $display("prn %0d flags %b: peak %0d second %0d noise %0d lag %0d bin %0d",
+               records[p][37:32], records[p][58:56], records[p][159:128], records[p][191:160],
+               records[p][223:192], records[p][234:224], records[p][245:240]);
     end
   endtask
 
@@ -827,8 +831,8 @@ module tb_acq_smoke #(
                records.size(), irq_count);
       errors++;
     end else begin
-      expect_t e = model_search(7, BandL1, 0, 1048576, 1, 1, 11'h7FF, 11'h7FF, 0);
-      check_record(records[0], e, 1, 1, 1, 0);
+      expect_t e = model_search(7, BandL1, 0, 1048576, 1, 1, SchedFwd, SchedInv, ShiftReset);
+      check_record(records[0], e, 1, 1, 1, ShiftReset);
     end
   endtask
 
@@ -848,7 +852,7 @@ module tb_acq_smoke #(
     write_ok(16'h1118, 32'd3);
     write_ok(16'h1120, 32'd2);
     write_ok(16'h1100, 32'd1);
-    e = model_search(SignalPrn, BandL1, 0, 1048576, 1, 3, 11'h7FF, 11'h7FF, 2);
+    e = model_search(SignalPrn, BandL1, 0, 1048576, 1, 3, SchedFwd, SchedInv, 2);
     wait_idle(MaxCycles);
     repeat (10) @(posedge clk);
     if (!e.acc_sat) begin

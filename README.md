@@ -158,13 +158,13 @@ yet built.
   FFT engine (`acq_engine`). The full-search cycle count was measured with
   the bench FFT model only, whose latency matches the engine on the reduced
   search (52,955 cycles in both). The reset
-  schedules (all stages shifting) and product shift (0) are placeholders for
-  the values the FFT verifier chooses. The unit has not been synthesized.
-- Acquisition mutation rows: M31 and M32 are killed by `acq_smoke/search`.
-  M33 (an out-of-range write in a shift loop) and M34 (the reset value of a
+  schedules are the FFT engine document's choice, and the reset product
+  shift of 16 was picked from one bench search only. The unit has not been synthesized.
+- Acquisition mutation rows: M34 and M35 are killed by `acq_smoke/search`.
+  M36 (an out-of-range write in a shift loop) and M37 (the reset value of a
   wait flag that is always set again before it is read) survive and are
-  equivalent by inspection. An eqy proof of M33 did not finish within 15
-  minutes. `acq` is therefore not yet listed in `dv/mutants/units.txt`.
+  equivalent by inspection. An eqy proof of M36 (drawn as M33 before the
+  merge renumbered it) did not finish within 15 minutes. `acq` is therefore not yet listed in `dv/mutants/units.txt`.
 
 ## Layout
 
