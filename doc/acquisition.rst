@@ -295,8 +295,8 @@ every stored word.
 Capture window
 ~~~~~~~~~~~~~~
 
-A capture with start block B has the start sample S = 256B and uses, in each
-selected band, the 327,360 input samples with indices S + n for n = 0 to
+A capture with start block B has the start sample s0 = 256B and uses, in each
+selected band, the 327,360 input samples with indices s0 + n for n = 0 to
 327,359. These give exactly 40,960 outputs, because 327,360 = 320 x 1023 and
 every 1023 inputs give 128 outputs. The IF rate W and the shift h of a band
 are taken when the capture command is accepted and hold for the whole
@@ -313,7 +313,7 @@ is a 32-bit fraction of a cycle that starts at zero on the start sample::
 
 W is the band's signed IF rate in 2^-32 cycle per sample (two's complement,
 wrapping). The table index takes the correlator's carrier dither, the
-bit-reversed low byte of the sample index. Because S is a multiple of 256,
+bit-reversed low byte of the sample index. Because s0 is a multiple of 256,
 that byte is n mod 256::
 
     k(n) = ((theta(n) + bitrev8(n mod 256) * 2^16) mod 2^32) >> 24
@@ -345,8 +345,8 @@ With the band's shift h (0 to 15), each sum A is mapped to the 4-bit code::
 
     c = clamp(floor(A / 2^(h+1)), -8, 7)
 
-The level 2c+1 is the odd integer nearest to A / 2^h, with a tie (A / 2^h
-even) going to the larger level, and it saturates at -15 and +15. The code
+The level 2c+1 is the odd integer nearest to A / 2^h, with a tie (A / 2^h an
+even integer) going to the larger level, and it saturates at -15 and +15. The code
 keeps the project's sample format, so the stored stream has no DC term.
 
 Storage
@@ -357,22 +357,13 @@ A word is a ``snap_word_t``: lane j occupies bits 8j+7 to 8j, and within a
 lane the I code is in the upper four bits and the Q code in the lower four,
 as in the sample rings. Word 0 holds outputs 0 to 3.
 
-Sample source
-~~~~~~~~~~~~~
-
-The sample port presents each pair on ``stream_valid_o`` and ``stream_o`` in
-the core domain, one cycle after the pair is written into the rings. In that
-cycle ``sample_index_o`` is exactly the index of the presented pair. In other
-cycles it is the number of pairs written so far, as before. The decimator
-takes band L1 from ``stream_o.l1`` and band L2 from ``stream_o.l2``.
-
 Control
 ~~~~~~~
 
 A capture command names the start block B and the bands to record. Both bands
-of one command start on the same sample S, and the start is offered to the
+of one command start on the same sample s0, and the start is offered to the
 scheduler on ``snap_next_valid_o`` and ``snap_next_o`` until ``snap_take_i``
-pulses. The scheduler then latches every enabled L1 channel at S (latch kind
+pulses. The scheduler then latches every enabled L1 channel at s0 (latch kind
 ``LatchSnapshot``) as the round of block B passes it. A band shows
 ``capturing`` from the command until its last word is written, and then
 ``valid`` until the release. The acquisition controller reads a band only
@@ -398,18 +389,91 @@ already taken can reach the latch store after ``release_o``, so the store
 should accept a snapshot latch only while the L1 band is capturing and its
 sample equals the band's start.
 
-The stream of samples is checked while a band is capturing. A sample loss
-(``sample_loss_i`` asserted in any cycle while the band is capturing, which is
-how a sample-domain reset or a FIFO overflow shows in the core domain) sets
-the band's ``invalid`` bit. The capture still runs to its end and the band
+A sample loss (``sample_loss_i`` asserted in any cycle while the band is
+capturing, which is how a sample-domain reset or a FIFO overflow shows in the
+core domain) sets the band's ``invalid`` bit. The capture still runs to its end and the band
 becomes valid, but its data must not be searched. The bit clears at the
 release. A core reset returns both bands to idle, clears the start offered to
 the scheduler and clears every status bit, and the RAM contents are then
 undefined.
 
 The command check relies on the sample port delivering pairs at least four
-core cycles apart, which holds for every sample clock below a quarter of the
-core clock.
+core cycles apart. At the specified clocks they are about 32 cycles apart.
+
+Ports
+~~~~~
+
+Types are defined in ``hwk_pkg``. Index 0 of a per-band port is L1 and
+index 1 is L2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - core clock, asynchronous active-low core reset
+   * - ``stream_valid_i``, ``stream_i``, ``sample_index_i``
+     - in
+     - logic, ``band_pair_t``, ``sample_index_t``
+     - sample pairs and the sample index from the sample port
+   * - ``sample_loss_i``
+     - in
+     - logic
+     - sample loss, asserted with the first pair after a gap
+   * - ``snap_next_valid_o``, ``snap_next_o``
+     - out
+     - logic, ``sample_index_t``
+     - capture start offered to the scheduler
+   * - ``snap_take_i``
+     - in
+     - logic
+     - the scheduler has taken the offered start
+   * - ``search_busy_i``
+     - in
+     - logic [1:0]
+     - per band, a search of the snapshot runs or is queued
+   * - ``rd_valid_i``, ``rd_req_i``
+     - in
+     - logic, ``snap_rd_req_t``
+     - read request (band and word address), one per cycle
+   * - ``rd_data_o``
+     - out
+     - ``snap_word_t``
+     - read data, ``SnapReadLatency`` cycles after the request
+   * - ``status_o``
+     - out
+     - ``snap_status_t`` [1:0]
+     - per band: valid, capturing, invalid and start sample index
+   * - ``release_o``
+     - out
+     - logic
+     - one-cycle pulse on an accepted release
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - registers 0x1000 to 0x10FF
+
+Implementation
+~~~~~~~~~~~~~~
+
+Each band has its own datapath and RAM, so both samples of a pair enter in
+the same cycle. The datapath is a pipeline with one stage each for the IF
+phase and dither, the table index, the table lookup into the correlator's
+5 x 8 multipliers (three stages), the I and Q sums, the integrate and dump,
+the requantization and the packing. A word reaches the RAM nine cycles after
+its last pair. The RAM is a ``hwk_ram_sp`` of 10,240 x 32 (five 2048-word
+macros). A write takes the port, so the acquisition controller must not read
+a band while it is capturing, and an assertion checks this.
+
+A register request is answered three cycles after it arrives. The first
+cycle holds the request, the second compares the two halves of the sample
+index with the start sample, and the third decides and answers. A capture
+or release takes effect in the cycle after the answer.
 
 Block exponents in noncoherent accumulation
 -------------------------------------------

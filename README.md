@@ -63,6 +63,12 @@ What is built and tested at the top level:
   floor, one record per PRN to the acquisition ring and a result view, the
   `ACQ_DONE` cause, and the 20-entry snapshot latch store.
 
+The snapshot decimator (`rtl/snap`) is built and tested as a unit: 20 ms
+captures of both bands mixed to zero IF, decimated by 1023/128 to 2.048 Msps
+and requantized to 4 bits, with the capture and release rules and its
+registers at 0x1000 to 0x10FF. It is instantiated in `hwk_top` with the FFT
+engine and the acquisition controller.
+
 Not built yet: the CM search of the acquisition controller, the scheduler's
 snapshot-start ports (the decimator's start offer is not taken yet), the CL
 handover sequencer, and L2 tracking tests at the top level.
@@ -147,8 +153,8 @@ yet built.
   their reasons in `dv/mutants/waived.txt`, because they change nothing
   under legal inputs but were not proved.
 - Not built: the CM search, the scheduler's snapshot-start ports, the CL
-  handover sequencer, and top-level L2 tracking tests. Review cases DR6,
-  DR7 and SR4 have no test yet, DR4 and SR3 are covered at unit level only,
+  handover sequencer, and top-level L2 tracking tests. Review cases DR6
+  and DR7 have no test yet, SR4 is covered by the `snap` unit bench, DR4 and SR3 are covered at unit level only,
   and coverage and formal targets are not in CI until the block is feature
   complete.
 - Acquisition: no top-level test runs a capture and a search through
@@ -165,6 +171,13 @@ yet built.
   wait flag that is always set again before it is read) survive and are
   equivalent by inspection. An eqy proof of M36 (drawn as M33 before the
   merge renumbered it) did not finish within 15 minutes. `acq` is therefore not yet listed in `dv/mutants/units.txt`.
+- The snapshot decimator was synthesized alone once, with a local flow configuration because
+  `syn/config.mk` builds `hwk_top` only (ASAP7, slow corner, before
+  placement, ideal clocks): 10,853 cells, 35,024 um2 and 10 RAM macros,
+  with 707 ps of slack at 533 MHz. Its capture check assumes sample pairs
+  at least four core cycles apart (an assertion checks this), and a
+  snapshot latch taken by the scheduler just before a release can still
+  reach the latch store after `release_o`.
 
 ## Layout
 
