@@ -589,8 +589,10 @@ The controller keeps the snapshot latches of L1 channels 0 to 19 in its own
 store, apart from the epoch latches of the measurement unit, so that a capture
 and an epoch on one sample or in one block never overwrite each other. Every
 latch of kind snapshot from the correlator is written into the entry of its
-channel and marks the entry held. Latches of kind epoch, and latches of
-channels 20 and above, are ignored. A snapshot release clears every held
+channel and marks the entry held, provided the L1 band is capturing and the
+latch's sample index equals the band's start. Latches of kind epoch, latches
+of channels 20 and above, and latches of any other start (such as one taken
+just before a release) are ignored. A snapshot release clears every held
 mark, and the next capture fills the store again. An entry that is not held
 reads as zero.
 

@@ -113,7 +113,8 @@ Benches
        reset during a search, and a one-bin, 1 ms search after it. A faint
        first millisecond followed by two loud ones drives the accumulation
        into saturation. The snapshot latch store is read during a stream of
-       latches and after a release. The full 32-PRN, 21-bin, 10 ms search against the cycle
+       latches and after a release, and it ignores latches outside a capture
+       or of another start. The full 32-PRN, 21-bin, 10 ms search against the cycle
        budget is the long run ``acq_smoke/budget``.
 
 Cases not yet covered

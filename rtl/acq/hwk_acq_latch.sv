@@ -3,16 +3,18 @@
 module hwk_acq_latch
   import hwk_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         latch_valid_i,
-    input  latch_t                       latch_i,
-    input  logic                         release_i,
-    input  logic                         rd_valid_i,
-    input  channel_t                     rd_chan_i,
-    output logic                         rd_done_o,
-    output latch_t                       rd_data_o,
-    output logic     [NumL1Channels-1:0] held_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              latch_valid_i,
+    input  latch_t                            latch_i,
+    input  logic                              release_i,
+    input  logic                              capturing_i,
+    input  sample_index_t                     start_i,
+    input  logic                              rd_valid_i,
+    input  channel_t                          rd_chan_i,
+    output logic                              rd_done_o,
+    output latch_t                            rd_data_o,
+    output logic          [NumL1Channels-1:0] held_o
 );
 
   localparam int unsigned EntryW = $bits(latch_t);
@@ -27,11 +29,29 @@ module hwk_acq_latch
   logic [AddrW-1:0] issued_chan_q;
   latch_t ram_rdata;
 
-  assign write = latch_valid_i && (latch_i.kind == LatchSnapshot)
-              && (32'(latch_i.chan) < NumL1Channels);
+  // Only latches of the capture in progress are taken, because a latch of a
+  // start the scheduler took just before a release can arrive after it.
+  logic accept_q;
+  latch_t latch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_q <= 1'b0;
+    end else begin
+      accept_q <= latch_valid_i && (latch_i.kind == LatchSnapshot)
+               && (32'(latch_i.chan) < NumL1Channels) && capturing_i
+               && (latch_i.sample == start_i) && !release_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    latch_q <= latch_i;
+  end
+
+  assign write = accept_q;
 
   // a latch write wins the port, and a read waits for the next free cycle
-  assign read = (rd_valid_i || read_pending_q) && !write;
+  assign read  = (rd_valid_i || read_pending_q) && !write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -44,7 +64,7 @@ module hwk_acq_latch
       if (release_i) begin
         held_q <= '0;
       end else if (write) begin
-        held_q[latch_i.chan[AddrW-1:0]] <= 1'b1;
+        held_q[latch_q.chan[AddrW-1:0]] <= 1'b1;
       end
       if (rd_valid_i) begin
         read_chan_q <= rd_chan_i[AddrW-1:0];
@@ -65,8 +85,8 @@ module hwk_acq_latch
       .rst_ni (rst_ni),
       .en_i   (write || read),
       .we_i   (write),
-      .addr_i (write ? latch_i.chan[AddrW-1:0] : (rd_valid_i ? rd_chan_i[AddrW-1:0] : read_chan_q)),
-      .wdata_i(latch_i),
+      .addr_i (write ? latch_q.chan[AddrW-1:0] : (rd_valid_i ? rd_chan_i[AddrW-1:0] : read_chan_q)),
+      .wdata_i(latch_q),
       .rdata_o(ram_rdata)
   );
 

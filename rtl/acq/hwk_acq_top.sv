@@ -61,6 +61,8 @@ module hwk_acq_top
       .latch_valid_i(latch_valid_i),
       .latch_i      (latch_i),
       .release_i    (snap_release_i),
+      .capturing_i  (snap_status_i[BandL1].capturing),
+      .start_i      (snap_status_i[BandL1].start),
       .rd_valid_i   (latch_rd_valid),
       .rd_chan_i    (latch_rd_chan),
       .rd_done_o    (latch_rd_done),

@@ -885,6 +885,8 @@ module tb_acq_smoke #(
     endcase
   endfunction
 
+  sample_index_t latch_start = 64'h0000_0002_0000_1100;
+
   function automatic latch_t random_latch(latch_kind_e kind, int chan);
     latch_t entry;
     logic [$bits(latch_t)-1:0] bits;
@@ -892,6 +894,7 @@ module tb_acq_smoke #(
     entry = latch_t'(bits);
     entry.kind = kind;
     entry.chan = channel_t'(chan);
+    entry.sample = latch_start;
     return entry;
   endfunction
 
@@ -904,7 +907,8 @@ module tb_acq_smoke #(
     latch <= entry;
     @(posedge clk);
     latch_valid <= 1'b0;
-    if (entry.kind == LatchSnapshot && entry.chan < NumL1Channels) begin
+    if (entry.kind == LatchSnapshot && entry.chan < NumL1Channels && snap_status[0].capturing
+        && entry.sample == snap_status[0].start) begin
       latch_model[entry.chan] = entry;
       latch_held[entry.chan]  = 1'b1;
     end
@@ -924,7 +928,20 @@ module tb_acq_smoke #(
   endtask
 
   task automatic run_latches();
+    latch_t stray;
     check_latches("after reset");
+
+    // nothing is taken while no capture runs
+    send_latch(random_latch(LatchSnapshot, 3));
+    check_latches("no capture");
+    snap_status[0] <= '{valid: 1'b0, capturing: 1'b1, invalid: 1'b0, start: latch_start};
+    @(posedge clk);
+
+    // a latch of another start is ignored
+    stray = random_latch(LatchSnapshot, 3);
+    stray.sample = latch_start + 256;
+    send_latch(stray);
+    check_latches("other start");
 
     // snapshot latches of every l1 channel, epoch latches and l2 latches are ignored
     for (int c = 0; c < NumL1Channels; c++) begin
@@ -962,13 +979,17 @@ module tb_acq_smoke #(
     repeat (4) @(posedge clk);
     check_latches("after the stream");
 
-    // a release drops every entry
+    // a release drops every entry, and a late latch of the old start is ignored
     @(posedge clk);
-    snap_release <= 1'b1;
+    snap_release   <= 1'b1;
+    snap_status[0] <= '0;
     @(posedge clk);
     snap_release <= 1'b0;
     for (int c = 0; c < NumL1Channels; c++) latch_held[c] = 1'b0;
+    send_latch(random_latch(LatchSnapshot, 4));
     check_latches("after the release");
+    snap_status[0] <= '{valid: 1'b0, capturing: 1'b1, invalid: 1'b0, start: latch_start};
+    @(posedge clk);
     send_latch(random_latch(LatchSnapshot, 4));
     check_latches("new snapshot");
   endtask
