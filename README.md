@@ -177,7 +177,8 @@ yet built.
   with 707 ps of slack at 533 MHz. Its capture check assumes sample pairs
   at least four core cycles apart (an assertion checks this), and a
   snapshot latch taken by the scheduler just before a release can still
-  reach the latch store after `release_o`.
+  reach the latch store after `release_o`, where it is dropped because it
+  does not match a capture in progress.
 
 ## Layout
 
