@@ -112,6 +112,19 @@ Benches
        clipping and clean schedules, and resets in mid-frame. EVM against
        NumPy spectra at three levels (see the FFT specification, section
        "Reset schedules"), and the search for the reset schedules
+   * - ``tb_acq_smoke``, ``tb_acq_engine``
+     - ``hwk_acq_top`` with a bench FFT model or with ``hwk_fft_top``
+     - A reduced search (three PRNs, five bins, 3 ms) on a synthetic snapshot
+       with one satellite, every record field against a model of the search
+       written in the bench, the peak on the right lag and bin, the result
+       view and the done interrupt. Refusals of illegal fields, writes while
+       busy, starts without a valid snapshot, with no PRN or with CM, a core
+       reset during a search, and a one-bin, 1 ms search after it. A faint
+       first millisecond followed by two loud ones drives the accumulation
+       into saturation. The snapshot latch store is read during a stream of
+       latches and after a release, and it ignores latches outside a capture
+       or of another start. The full 32-PRN, 21-bin, 10 ms search against the cycle
+       budget is the long run ``acq_smoke/budget``.
 
 Cases not yet covered
 ---------------------
@@ -127,7 +140,12 @@ need is not built. They are also in the README's known-issues list.
      - Test to write
    * - Noncoherent sums across frame exponents
      - Two milliseconds of equal signal power whose wiped-off frame peaks lie
-       on both sides of a power of two must add with equal weight.
+       on both sides of a power of two must add with equal weight. The rule
+       is already checked bit for bit in ``tb_acq_smoke``, but no input is
+       chosen to place the peaks on both sides.
+   * - Acquisition through ``hwk_top``
+     - A capture, a search and its records in the acquisition ring, once the
+       scheduler takes the snapshot start.
    * - Snapshot release
      - A CM search after an L1 search on one snapshot, with the release
        command refused while either search runs or is queued.

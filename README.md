@@ -56,17 +56,22 @@ What is built and tested at the top level:
 - AXI4-Lite register block with SLVERR rules and sticky, individually
   enabled interrupt causes; AXI4 write master with two rings, four bursts in
   flight per ring, drop counting and stop on error.
+- Acquisition controller for C/A searches of up to 32 PRNs on the L1
+  snapshot: code spectra from the C/A generator, carrier wipe-off,
+  conjugate multiply, noncoherent sums over 1 to 20 ms and up to 63 Doppler
+  bins aligned by the three block exponents, peak, second peak and noise
+  floor, one record per PRN to the acquisition ring and a result view, the
+  `ACQ_DONE` cause, and the 20-entry snapshot latch store.
 
 The snapshot decimator (`rtl/snap`) is built and tested as a unit: 20 ms
 captures of both bands mixed to zero IF, decimated by 1023/128 to 2.048 Msps
 and requantized to 4 bits, with the capture and release rules and its
-registers at 0x1000 to 0x10FF. It is not yet instantiated in `hwk_top`,
-which the acquisition controller will do.
+registers at 0x1000 to 0x10FF. It is instantiated in `hwk_top` with the FFT
+engine and the acquisition controller.
 
-Not built yet: the FFT engine and the acquisition controller, the CL
-handover sequencer, and L2 tracking tests at the top level. The register map
-reserves 0x1000 to 0x1FFF for acquisition, and those addresses answer SLVERR
-until the acquisition controller is in place.
+Not built yet: the CM search of the acquisition controller, the scheduler's
+snapshot-start ports (the decimator's start offer is not taken yet), the CL
+handover sequencer, and L2 tracking tests at the top level.
 
 ## Measured results
 
@@ -86,6 +91,7 @@ measured it. Targets are the requirements' figures.
 | Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round | `make test`, `top/dump_round` |
 | Back-end burst of 40 dumps (20 aided L1 dumps), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 741 to 745 cycles (16 per entry plus the pipeline latency) | `make test`, `be_smoke/smoke_burst_slow` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
+| Search of 32 PRNs, 21 bins, 10 ms | 8 M core cycles | 6,961,214 cycles | `make accept`, `acq_smoke/budget` (bench FFT model with the engine's latency) |
 
 Synthesis (`make synth`, ASAP7, slow corner, before placement, ideal clocks)
 gave 401,801 cells and 113,498 um2 with 22 RAM macros. The core clock misses
@@ -176,21 +182,33 @@ yet built.
   and no proof runs in CI), and M20 and M27 are waived with
   their reasons in `dv/mutants/waived.txt`, because they change nothing
   under legal inputs but were not proved.
-- Not built: the FFT engine and the acquisition controller, the CL
-  handover sequencer, and top-level L2 tracking tests. Their review cases
-  (DR4, DR6 to DR9, SR3, SR4) have no test at the top level yet. The unit
-  bench `snap` covers the release rules of SR4 with a driven search-busy
-  input. Coverage and formal targets are not in CI until the block is
-  feature complete.
-- The snapshot decimator is not in `rtl/hwk_top.f`, because nothing
-  instantiates it yet and its package would then fail lint as unused. It
-  was synthesized alone once, with a local flow configuration because
+- Not built: the CM search, the scheduler's snapshot-start ports, the CL
+  handover sequencer, and top-level L2 tracking tests. Review cases DR6
+  and DR7 have no test yet, SR4 is covered by the `snap` unit bench, DR4 and SR3 are covered at unit level only,
+  and coverage and formal targets are not in CI until the block is feature
+  complete.
+- Acquisition: no top-level test runs a capture and a search through
+  `hwk_top`, because the scheduler does not take the snapshot start yet
+  (`snap_take_i` is tied low). The unit bench checks records bit for bit
+  against its own model, with a bench FFT model (`acq_smoke`) and with the
+  FFT engine (`acq_engine`). The full-search cycle count was measured with
+  the bench FFT model only, whose latency matches the engine on the reduced
+  search (52,955 cycles in both). The reset
+  schedules are the FFT engine document's choice, and the reset product
+  shift of 16 was picked from one bench search only. The unit has not been synthesized.
+- Acquisition mutation rows: M34 and M35 are killed by `acq_smoke/search`.
+  M36 (an out-of-range write in a shift loop) and M37 (the reset value of a
+  wait flag that is always set again before it is read) survive and are
+  equivalent by inspection. An eqy proof of M36 (drawn as M33 before the
+  merge renumbered it) did not finish within 15 minutes. `acq` is therefore not yet listed in `dv/mutants/units.txt`.
+- The snapshot decimator was synthesized alone once, with a local flow configuration because
   `syn/config.mk` builds `hwk_top` only (ASAP7, slow corner, before
   placement, ideal clocks): 10,853 cells, 35,024 um2 and 10 RAM macros,
   with 707 ps of slack at 533 MHz. Its capture check assumes sample pairs
   at least four core cycles apart (an assertion checks this), and a
   snapshot latch taken by the scheduler just before a release can still
-  reach the latch store after `release_o`.
+  reach the latch store after `release_o`, where it is dropped because it
+  does not match a capture in progress.
 
 ## Layout
 
