@@ -345,6 +345,16 @@ keeps that old chip's value. CL verify
 behaves like CL search, with only the VE arm loaded. CM-slot sums of these
 arms are still formed from the CM chips at c_P(n).
 
+Takeover load. While ``cl_take`` is set in the control context, every CL
+generator of the channel (the prompt, the other arms and the stored
+position behind them) that enters period ``cl_load.period`` starts that
+period from ``cl_load.state[0]`` instead of from its next state or the CL
+reset state. The handover sequencer sets ``cl_take`` in CL verify, after a
+period adjustment that makes the period count reach ``cl_load.period`` at the
+next CM epoch, and clears it one CM period after that epoch. In the CL mode
+the CL chip counter (10230 code_period + floor(code_chip / 2)) restarts the
+generator from the CL reset state after 767,250 CL chips.
+
 Dumps
 ~~~~~
 
@@ -444,8 +454,8 @@ step (a half-cycle correction) or a change of the period count (bit
 alignment) is applied once, to the state for the first sample 256E of its
 effective block E, before that sample is used: the step is added to Phi and
 the adjustment to code_period modulo M. A latch or dump test at 256E
-therefore sees the stepped state. Period adjustments are used in C/A mode
-only and are zero in the L2 modes.
+therefore sees the stepped state. Period adjustments are used in C/A mode and
+by the CL handover's takeover in CL verify, and are zero otherwise.
 
 Register access
 ---------------
@@ -906,12 +916,22 @@ at the lowest address, each little endian.
    * - 6
      - 33:32
      - lock state (0 none, 1 FLL, 2 PLL)
+   * - 6
+     - 38:36
+     - CL handover state (``HO_STATUS`` [2:0]), zero for L1 channels
+   * - 6
+     - 39
+     - CL handover pass
+   * - 6
+     - 46:40
+     - CL handover hypothesis H
    * - 7
      - 31:0
      - epoch number (``EPOCH_COUNT`` of this set)
 
-Unlisted bits are zero. The mode and generation of a record are those in
-force when the epoch's round starts, and a latch or back-end result of
+Unlisted bits are zero. The handover fields are those after the newest dump
+of the channel processed before the epoch. The mode and generation of a
+record are those in force when the epoch's round starts, and a latch or back-end result of
 another generation is dropped, which leaves valid clear. A record with valid
 clear has zero in words 1 to 5 and zero lock flags. A halted channel's record
 has valid clear, and its overrun bit shows the channel's overrun flag, which

@@ -4,7 +4,8 @@ Lock and sync
 The lock unit ``hwk_lock_top`` sits inside the back end. It takes one
 ``lock_in_t`` per dump, after the discriminators, and returns one
 ``lock_out_t`` with the channel's lock flags, C/N0 and, once per channel, the
-C/A bit alignment. Every quantity is computed in integer arithmetic with the
+C/A bit alignment. For an L2 channel it also runs the CL handover sequencer,
+whose control-context changes the back end writes with the dump's update. Every quantity is computed in integer arithmetic with the
 widths, rounding and saturation given here, and a model that follows this
 document reproduces every output bit for bit.
 
@@ -360,6 +361,221 @@ becomes ``LockNone``, C/N0 and code lock become 0, the histogram and bit sync
 flag are cleared, and the channel has no previous prompt, sample index or
 mode. After reset every channel is in this cleared state.
 
+CL handover
+-----------
+
+Every L2 channel has a handover sequencer in the lock unit. It moves a
+channel from CM tracking to CL tracking by searching the 75 CL code phases
+that are possible once the CM period is known, verifying the best one and
+loading it into the correlator. The sequencer acts on the channel's dumps in
+queue order and makes every change through the update of the dump that it
+acts on. The update is written before the channel's next visit, which is the
+visit of the block after the dump, so a change of mode or of ``cl_load`` is in
+force from that block, and a one-time step carries that block as its
+effective block.
+
+Notation
+~~~~~~~~
+
+E_k are the CM epochs of the channel and D_k is the dump at E_k. D_k carries
+the sums of the CM period from E_(k-1) to E_k, and its update governs the
+loads at E_(k+1). ``period`` of D_k is p, and e = (p + 1) mod 75 is the period
+count at E_(k+1).
+
+S_j is the CL generator state at CL chip 10230 j::
+
+    S_0 = cl_reset of the channel
+    S_j = M S_(j-1)           for j = 1 to 74
+
+M is the jump matrix from ``JUMP_ROW`` and the product is over GF(2). Stepping
+an index j to (j + 1) mod 75 therefore multiplies by M, except from 74 to 0,
+which gives S_0. The sequencer computes these states with its own jump unit,
+one matrix-vector product per cycle, and never jumps across index 74.
+
+With sh from ``LOCK_IQ_SHIFT``, the metric of arm a (0 VE, 1 E, 2 L, 3 VL,
+the order of ``cl_load``) is formed from the arm's CL-slot sums of the dump::
+
+    I_a = sat16(acc[a][CL].i >>> sh)
+    Q_a = sat16(acc[a][CL].q >>> sh)
+    m_a = I_a^2 + Q_a^2                       (unsigned, 32 bits)
+
+P is the prompt power of the same dump as defined under "Prompt scaling and
+products", which in the CM modes is the CM-slot prompt.
+
+States
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - State
+     - Channel mode
+   * - 0
+     - idle
+     - CM
+   * - 1
+     - search
+     - CL search
+   * - 2
+     - verify
+     - CL verify
+   * - 3
+     - takeover
+     - CL verify, then CL
+   * - 4
+     - CL tracking
+     - CL
+   * - 5
+     - failed
+     - CM
+
+A clear (an install of the channel) sets the state to idle, the pass to 0 and
+every stored value to zero, and takes S_0 from the installed ``cl_reset``. A
+held channel writes no updates, so its sequencer stays idle. The sequencer
+also stays idle for a channel installed in any mode other than CM.
+
+Start
+~~~~~
+
+A dump in the idle state starts a pass when ``HO_CTRL`` enable is set, the
+dump's mode is CM, and the lock result of the same dump has ``code_lock``
+set and ``state`` = ``LockPll``. The next CM epoch is the reference epoch E0
+of the pass. The update writes mode CL search and the loads of search period
+0, and the state becomes search with j = 0 (j counts the dumps of the pass,
+so the dump at E0 + j has index j). Best and runner-up metrics and the best
+hypothesis start at zero.
+
+Search
+~~~~~~
+
+A hypothesis h (0 to 74) is the CL period count at E0. The received CL code
+moves on by one CM period per period, so at E0 + n an arm testing h loads
+S_((h+n) mod 75). Search period n (0 to 18) runs from E0 + n to E0 + n + 1
+and tests h = 4n + a on arm a, for every a with h < 75. Period 18 therefore
+tests 72, 73 and 74 on VE, E and L, and the VL load is not valid. The state
+that arm a loads at E0 + n is::
+
+    S_((5n + a) mod 75)
+
+Within one period the four indices never cross 74, because 5n mod 75 is a
+multiple of 5.
+
+The update of the dump with index j (j = 0 to 19) writes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - j
+     - ``cl_load``
+   * - start dump
+     - ``valid`` 1111, ``period`` e, states S_0, S_1, S_2, S_3
+   * - 0 to 16
+     - loads of period j + 1, ``valid`` 1111, ``period`` e
+   * - 17
+     - loads of period 18, ``valid`` 0111, ``period`` e
+   * - 18
+     - ``valid`` 0000 (E0 + 19 loads nothing)
+   * - 19
+     - the first verification load (see Verify)
+
+The dump with index j >= 1 carries the sums of search period j - 1. For
+a = 0 to 3 in that order, and only for h = 4(j - 1) + a below 75, the metric
+m_a updates the best value B, the runner-up R and the best hypothesis H::
+
+    if m_a > B:       R = B,  B = m_a,  H = h
+    else if m_a > R:  R = m_a
+
+so a tie keeps the lower hypothesis. The dump with index 0 carries sums from
+before E0 and only writes loads.
+
+Verify
+~~~~~~
+
+The dump with index 19 completes the search. Its update writes mode CL
+verify and a load of the VE arm only (``valid`` 0001, ``period`` e) with
+S_((H + 20) mod 75), the state of hypothesis H at E0 + 20. Verification
+period i (i >= 0) runs from E0 + 20 + i to E0 + 21 + i, and the VE arm loads
+S_((H + 20 + i) mod 75) at its start. Every update in the verify state
+writes the VE load of the following period. The dump at E0 + 20 carries
+sums from before the first load and is not tested.
+
+The dump at E0 + 21 + i tests period i with the VE metric m_0 and the prompt
+power P of the same dump::
+
+    pass = (m_0 >= (P >> c)) and (m_0 >= (R << r))
+
+with c and r from ``HO_THR``, the shift of R taken in 48 bits, and R the
+runner-up of the search. A period that fails ends the verification. The
+verification succeeds when V periods in a row have passed, with V from
+``HO_CTRL``, and the dump that tests period V - 1 starts the takeover.
+
+Takeover
+~~~~~~~~
+
+Let T be the CM epoch after the successful dump (E0 + 21 + V), t =
+(H + 21 + V) mod 75 its hypothesis index and S_t its state. The successful
+dump's update writes:
+
+- a one-time step with ``carr_step`` = 0 and ``period_adj`` = (t - e) mod 75,
+  so that the period count reaches t at T,
+- ``cl_take`` = 1 and ``cl_load`` with ``valid`` 0000, ``period`` t and
+  state 0 = S_t,
+- mode CL verify, unchanged.
+
+The correlator then restarts every CL generator of the channel from S_t when
+it enters period t (see the interface specification, "Takeover load"), which
+is the CL chip counter loaded with 10230 t at T. The state becomes takeover.
+The dump at T writes mode CL and keeps ``cl_take`` and ``cl_load``, so a
+generator that enters period t in the next visit is still loaded, and the
+state becomes CL tracking. The back end uses the pure PLL and the CL slot from
+the dump after T on.
+
+Half-cycle step
+~~~~~~~~~~~~~~~
+
+The Costas loop of the CM modes can settle at either of two phases half a
+cycle apart, and the CL code has no data. The first dump in CL mode (the dump
+at T + 1) clears ``cl_take`` and the ``cl_load`` valid bits. When its CL
+prompt I is negative, its update also writes a one-time step with
+``carr_step`` = 2^31 (half a cycle) and ``period_adj`` = 0. The slip rule
+"Handover correction" flags the same dump. This dump enters the carrier loop
+with e_f = 0, and with e_p + 2^15 (mod 2^16) when it steps, so the loop does
+not see the half cycle that the step removes. Later dumps in CL tracking make
+no handover changes, and the CL generator rolls over to S_0 every 75 periods.
+
+Failure and loss of lock
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A failed verification in pass 0 starts pass 1 at once. The failing dump acts
+as a start dump (mode CL search, loads of period 0, E0 the next epoch) and
+the metrics restart from zero. A failed verification in pass 1 writes mode CM
+with no loads, and the state becomes failed. The channel keeps tracking CM
+until its next install.
+
+In the search and verify states a dump whose lock result has ``code_lock``
+clear or ``state`` other than ``LockPll`` ends the pass before anything else
+is done with it. Its update writes mode CM with no loads, the state becomes
+idle and the pass number is kept, so a later start runs the same pass again.
+Loss of lock in the takeover and CL tracking states changes nothing.
+
+Status
+~~~~~~
+
+``HO_STATUS`` of each L2 channel shows the state, the pass and H as they are
+after the newest dump processed. The measurement record carries the same
+state and H (interface specification, "Records"). In CL tracking H is the
+verified hypothesis, and in the other states it is the best so far, or zero.
+
+Latency
+~~~~~~~
+
+The sequencer handles one dump at a time, after the dump's lock result. A
+dump of an L1 channel or of an idle L2 channel that does not start passes in
+2 cycles. A search dump takes about 20 cycles, and the dump that starts a
+verification up to 96 cycles, because S_((H + 20) mod 75) is formed from S_0
+by up to 74 products.
+
 Registers
 ---------
 
@@ -422,7 +638,26 @@ cycle on.
      - [7:0] margin, 1 to 255, [12:8] integration length after alignment
        (1, 2, 4, 5, 10 or 20)
 
+   * - 0x0A20
+     - ``HO_CTRL``
+     - RW
+     - 0x400
+     - [0] handover enable, [11:8] verification periods V, 1 to 15
+   * - 0x0A24
+     - ``HO_THR``
+     - RW
+     - 0x201
+     - [3:0] CM power shift c, [11:8] runner-up shift r, 0 to 15 each
+   * - 0x0A80 + 4(ch - 20)
+     - ``HO_STATUS[20..39]``
+     - RO
+     - 0
+     - [2:0] handover state, [3] pass, [14:8] hypothesis H
+
 The reset values give a phase-lock fraction of 205/256 (cos 2 phi above
 0.8), 50 dumps in phase lock before PLL, 10 dumps out of it before FLL,
 windows of 256 dumps, code lock at 30 dB-Hz and loss at 27 dB-Hz, a step
-threshold of 1/8 cycle, and 20 ms dumps after a margin of 8.
+threshold of 1/8 cycle, and 20 ms dumps after a margin of 8. The handover
+is disabled after reset, and once enabled it verifies over 4 periods with a CL
+power of at least half the CM prompt power and four times the runner-up.
+``HO_STATUS`` is read only, and a write to it is refused with SLVERR.

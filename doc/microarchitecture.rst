@@ -144,7 +144,9 @@ been applied before the next one replaces it.
 
 ``cl_load`` holds the four CL search loads with the CM period count at which
 they load. The correlator loads the arms at the CM epoch whose period count
-equals ``cl_load.period``.
+equals ``cl_load.period``. ``cl_take`` (the lowest bit of the former spare field)
+marks the takeover load, which restarts every CL generator of the channel
+from ``cl_load.state[0]`` when it enters period ``cl_load.period``.
 
 Dynamic context
 ~~~~~~~~~~~~~~~

@@ -296,6 +296,19 @@ Hold stops the channel's own loops only. Aiding writes follow the L1 rate, so
 they are made into a held L2 channel as into any other, both from the dumps
 of a tracking L1 channel and at installs.
 
+CL handover
+~~~~~~~~~~~
+
+The mode of a dump is the mode in force at its dump sample. It is the
+installed mode until the lock unit's handover sequencer changes it, and each
+change applies from the dump after the one whose update writes it. The
+sequencer's writes (mode, ``cl_load``, ``cl_take`` and one-time steps) are
+part of the dump's own update and follow the rules of "Lock and sync", "CL
+handover". The first dump in CL mode after a takeover enters the carrier
+loop with e_f = 0, and when its update writes the half-cycle step, with
+e_p + 2^15 (mod 2^16). A step written by the sequencer replaces the clearing
+of ``step.valid`` for that update.
+
 Aiding of L2
 ------------
 

@@ -127,6 +127,22 @@
 #define HWK_LOCK_SLIP_THR         0x0A14u
 #define HWK_LOCK_BS_MIN           0x0A18u
 #define HWK_LOCK_BS_CTRL          0x0A1Cu
+#define HWK_HO_CTRL               0x0A20u
+#define HWK_HO_CTRL_ENABLE        (1u << 0)
+#define HWK_HO_CTRL_VERIFY(n)     (((uint32_t)(n) & 0xFu) << 8)
+#define HWK_HO_THR                0x0A24u
+#define HWK_HO_THR_VALUE(cm_shift, runner_shift) \
+  (((uint32_t)(cm_shift) & 0xFu) | (((uint32_t)(runner_shift) & 0xFu) << 8))
+#define HWK_HO_STATUS(ch)         (0x0A80u + 4u * ((uint32_t)(ch) - 20u))
+#define HWK_HO_STATE(v)           ((uint32_t)(v) & 0x7u)
+#define HWK_HO_PASS(v)            (((uint32_t)(v) >> 3) & 0x1u)
+#define HWK_HO_HYPOTHESIS(v)      (((uint32_t)(v) >> 8) & 0x7Fu)
+#define HWK_HO_IDLE               0u
+#define HWK_HO_SEARCH             1u
+#define HWK_HO_VERIFY             2u
+#define HWK_HO_TAKEOVER           3u
+#define HWK_HO_TRACK              4u
+#define HWK_HO_FAILED             5u
 
 /* measurement record, eight little-endian 64-bit words */
 struct hwk_record {
@@ -158,6 +174,9 @@ struct hwk_record {
 #define HWK_RECORD_CHANNEL(r)      ((uint32_t)(r)->status & 0x3Fu)
 #define HWK_RECORD_MODE(r)         ((uint32_t)((r)->status >> 8) & 0x7u)
 #define HWK_RECORD_GEN(r)          ((uint32_t)((r)->status >> 16) & 0xFFu)
+#define HWK_RECORD_HO_STATE(r)     ((uint32_t)((r)->status >> 36) & 0x7u)
+#define HWK_RECORD_HO_PASS(r)      ((uint32_t)((r)->status >> 39) & 0x1u)
+#define HWK_RECORD_HO_HYP(r)       ((uint32_t)((r)->status >> 40) & 0x7Fu)
 #define HWK_RECORD_VALID           (1ull << 24)
 #define HWK_RECORD_PHASE_LOCK      (1ull << 25)
 #define HWK_RECORD_CODE_LOCK       (1ull << 26)
