@@ -1,6 +1,7 @@
 -f ${HWK_ROOT}/rtl/common/common.f
 -f ${HWK_ROOT}/rtl/disc/disc.f
 -f ${HWK_ROOT}/rtl/loop/loop.f
+-f ${HWK_ROOT}/rtl/code/code.f
 -f ${HWK_ROOT}/rtl/lock/lock.f
 -f ${HWK_ROOT}/rtl/be/be.f
 ${HWK_ROOT}/dv/unit/be/tb_be_smoke.sv

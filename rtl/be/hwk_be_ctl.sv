@@ -157,6 +157,21 @@ module hwk_be_ctl
         end else begin
           ctl_new.step.valid = 1'b0;
         end
+        if (op_q.ho.mode_valid) begin
+          ctl_new.mode = op_q.ho.mode;
+        end
+        if (op_q.ho.load_valid) begin
+          ctl_new.cl_load = op_q.ho.cl_load;
+          ctl_new.cl_take = op_q.ho.take;
+        end
+        if (op_q.ho.step_valid) begin
+          ctl_new.step = '{
+              valid: 1'b1,
+              block: op_q.eff,
+              carr_step: op_q.ho.carr_step,
+              period_adj: op_q.ho.period_adj
+          };
+        end
       end
       OpAidTerms: begin
         ctl_new.pend.aid_q = op_q.aid_q;

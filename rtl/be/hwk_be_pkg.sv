@@ -2,6 +2,7 @@ package hwk_be_pkg;
 
   import hwk_pkg::*;
   import hwk_loop_pkg::*;
+  import hwk_lock_pkg::*;
 
   // queue
   localparam int unsigned QueueDepth = 96;
@@ -32,6 +33,7 @@ package hwk_be_pkg;
     int_len_t    int_len;
     logic        aid_want;
     logic        aid_on;
+    logic        cl_first;
   } chan_cfg_t;
 
   // report fields per channel
@@ -39,6 +41,7 @@ package hwk_be_pkg;
     iq_t             prompt;
     lock_flags_t     flags;
     logic [Cn0W-1:0] cn0;
+    ho_report_t      handover;
   } report_t;
 
   // register map
@@ -58,20 +61,22 @@ package hwk_be_pkg;
   } rob_entry_t;
 
   typedef struct packed {
-    channel_t    chan;
-    generation_t gen;
-    chan_mode_e  mode;
-    logic        l2;
-    logic        hold;
-    logic [1:0]  coef_set;
-    int_len_t    length;
-    dump_tag_t   tag;
-    iq_t         prompt;
-    loop_state_t state;
-    disc_t       phase_err;
-    disc_t       code_err;
-    disc_t       freq_err;
-    lock_out_t   lock;
+    channel_t                chan;
+    generation_t             gen;
+    chan_mode_e              mode;
+    logic                    l2;
+    logic                    hold;
+    logic [1:0]              coef_set;
+    int_len_t                length;
+    dump_tag_t               tag;
+    iq_t                     prompt;
+    iq_t [NumSearchArms-1:0] cl_arms;
+    logic                    cl_first;
+    loop_state_t             state;
+    disc_t                   phase_err;
+    disc_t                   code_err;
+    disc_t                   freq_err;
+    lock_out_t               lock;
   } dump_ctx_t;
 
   typedef struct packed {
@@ -113,6 +118,7 @@ package hwk_be_pkg;
     aid_rem_t           aid_r;
     wide_t              freq;
     carr_rate_t         if_rate;
+    ho_out_t            ho;
   } ctl_op_t;
 
   typedef struct packed {

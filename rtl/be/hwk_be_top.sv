@@ -3,36 +3,38 @@
 module hwk_be_top
   import hwk_pkg::*;
   import hwk_loop_pkg::*;
+  import hwk_lock_pkg::*;
   import hwk_be_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  carr_rate_t    l1_if_rate_i,
-    input  logic          be_valid_i,
-    output logic          be_ready_o,
-    input  be_entry_t     be_entry_i,
-    input  acc_t          be_acc_i,
-    output logic          ctl_rd_valid_o,
-    input  logic          ctl_rd_ready_i,
-    output channel_t      ctl_rd_chan_o,
-    input  logic          ctl_rd_rsp_valid_i,
-    input  ctl_ctx_t      ctl_rd_rsp_i,
-    output logic          ctl_wr_valid_o,
-    input  logic          ctl_wr_ready_i,
-    output ctl_write_t    ctl_wr_o,
-    output logic          release_valid_o,
-    output channel_t      release_chan_o,
-    output logic          be_idle_o,
-    input  logic          install_valid_i,
-    output logic          install_ready_o,
-    input  install_t      install_i,
-    output logic          fields_valid_o,
-    output epoch_fields_t fields_o,
-    output logic          marker_valid_o,
-    output block_t        marker_block_o,
-    output logic          irq_slip_o,
-    input  reg_req_t      reg_req_i,
-    output reg_rsp_t      reg_rsp_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  carr_rate_t                l1_if_rate_i,
+    input  lfsr_state_t   [LfsrW-1:0] jump_row_i,
+    input  logic                      be_valid_i,
+    output logic                      be_ready_o,
+    input  be_entry_t                 be_entry_i,
+    input  acc_t                      be_acc_i,
+    output logic                      ctl_rd_valid_o,
+    input  logic                      ctl_rd_ready_i,
+    output channel_t                  ctl_rd_chan_o,
+    input  logic                      ctl_rd_rsp_valid_i,
+    input  ctl_ctx_t                  ctl_rd_rsp_i,
+    output logic                      ctl_wr_valid_o,
+    input  logic                      ctl_wr_ready_i,
+    output ctl_write_t                ctl_wr_o,
+    output logic                      release_valid_o,
+    output channel_t                  release_chan_o,
+    output logic                      be_idle_o,
+    input  logic                      install_valid_i,
+    output logic                      install_ready_o,
+    input  install_t                  install_i,
+    output logic                      fields_valid_o,
+    output epoch_fields_t             fields_o,
+    output logic                      marker_valid_o,
+    output block_t                    marker_block_o,
+    output logic                      irq_slip_o,
+    input  reg_req_t                  reg_req_i,
+    output reg_rsp_t                  reg_rsp_o
 );
 
   localparam int unsigned RobCountW = $clog2(RobDepth + 1);
@@ -197,6 +199,13 @@ module hwk_be_top
     entry_ctx.tag = entry_tag;
     entry_ctx.prompt = (entry_cfg.mode == ModeCl) ?
         dump_ram_rdata[ArmPrompt][SlotCl] : dump_ram_rdata[ArmPrompt][SlotCm];
+    entry_ctx.cl_arms = {
+      dump_ram_rdata[ArmVeryLate][SlotCl],
+      dump_ram_rdata[ArmLate][SlotCl],
+      dump_ram_rdata[ArmEarly][SlotCl],
+      dump_ram_rdata[ArmVeryEarly][SlotCl]
+    };
+    entry_ctx.cl_first = entry_cfg.cl_first;
     entry_ctx.state = state_rdata;
   end
 
@@ -334,18 +343,32 @@ module hwk_be_top
     lock_in.code_err = $signed(disc_head[2*DiscW-1:DiscW]);
   end
 
+  logic ho_in_ready;
+  ho_in_t ho_in;
+  logic ho_out_valid;
+  ho_out_t ho_out;
+
   hwk_lock_top u_lock (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_valid_i(install_take),
-      .clear_chan_i (install_chan),
-      .in_valid_i   (disc_fifo_valid),
-      .in_ready_o   (lock_in_ready),
-      .in_i         (lock_in),
-      .out_valid_o  (lock_out_valid),
-      .out_o        (lock_out),
-      .reg_req_i    (lock_req),
-      .reg_rsp_o    (lock_rsp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_valid_i   (install_take),
+      .clear_chan_i    (install_chan),
+      .clear_mode_i    (install_i.ctl.mode),
+      .clear_hold_i    (install_i.ctl.hold),
+      .clear_cl_reset_i(install_i.ctl.cl_reset),
+      .jump_row_i      (jump_row_i),
+      .in_valid_i      (disc_fifo_valid),
+      .in_ready_o      (lock_in_ready),
+      .in_i            (lock_in),
+      .out_valid_o     (lock_out_valid),
+      .out_o           (lock_out),
+      .ho_valid_i      (filter_issue),
+      .ho_ready_o      (ho_in_ready),
+      .ho_i            (ho_in),
+      .ho_valid_o      (ho_out_valid),
+      .ho_o            (ho_out),
+      .reg_req_i       (lock_req),
+      .reg_rsp_o       (lock_rsp)
   );
 
   hwk_fifo_sync #(
@@ -373,10 +396,29 @@ module hwk_be_top
   loop_result_t result_head;
   logic code_held;
 
+  logic half_cycle;
+  disc_t filter_phase_err;
+
   assign filter_ctx = dump_ctx_q[filter_ptr_q];
-  assign filter_issue = lock_fifo_valid;
+  assign filter_issue = lock_fifo_valid && ho_in_ready;
   assign set_index = {filter_ctx.coef_set, lock_head.flags.state == LockPll};
   assign code_held = (filter_ctx.mode == ModeClSearch) || (filter_ctx.mode == ModeClVerify);
+
+  // the first cl dump after a takeover hides the half cycle that its own step removes
+  assign half_cycle = filter_ctx.cl_first && filter_ctx.prompt.i[AccW-1];
+  assign filter_phase_err = half_cycle ? filter_ctx.phase_err + disc_t'(16'h8000) :
+      filter_ctx.phase_err;
+
+  always_comb begin
+    ho_in = '0;
+    ho_in.chan = filter_ctx.chan;
+    ho_in.mode = filter_ctx.mode;
+    ho_in.period = filter_ctx.tag.period;
+    ho_in.code_lock = lock_head.flags.code_lock;
+    ho_in.state = lock_head.flags.state;
+    ho_in.prompt = filter_ctx.prompt;
+    ho_in.arms = filter_ctx.cl_arms;
+  end
 
   hwk_loop_filter u_filter (
       .clk_i      (clk_i),
@@ -384,9 +426,9 @@ module hwk_be_top
       .valid_i    (filter_issue),
       .coef_i     (coef[set_index]),
       .length_i   (filter_ctx.length),
-      .phase_err_i(filter_ctx.phase_err),
+      .phase_err_i(filter_phase_err),
       .code_err_i (code_held ? disc_t'(0) : filter_ctx.code_err),
-      .freq_err_i (filter_ctx.freq_err),
+      .freq_err_i (filter_ctx.cl_first ? disc_t'(0) : filter_ctx.freq_err),
       .accel_i    (filter_ctx.state.accel),
       .freq_i     (filter_ctx.state.freq),
       .code_i     (filter_ctx.state.code),
@@ -413,6 +455,27 @@ module hwk_be_top
       .out_ready_i(done_pop),
       .out_data_o (result_head),
       .count_o    (result_count)
+  );
+
+  // handover changes, one per dump in queue order
+  logic ho_fifo_ready;
+  logic ho_fifo_valid;
+  ho_out_t ho_head;
+  logic [RobCountW-1:0] ho_count;
+
+  hwk_fifo_sync #(
+      .Width($bits(ho_out_t)),
+      .Depth(RobDepth)
+  ) u_ho_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ho_out_valid),
+      .in_ready_o (ho_fifo_ready),
+      .in_data_i  (ho_out),
+      .out_valid_o(ho_fifo_valid),
+      .out_ready_i(done_pop),
+      .out_data_o (ho_head),
+      .count_o    (ho_count)
   );
 
   // control-context engine, shared by completions and installs
@@ -521,7 +584,7 @@ module hwk_be_top
       end
       unique case (done_state_q)
         DoneIdle: begin
-          if (rob_dump && result_fifo_valid) begin
+          if (rob_dump && result_fifo_valid && ho_fifo_valid) begin
             done_state_q <= done_ctx.hold ? DoneFinish : DoneOwn;
           end
         end
@@ -582,6 +645,7 @@ module hwk_be_top
       done_op.step_valid = done_ctx.lock.align_valid;
       done_op.period_adj = done_ctx.lock.period_adj;
       done_op.int_len = done_ctx.lock.int_len;
+      done_op.ho = ho_head;
     end
   end
 
@@ -668,7 +732,8 @@ module hwk_be_top
             coef_set: install_i.ctl.coef_set,
             int_len: install_i.ctl.cur.int_len,
             aid_want: install_aid_want,
-            aid_on: 1'b0
+            aid_on: 1'b0,
+            cl_first: 1'b0
         };
       end
       if (aid_on_valid) begin
@@ -676,6 +741,12 @@ module hwk_be_top
       end
       if (done_pop && !done_ctx.hold && done_ctx.lock.align_valid) begin
         cfg_q[done_ctx.chan].int_len <= done_ctx.lock.int_len;
+      end
+      if (done_pop && !done_ctx.hold) begin
+        cfg_q[done_ctx.chan].cl_first <= ho_head.mode_valid && (ho_head.mode == ModeCl);
+        if (ho_head.mode_valid) begin
+          cfg_q[done_ctx.chan].mode <= ho_head.mode;
+        end
       end
     end
   end
@@ -700,6 +771,7 @@ module hwk_be_top
             done_ctx.chan
         ).flags.slip;
         report_q[done_ctx.chan].cn0 <= done_ctx.lock.cn0;
+        report_q[done_ctx.chan].handover <= ho_report_t'(ho_head.status);
       end
     end
   end
@@ -712,6 +784,7 @@ module hwk_be_top
     fields_o.prompt = report_of(rob_head.chan).prompt;
     fields_o.lock = report_of(rob_head.chan).flags;
     fields_o.cn0 = report_of(rob_head.chan).cn0;
+    fields_o.handover = report_of(rob_head.chan).handover;
   end
 
   assign fields_valid_o = rob_token && !rob_head.stale;
@@ -730,6 +803,10 @@ module hwk_be_top
   `HWK_ASSERT(disc_space_a, disc_valid |-> disc_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(lock_space_a, lock_out_valid |-> lock_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(result_space_a, filter_valid |-> result_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(ho_bounded_a, 32'(ho_count) <= 32'(rob_count), clk_i, rst_ni)
+  `HWK_ASSERT(ho_space_a, ho_out_valid |-> ho_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(ho_order_a, done_pop |-> ho_fifo_valid && (ho_head.chan == done_ctx.chan), clk_i,
+              rst_ni)
   `HWK_ASSERT(disc_order_a, lock_send |-> (disc_head_chan == lock_ctx.chan), clk_i, rst_ni)
   `HWK_ASSERT(lock_order_a, filter_issue |-> (lock_head.chan == filter_ctx.chan), clk_i, rst_ni)
   `HWK_ASSERT(release_order_a, done_pop |-> (rob_head.chan == done_ctx.chan) && rob_dump, clk_i,

@@ -3,5 +3,3 @@
 lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/hwk_pkg.sv"
 // assertion disable-iff terms sample the asynchronous reset synchronously
 lint_off -rule SYNCASYNCNET
-// the jump rows feed the cl handover sequencer, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/hwk_top.sv" -match "*jump_rows*"

@@ -96,4 +96,82 @@ package hwk_lock_pkg;
     lock_out_t                out;
   } pipe_t;
 
+  // cl handover
+  localparam int unsigned NumL2Channels = NumChannels - NumL1Channels;
+  localparam int unsigned L2IndexW = 5;
+  localparam int unsigned HypW = 7;
+  localparam int unsigned HoCountW = 5;
+  localparam int unsigned SearchPeriods = 19;
+  localparam int unsigned VerifyOffset = 20;
+  localparam int unsigned HoShiftW = 4;
+
+  typedef logic [L2IndexW-1:0] l2_index_t;
+  typedef logic [HypW-1:0] hyp_t;
+
+  typedef enum logic [2:0] {
+    HoIdle     = 3'd0,
+    HoSearch   = 3'd1,
+    HoVerify   = 3'd2,
+    HoTakeover = 3'd3,
+    HoTrack    = 3'd4,
+    HoFailed   = 3'd5
+  } ho_phase_e;
+
+  typedef struct packed {
+    logic                enable;
+    logic [HoShiftW-1:0] verify_periods;
+    logic [HoShiftW-1:0] cm_shift;
+    logic [HoShiftW-1:0] runner_shift;
+  } ho_cfg_t;
+
+  typedef struct packed {
+    ho_phase_e phase;
+    logic      pass;
+    hyp_t      hyp;
+  } ho_status_t;
+
+  typedef ho_status_t [NumL2Channels-1:0] ho_status_vec_t;
+
+  // per-channel sequencer state held in the ram
+  typedef struct packed {
+    ho_phase_e           phase;
+    logic                pass;
+    logic                allowed;
+    logic [HoCountW-1:0] count;
+    logic [PowerW-1:0]   best;
+    logic [PowerW-1:0]   runner;
+    hyp_t                hyp;
+    lfsr_state_t         base;
+    lfsr_state_t         verify_state;
+    period_count_t       verify_index;
+    lfsr_state_t         reset_state;
+  } ho_chan_t;
+
+  localparam int unsigned HoChanW = $bits(ho_chan_t);
+
+  // one dump into the sequencer
+  typedef struct packed {
+    channel_t                chan;
+    chan_mode_e              mode;
+    period_count_t           period;
+    logic                    code_lock;
+    lock_state_e             state;
+    iq_t                     prompt;
+    iq_t [NumSearchArms-1:0] arms;
+  } ho_in_t;
+
+  // control-context changes of one dump
+  typedef struct packed {
+    channel_t      chan;
+    logic          mode_valid;
+    chan_mode_e    mode;
+    logic          load_valid;
+    logic          take;
+    cl_load_t      cl_load;
+    ho_status_t    status;
+    logic          step_valid;
+    carr_rate_t    carr_step;
+    period_count_t period_adj;
+  } ho_out_t;
+
 endpackage

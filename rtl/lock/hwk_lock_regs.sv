@@ -4,11 +4,13 @@ module hwk_lock_regs
   import hwk_pkg::*;
   import hwk_lock_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  reg_req_t  reg_req_i,
-    output reg_rsp_t  reg_rsp_o,
-    output lock_cfg_t cfg_o
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  reg_req_t       reg_req_i,
+    output reg_rsp_t       reg_rsp_o,
+    output lock_cfg_t      cfg_o,
+    output ho_cfg_t        ho_cfg_o,
+    input  ho_status_vec_t ho_status_i
 );
 
   localparam logic [RegAddrW-1:0] AddrIqShift = 16'h0A00;
@@ -19,6 +21,9 @@ module hwk_lock_regs
   localparam logic [RegAddrW-1:0] AddrSlipThr = 16'h0A14;
   localparam logic [RegAddrW-1:0] AddrBsMin = 16'h0A18;
   localparam logic [RegAddrW-1:0] AddrBsCtrl = 16'h0A1C;
+  localparam logic [RegAddrW-1:0] AddrHoCtrl = 16'h0A20;
+  localparam logic [RegAddrW-1:0] AddrHoThr = 16'h0A24;
+  localparam logic [RegAddrW-1:0] AddrHoStatus = 16'h0A80;
 
   localparam lock_cfg_t CfgReset = '{
       iq_shift: 5'd8,
@@ -35,8 +40,24 @@ module hwk_lock_regs
       bs_int_len: 5'd20
   };
 
+  localparam ho_cfg_t HoCfgReset = '{
+      enable: 1'b0,
+      verify_periods: 4'd4,
+      cm_shift: 4'd1,
+      runner_shift: 4'd2
+  };
+
   lock_cfg_t cfg_d;
   lock_cfg_t cfg_q;
+  ho_cfg_t ho_cfg_d;
+  ho_cfg_t ho_cfg_q;
+  logic in_status;
+  l2_index_t status_index;
+
+  assign in_status = (reg_req_i.addr >= AddrHoStatus)
+      && (reg_req_i.addr < AddrHoStatus + RegAddrW'(4 * NumL2Channels))
+      && (reg_req_i.addr[1:0] == 2'b00);
+  assign status_index = l2_index_t'((reg_req_i.addr - AddrHoStatus) >> 2);
   reg_rsp_t rsp_d;
   reg_rsp_t rsp_q;
   logic [31:0] rdata;
@@ -81,10 +102,27 @@ module hwk_lock_regs
         rdata[12:0] = {cfg_q.bs_int_len, cfg_q.bs_margin};
         legal = (wdata[7:0] != '0) && (wdata[12:8] inside {5'd1, 5'd2, 5'd4, 5'd5, 5'd10, 5'd20});
       end
+      AddrHoCtrl: begin
+        rdata[11:0] = {ho_cfg_q.verify_periods, 7'b0, ho_cfg_q.enable};
+        legal = (wdata[11:8] != '0);
+      end
+      AddrHoThr: begin
+        rdata[11:0] = {ho_cfg_q.runner_shift, 4'b0, ho_cfg_q.cm_shift};
+      end
       default: begin
         known = 1'b0;
       end
     endcase
+    if (in_status) begin
+      known = 1'b1;
+      legal = 1'b0;
+      rdata[14:0] = {
+        ho_status_i[status_index].hyp,
+        4'b0,
+        ho_status_i[status_index].pass,
+        ho_status_i[status_index].phase
+      };
+    end
   end
 
   // register writes
@@ -117,6 +155,23 @@ module hwk_lock_regs
     end
   end
 
+  always_comb begin
+    ho_cfg_d = ho_cfg_q;
+    if (reg_req_i.valid && reg_req_i.write && known && legal && reg_req_i.wstrb == 4'hF) begin
+      case (reg_req_i.addr)
+        AddrHoCtrl: begin
+          ho_cfg_d.enable = wdata[0];
+          ho_cfg_d.verify_periods = wdata[11:8];
+        end
+        AddrHoThr: begin
+          ho_cfg_d.cm_shift = wdata[3:0];
+          ho_cfg_d.runner_shift = wdata[11:8];
+        end
+        default: ;
+      endcase
+    end
+  end
+
   // one-cycle response
   always_comb begin
     rsp_d       = '0;
@@ -134,15 +189,18 @@ module hwk_lock_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= CfgReset;
+      ho_cfg_q <= HoCfgReset;
       rsp_q <= '0;
     end else begin
       cfg_q <= cfg_d;
+      ho_cfg_q <= ho_cfg_d;
       rsp_q <= rsp_d;
     end
   end
 
   assign reg_rsp_o = rsp_q;
   assign cfg_o     = cfg_q;
+  assign ho_cfg_o  = ho_cfg_q;
 
   `HWK_ASSERT(answer_next_cycle_a, reg_req_i.valid |=> reg_rsp_o.ready, clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(request_known_a, reg_req_i.valid, clk_i, rst_ni)

@@ -4,17 +4,26 @@ module hwk_lock_top
   import hwk_pkg::*;
   import hwk_lock_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      clear_valid_i,
-    input  channel_t  clear_chan_i,
-    input  logic      in_valid_i,
-    output logic      in_ready_o,
-    input  lock_in_t  in_i,
-    output logic      out_valid_o,
-    output lock_out_t out_o,
-    input  reg_req_t  reg_req_i,
-    output reg_rsp_t  reg_rsp_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    clear_valid_i,
+    input  channel_t                clear_chan_i,
+    input  chan_mode_e              clear_mode_i,
+    input  logic                    clear_hold_i,
+    input  lfsr_state_t             clear_cl_reset_i,
+    input  lfsr_state_t [LfsrW-1:0] jump_row_i,
+    input  logic                    in_valid_i,
+    output logic                    in_ready_o,
+    input  lock_in_t                in_i,
+    output logic                    out_valid_o,
+    output lock_out_t               out_o,
+    input  logic                    ho_valid_i,
+    output logic                    ho_ready_o,
+    input  ho_in_t                  ho_i,
+    output logic                    ho_valid_o,
+    output ho_out_t                 ho_o,
+    input  reg_req_t                reg_req_i,
+    output reg_rsp_t                reg_rsp_o
 );
 
   localparam int unsigned Depth = 12;
@@ -23,13 +32,37 @@ module hwk_lock_top
   localparam logic signed [ScaledW-1:0] ScaledMin = $signed({1'b1, {(ScaledW - 1) {1'b0}}});
 
   lock_cfg_t cfg;
+  ho_cfg_t ho_cfg;
+  ho_status_vec_t ho_status;
 
   hwk_lock_regs u_regs (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .reg_req_i(reg_req_i),
-      .reg_rsp_o(reg_rsp_o),
-      .cfg_o    (cfg)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .reg_req_i  (reg_req_i),
+      .reg_rsp_o  (reg_rsp_o),
+      .cfg_o      (cfg),
+      .ho_cfg_o   (ho_cfg),
+      .ho_status_i(ho_status)
+  );
+
+  // cl handover
+  hwk_lock_handover u_handover (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (ho_cfg),
+      .iq_shift_i      (cfg.iq_shift),
+      .jump_row_i      (jump_row_i),
+      .clear_valid_i   (clear_valid_i),
+      .clear_chan_i    (clear_chan_i),
+      .clear_mode_i    (clear_mode_i),
+      .clear_hold_i    (clear_hold_i),
+      .clear_cl_reset_i(clear_cl_reset_i),
+      .in_valid_i      (ho_valid_i),
+      .in_ready_o      (ho_ready_o),
+      .in_i            (ho_i),
+      .out_valid_o     (ho_valid_o),
+      .out_o           (ho_o),
+      .status_o        (ho_status)
   );
 
   // stage registers and tags

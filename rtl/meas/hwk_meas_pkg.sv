@@ -32,6 +32,7 @@ package hwk_meas_pkg;
     iq_t             prompt;
     lock_flags_t     lock;
     logic [Cn0W-1:0] cn0;
+    ho_report_t      handover;
   } field_entry_t;
 
   // record words
@@ -41,7 +42,9 @@ package hwk_meas_pkg;
   } rec_word7_t;
 
   typedef struct packed {
-    logic [29:0] zero_hi;
+    logic [16:0] zero_hi;
+    ho_report_t  handover;
+    logic [1:0]  zero_34;
     lock_state_e lock_state;
     logic        zero_31;
     logic        sample_loss;

@@ -207,7 +207,12 @@ module hwk_meas_top
   field_entry_t field_entry;
   field_entry_t field_rdata;
 
-  assign field_entry = '{prompt: fields_q.prompt, lock: fields_q.lock, cn0: fields_q.cn0};
+  assign field_entry = '{
+          prompt: fields_q.prompt,
+          lock: fields_q.lock,
+          cn0: fields_q.cn0,
+          handover: fields_q.handover
+      };
 
   hwk_ram_1r1w #(
       .Depth(NumChannels),
@@ -256,6 +261,7 @@ module hwk_meas_top
           aid_q: latch_rdata.rates.aid_q
       };
       stage1_rec.w6.lock_state = field_rdata.lock.state;
+      stage1_rec.w6.handover = field_rdata.handover;
       stage1_rec.w6.slip = field_rdata.lock.slip;
       stage1_rec.w6.bit_sync = field_rdata.lock.bit_sync;
       stage1_rec.w6.code_lock = field_rdata.lock.code_lock;

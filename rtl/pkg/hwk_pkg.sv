@@ -154,7 +154,8 @@ package hwk_pkg;
   localparam int unsigned CtlCtxW = 512;
 
   typedef struct packed {
-    logic [3:0]  spare;
+    logic [2:0]  spare;
+    logic        cl_take;
     logic        hold;
     generation_t gen;
     chan_mode_e  mode;
@@ -286,11 +287,18 @@ package hwk_pkg;
   } lock_flags_t;
 
   typedef struct packed {
+    logic [2:0] state;
+    logic       pass;
+    logic [6:0] hyp;
+  } ho_report_t;
+
+  typedef struct packed {
     channel_t    chan;
     generation_t gen;
     iq_t         prompt;
     lock_flags_t lock;
     logic [Cn0W-1:0] cn0;
+    ho_report_t  handover;
   } epoch_fields_t;
 
   // back end to lock and sync, one per dump

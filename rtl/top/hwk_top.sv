@@ -213,6 +213,7 @@ module hwk_top
     .clk_i             (clk_core_i),
     .rst_ni            (rst_n),
     .l1_if_rate_i      (l1_if_rate),
+    .jump_row_i        (jump_rows),
     .be_valid_i        (be_valid),
     .be_ready_o        (be_ready),
     .be_entry_i        (be_entry),

@@ -58,6 +58,7 @@ module tb_be_smoke;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .l1_if_rate_i      (l1_if_rate),
+      .jump_row_i        ('0),
       .be_valid_i        (be_valid),
       .be_ready_o        (be_ready),
       .be_entry_i        (be_entry),

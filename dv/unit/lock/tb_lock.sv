@@ -20,11 +20,20 @@ module tb_lock;
       .rst_ni       (rst_n),
       .clear_valid_i(clear_valid),
       .clear_chan_i (clear_chan),
+      .clear_mode_i (ModeCm),
+      .clear_hold_i (1'b0),
+      .clear_cl_reset_i('0),
+      .jump_row_i   ('0),
       .in_valid_i   (in_valid),
       .in_ready_o   (in_ready),
       .in_i         (in_data),
       .out_valid_o  (out_valid),
       .out_o        (out_data),
+      .ho_valid_i   (1'b0),
+      .ho_ready_o   (),
+      .ho_i         ('0),
+      .ho_valid_o   (),
+      .ho_o         (),
       .reg_req_i    (reg_req),
       .reg_rsp_o    (reg_rsp)
   );
@@ -97,6 +106,10 @@ module tb_lock;
     );
   endfunction
 
+  // handover registers, with no dumps sent to the sequencer in this bench
+  logic [31:0] ho_ctrl = 32'h400;
+  logic [31:0] ho_thr = 32'h201;
+
   // register file as the specification describes it
   function automatic reg_rsp_t reg_expect(reg_op_t op);
     reg_rsp_t rsp;
@@ -130,7 +143,15 @@ module tb_lock;
         rsp.rdata = 32'(cfg.bs_margin) | (32'(cfg.bs_int_len) << 8);
         legal = op.wdata[7:0] != 0 && op.wdata[12:8] inside {1, 2, 4, 5, 10, 20};
       end
-      default:  known = 1'b0;
+      16'h0A20: begin
+        rsp.rdata = ho_ctrl;
+        legal = op.wdata[11:8] != 0;
+      end
+      16'h0A24: rsp.rdata = ho_thr;
+      default: begin
+        known = op.addr >= 16'h0A80 && op.addr < 16'h0AD0 && op.addr[1:0] == 2'b00;
+        legal = 1'b0;
+      end
     endcase
     if (op.write) begin
       rsp.rdata = '0;
@@ -157,6 +178,8 @@ module tb_lock;
             cfg.bs_margin  = int'(op.wdata[7:0]);
             cfg.bs_int_len = int'(op.wdata[12:8]);
           end
+          16'h0A20: ho_ctrl = op.wdata & 32'h0F01;
+          16'h0A24: ho_thr = op.wdata & 32'h0F0F;
           default:  ;
         endcase
       end
@@ -371,6 +394,18 @@ module tb_lock;
       reg_read(addrs[k]);
     end
     reg_read(16'h0A20);
+    reg_read(16'h0A24);
+    reg_read(16'h0A28);
+    reg_read(16'h0A80);
+    reg_read(16'h0ACC);
+    reg_read(16'h0AD0);
+    reg_read(16'h0A82);
+    reg_write(16'h0A80, 32'd1);
+    reg_write(16'h0A20, 32'h0000_0001);
+    reg_write(16'h0A20, 32'hFFFF_FF01);
+    reg_read(16'h0A20);
+    reg_write(16'h0A24, 32'hFFFF_FFFF);
+    reg_read(16'h0A24);
     reg_read(16'h0AFC);
     reg_read(16'h0A02);
     reg_write(16'h0A00, 32'd17);
