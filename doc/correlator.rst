@@ -196,6 +196,13 @@ wraps within the beat of the load, and nothing of this is kept in the context
 edges and restarts from the CL reset state at the end of a CL period. CL
 verify runs the same logic, and the back end loads only the VE arm.
 
+The takeover load (``cl_take``) acts where a generator position moves from
+the last composite chip of a period into period ``cl_load.period``. There
+the CL state is replaced by ``cl_load.state[0]``. The replacement is made in
+the base, in every arm and in the chain that setup builds from the base, so
+a position that enters the period in the visit after the epoch is loaded as
+well.
+
 Output queues
 -------------
 

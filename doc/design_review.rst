@@ -79,8 +79,10 @@ First review
      - missed requirement
      - Hypothesis h loads S((h+n) mod 75) at epoch E0+n. Takeover loads the
        CL chip counter. The lock unit has its own jump unit.
-     - CL loads are checked in ``tb_corr``. The handover sequencer is not
-       built, so the test at every phase class is not written yet.
+     - CL loads are checked in ``tb_corr``. ``tb_handover`` checks the
+       sequencer alone against a bench model, with the states computed by the
+       bench's own GF(2) products, for planted phases including 0, 54, 55 and
+       74. The top-level test at every phase class is not written yet.
    * - DR7
      - Reassigning an L1 channel left its L2 channel aided by the old rate
        for at least 1 ms.

@@ -930,7 +930,10 @@ at the lowest address, each little endian.
      - epoch number (``EPOCH_COUNT`` of this set)
 
 Unlisted bits are zero. The handover fields are those after the newest dump
-of the channel processed before the epoch. The mode and generation of a
+of the channel processed before the epoch. The mode field, like
+``CHAN_STATUS``, shows the installed mode. The mode that the CL handover has
+set in the control context follows from the handover state (CM in states 0
+and 5, CL search in 1, CL verify in 2 and 3, CL in 4). The mode and generation of a
 record are those in force when the epoch's round starts, and a latch or back-end result of
 another generation is dropped, which leaves valid clear. A record with valid
 clear has zero in words 1 to 5 and zero lock flags. A halted channel's record

@@ -487,7 +487,9 @@ m_a updates the best value B, the runner-up R and the best hypothesis H::
     else if m_a > R:  R = m_a
 
 so a tie keeps the lower hypothesis. The dump with index 0 carries sums from
-before E0 and only writes loads.
+before E0 and only writes loads. Every update of the sequencer that writes
+``cl_load`` writes the whole field, with zero in the states whose valid bit
+is clear, and with ``cl_take`` clear unless the takeover sets it.
 
 Verify
 ~~~~~~

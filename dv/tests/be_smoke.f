@@ -1,6 +1,7 @@
 -f ${HWK_ROOT}/rtl/common/common.f
 -f ${HWK_ROOT}/rtl/disc/disc.f
 -f ${HWK_ROOT}/rtl/loop/loop.f
+${HWK_ROOT}/rtl/lock/hwk_lock_pkg.sv
 ${HWK_ROOT}/dv/unit/be/be_lock_model.sv
 -f ${HWK_ROOT}/rtl/be/be.f
 ${HWK_ROOT}/dv/unit/be/tb_be_smoke.sv

@@ -23,6 +23,8 @@ module hwk_corr_arm
     input  logic          load_even_i,
     input  logic          load_odd_i,
     input  lfsr_state_t   load_state_i,
+    input  logic          take_i,
+    input  cl_load_t      take_load_i,
     output replica_t      lane0_o,
     output replica_t      lane1_o,
     output arm_state_t    next_o,
@@ -80,6 +82,7 @@ module hwk_corr_arm
     arm_state_t result;
     result = arm;
     result.pos = gen_advance(arm.pos, l2, chip_last, period_last, poly, cm_reset, cl_reset);
+    result.pos = gen_take(arm.pos, result.pos, chip_last, take_i, take_load_i);
     if (arm.armed && arm.pos.idx == chip_last) begin
       result.pos.state_b = arm.pos.state_b;
       result.armed = 1'b0;

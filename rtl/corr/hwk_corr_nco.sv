@@ -133,6 +133,7 @@ module hwk_corr_nco
         param.cm_reset,
         param.cl_reset
       );
+      next.base = gen_take(source.base, next.base, param.chip_last, param.cl_take, param.cl_load);
     end
     next.arm = arm_next;
   end
@@ -175,6 +176,8 @@ module hwk_corr_nco
         .load_even_i  (load_even),
         .load_odd_i   (load_odd),
         .load_state_i (load_state),
+        .take_i       (param.cl_take),
+        .take_load_i  (param.cl_load),
         .lane0_o      (lane0[a]),
         .lane1_o      (lane1[a]),
         .next_o       (arm_next[a]),

@@ -93,6 +93,7 @@ package hwk_corr_pkg;
     lfsr_state_t                cm_reset;
     lfsr_state_t                cl_reset;
     cl_load_t                   cl_load;
+    logic                       cl_take;
     logic                       epoch_valid;
     offset_t                    epoch_offset;
     logic                       snap_valid;
@@ -192,6 +193,18 @@ package hwk_corr_pkg;
       result.state_a = wrap ? cm_reset : lfsr_step(pos.state_a, poly);
       result.state_b = (wrap && pos.period == period_last) ? cl_reset :
           lfsr_step(pos.state_b, poly);
+    end
+    return result;
+  endfunction
+
+  // the handover takeover restarts the cl generator from the loaded state as it enters the
+  // taken period, in place of its next state or the cl reset state
+  function automatic gen_pos_t gen_take(gen_pos_t origin, gen_pos_t moved, chip_count_t chip_last,
+                                        logic take, cl_load_t load);
+    gen_pos_t result;
+    result = moved;
+    if (take && origin.idx == chip_last && moved.period == load.period) begin
+      result.state_b = load.state[0];
     end
     return result;
   endfunction

@@ -158,6 +158,7 @@ module hwk_corr_setup
         param_q.cm_reset,
         param_q.cl_reset
       );
+      pos = gen_take(chain[t], pos, param_q.chip_last, param_q.cl_take, param_q.cl_load);
     end
   end
 
@@ -198,6 +199,7 @@ module hwk_corr_setup
       param_q.cm_reset <= visit_q.ctl.cm_reset;
       param_q.cl_reset <= visit_q.ctl.cl_reset;
       param_q.cl_load <= visit_q.ctl.cl_load;
+      param_q.cl_take <= l2 && visit_q.ctl.cl_take;
       param_q.epoch_valid <= visit_q.epoch_valid;
       param_q.epoch_offset <= visit_q.epoch_offset;
       param_q.snap_valid <= visit_q.snap_valid && !l2;

@@ -442,7 +442,6 @@ module hwk_lock_handover
     st_new = st_q;
     out = '0;
     out.chan = in_q.chan;
-    out.status = '{phase: st_new.phase, pass: st_new.pass, hyp: st_new.hyp};
     unique case (action_q)
       ActStart: begin
         st_new.phase = HoSearch;
@@ -535,6 +534,7 @@ module hwk_lock_handover
       end
       default: ;
     endcase
+    out.status = '{phase: st_new.phase, pass: st_new.pass, hyp: st_new.hyp};
   end
 
   // status of every l2 channel

@@ -1,16 +1,26 @@
 // behavioural stand-in for the lock unit, used by the back-end smoke bench
 module hwk_lock_top
   import hwk_pkg::*;
+  import hwk_lock_pkg::*;
 (
     input  logic      clk_i,
     input  logic      rst_ni,
     input  logic      clear_valid_i,
     input  channel_t  clear_chan_i,
+    input  chan_mode_e clear_mode_i,
+    input  logic      clear_hold_i,
+    input  lfsr_state_t clear_cl_reset_i,
+    input  lfsr_state_t [LfsrW-1:0] jump_row_i,
     input  logic      in_valid_i,
     output logic      in_ready_o,
     input  lock_in_t  in_i,
     output logic      out_valid_o,
     output lock_out_t out_o,
+    input  logic      ho_valid_i,
+    output logic      ho_ready_o,
+    input  ho_in_t    ho_i,
+    output logic      ho_valid_o,
+    output ho_out_t   ho_o,
     input  reg_req_t  reg_req_i,
     output reg_rsp_t  reg_rsp_o
 );
@@ -28,6 +38,35 @@ module hwk_lock_top
   int unsigned reg_wait;
 
   assign in_ready_o = rst_ni && ($urandom_range(0, 3) != 0);
+
+  // the handover stand-in makes no changes, after a random wait
+  ho_out_t ho_pipe[$];
+  int unsigned ho_due[$];
+
+  assign ho_ready_o = rst_ni && ($urandom_range(0, 2) != 0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ho_valid_o <= 1'b0;
+      ho_o <= '0;
+      ho_pipe.delete();
+      ho_due.delete();
+    end else begin
+      if (ho_valid_i && ho_ready_o) begin
+        ho_out_t result;
+        result = '0;
+        result.chan = ho_i.chan;
+        ho_pipe.push_back(result);
+        ho_due.push_back(32'(cycle) + $urandom_range(2, 20));
+      end
+      ho_valid_o <= 1'b0;
+      if (ho_due.size() > 0 && ho_due[0] <= 32'(cycle)) begin
+        ho_valid_o <= 1'b1;
+        ho_o <= ho_pipe.pop_front();
+        void'(ho_due.pop_front());
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -50,6 +50,12 @@ What is built and tested at the top level:
 - Lock and sync: phase-lock indicator without division, C/N0 from prompt
   moments with a pipelined square root and log2 table, C/A bit
   synchronization by a 20-bin histogram, and slip flags.
+- CL handover sequencer per L2 channel in the lock unit: search of the 75
+  CL phases on the four non-prompt arms over 19 CM periods with states from
+  its own jump unit, verification on the VE arm against the CM prompt power
+  and the runner-up, takeover through a period adjustment and the
+  correlator's takeover load, the half-cycle step, a second pass and the
+  handover-failed state, with the state in ``HO_STATUS`` and the record.
 - Measurement epochs from 1 to 100 Hz latched on one sample index for every
   channel, per-channel epoch tokens through the back end, 64-byte records in
   a double-buffered register view and through the DMA writer.
@@ -58,8 +64,7 @@ What is built and tested at the top level:
   flight per ring, drop counting and stop on error.
 
 Not built yet: the snapshot decimator, the FFT engine and the acquisition
-controller, the CL handover sequencer, and L2 tracking tests at the top
-level. The register map reserves 0x1000 to 0x1FFF for acquisition, and those
+controller, and L2 tracking tests at the top level. The register map reserves 0x1000 to 0x1FFF for acquisition, and those
 addresses answer SLVERR.
 
 ## Measured results
@@ -140,8 +145,22 @@ yet built.
   and no proof runs in CI), and M20 and M27 are waived with
   their reasons in `dv/mutants/waived.txt`, because they change nothing
   under legal inputs but were not proved.
+- The CL handover sequencer is tested alone (``tb_handover``, against a
+  bench model of its rules). No test yet runs a handover through the
+  correlator and the back end, and the correlator's takeover load
+  (``cl_take``) has no correlator bench case. The sequencer takes one dump
+  at a time: about 25 cycles for a search dump and up to about 100 for the
+  dump that starts a verification. This is well inside the dump spacing of
+  one L2 channel but adds to the back end's own time per dump.
+- ``CHAN_STATUS`` and the record's mode field show the installed mode, not
+  the mode that the handover has set.
+- ``dv/mutants/draw.py`` draws from whole units, not from one file, so no
+  rows were drawn for ``hwk_lock_handover``.
+- The CL rollover in CL tracking (the generator restarts from the CL reset
+  state after period 74) is in the correlator's generator step, but no unit
+  test reaches it through the jump unit yet.
 - Not built: the snapshot decimator, the FFT engine and the acquisition
-  controller, the CL handover sequencer, and top-level L2 tracking tests.
+  controller, and top-level L2 tracking tests.
   Their review cases (DR4, DR6 to DR9, SR3, SR4) have no test yet, and
   coverage and formal targets are not in CI until the block is feature
   complete.
