@@ -21,7 +21,12 @@ package hwk_be_pkg;
     period_count_t period;
   } dump_tag_t;
 
-  localparam int unsigned DumpWordW = $bits(acc_t);
+  typedef struct packed {
+    dump_tag_t tag;
+    acc_t      acc;
+  } dump_word_t;
+
+  localparam int unsigned DumpWordW = $bits(dump_word_t);
 
   // channel settings kept in flops
   typedef struct packed {
@@ -72,6 +77,9 @@ package hwk_be_pkg;
     iq_t                     prompt;
     iq_t [NumSearchArms-1:0] cl_arms;
     logic                    cl_first;
+    logic                    ho_mode_valid;
+    chan_mode_e              ho_mode;
+    ho_report_t              handover;
     loop_state_t             state;
     disc_t                   phase_err;
     disc_t                   code_err;

@@ -213,22 +213,25 @@ module hwk_lock_handover
       .result_state_o(jump_result)
   );
 
+  // a dump that ends the pass on a loss of lock is not ranked
+  logic lock_good;
+
+  assign lock_good = in_q.code_lock && (in_q.state == LockPll);
+
   // ranking inputs of the current arm
   hyp_t rank_hyp;
   logic rank_counts;
   logic [PowerW-1:0] rank_metric;
 
   assign rank_hyp = hyp_t'(4 * (32'(st_q.count) - 1) + 32'(rank_q));
-  assign rank_counts = (st_q.phase == HoSearch) && (st_q.count != '0)
+  assign rank_counts = (st_q.phase == HoSearch) && (st_q.count != '0) && lock_good
       && (32'(rank_hyp) < CmPeriodsPerCl);
   assign rank_metric = metric_q[3'(rank_q)];
 
   // action of the dump, from the state before it and the ranked metrics
   action_e action;
-  logic lock_good;
   logic verify_last;
 
-  assign lock_good   = in_q.code_lock && (in_q.state == LockPll);
   assign verify_last = (32'(st_q.count) == 32'(cfg_i.verify_periods));
 
   always_comb begin
