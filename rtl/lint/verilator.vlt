@@ -3,3 +3,5 @@
 lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/hwk_pkg.sv"
 // assertion disable-iff terms sample the asynchronous reset synchronously
 lint_off -rule SYNCASYNCNET
+// the snapshot take feeds the snapshot decimator, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/hwk_top.sv" -match "*snap_take*"
