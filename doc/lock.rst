@@ -572,11 +572,12 @@ verified hypothesis, and in the other states it is the best so far, or zero.
 Latency
 ~~~~~~~
 
-The sequencer handles one dump at a time, after the dump's lock result. A
-dump of an L1 channel or of an idle L2 channel that does not start passes in
-2 cycles. A search dump takes about 20 cycles, and the dump that starts a
-verification up to 96 cycles, because S_((H + 20) mod 75) is formed from S_0
-by up to 74 products.
+The sequencer handles one dump at a time, after the dump's lock result and
+beside the loop filter, and the back end issues the dump's update once both
+have finished. A dump of an L1 channel passes in 2 cycles. A dump of an L2
+channel takes about 20 cycles, and the dump that starts a verification fewer
+than 100, because S_((H + 20) mod 75) is formed from S_0 by up to 74
+products.
 
 Registers
 ---------

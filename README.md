@@ -149,8 +149,8 @@ yet built.
   bench model of its rules). No test yet runs a handover through the
   correlator and the back end, and the correlator's takeover load
   (``cl_take``) has no correlator bench case. The sequencer takes one dump
-  at a time: about 25 cycles for a search dump and up to about 100 for the
-  dump that starts a verification. This is well inside the dump spacing of
+  at a time: about 20 cycles for an L2 dump and fewer than 100 for the dump
+  that starts a verification. This is well inside the dump spacing of
   one L2 channel but adds to the back end's own time per dump.
 - ``CHAN_STATUS`` and the record's mode field show the installed mode, not
   the mode that the handover has set.
