@@ -558,10 +558,14 @@ module hwk_lock_handover
 
   assign status_o = status_q;
 
-  // l1 dumps and idle channels pass with no changes
+  // l1 dumps pass with no changes, and the sequencer state is not read for them
+  logic in_l2;
+
+  assign in_l2 = (32'(in_q.chan) >= NumL1Channels);
+
   always_comb begin
     out_o = out;
-    if (32'(in_q.chan) < NumL1Channels) begin
+    if (!in_l2) begin
       out_o = '0;
       out_o.chan = in_q.chan;
     end
@@ -573,10 +577,12 @@ module hwk_lock_handover
   `HWK_ASSERT(clear_when_idle_a, clear_valid_i |-> (seq_q == SeqIdle), clk_i, rst_ni)
   `HWK_ASSERT(no_write_with_clear_a, !(clear_l2 && seq_q == SeqWrite), clk_i, rst_ni)
   `HWK_ASSERT(jump_accepted_a, jump_valid |-> jump_ready, clk_i, rst_ni)
-  `HWK_ASSERT(hypothesis_range_a, out_valid_o |-> 32'(st_new.hyp) < CmPeriodsPerCl, clk_i, rst_ni)
+  `HWK_ASSERT(hypothesis_range_a, out_valid_o && in_l2 |-> 32'(st_new.hyp) < CmPeriodsPerCl, clk_i,
+              rst_ni)
   `HWK_ASSERT(load_period_range_a, out_valid_o |-> out_o.cl_load.period <= PeriodLast, clk_i,
               rst_ni)
-  `HWK_ASSERT(status_phase_range_a, out_valid_o |-> st_new.phase <= HoFailed, clk_i, rst_ni)
+  `HWK_ASSERT(status_phase_range_a, out_valid_o && in_l2 |-> st_new.phase <= HoFailed, clk_i,
+              rst_ni)
   `HWK_COVER(takeover_c, out_valid_o && out_o.take, clk_i, rst_ni)
   `HWK_COVER(half_cycle_c, out_valid_o && out_o.step_valid && out_o.carr_step[31], clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(out_known_a, out_valid_o ? out_o : '0, clk_i, rst_ni)
