@@ -68,6 +68,18 @@ Benches
      - ``hwk_lock_top``
      - Lock indicators, C/N0 against an independent computation, bit sync
        bins, slips
+   * - ``tb_handover``
+     - ``hwk_lock_handover``
+     - Every control-context change and status of the CL handover against a
+       bench model of its rules, with the CL states formed by the bench's own
+       GF(2) products from the jump rows (checked once against 10230 LFSR
+       steps). Synthetic CM and CL prompt sums with a planted CL phase check
+       the hypothesis schedule and its cover of all 75 phases, the takeover
+       state and period adjustment, planted phases 0, 54, 55 and 74 across
+       the rollover, verification over 1, 3, 4 and 15 periods, a wrong search
+       peak that fails verification and the second pass, handover failed,
+       loss of lock, the half-cycle step, disabled, held and CL-installed
+       channels, and interleaved L1 and L2 dumps
    * - ``tb_sp``
      - ``hwk_sp_top``
      - Ring contents and streams at clock ratios from 4 upward, overflow,
