@@ -729,7 +729,8 @@ module tb_be_smoke;
 
   task automatic push_token(channel_t c, block_t b);
     num_tokens++;
-    exp_fields.push_back('{chan: c, gen: gen[c], prompt: last_prompt[c], lock: '0, cn0: '0});
+    exp_fields.push_back('{chan: c, gen: gen[c], prompt: last_prompt[c], lock: '0, cn0: '0,
+                            handover: '0});
     push_entry(
         '{
             kind: EntryEpoch,
