@@ -186,6 +186,10 @@ yet built.
   the mode that the handover has set.
 - ``dv/mutants/draw.py`` draws from whole units, not from one file, so no
   rows were drawn for ``hwk_lock_handover``.
+- The back end's top file is 665 lines after the handover was joined to it,
+  above the guide of about 600. The handover glue (its input, its result
+  FIFO and the half-cycle correction of the loop input) can move into its
+  own module.
 - The CL rollover in CL tracking (the generator restarts from the CL reset
   state after period 74) is in the correlator's generator step, but no unit
   test reaches it through the jump unit yet.
