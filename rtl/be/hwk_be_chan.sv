@@ -88,7 +88,8 @@ module hwk_be_chan
             coef_set: install_i.ctl.coef_set,
             int_len: install_i.ctl.cur.int_len,
             aid_want: install_aid_want,
-            aid_on: 1'b0
+            aid_on: 1'b0,
+            cl_first: 1'b0
         };
       end
       if (aid_on_valid_i) begin
@@ -96,6 +97,13 @@ module hwk_be_chan
       end
       if (done_pop_i && !done_ctx_i.hold && done_ctx_i.lock.align_valid) begin
         cfg_q[done_ctx_i.chan].int_len <= done_ctx_i.lock.int_len;
+      end
+      if (done_pop_i && !done_ctx_i.hold) begin
+        cfg_q[done_ctx_i.chan].cl_first <= done_ctx_i.ho_mode_valid
+            && (done_ctx_i.ho_mode == ModeCl);
+        if (done_ctx_i.ho_mode_valid) begin
+          cfg_q[done_ctx_i.chan].mode <= done_ctx_i.ho_mode;
+        end
       end
     end
   end
@@ -119,6 +127,7 @@ module hwk_be_chan
         report_q[done_ctx_i.chan].flags.slip <= done_ctx_i.lock.flags.slip
             || done_report.flags.slip;
         report_q[done_ctx_i.chan].cn0 <= done_ctx_i.lock.cn0;
+        report_q[done_ctx_i.chan].handover <= done_ctx_i.handover;
       end
     end
   end
@@ -145,6 +154,7 @@ module hwk_be_chan
     fields_q.prompt <= token_report.prompt;
     fields_q.lock <= token_report.flags;
     fields_q.cn0 <= token_report.cn0;
+    fields_q.handover <= token_report.handover;
   end
 
   assign fields_valid_o = fields_valid_q;

@@ -5,20 +5,23 @@ module hwk_be_ctx_buf
   import hwk_loop_pkg::*;
   import hwk_be_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    entry_dump_i,
-    input  dump_ctx_t               entry_ctx_i,
-    input  logic                    lock_send_i,
-    input  logic      [3*DiscW-1:0] disc_i,
-    input  logic                    filter_issue_i,
-    input  lock_out_t               lock_i,
-    input  logic                    issue_pop_i,
-    input  logic                    done_pop_i,
-    output dump_ctx_t               lock_ctx_o,
-    output dump_ctx_t               filter_ctx_o,
-    output dump_ctx_t               issue_ctx_o,
-    output dump_ctx_t               done_ctx_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     entry_dump_i,
+    input  dump_ctx_t                entry_ctx_i,
+    input  logic                     lock_send_i,
+    input  logic       [3*DiscW-1:0] disc_i,
+    input  logic                     filter_issue_i,
+    input  lock_out_t                lock_i,
+    input  logic                     issue_pop_i,
+    input  logic                     ho_mode_valid_i,
+    input  chan_mode_e               ho_mode_i,
+    input  ho_report_t               ho_report_i,
+    input  logic                     done_pop_i,
+    output dump_ctx_t                lock_ctx_o,
+    output dump_ctx_t                filter_ctx_o,
+    output dump_ctx_t                issue_ctx_o,
+    output dump_ctx_t                done_ctx_o
 );
 
   dump_ctx_t dump_ctx_q[RobDepth];
@@ -38,6 +41,11 @@ module hwk_be_ctx_buf
     end
     if (filter_issue_i) begin
       dump_ctx_q[filter_ptr_q].lock <= lock_i;
+    end
+    if (issue_pop_i) begin
+      dump_ctx_q[issue_ptr_q].ho_mode_valid <= ho_mode_valid_i;
+      dump_ctx_q[issue_ptr_q].ho_mode <= ho_mode_i;
+      dump_ctx_q[issue_ptr_q].handover <= ho_report_i;
     end
   end
 

@@ -3,6 +3,7 @@
 module hwk_be_done
   import hwk_pkg::*;
   import hwk_loop_pkg::*;
+  import hwk_lock_pkg::*;
   import hwk_be_pkg::*;
 (
     input  logic                clk_i,
@@ -16,6 +17,7 @@ module hwk_be_done
     input  dump_ctx_t           issue_ctx_i,
     input  logic                result_valid_i,
     input  loop_result_t        result_i,
+    input  ho_out_t             ho_i,
     output logic                issue_pop_o,
     input  dump_ctx_t           retire_ctx_i,
     output logic                pop_o,
@@ -161,6 +163,7 @@ module hwk_be_done
       op_o.step_valid = issue_ctx_i.lock.align_valid;
       op_o.period_adj = issue_ctx_i.lock.period_adj;
       op_o.int_len = issue_ctx_i.lock.int_len;
+      op_o.ho = ho_i;
     end
   end
 

@@ -3,36 +3,38 @@
 module hwk_be_top
   import hwk_pkg::*;
   import hwk_loop_pkg::*;
+  import hwk_lock_pkg::*;
   import hwk_be_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  carr_rate_t    l1_if_rate_i,
-    input  logic          be_valid_i,
-    output logic          be_ready_o,
-    input  be_entry_t     be_entry_i,
-    input  acc_t          be_acc_i,
-    output logic          ctl_rd_valid_o,
-    input  logic          ctl_rd_ready_i,
-    output channel_t      ctl_rd_chan_o,
-    input  logic          ctl_rd_rsp_valid_i,
-    input  ctl_ctx_t      ctl_rd_rsp_i,
-    output logic          ctl_wr_valid_o,
-    input  logic          ctl_wr_ready_i,
-    output ctl_write_t    ctl_wr_o,
-    output logic          release_valid_o,
-    output channel_t      release_chan_o,
-    output logic          be_idle_o,
-    input  logic          install_valid_i,
-    output logic          install_ready_o,
-    input  install_t      install_i,
-    output logic          fields_valid_o,
-    output epoch_fields_t fields_o,
-    output logic          marker_valid_o,
-    output block_t        marker_block_o,
-    output logic          irq_slip_o,
-    input  reg_req_t      reg_req_i,
-    output reg_rsp_t      reg_rsp_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  carr_rate_t                l1_if_rate_i,
+    input  lfsr_state_t   [LfsrW-1:0] jump_row_i,
+    input  logic                      be_valid_i,
+    output logic                      be_ready_o,
+    input  be_entry_t                 be_entry_i,
+    input  acc_t                      be_acc_i,
+    output logic                      ctl_rd_valid_o,
+    input  logic                      ctl_rd_ready_i,
+    output channel_t                  ctl_rd_chan_o,
+    input  logic                      ctl_rd_rsp_valid_i,
+    input  ctl_ctx_t                  ctl_rd_rsp_i,
+    output logic                      ctl_wr_valid_o,
+    input  logic                      ctl_wr_ready_i,
+    output ctl_write_t                ctl_wr_o,
+    output logic                      release_valid_o,
+    output channel_t                  release_chan_o,
+    output logic                      be_idle_o,
+    input  logic                      install_valid_i,
+    output logic                      install_ready_o,
+    input  install_t                  install_i,
+    output logic                      fields_valid_o,
+    output epoch_fields_t             fields_o,
+    output logic                      marker_valid_o,
+    output block_t                    marker_block_o,
+    output logic                      irq_slip_o,
+    input  reg_req_t                  reg_req_i,
+    output reg_rsp_t                  reg_rsp_o
 );
 
   localparam int unsigned RobCountW = $clog2(RobDepth + 1);
@@ -182,6 +184,13 @@ module hwk_be_top
     entry_ctx.tag = entry_tag;
     entry_ctx.prompt = (entry_cfg.mode == ModeCl) ?
         dump_ram_rdata[ArmPrompt][SlotCl] : dump_ram_rdata[ArmPrompt][SlotCm];
+    entry_ctx.cl_arms = {
+      dump_ram_rdata[ArmVeryLate][SlotCl],
+      dump_ram_rdata[ArmLate][SlotCl],
+      dump_ram_rdata[ArmEarly][SlotCl],
+      dump_ram_rdata[ArmVeryEarly][SlotCl]
+    };
+    entry_ctx.cl_first = entry_cfg.cl_first;
     entry_ctx.state = state_rdata;
   end
 
@@ -211,6 +220,7 @@ module hwk_be_top
   logic issue_pop;
   logic done_pop;
   lock_out_t lock_head;
+  ho_out_t ho_head;
   logic [DiscResultW-1:0] disc_head;
   logic [RobCountW-1:0] disc_count;
   logic [RobCountW-1:0] lock_count;
@@ -222,20 +232,23 @@ module hwk_be_top
   dump_ctx_t done_ctx;
 
   hwk_be_ctx_buf u_ctx_buf (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .entry_dump_i  (entry_dump),
-      .entry_ctx_i   (entry_ctx),
-      .lock_send_i   (lock_send),
-      .disc_i        (disc_head),
-      .filter_issue_i(filter_issue),
-      .lock_i        (lock_head),
-      .issue_pop_i   (issue_pop),
-      .done_pop_i    (done_pop),
-      .lock_ctx_o    (lock_ctx),
-      .filter_ctx_o  (filter_ctx),
-      .issue_ctx_o   (issue_ctx),
-      .done_ctx_o    (done_ctx)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .entry_dump_i   (entry_dump),
+      .entry_ctx_i    (entry_ctx),
+      .lock_send_i    (lock_send),
+      .disc_i         (disc_head),
+      .filter_issue_i (filter_issue),
+      .lock_i         (lock_head),
+      .issue_pop_i    (issue_pop),
+      .ho_mode_valid_i(ho_head.mode_valid),
+      .ho_mode_i      (ho_head.mode),
+      .ho_report_i    (ho_report_t'(ho_head.status)),
+      .done_pop_i     (done_pop),
+      .lock_ctx_o     (lock_ctx),
+      .filter_ctx_o   (filter_ctx),
+      .issue_ctx_o    (issue_ctx),
+      .done_ctx_o     (done_ctx)
   );
 
   // discriminators
@@ -307,18 +320,32 @@ module hwk_be_top
     lock_in.code_err = $signed(disc_head[2*DiscW-1:DiscW]);
   end
 
+  logic ho_in_ready;
+  ho_in_t ho_in;
+  logic ho_out_valid;
+  ho_out_t ho_out;
+
   hwk_lock_top u_lock (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_valid_i(install_take),
-      .clear_chan_i (install_chan),
-      .in_valid_i   (disc_fifo_valid),
-      .in_ready_o   (lock_in_ready),
-      .in_i         (lock_in),
-      .out_valid_o  (lock_out_valid),
-      .out_o        (lock_out),
-      .reg_req_i    (lock_req),
-      .reg_rsp_o    (lock_rsp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_valid_i   (install_take),
+      .clear_chan_i    (install_chan),
+      .clear_mode_i    (install_i.ctl.mode),
+      .clear_hold_i    (install_i.ctl.hold),
+      .clear_cl_reset_i(install_i.ctl.cl_reset),
+      .jump_row_i      (jump_row_i),
+      .in_valid_i      (disc_fifo_valid),
+      .in_ready_o      (lock_in_ready),
+      .in_i            (lock_in),
+      .out_valid_o     (lock_out_valid),
+      .out_o           (lock_out),
+      .ho_valid_i      (filter_issue),
+      .ho_ready_o      (ho_in_ready),
+      .ho_i            (ho_in),
+      .ho_valid_o      (ho_out_valid),
+      .ho_o            (ho_out),
+      .reg_req_i       (lock_req),
+      .reg_rsp_o       (lock_rsp)
   );
 
   hwk_fifo_sync #(
@@ -345,9 +372,28 @@ module hwk_be_top
   loop_result_t result_head;
   logic code_held;
 
-  assign filter_issue = lock_fifo_valid;
+  assign filter_issue = lock_fifo_valid && ho_in_ready;
   assign set_index = {filter_ctx.coef_set, lock_head.flags.state == LockPll};
   assign code_held = (filter_ctx.mode == ModeClSearch) || (filter_ctx.mode == ModeClVerify);
+
+  // the first cl dump after a takeover hides the half cycle that its own step removes
+  logic  half_cycle;
+  disc_t filter_phase_err;
+
+  assign half_cycle = filter_ctx.cl_first && filter_ctx.prompt.i[AccW-1];
+  assign filter_phase_err = half_cycle ? filter_ctx.phase_err + disc_t'(16'h8000) :
+      filter_ctx.phase_err;
+
+  always_comb begin
+    ho_in = '0;
+    ho_in.chan = filter_ctx.chan;
+    ho_in.mode = filter_ctx.mode;
+    ho_in.period = filter_ctx.tag.period;
+    ho_in.code_lock = lock_head.flags.code_lock;
+    ho_in.state = lock_head.flags.state;
+    ho_in.prompt = filter_ctx.prompt;
+    ho_in.arms = filter_ctx.cl_arms;
+  end
 
   hwk_loop_filter u_filter (
       .clk_i      (clk_i),
@@ -355,9 +401,9 @@ module hwk_be_top
       .valid_i    (filter_issue),
       .coef_i     (coef[set_index]),
       .length_i   (filter_ctx.length),
-      .phase_err_i(filter_ctx.phase_err),
+      .phase_err_i(filter_phase_err),
       .code_err_i (code_held ? disc_t'(0) : filter_ctx.code_err),
-      .freq_err_i (filter_ctx.freq_err),
+      .freq_err_i (filter_ctx.cl_first ? disc_t'(0) : filter_ctx.freq_err),
       .accel_i    (filter_ctx.state.accel),
       .freq_i     (filter_ctx.state.freq),
       .code_i     (filter_ctx.state.code),
@@ -384,6 +430,26 @@ module hwk_be_top
       .out_ready_i(issue_pop),
       .out_data_o (result_head),
       .count_o    (result_count)
+  );
+
+  // handover changes, one per dump in queue order
+  logic ho_fifo_ready;
+  logic ho_fifo_valid;
+  logic [RobCountW-1:0] ho_count;
+
+  hwk_fifo_sync #(
+      .Width($bits(ho_out_t)),
+      .Depth(RobDepth)
+  ) u_ho_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ho_out_valid),
+      .in_ready_o (ho_fifo_ready),
+      .in_data_i  (ho_out),
+      .out_valid_o(ho_fifo_valid),
+      .out_ready_i(issue_pop),
+      .out_data_o (ho_head),
+      .count_o    (ho_count)
   );
 
   // control-context engine, shared by completions and installs
@@ -464,8 +530,9 @@ module hwk_be_top
       .marker_o         (rob_marker),
       .release_o        (release_now),
       .issue_ctx_i      (issue_ctx),
-      .result_valid_i   (result_fifo_valid),
+      .result_valid_i   (result_fifo_valid && ho_fifo_valid),
       .result_i         (result_head),
+      .ho_i             (ho_head),
       .issue_pop_o      (issue_pop),
       .retire_ctx_i     (done_ctx),
       .pop_o            (done_pop),
@@ -586,6 +653,10 @@ module hwk_be_top
   `HWK_ASSERT(disc_space_a, disc_valid |-> disc_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(lock_space_a, lock_out_valid |-> lock_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(result_space_a, filter_valid |-> result_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(ho_bounded_a, 32'(ho_count) <= 32'(rob_count), clk_i, rst_ni)
+  `HWK_ASSERT(ho_space_a, ho_out_valid |-> ho_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(ho_order_a, issue_pop |-> ho_fifo_valid && (ho_head.chan == issue_ctx.chan), clk_i,
+              rst_ni)
   `HWK_ASSERT(disc_order_a, lock_send |-> (disc_head_chan == lock_ctx.chan), clk_i, rst_ni)
   `HWK_ASSERT(lock_order_a, filter_issue |-> (lock_head.chan == filter_ctx.chan), clk_i, rst_ni)
   `HWK_ASSERT(release_order_a, done_pop |-> (rob_head.chan == done_ctx.chan), clk_i, rst_ni)

@@ -3,7 +3,5 @@
 lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/hwk_pkg.sv"
 // assertion disable-iff terms sample the asynchronous reset synchronously
 lint_off -rule SYNCASYNCNET
-// the jump rows feed the cl handover sequencer, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/hwk_top.sv" -match "*jump_rows*"
 // each install image takes the whole staging image and reads its own fields
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/sched/hwk_sched_pkg.sv" -match "*function variable*"

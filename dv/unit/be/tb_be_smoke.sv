@@ -58,6 +58,7 @@ module tb_be_smoke;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .l1_if_rate_i      (l1_if_rate),
+      .jump_row_i        ('0),
       .be_valid_i        (be_valid),
       .be_ready_o        (be_ready),
       .be_entry_i        (be_entry),
@@ -728,7 +729,8 @@ module tb_be_smoke;
 
   task automatic push_token(channel_t c, block_t b);
     num_tokens++;
-    exp_fields.push_back('{chan: c, gen: gen[c], prompt: last_prompt[c], lock: '0, cn0: '0});
+    exp_fields.push_back('{chan: c, gen: gen[c], prompt: last_prompt[c], lock: '0, cn0: '0,
+                            handover: '0});
     push_entry(
         '{
             kind: EntryEpoch,
