@@ -17,6 +17,9 @@ ci: lint elab test mutants
 lint:
 	verilator --lint-only -Wall $(VLT) -f $(TOP_F) --top-module hwk_top
 	slang --quiet -Werror -f $(TOP_F) --top hwk_top
+	@for f in $(sort $(shell find rtl -name '*.sv')); do \
+	  verible-verilog-format --verify $$f || { echo "not in verible format: $$f"; exit 1; }; \
+	done
 
 # the fft engine alone, with no other unit in the file list
 lint-fft:

@@ -23,12 +23,14 @@ run_one() {
   if [ ! -x "$BUILD/tests/$bench/sim" ]; then
     echo "FAIL $bench/$name (no binary)"; return
   fi
+  start=$(date +%s)
   timeout "$RUN_TIMEOUT" "$BUILD/tests/$bench/sim" +verilator+rand+reset+2 "$@" > "$log" 2>&1
   rc=$?
+  took=$(( $(date +%s) - start ))
   if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -qE "^(TEST FAILED|%Error)" "$log"; then
-    echo "PASS $bench/$name"
+    echo "PASS $bench/$name ${took}s"
   else
-    echo "FAIL $bench/$name (rc=$rc, $log)"
+    echo "FAIL $bench/$name ${took}s (rc=$rc, $log)"
   fi
 }
 export -f run_one

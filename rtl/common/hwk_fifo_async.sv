@@ -2,25 +2,25 @@
 
 // gray-pointer asynchronous fifo; pointers cross through hwk_sync2 only
 module hwk_fifo_async #(
-  parameter int unsigned Width = 8,
-  parameter int unsigned DepthLog2 = 3
+    parameter int unsigned Width = 8,
+    parameter int unsigned DepthLog2 = 3
 ) (
-  input  logic             wr_clk_i,
-  input  logic             wr_rst_ni,
-  input  logic             wr_valid_i,
-  output logic             wr_ready_o,
-  input  logic [Width-1:0] wr_data_i,
-  input  logic             rd_clk_i,
-  input  logic             rd_rst_ni,
-  output logic             rd_valid_o,
-  input  logic             rd_ready_i,
-  output logic [Width-1:0] rd_data_o
+    input  logic             wr_clk_i,
+    input  logic             wr_rst_ni,
+    input  logic             wr_valid_i,
+    output logic             wr_ready_o,
+    input  logic [Width-1:0] wr_data_i,
+    input  logic             rd_clk_i,
+    input  logic             rd_rst_ni,
+    output logic             rd_valid_o,
+    input  logic             rd_ready_i,
+    output logic [Width-1:0] rd_data_o
 );
 
   localparam int unsigned Depth = 1 << DepthLog2;
   localparam int unsigned PtrW = DepthLog2 + 1;
 
-  logic [Width-1:0] mem_q [Depth];
+  logic [Width-1:0] mem_q[Depth];
 
   logic [PtrW-1:0] wr_bin_q;
   logic [PtrW-1:0] wr_gray_q;
@@ -50,21 +50,21 @@ module hwk_fifo_async #(
 
   always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
     if (!wr_rst_ni) begin
-      wr_bin_q <= '0;
+      wr_bin_q  <= '0;
       wr_gray_q <= '0;
     end else begin
-      wr_bin_q <= wr_bin_next;
+      wr_bin_q  <= wr_bin_next;
       wr_gray_q <= to_gray(wr_bin_next);
     end
   end
 
   hwk_sync2 #(
-    .Width(PtrW)
+      .Width(PtrW)
   ) u_rd_ptr_sync (
-    .clk_i (wr_clk_i),
-    .rst_ni(wr_rst_ni),
-    .d_i   (rd_gray_q),
-    .q_o   (rd_gray_in_wr)
+      .clk_i (wr_clk_i),
+      .rst_ni(wr_rst_ni),
+      .d_i   (rd_gray_q),
+      .q_o   (rd_gray_in_wr)
   );
 
   // read side
@@ -75,21 +75,21 @@ module hwk_fifo_async #(
 
   always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
     if (!rd_rst_ni) begin
-      rd_bin_q <= '0;
+      rd_bin_q  <= '0;
       rd_gray_q <= '0;
     end else begin
-      rd_bin_q <= rd_bin_next;
+      rd_bin_q  <= rd_bin_next;
       rd_gray_q <= to_gray(rd_bin_next);
     end
   end
 
   hwk_sync2 #(
-    .Width(PtrW)
+      .Width(PtrW)
   ) u_wr_ptr_sync (
-    .clk_i (rd_clk_i),
-    .rst_ni(rd_rst_ni),
-    .d_i   (wr_gray_q),
-    .q_o   (wr_gray_in_rd)
+      .clk_i (rd_clk_i),
+      .rst_ni(rd_rst_ni),
+      .d_i   (wr_gray_q),
+      .q_o   (wr_gray_in_rd)
   );
 
   `HWK_ASSERT(no_push_full_a, wr_valid_i && !wr_ready_o |=> $stable(wr_bin_q), wr_clk_i, wr_rst_ni)

@@ -1,24 +1,24 @@
 `include "hwk_assert.svh"
 
 module hwk_fifo_sync #(
-  parameter int unsigned Width = 8,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              in_valid_i,
-  output logic              in_ready_o,
-  input  logic [Width-1:0]  in_data_i,
-  output logic              out_valid_o,
-  input  logic              out_ready_i,
-  output logic [Width-1:0]  out_data_o,
-  output logic [CountW-1:0] count_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              in_valid_i,
+    output logic              in_ready_o,
+    input  logic [ Width-1:0] in_data_i,
+    output logic              out_valid_o,
+    input  logic              out_ready_i,
+    output logic [ Width-1:0] out_data_o,
+    output logic [CountW-1:0] count_o
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
 
-  logic [Width-1:0] mem_q [Depth];
+  logic [Width-1:0] mem_q[Depth];
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
@@ -46,7 +46,7 @@ module hwk_fifo_sync #(
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else begin
       if (push) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
@@ -58,8 +58,10 @@ module hwk_fifo_sync #(
     end
   end
 
-  `HWK_ASSERT(no_push_when_full_a, in_valid_i && !in_ready_o |=> $stable(count_q) || pop, clk_i, rst_ni)
+  `HWK_ASSERT(no_push_when_full_a, in_valid_i && !in_ready_o |=> $stable(count_q) || pop, clk_i,
+              rst_ni)
   `HWK_ASSERT(count_bound_a, 32'(count_q) <= Depth, clk_i, rst_ni)
-  `HWK_ASSERT(out_hold_a, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o), clk_i, rst_ni)
+  `HWK_ASSERT(out_hold_a, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o),
+              clk_i, rst_ni)
 
 endmodule

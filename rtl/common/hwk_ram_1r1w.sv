@@ -3,21 +3,21 @@
 // flop array with one read and one write port; a read of the address being
 // written returns the old contents
 module hwk_ram_1r1w #(
-  parameter int unsigned Depth = 64,
-  parameter int unsigned Width = 32,
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             re_i,
-  input  logic [AddrW-1:0] raddr_i,
-  output logic [Width-1:0] rdata_o,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] waddr_i,
-  input  logic [Width-1:0] wdata_i
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i
 );
 
-  logic [Width-1:0] mem_q [Depth];
+  logic [Width-1:0] mem_q[Depth];
   logic [Width-1:0] rdata_q;
 
   always_ff @(posedge clk_i) begin

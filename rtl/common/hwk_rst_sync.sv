@@ -1,8 +1,8 @@
 // asynchronous assertion, synchronous release
 module hwk_rst_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [1:0] stage_q;

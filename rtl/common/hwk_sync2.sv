@@ -1,12 +1,12 @@
 // two-flop synchronizer; the only place a signal crosses clock domains
 module hwk_sync2 #(
-  parameter int unsigned Width = 1,
-  parameter logic [Width-1:0] ResetValue = '0
+    parameter int unsigned Width = 1,
+    parameter logic [Width-1:0] ResetValue = '0
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic [Width-1:0] d_i,
-  output logic [Width-1:0] q_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [Width-1:0] d_i,
+    output logic [Width-1:0] q_o
 );
 
   logic [Width-1:0] meta_q;

@@ -128,19 +128,19 @@ package hwk_pkg;
 
   // control context
   typedef struct packed {
-    carr_rate_t  carr_rate;
-    code_rate_t  code_rate;
-    logic        aid_en;
-    carr_rate_t  aid_q;
-    aid_rem_t    aid_r;
-    int_len_t    int_len;
+    carr_rate_t carr_rate;
+    code_rate_t code_rate;
+    logic       aid_en;
+    carr_rate_t aid_q;
+    aid_rem_t   aid_r;
+    int_len_t   int_len;
   } nco_rates_t;
 
   localparam int unsigned NumSearchArms = 4;
 
   typedef struct packed {
-    logic [NumSearchArms-1:0] valid;
-    period_count_t            period;
+    logic [NumSearchArms-1:0]        valid;
+    period_count_t                   period;
     lfsr_state_t [NumSearchArms-1:0] state;
   } cl_load_t;
 
@@ -187,10 +187,10 @@ package hwk_pkg;
   } nco_state_t;
 
   typedef struct packed {
-    logic             fresh;
-    nco_state_t       nco;
+    logic                fresh;
+    nco_state_t          nco;
     logic [CodeGenW-1:0] code_gen;
-    acc_t             acc;
+    acc_t                acc;
   } dyn_ctx_t;
 
   // install format of code_gen: staged generator states in the low bits
@@ -203,15 +203,15 @@ package hwk_pkg;
 
   // scheduler to correlator
   typedef struct packed {
-    logic      marker;
-    channel_t  chan;
-    block_t    block;
-    logic      epoch_valid;
-    offset_t   epoch_offset;
-    logic      snap_valid;
-    offset_t   snap_offset;
-    ctl_ctx_t  ctl;
-    dyn_ctx_t  dyn;
+    logic     marker;
+    channel_t chan;
+    block_t   block;
+    logic     epoch_valid;
+    offset_t  epoch_offset;
+    logic     snap_valid;
+    offset_t  snap_offset;
+    ctl_ctx_t ctl;
+    dyn_ctx_t dyn;
   } visit_t;
 
   // correlator to scheduler
@@ -246,12 +246,12 @@ package hwk_pkg;
   } latch_kind_e;
 
   typedef struct packed {
-    latch_kind_e   kind;
-    channel_t      chan;
-    generation_t   gen;
+    latch_kind_e           kind;
+    channel_t              chan;
+    generation_t           gen;
     sample_index_t sample;
-    nco_state_t    nco;
-    nco_rates_t    rates;
+    nco_state_t            nco;
+    nco_rates_t            rates;
   } latch_t;
 
   // back end to scheduler
@@ -273,9 +273,9 @@ package hwk_pkg;
   localparam int unsigned Cn0W = 16;
 
   typedef enum logic [1:0] {
-    LockNone  = 2'd0,
-    LockFll   = 2'd1,
-    LockPll   = 2'd2
+    LockNone = 2'd0,
+    LockFll  = 2'd1,
+    LockPll  = 2'd2
   } lock_state_e;
 
   typedef struct packed {
@@ -293,12 +293,12 @@ package hwk_pkg;
   } ho_report_t;
 
   typedef struct packed {
-    channel_t    chan;
-    generation_t gen;
-    iq_t         prompt;
-    lock_flags_t lock;
+    channel_t        chan;
+    generation_t     gen;
+    iq_t             prompt;
+    lock_flags_t     lock;
     logic [Cn0W-1:0] cn0;
-    ho_report_t  handover;
+    ho_report_t      handover;
   } epoch_fields_t;
 
   // back end to lock and sync, one per dump
@@ -368,17 +368,17 @@ package hwk_pkg;
   localparam int unsigned IrqW = 16;
 
   typedef enum int unsigned {
-    IrqOverrun     = 0,
-    IrqSampleLoss  = 1,
-    IrqFifoOverflow = 2,
+    IrqOverrun       = 0,
+    IrqSampleLoss    = 1,
+    IrqFifoOverflow  = 2,
     IrqCommitRefused = 3,
-    IrqEpoch       = 4,
-    IrqMeasDrop    = 5,
-    IrqAcqDrop     = 6,
-    IrqMeasDmaErr  = 7,
-    IrqAcqDmaErr   = 8,
-    IrqAcqDone     = 9,
-    IrqSlip        = 10
+    IrqEpoch         = 4,
+    IrqMeasDrop      = 5,
+    IrqAcqDrop       = 6,
+    IrqMeasDmaErr    = 7,
+    IrqAcqDmaErr     = 8,
+    IrqAcqDone       = 9,
+    IrqSlip          = 10
   } irq_cause_e;
 
   typedef logic [IrqW-1:0] irq_vec_t;
