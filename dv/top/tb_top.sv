@@ -601,6 +601,7 @@ module tb_top;
     round = longint'(value);
   endtask
 
+  `include "acq_tests.svh"
   `include "top_tests.svh"
 
   initial begin

@@ -1095,6 +1095,9 @@
       "dma": test_dma();
       "reset": test_reset();
       "overflow": test_overflow();
+      "acq_search": test_acq_search();
+      "acq_rules": test_acq_rules();
+      "acq_resets": test_acq_resets();
       default: fail_now($sformatf("unknown test %s", test_name));
     endcase
   endtask
