@@ -3,7 +3,9 @@ Test plan
 
 Every bench is self-checking and takes its seed from ``+seed=N``. Expected
 values come from the transaction-level reference model in ``dv/env`` (the
-channel model ``hwk_model_pkg`` and the back-end model ``hwk_model_be_pkg``),
+channel model ``hwk_model_pkg``, the back-end model ``hwk_model_be_pkg``, the
+FFT engine model ``hwk_model_fft_pkg`` and the snapshot and search model
+``hwk_model_acq_pkg``),
 from a per-sample model written in the bench from the specification, or from
 exact integer arithmetic in the bench. Every run has a cycle watchdog, runs
 from random initial state (``+verilator+rand+reset+2``) with assertions on,
@@ -34,6 +36,14 @@ Benches
        backpressure and error responses, a full ring, resets of each domain
        in mid-traffic with an access in the first cycle after each, and FIFO
        overflow
+   * - ``tb_top`` (``acq_*`` runs)
+     - ``hwk_top``
+     - An L1 capture of satellites at known code phase and Doppler, a search
+       whose records in the acquisition ring and in ``ACQ_RESULT`` match the
+       model bit for bit, the true cell at 40 dB-Hz, a faded millisecond that
+       changes the frame exponents, a measurement epoch on the snapshot start
+       sample, the refusals of the request, start, capture and release, a
+       sample reset during a capture and the first access after each reset
    * - ``tb_loops``
      - ``hwk_top``
      - Closed-loop C/A tracking against the channel and back-end models,
@@ -96,15 +106,15 @@ need is not built. They are also in the README's known-issues list.
 
    * - Case
      - Test to write
-   * - Noncoherent sums across frame exponents
-     - Two milliseconds of equal signal power whose wiped-off frame peaks lie
-       on both sides of a power of two must add with equal weight.
    * - Snapshot release
-     - A capture repeated without a search, and a CM search after an L1 search
-       on one snapshot, with the release command refused while a search runs.
+     - A CM search after an L1 search on one snapshot. The CM search is not
+       built, so only its refusal is tested.
    * - Capture and epoch on one sample
-     - Snapshot and epoch latches in one block, and a CM window taken from the
-       L1 latch with epochs at 100 Hz.
+     - The snapshot latches against the epoch latches of the same block, and a
+       CM window taken from the L1 latch with epochs at 100 Hz.
+   * - Acquisition handover
+     - A PRN found by a search is staged at its reported lag and bin and
+       must pull in under closed-loop tracking.
    * - FFT error vector magnitude
      - Against NumPy spectra at three input levels spanning 24 dB.
    * - CL handover
@@ -112,3 +122,45 @@ need is not built. They are also in the README's known-issues list.
    * - Aiding mid-track
      - Aiding switched on and off and the L1 channel reassigned, with the
        60/77 invariant checked on every sample.
+
+Acquisition runs
+----------------
+
+Every ``acq_*`` run captures 20 ms of L1 at the lowest clock ratio the
+sample port allows (four core cycles per sample), so a capture alone takes
+about 1.31 million core cycles and a CI run takes about a minute of CPU.
+Sample index 0 is found by matching the pairs on the sample port's stream
+output against the front-end history. The model decimates that history and
+searches the result, and every ring record is compared as eight 64-bit
+words. The true cell is the bin nearest the Doppler and a lag within two
+samples of the code delay computed from the signal generator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Run
+     - List
+     - Search
+   * - ``acq_search``
+     - CI
+     - PRN 3, 7, 11, 12 and 22 (7 and 12 absent), 5 bins of 500 Hz, 10 ms,
+       k_p = 7
+   * - ``acq_fade_epoch``
+     - CI
+     - PRN 3 at 75 dB-Hz faded by 40 dB in its second millisecond, 5 bins,
+       3 ms, an epoch on the start sample
+   * - ``acq_rules``
+     - CI
+     - PRN 5, 3 bins, 2 ms, with the refusals around it
+   * - ``acq_resets``
+     - CI
+     - no search
+   * - ``acq_full``
+     - accept
+     - 32 PRNs, 21 bins, 10 ms, ``ACQ_CYCLES`` against 8,000,000
+
+The stored code spectrum is modelled as Re X_c + j·sat16(-Im X_c), which is
+the conjugate that the section "Code spectrum" of the acquisition document
+names. The formula printed there, Re X_c - j·sat16(-Im X_c), is not a
+conjugate and is read as a sign slip.

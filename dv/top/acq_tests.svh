@@ -460,7 +460,7 @@
     acq_ring_enable();
     acq_request(32'h10, 3, 2, 0, 1048576, 32'h07FF_07FF, 5);
     expect_write(RegAcqStart, 32'd1, RespOkay, "ACQ_START");
-    expect_read(RegAcqStatus, 32'h1, 32'h1, RespOkay, "ACQ_STATUS busy");
+    expect_read(RegAcqStatus, 32'h3F01, 32'h0501, RespOkay, "ACQ_STATUS after the start");
     expect_write(RegAcqBins, 32'd4, RespSlverr, "ACQ_BINS while running");
     expect_write(RegAcqStart, 32'd1, RespSlverr, "ACQ_START while running");
     expect_write(RegSnapRelease, 32'd1, RespSlverr, "release while running");

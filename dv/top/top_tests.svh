@@ -27,7 +27,7 @@
 
     // unmapped addresses read zero and refuse writes
     unmapped = '{16'h0004, 16'h0018, 16'h0030, 16'h0138, 16'h0144, 16'h02A0, 16'h0FFC,
-                 16'h1000, 16'h1FFC, 16'h2A00, 16'h3000, 16'hFFFC};
+                 16'h1130, 16'h1FFC, 16'h2A00, 16'h3000, 16'hFFFC};
     foreach (unmapped[k]) begin
       expect_read(unmapped[k], '1, 32'd0, RespSlverr, "unmapped read");
       expect_write(unmapped[k], 32'hFFFF_FFFF, RespSlverr, "unmapped write");
