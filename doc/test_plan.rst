@@ -128,7 +128,8 @@ Acquisition runs
 
 Every ``acq_*`` run captures 20 ms of L1 at the lowest clock ratio the
 sample port allows (four core cycles per sample), so a capture alone takes
-about 1.31 million core cycles and a CI run takes about a minute of CPU.
+about 1.31 million core cycles. The CI runs take 60 to 80 s of CPU each,
+above the usual CI budget, because the capture cannot be shortened.
 Sample index 0 is found by matching the pairs on the sample port's stream
 output against the front-end history. The model decimates that history and
 searches the result, and every ring record is compared as eight 64-bit
@@ -137,30 +138,60 @@ samples of the code delay computed from the signal generator.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 18 10 52 20
 
    * - Run
      - List
      - Search
+     - Search cycles
    * - ``acq_search``
      - CI
      - PRN 3, 7, 11, 12 and 22 (7 and 12 absent), 5 bins of 500 Hz, 10 ms,
        k_p = 7
+     - 268,333
    * - ``acq_fade_epoch``
      - CI
-     - PRN 3 at 75 dB-Hz faded by 40 dB in its second millisecond, 5 bins,
-       3 ms, an epoch on the start sample
+     - PRN 3 at 75 dB-Hz faded by 40 dB in its second millisecond (total
+       exponents 20 to 22), 5 bins, 3 ms, an epoch on the start sample
+     - 20,057
    * - ``acq_rules``
      - CI
      - PRN 5, 3 bins, 2 ms, with the refusals around it
+     -
    * - ``acq_resets``
      - CI
      - no search
+     -
    * - ``acq_full``
      - accept
-     - 32 PRNs, 21 bins, 10 ms, ``ACQ_CYCLES`` against 8,000,000
+     - 32 PRNs, 21 bins, 10 ms, checked against the budget of 8,000,000
+       (about 7 minutes of CPU)
+     - 6,961,214
 
 The stored code spectrum is modelled as Re X_c + j·sat16(-Im X_c), which is
 the conjugate that the section "Code spectrum" of the acquisition document
 names. The formula printed there, Re X_c - j·sat16(-Im X_c), is not a
 conjugate and is read as a sign slip.
+
+Acquisition failures
+--------------------
+
+The following failures are open and listed in
+``dv/tests/known_issues.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Stimulus
+     - Expected
+     - Seen
+   * - ``ACQ_STATUS`` read right after an accepted start of a PRN 5 search
+       (``acq_rules``)
+     - busy with PRN 5 in bits 13:8
+     - 0x00000001, busy with PRN 0. The field shows 5 once the search is
+       2,000 cycles old.
+   * - Read of an unlisted controller address (0x1130) (``regs``,
+       ``acq_rules``)
+     - SLVERR
+     - OKAY with zero. Writes to the same address are refused with SLVERR.

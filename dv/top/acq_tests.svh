@@ -375,6 +375,7 @@
 
   // refusals of the request, start, capture and release
   task automatic test_acq_rules();
+    logic [15:0] unlisted[$] = '{16'h1130, 16'h113C, 16'h1180, 16'h11FC, 16'h1800, 16'h1FFC};
     longint unsigned block;
     longint unsigned start;
     longint      cycles;
@@ -416,6 +417,12 @@
     expect_read(RegAcqShift, '1, 32'd0, RespOkay, "ACQ_SHIFT after refusals");
     expect_read(RegAcqSched, '1, 32'h07FF_07FF, RespOkay, "ACQ_SCHED after refusals");
     expect_read(RegAcqStart, '1, 32'd0, RespOkay, "ACQ_START reads zero");
+
+    // unlisted addresses of the controller range
+    foreach (unlisted[k]) begin
+      expect_read(unlisted[k], '1, 32'd0, RespSlverr, "unlisted acquisition read");
+      expect_write(unlisted[k], 32'd1, RespSlverr, "unlisted acquisition write");
+    end
     expect_write(RegAcqStart, 32'd0, RespOkay, "ACQ_START 0");
 
     // start without a snapshot
