@@ -295,8 +295,8 @@ every stored word.
 Capture window
 ~~~~~~~~~~~~~~
 
-A capture with start block B has the start sample S = 256B and uses, in each
-selected band, the 327,360 input samples with indices S + n for n = 0 to
+A capture with start block B has the start sample s0 = 256B and uses, in each
+selected band, the 327,360 input samples with indices s0 + n for n = 0 to
 327,359. These give exactly 40,960 outputs, because 327,360 = 320 x 1023 and
 every 1023 inputs give 128 outputs. The IF rate W and the shift h of a band
 are taken when the capture command is accepted and hold for the whole
@@ -313,7 +313,7 @@ is a 32-bit fraction of a cycle that starts at zero on the start sample::
 
 W is the band's signed IF rate in 2^-32 cycle per sample (two's complement,
 wrapping). The table index takes the correlator's carrier dither, the
-bit-reversed low byte of the sample index. Because S is a multiple of 256,
+bit-reversed low byte of the sample index. Because s0 is a multiple of 256,
 that byte is n mod 256::
 
     k(n) = ((theta(n) + bitrev8(n mod 256) * 2^16) mod 2^32) >> 24
@@ -345,8 +345,8 @@ With the band's shift h (0 to 15), each sum A is mapped to the 4-bit code::
 
     c = clamp(floor(A / 2^(h+1)), -8, 7)
 
-The level 2c+1 is the odd integer nearest to A / 2^h, with a tie (A / 2^h
-even) going to the larger level, and it saturates at -15 and +15. The code
+The level 2c+1 is the odd integer nearest to A / 2^h, with a tie (A / 2^h an
+even integer) going to the larger level, and it saturates at -15 and +15. The code
 keeps the project's sample format, so the stored stream has no DC term.
 
 Storage
@@ -357,22 +357,13 @@ A word is a ``snap_word_t``: lane j occupies bits 8j+7 to 8j, and within a
 lane the I code is in the upper four bits and the Q code in the lower four,
 as in the sample rings. Word 0 holds outputs 0 to 3.
 
-Sample source
-~~~~~~~~~~~~~
-
-The sample port presents each pair on ``stream_valid_o`` and ``stream_o`` in
-the core domain, one cycle after the pair is written into the rings. In that
-cycle ``sample_index_o`` is exactly the index of the presented pair. In other
-cycles it is the number of pairs written so far, as before. The decimator
-takes band L1 from ``stream_o.l1`` and band L2 from ``stream_o.l2``.
-
 Control
 ~~~~~~~
 
 A capture command names the start block B and the bands to record. Both bands
-of one command start on the same sample S, and the start is offered to the
+of one command start on the same sample s0, and the start is offered to the
 scheduler on ``snap_next_valid_o`` and ``snap_next_o`` until ``snap_take_i``
-pulses. The scheduler then latches every enabled L1 channel at S (latch kind
+pulses. The scheduler then latches every enabled L1 channel at s0 (latch kind
 ``LatchSnapshot``) as the round of block B passes it. A band shows
 ``capturing`` from the command until its last word is written, and then
 ``valid`` until the release. The acquisition controller reads a band only
@@ -398,18 +389,91 @@ already taken can reach the latch store after ``release_o``, so the store
 should accept a snapshot latch only while the L1 band is capturing and its
 sample equals the band's start.
 
-The stream of samples is checked while a band is capturing. A sample loss
-(``sample_loss_i`` asserted in any cycle while the band is capturing, which is
-how a sample-domain reset or a FIFO overflow shows in the core domain) sets
-the band's ``invalid`` bit. The capture still runs to its end and the band
+A sample loss (``sample_loss_i`` asserted in any cycle while the band is
+capturing, which is how a sample-domain reset or a FIFO overflow shows in the
+core domain) sets the band's ``invalid`` bit. The capture still runs to its end and the band
 becomes valid, but its data must not be searched. The bit clears at the
 release. A core reset returns both bands to idle, clears the start offered to
 the scheduler and clears every status bit, and the RAM contents are then
 undefined.
 
 The command check relies on the sample port delivering pairs at least four
-core cycles apart, which holds for every sample clock below a quarter of the
-core clock.
+core cycles apart. At the specified clocks they are about 32 cycles apart.
+
+Ports
+~~~~~
+
+Types are defined in ``hwk_pkg``. Index 0 of a per-band port is L1 and
+index 1 is L2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - core clock, asynchronous active-low core reset
+   * - ``stream_valid_i``, ``stream_i``, ``sample_index_i``
+     - in
+     - logic, ``band_pair_t``, ``sample_index_t``
+     - sample pairs and the sample index from the sample port
+   * - ``sample_loss_i``
+     - in
+     - logic
+     - sample loss, asserted with the first pair after a gap
+   * - ``snap_next_valid_o``, ``snap_next_o``
+     - out
+     - logic, ``sample_index_t``
+     - capture start offered to the scheduler
+   * - ``snap_take_i``
+     - in
+     - logic
+     - the scheduler has taken the offered start
+   * - ``search_busy_i``
+     - in
+     - logic [1:0]
+     - per band, a search of the snapshot runs or is queued
+   * - ``rd_valid_i``, ``rd_req_i``
+     - in
+     - logic, ``snap_rd_req_t``
+     - read request (band and word address), one per cycle
+   * - ``rd_data_o``
+     - out
+     - ``snap_word_t``
+     - read data, ``SnapReadLatency`` cycles after the request
+   * - ``status_o``
+     - out
+     - ``snap_status_t`` [1:0]
+     - per band: valid, capturing, invalid and start sample index
+   * - ``release_o``
+     - out
+     - logic
+     - one-cycle pulse on an accepted release
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - registers 0x1000 to 0x10FF
+
+Implementation
+~~~~~~~~~~~~~~
+
+Each band has its own datapath and RAM, so both samples of a pair enter in
+the same cycle. The datapath is a pipeline with one stage each for the IF
+phase and dither, the table index, the table lookup into the correlator's
+5 x 8 multipliers (three stages), the I and Q sums, the integrate and dump,
+the requantization and the packing. A word reaches the RAM nine cycles after
+its last pair. The RAM is a ``hwk_ram_sp`` of 10,240 x 32 (five 2048-word
+macros). A write takes the port, so the acquisition controller must not read
+a band while it is capturing, and an assertion checks this.
+
+A register request is answered three cycles after it arrives. The first
+cycle holds the request, the second compares the two halves of the sample
+index with the start sample, and the third decides and answers. A capture
+or release takes effect in the cycle after the answer.
 
 Block exponents in noncoherent accumulation
 -------------------------------------------
@@ -478,13 +542,13 @@ SLVERR.
    * - 0x111C
      - ``ACQ_SCHED``
      - RW
-     - 0x07FF07FF
+     - 0x07AA02AB
      - [10:0] forward schedule S_f, [26:16] inverse schedule S_i
    * - 0x1120
      - ``ACQ_SHIFT``
      - RW
-     - 0
-     - [4:0] product shift k_p, to be chosen with the schedules
+     - 16
+     - [4:0] product shift k_p
    * - 0x1124
      - ``ACQ_STATUS``
      - RO
@@ -501,12 +565,81 @@ SLVERR.
      - 0
      - core cycles of the last finished search, from the accepted start to
        the last record
+   * - 0x1130
+     - ``ACQ_LATCH_HELD``
+     - RO
+     - 0
+     - [19:0] snapshot latch of L1 channel ch held
    * - 0x1140 to 0x117C
      - ``ACQ_RESULT``
      - RO
      - 0
      - the newest record, word k at 0x1140 + 4k as in the record view of
        the measurement records
+   * - 0x1200 to 0x16FC
+     - ``ACQ_LATCH``
+     - RO
+     - 0
+     - snapshot latch of L1 channel ch, word k at 0x1200 + 64 ch + 4k
+
+Snapshot latch store
+--------------------
+
+The controller keeps the snapshot latches of L1 channels 0 to 19 in its own
+store, apart from the epoch latches of the measurement unit, so that a capture
+and an epoch on one sample or in one block never overwrite each other. Every
+latch of kind snapshot from the correlator is written into the entry of its
+channel and marks the entry held, provided the L1 band is capturing and the
+latch's sample index equals the band's start. Latches of kind epoch, latches
+of channels 20 and above, and latches of any other start (such as one taken
+just before a release) are ignored. A snapshot release clears every held
+mark, and the next capture fills the store again. An entry that is not held
+reads as zero.
+
+.. list-table:: ``ACQ_LATCH`` words of one channel
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0, 1
+     - 31:0
+     - latch sample index, bits 31:0 and 63:32
+   * - 2
+     - 31:0
+     - carr_frac
+   * - 3
+     - 31:0
+     - carr_int
+   * - 4
+     - 31:0
+     - code_frac
+   * - 5
+     - 14:0, 22:16, 30:24
+     - code_chip, code_period, aiding remainder
+   * - 6
+     - 31:0
+     - carrier rate
+   * - 7
+     - 31:0
+     - code rate
+   * - 8
+     - 31:0
+     - aiding term q
+   * - 9
+     - 6:0, 7, 12:8
+     - aiding term r, aiding enabled, integration length
+   * - 10
+     - 7:0, 13:8, 16
+     - generation, channel, kind (1 for a snapshot latch)
+
+Words 11 to 15 read as zero. A read of the store waits while latches are being
+written, so its answer can take a few cycles longer than other registers.
+
+The reset schedules are those chosen in the FFT engine document. With them a
+product shift of 16 is the smallest that left every product of the smoke
+bench's search unclipped (a strong satellite in noise). Smaller shifts keep
+more bits of weak signals but clip strong ones, which the record flags.
 
 Error outcomes
 --------------
@@ -537,3 +670,52 @@ ring is dropped and counted by the DMA writer, and it stays readable in
 ``ACQ_RESULT`` until the next record replaces it. A core reset during a search
 abandons it with no record and no interrupt, and returns every register to
 its reset value.
+
+Implementation
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hwk_acq_top``
+     - unit top, FFT input selection, record assembly
+   * - ``hwk_acq_regs``
+     - request, status, result view and latch view registers, decimator range
+       forwarding
+   * - ``hwk_acq_ctrl``
+     - PRN selection, C/A code generation (``hwk_code_ca_gen``), item and
+       group sequencing, carrier NCO, snapshot reads
+   * - ``hwk_acq_wipe``
+     - carrier table and rotation of four samples per clock
+   * - ``hwk_acq_prod``
+     - code spectrum RAM and conjugate multiply with rounding
+   * - ``hwk_acq_power``
+     - squared magnitude, exponent alignment, accumulation RAMs
+   * - ``hwk_acq_peak``
+     - first pass (peak and noise floor), second pass (second peak), best bin
+   * - ``hwk_acq_latch``
+     - snapshot latch store
+   * - ``hwk_acq_mul``
+     - signed multiplier with registered operands, split partial products and
+       a registered sum
+
+The FFT engine is a separate unit under ``hwk_top``. The controller drives
+its input from either the wipe-off or the multiplier, never both in one cycle,
+and reads its output into both the multiplier and the power stage. The code
+spectrum is four 512 x 32 RAMs, one per lane. Each accumulation buffer is
+eight 256 x 32 RAMs (four lanes, two halves). The halves are separate because
+a frame reads its first words while the frame before it still writes its last
+two words into the same buffer.
+
+An inverse frame enters the engine seven cycles after its forward frame left
+it. The power stage writes a sum eight cycles after the engine gave the
+inverse output, and the record leaves a few cycles after the second-peak pass
+of the PRN's last bin. Every multiplier has registered operands, an internal
+stage and a registered product. The alignment shift and the saturating add
+each take one stage.
+
+The CM search is not built. A start with the CM code or the L2 band is
+refused, as listed under error outcomes.
+

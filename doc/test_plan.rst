@@ -82,6 +82,15 @@ Benches
      - ``hwk_sp_top``
      - Ring contents and streams at clock ratios from 4 upward, overflow,
        histograms, each reset alone
+   * - ``tb_snap``
+     - ``hwk_snap_top``
+     - Every stored word of a 20 ms capture of both bands bit for bit against
+       a per-sample model of the snapshot arithmetic, the start sample and
+       its take by the scheduler, refusals (capture while held or while a
+       search is busy, release while a search is busy, a begun start block,
+       no band), release with nothing held, sample loss during a capture, a
+       core reset during a capture and an access in the first cycle after
+       each reset
    * - ``tb_code``
      - code generators
      - First chips of PRN 1 to 37, CM and CL initial and end states, CL
@@ -93,6 +102,30 @@ Benches
      - ``hwk_meas_top``, ``hwk_dma_top``
      - Record sets and the view, epoch scheduling and refusals, ring
        pointers, full ring and FIFO, error responses, reset under traffic
+   * - ``tb_fft``
+     - ``hwk_fft_top``
+     - Every output word, block exponent and saturation flag against the
+       bit-accurate model ``hwk_model_fft_pkg`` for random frames, levels,
+       directions, schedules and idle gaps, with directions alternating
+       back to back. The latency of every frame, and ``out_valid_o`` and
+       ``out_first_o`` on every cycle against the input 2048 cycles
+       earlier. Peaks either side of a power of two, the exponent limits,
+       clipping and clean schedules, and resets in mid-frame. EVM against
+       NumPy spectra at three levels (see the FFT specification, section
+       "Reset schedules"), and the search for the reset schedules
+   * - ``tb_acq_smoke``, ``tb_acq_engine``
+     - ``hwk_acq_top`` with a bench FFT model or with ``hwk_fft_top``
+     - A reduced search (three PRNs, five bins, 3 ms) on a synthetic snapshot
+       with one satellite, every record field against a model of the search
+       written in the bench, the peak on the right lag and bin, the result
+       view and the done interrupt. Refusals of illegal fields, writes while
+       busy, starts without a valid snapshot, with no PRN or with CM, a core
+       reset during a search, and a one-bin, 1 ms search after it. A faint
+       first millisecond followed by two loud ones drives the accumulation
+       into saturation. The snapshot latch store is read during a stream of
+       latches and after a release, and it ignores latches outside a capture
+       or of another start. The full 32-PRN, 21-bin, 10 ms search against the cycle
+       budget is the long run ``acq_smoke/budget``.
 
 Cases not yet covered
 ---------------------
@@ -115,8 +148,6 @@ need is not built. They are also in the README's known-issues list.
    * - Acquisition handover
      - A PRN found by a search is staged at its reported lag and bin and
        must pull in under closed-loop tracking.
-   * - FFT error vector magnitude
-     - Against NumPy spectra at three input levels spanning 24 dB.
    * - CL handover
      - Correct phase found at every CL phase class, including 74, at 38 dB-Hz.
    * - Aiding mid-track
@@ -176,8 +207,7 @@ conjugate and is read as a sign slip.
 Acquisition failures
 --------------------
 
-The following failures are open and listed in
-``dv/tests/known_issues.list``.
+The following failure is open and listed in ``dv/tests/known_issues.list``.
 
 .. list-table::
    :header-rows: 1
@@ -191,7 +221,3 @@ The following failures are open and listed in
      - busy with PRN 5 in bits 13:8
      - 0x00000001, busy with PRN 0. The field shows 5 once the search is
        2,000 cycles old.
-   * - Read of an unlisted controller address (0x1130) (``regs``,
-       ``acq_rules``)
-     - SLVERR
-     - OKAY with zero. Writes to the same address are refused with SLVERR.

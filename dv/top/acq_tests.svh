@@ -375,7 +375,7 @@
 
   // refusals of the request, start, capture and release
   task automatic test_acq_rules();
-    logic [15:0] unlisted[$] = '{16'h1130, 16'h113C, 16'h1180, 16'h11FC, 16'h1800, 16'h1FFC};
+    logic [15:0] unlisted[$] = '{16'h1134, 16'h113C, 16'h1180, 16'h11FC, 16'h1800, 16'h1FFC};
     longint unsigned block;
     longint unsigned start;
     longint      cycles;
@@ -398,7 +398,8 @@
     expect_read(RegAcqStep, '1, 32'd1048576, RespOkay, "ACQ_STEP reset");
     expect_read(RegAcqBins, '1, 32'd21, RespOkay, "ACQ_BINS reset");
     expect_read(RegAcqLength, '1, 32'd10, RespOkay, "ACQ_LENGTH reset");
-    expect_read(RegAcqSched, '1, 32'h07FF_07FF, RespOkay, "ACQ_SCHED reset");
+    expect_read(RegAcqSched, '1, 32'h07AA_02AB, RespOkay, "ACQ_SCHED reset");
+    expect_read(RegAcqShift, '1, 32'd16, RespOkay, "ACQ_SHIFT reset");
     expect_read(RegAcqStatus, '1, 32'd0, RespOkay, "ACQ_STATUS reset");
 
     // fields out of range
@@ -414,8 +415,8 @@
     expect_read(RegAcqBins, '1, 32'd21, RespOkay, "ACQ_BINS after refusals");
     expect_read(RegAcqLength, '1, 32'd10, RespOkay, "ACQ_LENGTH after refusals");
     expect_read(RegAcqMode, '1, 32'd0, RespOkay, "ACQ_MODE after refusals");
-    expect_read(RegAcqShift, '1, 32'd0, RespOkay, "ACQ_SHIFT after refusals");
-    expect_read(RegAcqSched, '1, 32'h07FF_07FF, RespOkay, "ACQ_SCHED after refusals");
+    expect_read(RegAcqShift, '1, 32'd16, RespOkay, "ACQ_SHIFT after refusals");
+    expect_read(RegAcqSched, '1, 32'h07AA_02AB, RespOkay, "ACQ_SCHED after refusals");
     expect_read(RegAcqStart, '1, 32'd0, RespOkay, "ACQ_START reads zero");
 
     // unlisted addresses of the controller range

@@ -108,10 +108,7 @@ module hwk_fft_inbuf
       assign wdata = write_index_q[FftWordW-1] ?
           in_data_i[2*BankHigh+(1-BankLow)] : in_data_i[2*BankHigh+BankLow];
 
-      hwk_ram_sp #(
-          .Depth(FftWords),
-          .Width(SampleW)
-      ) u_ram (
+      hwk_fft_bank u_bank (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
           .en_i   (write || read),
@@ -172,6 +169,6 @@ module hwk_fft_inbuf
   assign out_norm_o = norm_line_q[2];
 
   `HWK_ASSERT(frame_start_a, in_valid_i |-> in_first_i == (write_index_q == '0), clk_i, rst_ni)
-  `HWK_ASSERT(frame_contiguous_a, in_valid_i && !write_last |=> in_valid_i, clk_i, rst_ni)
+  `HWK_ASSERT(frame_contiguous_a, (write_index_q != '0) |-> in_valid_i, clk_i, rst_ni)
 
 endmodule

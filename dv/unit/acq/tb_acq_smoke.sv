@@ -9,6 +9,9 @@ module tb_acq_smoke #(
   localparam int unsigned Headroom = 6;
   localparam longint Two32 = 64'h1_0000_0000;
   localparam real Pi = 3.14159265358979323846;
+  localparam logic [10:0] SchedFwd = 11'b01010101011;
+  localparam logic [10:0] SchedInv = 11'b11110101010;
+  localparam int ShiftReset = 16;
 
   logic clk;
   logic rst_n;
@@ -685,13 +688,14 @@ module tb_acq_smoke #(
     int prns[3] = '{3, SignalPrn, 12};
     int bin_count = 5;
     int ms = 3;
-    int kp = 4;
+    int kp;
     logic [31:0] centre = 32'h0010_0000;
     logic [31:0] step = 32'd1048576;
     logic [31:0] cycles;
     longint rate;
     expect_t expected[3];
 
+    if (!$value$plusargs("kp=%d", kp)) kp = 12;
     rate = longint'(centre) + longint'(SignalBin - bin_count / 2) * step + 1000;
     build_snapshot(SignalPrn, SignalDelay, rate, 2.0, 4.0);
 
@@ -703,7 +707,7 @@ module tb_acq_smoke #(
     write_ok(16'h1114, bin_count);
     write_ok(16'h1118, ms);
     write_ok(16'h1120, kp);
-    read_check(16'h111C, 32'h07FF_07FF, "schedule reset value");
+    read_check(16'h111C, {5'h0, SchedInv, 5'h0, SchedFwd}, "schedule reset value");
 
     // start refused without a snapshot
     write_refused(16'h1100, 32'd1, "start without snapshot");
@@ -722,7 +726,7 @@ module tb_acq_smoke #(
 
     for (int p = 0; p < 3; p++) begin
       expected[p] =
-          model_search(prns[p], BandL1, centre, step, bin_count, ms, 11'h7FF, 11'h7FF, kp);
+          model_search(prns[p], BandL1, centre, step, bin_count, ms, SchedFwd, SchedInv, kp);
     end
 
     wait_idle(MaxCycles);
@@ -756,9 +760,9 @@ module tb_acq_smoke #(
     read_value(16'h112C, cycles);
     $display("search of 3 prns, %0d bins, %0d ms took %0d cycles", bin_count, ms, cycles);
     for (int p = 0; p < 3; p++) begin
-      $display("prn %0d: peak %0d second %0d noise %0d lag %0d bin %0d", records[p][37:32],
-               records[p][159:128], records[p][191:160], records[p][223:192], records[p][234:224],
-               records[p][245:240]);
+      $display("prn %0d flags %b: peak %0d second %0d noise %0d lag %0d bin %0d",
+               records[p][37:32], records[p][58:56], records[p][159:128], records[p][191:160],
+               records[p][223:192], records[p][234:224], records[p][245:240]);
     end
   endtask
 
@@ -827,8 +831,39 @@ module tb_acq_smoke #(
                records.size(), irq_count);
       errors++;
     end else begin
-      expect_t e = model_search(7, BandL1, 0, 1048576, 1, 1, 11'h7FF, 11'h7FF, 0);
-      check_record(records[0], e, 1, 1, 1, 0);
+      expect_t e = model_search(7, BandL1, 0, 1048576, 1, 1, SchedFwd, SchedInv, ShiftReset);
+      check_record(records[0], e, 1, 1, 1, ShiftReset);
+    end
+  endtask
+
+  // saturation: a faint first millisecond sets the reference, a loud second one clips
+  task automatic run_saturate();
+    expect_t e;
+    build_snapshot(SignalPrn, SignalDelay, 0, 14.0, 0.5);
+    for (int s = 0; s < N; s++) begin
+      snap_mem[0][s/4][s%4] = '{
+          i: sample_code_t'($urandom_range(1) ? 0 : -1),
+          q: sample_code_t'($urandom_range(1) ? 0 : -1)
+      };
+    end
+    snap_status[0] <= '{valid: 1'b1, capturing: 1'b0, invalid: 1'b0, start: 64'h1_2345_6700};
+    write_ok(16'h1108, 32'd1 << (SignalPrn - 1));
+    write_ok(16'h1114, 32'd1);
+    write_ok(16'h1118, 32'd3);
+    write_ok(16'h1120, 32'd2);
+    write_ok(16'h1100, 32'd1);
+    e = model_search(SignalPrn, BandL1, 0, 1048576, 1, 3, SchedFwd, SchedInv, 2);
+    wait_idle(MaxCycles);
+    repeat (10) @(posedge clk);
+    if (!e.acc_sat) begin
+      $display("TEST FAILED: the model does not saturate on this input");
+      errors++;
+    end
+    if (records.size() != 1) begin
+      $display("TEST FAILED: %0d records, expected 1", records.size());
+      errors++;
+    end else begin
+      check_record(records[0], e, 1, 1, 3, 2);
     end
   endtask
 
@@ -850,6 +885,8 @@ module tb_acq_smoke #(
     endcase
   endfunction
 
+  sample_index_t latch_start = 64'h0000_0002_0000_1100;
+
   function automatic latch_t random_latch(latch_kind_e kind, int chan);
     latch_t entry;
     logic [$bits(latch_t)-1:0] bits;
@@ -857,6 +894,7 @@ module tb_acq_smoke #(
     entry = latch_t'(bits);
     entry.kind = kind;
     entry.chan = channel_t'(chan);
+    entry.sample = latch_start;
     return entry;
   endfunction
 
@@ -869,7 +907,8 @@ module tb_acq_smoke #(
     latch <= entry;
     @(posedge clk);
     latch_valid <= 1'b0;
-    if (entry.kind == LatchSnapshot && entry.chan < NumL1Channels) begin
+    if (entry.kind == LatchSnapshot && entry.chan < NumL1Channels && snap_status[0].capturing
+        && entry.sample == snap_status[0].start) begin
       latch_model[entry.chan] = entry;
       latch_held[entry.chan]  = 1'b1;
     end
@@ -889,7 +928,20 @@ module tb_acq_smoke #(
   endtask
 
   task automatic run_latches();
+    latch_t stray;
     check_latches("after reset");
+
+    // nothing is taken while no capture runs
+    send_latch(random_latch(LatchSnapshot, 3));
+    check_latches("no capture");
+    snap_status[0] <= '{valid: 1'b0, capturing: 1'b1, invalid: 1'b0, start: latch_start};
+    @(posedge clk);
+
+    // a latch of another start is ignored
+    stray = random_latch(LatchSnapshot, 3);
+    stray.sample = latch_start + 256;
+    send_latch(stray);
+    check_latches("other start");
 
     // snapshot latches of every l1 channel, epoch latches and l2 latches are ignored
     for (int c = 0; c < NumL1Channels; c++) begin
@@ -927,13 +979,17 @@ module tb_acq_smoke #(
     repeat (4) @(posedge clk);
     check_latches("after the stream");
 
-    // a release drops every entry
+    // a release drops every entry, and a late latch of the old start is ignored
     @(posedge clk);
-    snap_release <= 1'b1;
+    snap_release   <= 1'b1;
+    snap_status[0] <= '0;
     @(posedge clk);
     snap_release <= 1'b0;
     for (int c = 0; c < NumL1Channels; c++) latch_held[c] = 1'b0;
+    send_latch(random_latch(LatchSnapshot, 4));
     check_latches("after the release");
+    snap_status[0] <= '{valid: 1'b0, capturing: 1'b1, invalid: 1'b0, start: latch_start};
+    @(posedge clk);
     send_latch(random_latch(LatchSnapshot, 4));
     check_latches("new snapshot");
   endtask
@@ -987,6 +1043,7 @@ module tb_acq_smoke #(
     else if (test == "errors") run_errors();
     else if (test == "budget") run_budget();
     else if (test == "latches") run_latches();
+    else if (test == "saturate") run_saturate();
     else begin
       $display("TEST FAILED: unknown test %s", test);
       errors++;

@@ -111,13 +111,15 @@ module tb_snap;
 
   // stream: pairs at least four cycles apart, index as the sample port gives it
   longint unsigned pairs;
+  longint unsigned origin;
+  longint unsigned pause_at;
   logic            stream_on;
   logic            loss_request;
   int unsigned     gap;
 
   always @(negedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pairs <= 0;
+      pairs <= origin;
       stream_valid <= 1'b0;
       stream <= '0;
       sample_index <= '0;
@@ -129,7 +131,7 @@ module tb_snap;
       sample_index <= pairs;
       if (gap != 0) begin
         gap <= gap - 1;
-      end else if (stream_on) begin
+      end else if (stream_on && pairs != pause_at) begin
         stream_valid <= 1'b1;
         stream.l1 <= gen_sample(0, pairs);
         stream.l2 <= gen_sample(1, pairs);
@@ -196,6 +198,7 @@ module tb_snap;
     reg_access(1'b1, addr, wdata, rdata, error);
     if (error != expect_error)
       fail($sformatf("write 0x%04h: error %0b, expected %0b", addr, error, expect_error));
+    if (rdata != 0) fail($sformatf("write 0x%04h answered with data 0x%08h", addr, rdata));
     checks++;
   endtask
 
@@ -279,7 +282,7 @@ module tb_snap;
   int unsigned saturated;
   int unsigned codes_seen[2][16];
 
-  // the tone sits within 0.1 Hz of the if, so after mixing it must be a steady phasor
+  // the tone sits within 0.01 Hz of the if, so after mixing it must be a steady phasor
   task automatic read_band(int band);
     logic [31:0] word;
     real sum_re;
@@ -375,6 +378,8 @@ module tb_snap;
     end
 
     stream_on = 1'b0;
+    origin = 0;
+    pause_at = '1;
     loss_request = 1'b0;
     search_busy = '0;
     rd_valid = 1'b0;
@@ -408,7 +413,8 @@ module tb_snap;
     start = expect_next + 400 + longint'($urandom % 400);
     while (pairs < start) @(negedge clk);
     if (takes != 1) fail("start not taken before the reset");
-    rst_n = 1'b0;
+    origin = 64'h1_0000_0000 - 100_000 - longint'($urandom % 50_000);
+    rst_n  = 1'b0;
     @(negedge clk);
     @(negedge clk);
     if (snap_next_valid || status != '0 || reg_rsp.ready) fail("state during core reset");
@@ -499,22 +505,54 @@ module tb_snap;
     check_status(3'b000, 3'b000, 2'b01);
     reg_write(AddrStatus, 32'h0000_0100, 1'b0);
 
-    // sample loss during an l1 capture, then a release that stops it
+    // a loss with no capture running changes nothing
     loss_request = 1'b1;
     wait_pairs(3);
     check_status(3'b000, 3'b000, 2'b00);
+
+    // a start far ahead, with the high word of the index one above
+    block = next_block(1) + (64'd1 << 24);
+    capture(block, 2'b11, 1'b0);
+    if (!snap_next_valid || snap_next != block << 8) fail("far start not offered");
+    check_status(3'b010, 3'b010, 2'b00);
+    reg_write(AddrRelease, 32'h1, 1'b0);
+    if (snap_next_valid) fail("release left the start offered");
+    check_status(3'b000, 3'b000, 2'b00);
+
+    // the stream stopped on either side of a block edge
+    reg_write(AddrL1IfRate, rate[0], 1'b0);
+    reg_write(AddrShift, 32'(shift[0] - 1), 1'b0);
     block = next_block(2);
-    expect_next = block << 8;
+    pause_at = block << 8;
+    while (pairs != pause_at) @(negedge clk);
+    repeat (8) @(negedge clk);
+    capture(block, 2'b01, 1'b1);
+    reg_write(AddrStatus, 32'h0000_0100, 1'b0);
+    block = block + 1;
+    pause_at = (block << 8) - 1;
+    while (pairs != pause_at) @(negedge clk);
+    repeat (8) @(negedge clk);
+
+    // sample loss during an l1 capture, which still runs to its end
+    start = block << 8;
+    expect_next = start;
     capture(block, 2'b01, 1'b0);
+    check_status(3'b010, 3'b000, 2'b00);
+    pause_at = '1;
+    wait_pairs(3);
     check_status(3'b010, 3'b000, 2'b00);
     while (pairs < (block << 8) + 600) @(negedge clk);
     check_status(3'b010, 3'b000, 2'b00);
     loss_request = 1'b1;
     wait_pairs(3);
     check_status(3'b110, 3'b000, 2'b00);
+    model_band(0, start, rate[0], shift[0] - 1);
+    wait_held(2'b01);
+    check_status(3'b101, 3'b000, 2'b00);
+    if (takes != 3) fail("start of the l1 capture not taken");
+    read_band(0);
     reg_write(AddrRelease, 32'h1, 1'b0);
     check_status(3'b000, 3'b000, 2'b00);
-    if (takes != 3) fail("start of the l1 capture not taken");
 
     // a band that is not captured keeps its data
     rd_req.band = BandL2;
@@ -525,7 +563,23 @@ module tb_snap;
     @(negedge clk);
     if (rd_data != expect_words[1][0]) fail("l2 word 0 after the l1 capture");
 
-    if (words_checked != 2 * Words) fail("word count");
+    // an l2 capture alone also holds the snapshot
+    block = next_block(2);
+    expect_next = block << 8;
+    capture(block, 2'b10, 1'b0);
+    check_status(3'b000, 3'b010, 2'b00);
+    reg_check(AddrL2StartLo, 32'(block << 8));
+    reg_check(AddrL1StartLo, 32'h0);
+    capture(next_block(4), 2'b01, 1'b1);
+    check_status(3'b000, 3'b010, 2'b01);
+
+    // a release stops a running capture
+    while (pairs < (block << 8) + 600) @(negedge clk);
+    reg_write(AddrRelease, 32'h1, 1'b0);
+    check_status(3'b000, 3'b000, 2'b01);
+    if (snap_next_valid) fail("start offered after the release");
+
+    if (words_checked != 3 * Words) fail("word count");
     if (saturated == 0) fail("no saturated code seen");
     for (int c = 0; c < 16; c++) begin
       if (codes_seen[0][c] == 0 && codes_seen[1][c] == 0)
