@@ -1227,6 +1227,9 @@
       "reset": test_reset();
       "overflow": test_overflow();
       "dump_round": test_dump_round();
+      "acq_search": test_acq_search();
+      "acq_rules": test_acq_rules();
+      "acq_resets": test_acq_resets();
       default: fail_now($sformatf("unknown test %s", test_name));
     endcase
   endtask
