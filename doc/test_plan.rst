@@ -11,6 +11,10 @@ and passes only when it prints ``TEST PASSED`` and exits with zero. The CI
 runs are listed in ``dv/tests/ci/*.list`` and the long runs in
 ``dv/tests/accept/*.list``.
 
+``tb_top`` and ``tb_loops`` share one harness (``dv/top/hwk_top_harness.svh``)
+with the DUT, the AXI memory, the monitors, the model feed and the end of
+run. ``tb_loops`` adds the back-end model behind the channel models.
+
 Benches
 -------
 
@@ -37,7 +41,11 @@ Benches
    * - ``tb_loops``
      - ``hwk_top``
      - Closed-loop C/A tracking against the channel and back-end models,
-       pull-in, lock, bit synchronization and the slip flag on a phase step
+       pull-in, lock, bit synchronization and the slip flag on a phase step,
+       an epoch early in a block with a dump later in the same block (DR3),
+       aided CM pull-in and lock with the 60/77 split checked at every epoch,
+       aiding turned off and on and the L1 channel reassigned under a
+       running L2 channel (DR7), and the L2 code bias on CM and CL (SR1)
    * - ``tb_corr``
      - ``hwk_corr_top``
      - Random visits of several channels on both bands against the channel

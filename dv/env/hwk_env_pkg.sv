@@ -274,6 +274,8 @@ package hwk_env_pkg;
     hwk_env_rng   rng;
     hwk_env_sat   sats[$];
     real          noise_sigma = 4.0;
+    bit           noise_off = 1'b0;
+    real          clean_amplitude = 6.0;
     real          ramp_chips = 0.125;
     logic [26:0]  poly = LfsrPolyReset;
     byte unsigned hist_l1[$];
@@ -344,7 +346,8 @@ package hwk_env_pkg;
           + (sat.iono_chips + sat.iono_rate_chips_s * t) / chips_per_cycle;
       foreach (sat.step_sample[k]) if (sample >= sat.step_sample[k]) phase += sat.step_cycles[k];
       phase = phase - $floor(phase);
-      amplitude = noise_sigma * $sqrt(2.0 * $pow(10.0, sat.cn0_dbhz / 10.0) / SampleRateHz);
+      if (noise_off) amplitude = clean_amplitude;
+      else amplitude = noise_sigma * $sqrt(2.0 * $pow(10.0, sat.cn0_dbhz / 10.0) / SampleRateHz);
       foreach (sat.fade_start[k]) begin
         if (sample >= sat.fade_start[k] && sample <= sat.fade_end[k]) begin
           amplitude = amplitude * $pow(10.0, -sat.fade_db[k] / 20.0);
@@ -376,8 +379,8 @@ package hwk_env_pkg;
       longint sample;
       sample = longint'(hist_l1.size());
       for (int band = 0; band < 2; band++) begin
-        sum_i[band] = noise_sigma * rng.gauss();
-        sum_q[band] = noise_sigma * rng.gauss();
+        sum_i[band] = noise_off ? 0.0 : noise_sigma * rng.gauss();
+        sum_q[band] = noise_off ? 0.0 : noise_sigma * rng.gauss();
       end
       foreach (sats[k]) begin
         satellite(sats[k], sample, sum_i[sats[k].l2], sum_q[sats[k].l2]);

@@ -1,6 +1,7 @@
   typedef hwk_model_be_pkg::record_words_t record_words_t;
 
   localparam logic [15:0] RegCoefBase = 16'h0800;
+  localparam logic [15:0] RegL2IfRate = 16'h0900;
   localparam logic [15:0] RegLockPllCount = 16'h0A08;
   localparam logic [15:0] RegLockCn0Win = 16'h0A0C;
   localparam logic [15:0] RegLockBsMin = 16'h0A18;
@@ -10,6 +11,10 @@
   localparam real TwoPi = 6.283185307179586;
 
   hwk_env_sat      sat;
+  hwk_env_sat      sat_l2;
+  hwk_env_chan_cfg l2_cfg;
+  int              l2_if;
+  int              aid_checked = 0;
   hwk_env_chan_cfg track_cfg;
   hwk_env_chan_cfg guide_cfg;
   int              l1_if;
@@ -26,7 +31,8 @@
     real t;
     t = true_time(sample);
     return sat.code_phase_chips + ChipRateHz * t
-        + (sat.doppler_hz * t + 0.5 * sat.doppler_rate_hz_s * t * t) / L1CyclesPerChip;
+        + (sat.doppler_hz * t + 0.5 * sat.doppler_rate_hz_s * t * t) / L1CyclesPerChip
+        - (sat.iono_chips + sat.iono_rate_chips_s * t);
   endfunction
 
   function automatic real true_carrier(longint sample);
@@ -34,14 +40,16 @@
     real phase;
     t = true_time(sample);
     phase = sat.carrier_phase_cycles + IfL1Hz * t + sat.doppler_hz * t
-        + 0.5 * sat.doppler_rate_hz_s * t * t;
+        + 0.5 * sat.doppler_rate_hz_s * t * t
+        + (sat.iono_chips + sat.iono_rate_chips_s * t) * L1CyclesPerChip;
     foreach (sat.step_sample[k]) if (sample + sample_offset >= sat.step_sample[k])
       phase += sat.step_cycles[k];
     return phase;
   endfunction
 
   function automatic real true_doppler(longint sample);
-    return sat.doppler_hz + sat.doppler_rate_hz_s * true_time(sample);
+    return sat.doppler_hz + sat.doppler_rate_hz_s * true_time(sample)
+        + sat.iono_rate_chips_s * L1CyclesPerChip;
   endfunction
 
   function automatic real magnitude(real value);
@@ -146,7 +154,8 @@
   endfunction
 
   // stage one C/A channel with the given carrier and code errors against the truth
-  task automatic start_tracking(real carrier_error_hz, real code_error_chips);
+  task automatic start_tracking(real carrier_error_hz, real code_error_chips,
+                                bit with_epochs = 1'b1);
     longint round;
     longint start;
     real    position;
@@ -177,7 +186,7 @@
     $display("start %s, offset %0d, carrier error %0.1f Hz, code error %0.3f chip",
              track_cfg.describe(), sample_offset, carrier_error_hz, code_error_chips);
     first_epoch = 256 * (start + 4) + longint'(rng.below(256));
-    enable_epochs(first_epoch, EpochPeriod);
+    if (with_epochs) enable_epochs(first_epoch, EpochPeriod);
     start_channel(track_cfg);
   endtask
 
@@ -248,6 +257,13 @@
     end
   endtask
 
+  function automatic chan_mode_e record_mode(int chan, longint sample);
+    hwk_env_chan_cfg cfg;
+    cfg = cfg_for(chan, sample >> OffsetW);
+    if (cfg == null) return ModeCa;
+    return chan_mode_e'(cfg.mode);
+  endfunction
+
   // every record in the ring against the record that the model builds
   function automatic void check_records(output record_words_t last_words);
     foreach (last_words[k]) last_words[k] = '0;
@@ -268,8 +284,8 @@
         continue;
       end
       hwk_model_be_pkg::build_record(model_epoch_latches[key(chan, sample)],
-                                     model_fields[key(chan, sample)], ModeCa, 1'b1, 1'b0, 1'b0,
-                                     words[7][31:0], want);
+                                     model_fields[key(chan, sample)], record_mode(chan, sample),
+                                     1'b1, 1'b0, 1'b0, words[7][31:0], want);
       for (int word = 0; word < 8; word++) begin
         if (words[word] !== want[word]) begin
           note_error($sformatf("record ch%0d epoch %0d word %0d: %h, expected %h", chan, sample,
@@ -681,6 +697,717 @@
     end
   endtask
 
+  // An epoch at offset 40 and a dump near offset 200 of the same block. The period of 16 ms is a
+  // whole number of both blocks and code periods, so every later epoch repeats the case.
+  task automatic test_epoch_before_dump();
+    localparam longint Period = 16 * 16368;
+    int     epochs;
+    int     chan;
+    int     cases;
+    longint round;
+    longint dump_sample;
+    longint target;
+    longint end_block;
+    record_words_t words;
+
+    if (!$value$plusargs("epochs=%d", epochs)) epochs = 2;
+    u_rf.set_ratio(4.0);
+    sat = new_sat(50.0);
+    sat.doppler_hz = 0.0;
+    gen.add(sat);
+    reset_all();
+    program_loops(2, 4, 1, 1, 2);
+    start_tracking(0.0, 0.0, 1'b0);
+    chan = int'(track_cfg.chan);
+
+    step_name = "waiting for the first dumps";
+    while (model_dumps[chan].size() < 2) begin
+      wait_cycles(4096);
+      keep_up();
+    end
+    dump_sample = 256 * longint'(model_dumps[chan][$].entry.block)
+        + longint'(model_dumps[chan][$].entry.offset);
+    current_round(round);
+    target = dump_sample;
+    while (target < 256 * (round + 12) || target % 256 < 192 || target % 256 >= 208) begin
+      target += 16368;
+    end
+    first_epoch = 256 * (target / 256) + 40;
+    $display("last dump at %0d, epochs from %0d every %0d samples, dump expected at %0d",
+             dump_sample, first_epoch, Period, target);
+    enable_epochs(first_epoch, Period);
+    end_block = (first_epoch + (epochs - 1) * Period) / 256 + 4;
+    run_until(end_block);
+    settle(end_block);
+    check_records(words);
+
+    // count the records whose block holds a later dump of the channel
+    cases = 0;
+    foreach (u_mem.completed[k]) begin
+      longint sample;
+      if (u_mem.completed[k].resp != RespOkay) continue;
+      if (int'(u_mem.completed[k].data[6][5:0]) != chan) continue;
+      sample = longint'(u_mem.completed[k].data[0]);
+      foreach (model_dumps[chan][j]) begin
+        longint at;
+        at = 256 * longint'(model_dumps[chan][j].entry.block)
+            + longint'(model_dumps[chan][j].entry.offset);
+        if (at > sample && at / 256 == sample / 256) begin
+          $display("epoch %0d (offset %0d) and dump %0d (offset %0d) in block %0d", sample,
+                   sample % 256, at, at % 256, sample / 256);
+          cases++;
+        end
+      end
+    end
+    if (cases < epochs) note_error($sformatf("%0d of %0d epochs had a later dump in their block",
+                                             cases, epochs));
+    if (records_checked < epochs) note_error($sformatf("only %0d records compared",
+                                                       records_checked));
+  endtask
+
+  // L2 twin of the L1 satellite, with the same Doppler scaled by 60/77
+  function automatic hwk_env_sat new_l2_sat(hwk_env_sat l1_sat);
+    hwk_env_sat item;
+    item = new();
+    item.l2 = 1'b1;
+    item.prn = l1_sat.prn;
+    item.doppler_hz = l1_sat.doppler_hz * 60.0 / 77.0;
+    item.doppler_rate_hz_s = l1_sat.doppler_rate_hz_s * 60.0 / 77.0;
+    item.code_phase_chips = real'(rng.below(2 * ClLength)) + real'(rng.below(64)) / 64.0;
+    item.carrier_phase_cycles = rng.uniform();
+    item.cn0_dbhz = l1_sat.cn0_dbhz;
+    item.cm_reset = 27'(rng.next32() | 1);
+    item.cl_reset = 27'(rng.next32() | 2);
+    return item;
+  endfunction
+
+  function automatic real true_code_l2(longint sample);
+    real t;
+    t = true_time(sample);
+    return sat_l2.code_phase_chips + ChipRateHz * t
+        + (sat_l2.doppler_hz * t + 0.5 * sat_l2.doppler_rate_hz_s * t * t) / L2CyclesPerChip
+        - (sat_l2.iono_chips + sat_l2.iono_rate_chips_s * t);
+  endfunction
+
+  function automatic real true_doppler_l2(longint sample);
+    return sat_l2.doppler_hz + sat_l2.doppler_rate_hz_s * true_time(sample)
+        + sat_l2.iono_rate_chips_s * L2CyclesPerChip;
+  endfunction
+
+  function automatic real replica_code_l2(nco_state_t nco);
+    return real'(nco.code_period) * L2CompositeLength + real'(nco.code_chip)
+        + real'(nco.code_frac) / 4294967296.0;
+  endfunction
+
+  // L2 code error in composite chips at a write-back, positive when the replica is ahead
+  function automatic real code_error_l2(writeback_t wb);
+    longint sample;
+    sample = 256 * (longint'(wb.block) + 1);
+    return wrap_real(replica_code_l2(wb.dyn.nco) - true_code_l2(sample), 2.0 * ClLength);
+  endfunction
+
+  function automatic real rate_hz(int rate);
+    return real'(rate) * SampleRateHz / 4294967296.0;
+  endfunction
+
+  // The L2 sets are the same second-order PLL and carrier-aided DLL in both lock states, scaled
+  // for 20 ms dumps (K1 0.3 and K2 0.03 per dump for the carrier, 0.25 and 0.016 for the code).
+  task automatic program_l2_loops(int code_gain = 410);
+    l2_if = int'(longint'(IfL2Hz / SampleRateHz * 4294967296.0));
+    expect_write(RegL2IfRate, l2_if, RespOkay, "L2_IF_RATE");
+    be_cfg.l2_if_rate = l2_if;
+    for (int set = 2; set < 4; set++) begin
+      write_gain(set, hwk_model_be_pkg::GainC1, 492, 13);
+      write_gain(set, hwk_model_be_pkg::GainC2, 315, 20);
+      write_gain(set, hwk_model_be_pkg::GainC3, 0, 0);
+      write_gain(set, hwk_model_be_pkg::GainF2, 0, 0);
+      write_gain(set, hwk_model_be_pkg::GainF3, 0, 0);
+      write_gain(set, hwk_model_be_pkg::GainD1, code_gain, 13);
+      write_gain(set, hwk_model_be_pkg::GainD2, 168, 20);
+    end
+  endtask
+
+  // stage an L2 channel on the truth of sat_l2 with the given errors
+  task automatic start_l2(int unsigned chan, longint start, chan_mode_e mode, bit aided,
+                          real carrier_error_hz, real code_error_chips);
+    real position;
+    real doppler;
+    l2_cfg = new_cm(chan, start, 0.0);
+    l2_cfg.mode = mode;
+    l2_cfg.prn = sat_l2.prn;
+    l2_cfg.cm_reset = 32'(sat_l2.cm_reset);
+    l2_cfg.cl_reset = 32'(sat_l2.cl_reset);
+    l2_cfg.early_spacing = 512;
+    l2_cfg.very_early_spacing = 1024;
+    l2_cfg.hold = 1'b0;
+    l2_cfg.coef_set = 1;
+    l2_cfg.aid_en = aided;
+    doppler = true_doppler_l2(256 * start);
+    if (aided) doppler -= true_doppler(256 * start) * 60.0 / 77.0;
+    l2_cfg.carr_rate = int'(longint'((IfL2Hz + doppler + carrier_error_hz) / SampleRateHz
+                                     * 4294967296.0));
+    doppler = true_doppler_l2(256 * start);
+    l2_cfg.code_rate = int'(longint'((ChipRateHz + doppler / L2CyclesPerChip) / SampleRateHz
+                                     * 4294967296.0));
+    position = true_code_l2(256 * start) + code_error_chips;
+    position = position - 2.0 * ClLength * $floor(position / (2.0 * ClLength));
+    l2_cfg.code_chip = int'($floor(position)) % L2CompositeLength;
+    l2_cfg.code_period = int'($floor(position / real'(L2CompositeLength))) % CmPeriodsPerCl;
+    l2_cfg.code_frac = int'(longint'((position - $floor(position)) * 4294967296.0));
+    l2_cfg.set_code_state();
+    $display("start %s, aided %0d, carrier error %0.2f Hz, code error %0.3f chip",
+             l2_cfg.describe(), aided, carrier_error_hz, code_error_chips);
+    start_channel(l2_cfg);
+  endtask
+
+  // aided L2 rates against the L1 rate in force at every pair of epoch latches
+  function automatic void check_aiding(int l1_chan);
+    latch_t l1_latches[longint];
+    foreach (latch_log[k]) begin
+      if (latch_log[k].kind == LatchEpoch && int'(latch_log[k].chan) == l1_chan) begin
+        l1_latches[longint'(latch_log[k].sample)] = latch_log[k];
+      end
+    end
+    foreach (latch_log[k]) begin
+      latch_t l2;
+      latch_t l1;
+      longint doppler;
+      longint split;
+      l2 = latch_log[k];
+      if (l2.kind != LatchEpoch || int'(l2.chan) != l1_chan + NumL1Channels) continue;
+      if (!l2.rates.aid_en || !l1_latches.exists(longint'(l2.sample))) continue;
+      l1 = l1_latches[longint'(l2.sample)];
+      doppler = longint'(signed'(l1.rates.carr_rate)) - longint'(l1_if);
+      split = 77 * longint'(signed'(l2.rates.aid_q)) + longint'(l2.rates.aid_r);
+      if (60 * doppler != split || l2.rates.aid_r > 76) begin
+        note_error($sformatf("epoch %0d: L2 aiding q %0d r %0d for L1 Doppler %0d (60 D = %0d)",
+                             l2.sample, signed'(l2.rates.aid_q), l2.rates.aid_r, doppler,
+                             60 * doppler));
+      end
+      aid_checked++;
+    end
+  endfunction
+
+  // model-side invariant at every L1 dump that wrote its partner
+  function automatic void check_aiding_dumps(int l1_chan);
+    foreach (dump_infos[l1_chan][k]) begin
+      hwk_model_be_pkg::dump_info_t info;
+      info = dump_infos[l1_chan][k];
+      if (!info.aid_wrote) continue;
+      if (60 * (longint'(signed'(info.rates.carr_rate)) - longint'(l1_if))
+          != 77 * longint'(signed'(info.aid_rates.aid_q)) + longint'(info.aid_rates.aid_r)) begin
+        note_error($sformatf("model aiding at block %0d breaks 60/77", info.effective_block));
+      end
+    end
+  endfunction
+
+  // L1 and L2 of one satellite; the L1 channel locks first, then the aided CM channel starts
+  task automatic start_pair(real cn0, real l2_carrier_error, real l2_code_error, bit aided,
+                            chan_mode_e l2_mode = ModeCm);
+    longint lock_block;
+    longint round;
+    sat = new_sat(cn0);
+    sat_l2 = new_l2_sat(sat);
+    gen.add(sat);
+    gen.add(sat_l2);
+    reset_all();
+    program_loops(2, 4, 255, 1, 20);
+    program_l2_loops();
+    start_tracking(5.0, 0.05);
+    wait_pll(3, longint'(track_cfg.start_block) + 64 * 200, lock_block);
+    if (lock_block < 0) begin
+      note_error("no L1 PLL");
+      return;
+    end
+    current_round(round);
+    start_l2(track_cfg.chan + NumL1Channels, round + 4, l2_mode, aided, l2_carrier_error,
+             l2_code_error);
+  endtask
+
+  // final L2 state against the truth
+  function automatic void check_l2_track(real max_hz, real max_chips);
+    int chan;
+    writeback_t wb;
+    hwk_model_be_pkg::dump_info_t info;
+    real total;
+    chan = int'(l2_cfg.chan);
+    if (wb_log[chan].size() == 0 || dump_infos[chan].size() == 0) begin
+      note_error("no write-backs or dumps of the L2 channel");
+      return;
+    end
+    wb = wb_log[chan][$];
+    info = dump_infos[chan][$];
+    total = rate_hz(int'(info.rates.carr_rate) - l2_if);
+    if (info.rates.aid_en) total += (real'(signed'(info.rates.aid_q))
+                                     + real'(info.rates.aid_r) / 77.0) * SampleRateHz / 4294967296.0;
+    total -= true_doppler_l2(256 * (longint'(info.effective_block)));
+    $display("L2 final: carrier %0.3f Hz, code %0.4f chip, state %0d pl %0d cl %0d", total,
+             code_error_l2(wb), info.lock_out.flags.state, info.lock_out.flags.phase_lock,
+             info.lock_out.flags.code_lock);
+    if (magnitude(total) > max_hz) note_error($sformatf("L2 carrier error %0.3f Hz", total));
+    if (magnitude(code_error_l2(wb)) > max_chips) begin
+      note_error($sformatf("L2 code error %0.4f chip", code_error_l2(wb)));
+    end
+  endfunction
+
+  // CM pull-in and lock with aiding, every dump, latch and record against the model
+  task automatic test_l2_lock();
+    int            dumps;
+    bit            aided;
+    longint        end_block;
+    record_words_t words;
+    int            chan;
+    if (!$value$plusargs("dumps=%d", dumps)) dumps = 12;
+    aided = !$test$plusargs("unaided");
+    u_rf.set_ratio(4.0);
+    start_pair(50.0, aided ? 1.0 : 0.5, 0.2, aided);
+    if (l2_cfg == null) return;
+    chan = int'(l2_cfg.chan);
+    end_block = longint'(l2_cfg.start_block) + 64 * 20 * dumps + 64;
+    run_until(end_block);
+    settle(end_block);
+    check_records(words);
+    check_aiding(int'(track_cfg.chan));
+    check_aiding_dumps(int'(track_cfg.chan));
+    if (dump_infos[chan].size() < dumps) begin
+      note_error($sformatf("%0d L2 dumps in the model", dump_infos[chan].size()));
+    end
+    for (int k = 0; k < dump_infos[chan].size(); k++) begin
+      $display("L2 dump %0d: e_p %0d e_c %0d state %0d pl %0d cl %0d", k,
+               dump_infos[chan][k].phase_err, dump_infos[chan][k].code_err,
+               dump_infos[chan][k].lock_out.flags.state,
+               dump_infos[chan][k].lock_out.flags.phase_lock,
+               dump_infos[chan][k].lock_out.flags.code_lock);
+    end
+    check_l2_track(2.0, 0.05);
+    if (!$test$plusargs("no_lock") && dump_infos[chan].size() > 0
+        && dump_infos[chan][$].lock_out.flags.state != LockPll) begin
+      note_error("the CM channel is not in PLL at the end");
+    end
+    $display("aiding invariant checked at %0d epochs, %0d records compared", aid_checked,
+             records_checked);
+    if (aided && aid_checked == 0) note_error("no aided L2 epoch checked");
+  endtask
+
+  // total carrier rate of a channel over one block, from consecutive write-backs
+  function automatic real block_rate_hz(int chan, longint block);
+    writeback_t earlier;
+    writeback_t later;
+    bit found_before;
+    bit found_after;
+    logic [63:0] advance;
+    found_before = 1'b0;
+    found_after = 1'b0;
+    foreach (wb_log[chan][k]) begin
+      if (longint'(wb_log[chan][k].block) == block - 1) begin
+        earlier = wb_log[chan][k];
+        found_before = 1'b1;
+      end
+      if (longint'(wb_log[chan][k].block) == block) begin
+        later = wb_log[chan][k];
+        found_after = 1'b1;
+      end
+    end
+    if (!found_before || !found_after) return 0.0;
+    advance = {later.dyn.nco.carr_int, later.dyn.nco.carr_frac}
+        - {earlier.dyn.nco.carr_int, earlier.dyn.nco.carr_frac};
+    return real'(longint'(advance)) / 256.0 * SampleRateHz / 4294967296.0;
+  endfunction
+
+  // the L2 carrier rate must not step at the block where aiding turns off or on
+  function automatic void check_no_step(int chan, longint block, string what);
+    real earlier;
+    real later;
+    earlier = block_rate_hz(chan, block - 1);
+    later = block_rate_hz(chan, block);
+    $display("%s at block %0d: L2 rate %0.4f Hz before, %0.4f Hz after", what, block,
+             earlier - IfL2Hz, later - IfL2Hz);
+    if (earlier == 0.0 || later == 0.0) note_error($sformatf("%s: no write-backs around block %0d",
+                                                             what, block));
+    else if (magnitude(later - earlier) > 0.01) begin
+      note_error($sformatf("%s: L2 rate steps by %0.4f Hz at block %0d", what, later - earlier,
+                           block));
+    end
+  endfunction
+
+  // aiding off and on again through L1 installs, then the L1 channel reassigned (DR7)
+  task automatic test_l2_aid_switch();
+    int              phase_ms;
+    longint          round;
+    longint          off_block;
+    longint          on_block;
+    longint          move_block;
+    longint          end_block;
+    hwk_env_chan_cfg off_cfg;
+    hwk_env_chan_cfg again_cfg;
+    hwk_env_chan_cfg other_cfg;
+    hwk_env_sat      other;
+    record_words_t   words;
+    int              l1_chan;
+    int              aided_after;
+    if (!$value$plusargs("phase_ms=%d", phase_ms)) phase_ms = 15;
+    u_rf.set_ratio(4.0);
+    start_pair(50.0, 1.0, 0.1, 1'b1);
+    if (l2_cfg == null) return;
+    l1_chan = int'(track_cfg.chan);
+    run_until(longint'(l2_cfg.start_block) + 64 * phase_ms);
+
+    // L1 off folds the aiding into the L2 loop
+    current_round(round);
+    off_block = round + 4;
+    off_cfg = new_ca(l1_chan, off_block, 0.0, 0.0);
+    off_cfg.mode = ModeOff;
+    off_cfg.hold = 1'b0;
+    start_channel(off_cfg);
+    run_until(off_block + 64 * phase_ms);
+
+    // L1 back on the same satellite turns aiding on again
+    current_round(round);
+    on_block = round + 4;
+    again_cfg = new_ca(l1_chan, on_block, true_doppler(256 * on_block),
+                       wrap_real(true_code(256 * on_block), 2.0 * CaLength) + CaLength);
+    again_cfg.prn = sat.prn;
+    again_cfg.early_spacing = 512;
+    again_cfg.hold = 1'b0;
+    again_cfg.set_code_state();
+    start_channel(again_cfg);
+    run_until(on_block + 64 * phase_ms);
+
+    // L1 reassigned to another satellite some kHz away while channel 20+i stays aided
+    other = new_sat(45.0);
+    other.prn = sat.prn % 32 + 1;
+    other.doppler_hz = sat.doppler_hz > 0.0 ? sat.doppler_hz - 3500.0 : sat.doppler_hz + 3500.0;
+    gen.add(other);
+    current_round(round);
+    move_block = round + 4;
+    begin
+      real t;
+      real position;
+      t = true_time(256 * move_block);
+      position = other.code_phase_chips + ChipRateHz * t + other.doppler_hz * t / L1CyclesPerChip;
+      other_cfg = new_ca(l1_chan, move_block, other.doppler_hz,
+                         position - real'(CaLength) * $floor(position / real'(CaLength)));
+    end
+    other_cfg.prn = other.prn;
+    other_cfg.early_spacing = 512;
+    other_cfg.hold = 1'b0;
+    other_cfg.set_code_state();
+    start_channel(other_cfg);
+    end_block = move_block + 64 * phase_ms;
+    run_until(end_block);
+    settle(end_block);
+
+    check_records(words);
+    check_aiding(l1_chan);
+    check_aiding_dumps(l1_chan);
+    check_no_step(int'(l2_cfg.chan), off_block, "aiding off");
+    check_no_step(int'(l2_cfg.chan), on_block, "aiding on");
+
+    // every L2 latch after the reassignment carries the new L1 Doppler
+    aided_after = 0;
+    foreach (latch_log[k]) begin
+      if (latch_log[k].kind != LatchEpoch || int'(latch_log[k].chan) != int'(l2_cfg.chan)) continue;
+      if (longint'(latch_log[k].sample) < 256 * move_block) continue;
+      if (!latch_log[k].rates.aid_en) note_error($sformatf("epoch %0d: L2 aiding off after the reassignment", latch_log[k].sample));
+      else if (magnitude(rate_hz(int'(latch_log[k].rates.aid_q)) / 60.0 * 77.0 - other.doppler_hz) > 100.0)
+      begin
+        note_error($sformatf("epoch %0d: L2 aided by %0.1f Hz, L1 now at %0.1f Hz",
+                             latch_log[k].sample, rate_hz(int'(latch_log[k].rates.aid_q)) / 60.0
+                             * 77.0, other.doppler_hz));
+      end
+      aided_after++;
+    end
+    if (aided_after == 0) note_error("no L2 epoch after the reassignment");
+    $display("aiding invariant checked at %0d epochs, %0d records compared", aid_checked,
+             records_checked);
+  endtask
+
+  // L2 code bias across sub-sample delays at zero code Doppler, arms off whole samples (SR1)
+  task automatic test_l2_code_bias();
+    int     steps;
+    int     window_dumps;
+    int     settle_dumps;
+    real    worst;
+    int     chan;
+    chan_mode_e mode;
+    record_words_t words;
+    if (!$value$plusargs("steps=%d", steps)) steps = 4;
+    if (!$value$plusargs("window_dumps=%d", window_dumps)) window_dumps = 3;
+    if (!$value$plusargs("settle_dumps=%d", settle_dumps)) settle_dumps = 6;
+    mode = $test$plusargs("cl") ? ModeCl : ModeCm;
+    u_rf.set_ratio(4.0);
+    sat = new_sat(85.0);
+    sat.doppler_hz = 0.0;
+    sat_l2 = new_l2_sat(sat);
+    gen.noise_sigma = 1.0;
+    gen.add(sat);
+    gen.add(sat_l2);
+    reset_all();
+    program_loops(2, 4, 255, 1, 20);
+    // a code loop gain of 0.6 per dump settles each quarter-sample step in 3 dumps
+    program_l2_loops(983);
+    start_tracking(0.0, 0.0);
+    begin
+      longint round;
+      current_round(round);
+      start_l2(track_cfg.chan + NumL1Channels, round + 4, mode, 1'b1, 0.0, 0.05);
+    end
+    chan = int'(l2_cfg.chan);
+    // 0.2 chip is 3.2 samples, so no arm edge falls on a whole sample
+    run_until(longint'(l2_cfg.start_block) + 64 * 20 * settle_dumps);
+
+    worst = 0.0;
+    for (int step = 0; step < steps; step++) begin
+      longint change;
+      longint first_block;
+      longint last_block;
+      real    sum;
+      int     count;
+      wait_cycles(1);
+      change = longint'(gen.hist_l2.size()) - sample_offset;
+      if (step > 0) sat_l2.code_phase_chips -= 1.0 / 64.0;
+      first_block = change / 256 + 64 * 20 * 3;
+      last_block = first_block + 64 * 20 * window_dumps;
+      run_until(last_block + 2);
+      collect();
+      sum = 0.0;
+      count = 0;
+      foreach (wb_log[chan][k]) begin
+        if (longint'(wb_log[chan][k].block) < first_block
+            || longint'(wb_log[chan][k].block) >= last_block) continue;
+        sum += code_error_l2(wb_log[chan][k]);
+        count++;
+      end
+      wb_log[chan].delete();
+      if (count == 0) begin
+        note_error($sformatf("no write-backs at delay step %0d", step));
+        continue;
+      end
+      $display("delay %0d/4 sample: L2 code bias %0.6f chip over %0d blocks", step, sum / count,
+               count);
+      if (magnitude(sum / count) > worst) worst = magnitude(sum / count);
+    end
+    settle(longint'(dut.round) - 2);
+    check_records(words);
+    $display("FIGURE l2_code_bias_%s %0.6f chip target 0.002", mode == ModeCl ? "cl" : "cm",
+             worst);
+    if (worst > 0.002) note_error($sformatf("L2 code bias %0.6f chip", worst));
+  endtask
+
+  function automatic real true_carrier_l2(longint sample);
+    real t;
+    t = true_time(sample);
+    return sat_l2.carrier_phase_cycles + IfL2Hz * t + sat_l2.doppler_hz * t
+        + 0.5 * sat_l2.doppler_rate_hz_s * t * t
+        + (sat_l2.iono_chips + sat_l2.iono_rate_chips_s * t) * L2CyclesPerChip;
+  endfunction
+
+  // carrier and code errors of one channel over its epoch latches in a window
+  function automatic void latch_errors(int chan, bit l2, longint first, longint last,
+                                       output real carrier_rms, output real carrier_worst,
+                                       output real code_rms, output real code_worst,
+                                       output int count);
+    real sum_cos[2];
+    real sum_sin[2];
+    real constant;
+    int  sign;
+    foreach (sum_cos[k]) begin
+      sum_cos[k] = 0.0;
+      sum_sin[k] = 0.0;
+    end
+    foreach (latch_log[k]) begin
+      real truth;
+      if (latch_log[k].kind != LatchEpoch || int'(latch_log[k].chan) != chan) continue;
+      if (longint'(latch_log[k].sample) < first || longint'(latch_log[k].sample) >= last) continue;
+      truth = l2 ? true_carrier_l2(longint'(latch_log[k].sample))
+          : true_carrier(longint'(latch_log[k].sample));
+      for (int s = 0; s < 2; s++) begin
+        real difference;
+        difference = replica_carrier(latch_log[k].nco) - (s == 0 ? 1.0 : -1.0) * truth;
+        sum_cos[s] += $cos(2.0 * TwoPi * difference);
+        sum_sin[s] += $sin(2.0 * TwoPi * difference);
+      end
+    end
+    sign = ($sqrt(sum_cos[0] ** 2 + sum_sin[0] ** 2) >= $sqrt(sum_cos[1] ** 2 + sum_sin[1] ** 2))
+        ? 0 : 1;
+    constant = $atan2(sum_sin[sign], sum_cos[sign]) / (2.0 * TwoPi);
+    carrier_rms = 0.0;
+    carrier_worst = 0.0;
+    code_rms = 0.0;
+    code_worst = 0.0;
+    count = 0;
+    foreach (latch_log[k]) begin
+      longint sample;
+      real    deviation;
+      real    code;
+      if (latch_log[k].kind != LatchEpoch || int'(latch_log[k].chan) != chan) continue;
+      sample = longint'(latch_log[k].sample);
+      if (sample < first || sample >= last) continue;
+      deviation = wrap_real(replica_carrier(latch_log[k].nco) - (sign == 0 ? 1.0 : -1.0)
+                            * (l2 ? true_carrier_l2(sample) : true_carrier(sample)) - constant,
+                            0.5);
+      code = l2 ? wrap_real(replica_code_l2(latch_log[k].nco) - true_code_l2(sample),
+                            2.0 * ClLength)
+          : wrap_real(replica_code(latch_log[k].nco) - true_code(sample), real'(CaLength));
+      carrier_rms += deviation ** 2;
+      code_rms += code ** 2;
+      if (magnitude(deviation) > carrier_worst) carrier_worst = magnitude(deviation);
+      if (magnitude(code) > code_worst) code_worst = magnitude(code);
+      count++;
+    end
+    if (count > 0) begin
+      carrier_rms = $sqrt(carrier_rms / count);
+      code_rms = $sqrt(code_rms / count);
+    end
+  endfunction
+
+  // code minus carrier of a latch in chips, with the nominal IF and chip rate taken out
+  function automatic real code_minus_carrier(latch_t latch, bit l2);
+    real code;
+    real carrier;
+    real seconds;
+    seconds = real'(latch.sample) / SampleRateHz;
+    code = (l2 ? replica_code_l2(latch.nco) : replica_code(latch.nco)) - ChipRateHz * seconds;
+    carrier = replica_carrier(latch.nco) - (l2 ? IfL2Hz : IfL1Hz) * seconds;
+    return code - carrier / (l2 ? L2CyclesPerChip : L1CyclesPerChip);
+  endfunction
+
+  // Dual-frequency run with noise off: L1 and aided CM from one satellite with delay, Doppler,
+  // Doppler rate and an ionospheric term that delays the code and advances the carrier.
+  task automatic test_tec();
+    real    rate;
+    real    iono;
+    real    iono_rate;
+    int     settle_dumps;
+    int     measure_dumps;
+    longint first;
+    longint last;
+    real    carrier_rms[2];
+    real    carrier_worst[2];
+    real    code_rms[2];
+    real    code_worst[2];
+    int     count[2];
+    real    start_divergence;
+    real    start_injected;
+    real    residual_worst;
+    real    residual_sum;
+    int     residual_count;
+    bit     have_start;
+    latch_t l1_latches[longint];
+    record_words_t words;
+
+    if (!$value$plusargs("rate=%f", rate)) rate = 5.0;
+    if (!$value$plusargs("iono=%f", iono)) iono = 0.2;
+    if (!$value$plusargs("iono_rate=%f", iono_rate)) iono_rate = 0.01;
+    if (!$value$plusargs("settle_dumps=%d", settle_dumps)) settle_dumps = 15;
+    if (!$value$plusargs("measure_dumps=%d", measure_dumps)) measure_dumps = 10;
+    u_rf.set_ratio(4.0);
+    gen.noise_off = 1'b1;
+    sat = new_sat(85.0);
+    sat.doppler_rate_hz_s = rng.chance(50) ? rate : -rate;
+    sat.iono_chips = iono;
+    sat.iono_rate_chips_s = iono_rate;
+    sat_l2 = new_l2_sat(sat);
+    sat_l2.iono_chips = iono * (77.0 / 60.0) ** 2;
+    sat_l2.iono_rate_chips_s = iono_rate * (77.0 / 60.0) ** 2;
+    gen.add(sat);
+    gen.add(sat_l2);
+    reset_all();
+    program_loops(4, 8, 255, 1, 20);
+    program_l2_loops();
+    start_tracking(5.0, 0.05);
+    begin
+      longint lock_block;
+      longint round;
+      wait_pll(3, longint'(track_cfg.start_block) + 64 * 300, lock_block);
+      if (lock_block < 0) begin
+        note_error("no L1 PLL");
+        return;
+      end
+      current_round(round);
+      start_l2(track_cfg.chan + NumL1Channels, round + 4, ModeCm, 1'b1, 0.0, 0.05);
+    end
+    first = 256 * (longint'(l2_cfg.start_block) + 64 * 20 * settle_dumps);
+    last = first + 256 * 64 * 20 * measure_dumps;
+    run_until(last / 256 + 2);
+    settle(last / 256);
+    check_records(words);
+    check_aiding(int'(track_cfg.chan));
+
+    latch_errors(int'(track_cfg.chan), 1'b0, first, last, carrier_rms[0], carrier_worst[0],
+                 code_rms[0], code_worst[0], count[0]);
+    latch_errors(int'(l2_cfg.chan), 1'b1, first, last, carrier_rms[1], carrier_worst[1],
+                 code_rms[1], code_worst[1], count[1]);
+    $display("steady state over %0d epochs at %0.1f Hz/s, iono %0.3f chip + %0.4f chip/s on L1",
+             count[0], sat.doppler_rate_hz_s, iono, iono_rate);
+    $display("FIGURE tec_l1_carrier_rms %0.6f cycle worst %0.6f target 0.001", carrier_rms[0],
+             carrier_worst[0]);
+    $display("FIGURE tec_l1_code_rms %0.6f chip worst %0.6f target 0.002", code_rms[0],
+             code_worst[0]);
+    $display("FIGURE tec_l2_carrier_rms %0.6f cycle worst %0.6f target 0.001", carrier_rms[1],
+             carrier_worst[1]);
+    $display("FIGURE tec_l2_code_rms %0.6f chip worst %0.6f target 0.002", code_rms[1],
+             code_worst[1]);
+    for (int band = 0; band < 2; band++) begin
+      if (count[band] == 0) note_error($sformatf("no epochs of band %0d in the window", band));
+      if (carrier_worst[band] > 0.001) begin
+        note_error($sformatf("band %0d carrier error %0.6f cycle", band, carrier_worst[band]));
+      end
+      if (code_worst[band] > 0.002) begin
+        note_error($sformatf("band %0d code error %0.6f chip", band, code_worst[band]));
+      end
+    end
+
+    // L1 minus L2 code-carrier divergence against the injected 2 (I2 - I1)
+    foreach (latch_log[k]) begin
+      if (latch_log[k].kind == LatchEpoch && int'(latch_log[k].chan) == int'(track_cfg.chan)) begin
+        l1_latches[longint'(latch_log[k].sample)] = latch_log[k];
+      end
+    end
+    have_start = 1'b0;
+    residual_worst = 0.0;
+    residual_sum = 0.0;
+    residual_count = 0;
+    foreach (latch_log[k]) begin
+      longint sample;
+      real    divergence;
+      real    injected;
+      real    seconds;
+      if (latch_log[k].kind != LatchEpoch || int'(latch_log[k].chan) != int'(l2_cfg.chan)) continue;
+      sample = longint'(latch_log[k].sample);
+      if (sample < first || sample >= last || !l1_latches.exists(sample)) continue;
+      divergence = code_minus_carrier(l1_latches[sample], 1'b0)
+          - code_minus_carrier(latch_log[k], 1'b1);
+      seconds = true_time(sample);
+      injected = 2.0 * ((sat_l2.iono_chips + sat_l2.iono_rate_chips_s * seconds)
+                        - (sat.iono_chips + sat.iono_rate_chips_s * seconds));
+      if (!have_start) begin
+        start_divergence = divergence;
+        start_injected = injected;
+        have_start = 1'b1;
+      end
+      divergence = wrap_real(divergence - start_divergence, real'(CaLength));
+      injected -= start_injected;
+      residual_sum += (divergence - injected) ** 2;
+      residual_count++;
+      if (magnitude(divergence - injected) > residual_worst) begin
+        residual_worst = magnitude(divergence - injected);
+      end
+    end
+    if (residual_count == 0) note_error("no epoch pairs for the divergence");
+    else begin
+      $display("divergence change over the window: injected %0.5f chip", injected_total(first,
+                                                                                       last));
+      $display("FIGURE tec_divergence_residual_rms %0.6f chip worst %0.6f",
+               $sqrt(residual_sum / residual_count), residual_worst);
+    end
+  endtask
+
+  function automatic real injected_total(longint first, longint last);
+    return 2.0 * (sat_l2.iono_rate_chips_s - sat.iono_rate_chips_s)
+        * real'(last - first) / SampleRateHz;
+  endfunction
+
   task automatic run_test();
     case (test_name)
       "closed_loop": test_closed_loop();
@@ -688,6 +1415,11 @@
       "steady": test_steady();
       "code_bias": test_code_bias();
       "cn0": test_cn0();
+      "epoch_before_dump": test_epoch_before_dump();
+      "l2_lock": test_l2_lock();
+      "l2_aid_switch": test_l2_aid_switch();
+      "l2_code_bias": test_l2_code_bias();
+      "tec": test_tec();
       default: fail_now($sformatf("unknown test %s", test_name));
     endcase
   endtask
