@@ -58,8 +58,7 @@ What is built and tested at the top level:
   flight per ring, drop counting and stop on error.
 
 Not built yet: the snapshot decimator, the FFT engine and the acquisition
-controller, the CL handover sequencer, and L2 tracking tests at the top
-level. The register map reserves 0x1000 to 0x1FFF for acquisition, and those
+controller, the CL handover sequencer, and its tests at the top level. The register map reserves 0x1000 to 0x1FFF for acquisition, and those
 addresses answer SLVERR.
 
 ## Measured results
@@ -141,8 +140,8 @@ yet built.
   their reasons in `dv/mutants/waived.txt`, because they change nothing
   under legal inputs but were not proved.
 - Not built: the snapshot decimator, the FFT engine and the acquisition
-  controller, the CL handover sequencer, and top-level L2 tracking tests.
-  Their review cases (DR4, DR6 to DR9, SR3, SR4) have no test yet, and
+  controller, and the CL handover sequencer. Their review cases (DR4, DR6,
+  DR8, DR9, SR3, SR4) have no test yet, and
   coverage and formal targets are not in CI until the block is feature
   complete.
 
