@@ -117,6 +117,27 @@ need is not built. They are also in the README's known-issues list.
      - Against NumPy spectra at three input levels spanning 24 dB.
    * - CL handover
      - Correct phase found at every CL phase class, including 74, at 38 dB-Hz.
-   * - Aiding mid-track
-     - Aiding switched on and off and the L1 channel reassigned, with the
-       60/77 invariant checked on every sample.
+
+Open failures
+-------------
+
+Runs that fail against the specification stay in their lists and are named
+in ``dv/tests/known_issues.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Run
+     - Failure
+   * - ``loops/l2_aid_switch_s13``
+     - Turning aiding off and on again through L1 installs steps the L2
+       carrier rate by -2.60 Hz and -1.79 Hz, measured from the carrier phase
+       of the blocks on either side of the effective block, against a limit
+       of 0.01 Hz. The model and the RTL agree bit for bit. Both recompute
+       R2 from W2 alone, as the specification's rule for turning aiding off
+       and on says, which leaves out the proportional term (C1 e_p) of the
+       last L2 update. With the test's gains that term is about 1.6 Hz at an
+       L2 phase error of 0.1 cycle, which matches the size of the steps, but
+       the term itself was not printed. The 60/77 split and the reassignment
+       of the L1 channel pass in the same run.

@@ -98,6 +98,11 @@ yet built.
   replication); the middle stage of the back end's 34 x 24 aiding multiply
   and its 38-bit CORDIC iterations. The lock unit passes by 6.3 ps on a
   25-bit carry chain. A second synthesis has not been run.
+- Turning L2 aiding off or on steps the L2 carrier rate by the size of the
+  last L2 proportional correction (-2.60 Hz and -1.79 Hz in
+  `loops/l2_aid_switch_s13`), because the specification recomputes R2 from
+  W2 alone. The model and the RTL agree, and the test is listed in
+  `dv/tests/known_issues.list`.
 - Place and route, hold after placement and the gate-level simulation of the
   netlist have not been run.
 - The back end updates the control context of one dump at a time. It takes
