@@ -98,11 +98,20 @@ yet built.
   replication); the middle stage of the back end's 34 x 24 aiding multiply
   and its 38-bit CORDIC iterations. The lock unit passes by 6.3 ps on a
   25-bit carry chain. A second synthesis has not been run.
-- Turning L2 aiding off or on steps the L2 carrier rate by the size of the
-  last L2 proportional correction (-2.60 Hz and -1.79 Hz in
-  `loops/l2_aid_switch_s13`), because the specification recomputes R2 from
-  W2 alone. The model and the RTL agree, and the test is listed in
-  `dv/tests/known_issues.list`.
+- Turning L2 aiding off or on steps the L2 carrier rate (-2.60 Hz and
+  -1.79 Hz in `loops/l2_aid_switch_s13`, against 0.01 Hz). The model and the
+  RTL agree. The specification recomputes R2 from W2 alone, which leaves out
+  the last L2 proportional correction, a term of about the size of the
+  steps. The run is listed in `dv/tests/known_issues.list`.
+- The back-end model sets an L2 channel's aiding `want` only when the channel
+  is not held, and makes aiding writes only into partners that are not held,
+  while the specification says hold plays no part in aiding. No test runs a
+  held L2 channel with aiding, so this was not run against the RTL.
+- No test exists yet for the CL handover (DR6) or for the scintillation and
+  CL handover acceptance runs. The L2 code bias runs for SR1
+  (`loops/l2_code_bias_cm_s14`, `loops/l2_code_bias_cl_s15`) are in
+  `make accept` but have not been run. A top-level L2 run takes 20 to 30
+  minutes on a loaded machine, so none of them is in CI.
 - Place and route, hold after placement and the gate-level simulation of the
   netlist have not been run.
 - The back end updates the control context of one dump at a time. It takes
