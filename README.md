@@ -77,6 +77,12 @@ measured it. Targets are the requirements' figures.
 | C/N0 error, 35 to 50 dB-Hz, lock unit alone with synthetic prompts | 1 dB | 0.59 dB worst window | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
+| Epoch at offset 40 and a dump at offset 192 of the same block (DR3), records bit exact | | passes, 2 epochs | `make test`, `loops/epoch_before_dump_s11` |
+| Aided CM pull-in from 1 Hz and 0.2 chip to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes, 16 dumps, 33 epochs | `make accept`, `loops/l2_lock_s12` |
+| Aiding off and on through L1 installs, L1 channel reassigned 3.5 kHz away (DR7) | no rate step | steps of -2.60 and -1.79 Hz, split exact | `make accept`, `loops/l2_aid_switch_s13` |
+| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 carrier and code | 0.001 cycle, 0.002 chip | 0.000075 cycle rms (0.000139 worst), 0.00085 chip rms (0.0015 worst) | `make accept`, `loops/tec_s16` |
+| Same run, aided CM after 8 dumps of settling | 0.001 cycle, 0.002 chip | 0.00097 cycle rms (0.00197 worst), 0.0039 chip rms (0.0047 worst) | `make accept`, `loops/tec_s16` |
+| Same run, L1 minus L2 code-carrier divergence against the injected term | | residual 0.0021 chip rms, 0.0040 worst, for an injected change of 0.0010 chip | `make accept`, `loops/tec_s16` |
 
 Synthesis (`make synth`, ASAP7, slow corner, before placement, ideal clocks)
 gave 401,801 cells and 113,498 um2 with 22 RAM macros. The core clock misses
@@ -107,6 +113,11 @@ yet built.
   is not held, and makes aiding writes only into partners that are not held,
   while the specification says hold plays no part in aiding. No test runs a
   held L2 channel with aiding, so this was not run against the RTL.
+- In `loops/tec_s16` the L2 figures miss their targets after 8 dumps of
+  settling, which is shorter than the L2 code loop needs from its 0.05 chip
+  start. A longer settle has not been run. Over the 80 ms window the
+  injected divergence changes by 0.0010 chip, less than the 0.0021 chip
+  residual, so the run does not yet show that the divergence is recovered.
 - No test exists yet for the CL handover (DR6) or for the scintillation and
   CL handover acceptance runs. The L2 code bias runs for SR1
   (`loops/l2_code_bias_cm_s14`, `loops/l2_code_bias_cl_s15`) are in
