@@ -1153,7 +1153,6 @@
       start_l2(track_cfg.chan + NumL1Channels, round + 4, mode, 1'b1, 0.0, 0.05);
     end
     chan = int'(l2_cfg.chan);
-    // 0.2 chip is 3.2 samples, so no arm edge falls on a whole sample
     run_until(longint'(l2_cfg.start_block) + 64 * 20 * settle_dumps);
 
     worst = 0.0;

@@ -82,7 +82,7 @@ measured it. Targets are the requirements' figures.
 | Aiding off and on through L1 installs, L1 channel reassigned 3.5 kHz away (DR7) | no rate step | steps of -2.60 and -1.79 Hz, split exact | `make accept`, `loops/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 carrier and code | 0.001 cycle, 0.002 chip | 0.000075 cycle rms (0.000139 worst), 0.00085 chip rms (0.0015 worst) | `make accept`, `loops/tec_s16` |
 | Same run, aided CM after 8 dumps of settling | 0.001 cycle, 0.002 chip | 0.00097 cycle rms (0.00197 worst), 0.0039 chip rms (0.0047 worst) | `make accept`, `loops/tec_s16` |
-| L2 code bias on CM at zero code Doppler, arms at 0.5 and 1 chip off whole samples, delays 0 and 1/4 sample (SR1) | 0.002 chip | 0.00193 chip worst | `make accept`, `loops/l2_code_bias_cm_s14` |
+| L2 code bias on CM at zero code Doppler, arms at 0.5 and 1 chip (whole samples), delays 0 and 1/4 sample | 0.002 chip | 0.00193 chip worst | `make accept`, `loops/l2_code_bias_cm_s14` |
 | Same run, L1 minus L2 code-carrier divergence against the injected term | | residual 0.0021 chip rms, 0.0040 worst, for an injected change of 0.0010 chip | `make accept`, `loops/tec_s16` |
 
 Synthesis (`make synth`, ASAP7, slow corner, before placement, ideal clocks)
@@ -121,7 +121,9 @@ yet built.
   residual, so the run does not yet show that the divergence is recovered.
 - No test exists yet for the CL handover (DR6) or for the scintillation and
   CL handover acceptance runs. The L2 code bias on CM was run at two of the
-  four quarter-sample delays and passes with little margin. The CL run
+  four quarter-sample delays and passes with little margin, but with arm
+  spacings of 8 and 16 samples, so it does not yet cover SR1, which needs
+  spacings that are not whole samples. The CL run
   (`loops/l2_code_bias_cl_s15`) is in `make accept` but has not been run. A top-level L2 run takes 20 to 30
   minutes on a loaded machine, so none of them is in CI.
 - Place and route, hold after placement and the gate-level simulation of the
