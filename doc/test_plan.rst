@@ -45,7 +45,8 @@ Benches
        an epoch early in a block with a dump later in the same block (DR3),
        aided CM pull-in and lock with the 60/77 split checked at every epoch,
        aiding turned off and on and the L1 channel reassigned under a
-       running L2 channel (DR7), and the L2 code bias on CM and CL (SR1)
+       running L2 channel (DR7), the L2 code bias on CM and CL, and a
+       noise-free dual-frequency run with an ionospheric term
    * - ``tb_corr``
      - ``hwk_corr_top``
      - Random visits of several channels on both bands against the channel
