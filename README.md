@@ -114,9 +114,12 @@ yet built.
   is not held, and makes aiding writes only into partners that are not held,
   while the specification says hold plays no part in aiding. No test runs a
   held L2 channel with aiding, so this was not run against the RTL.
-- In `loops/tec_s16` the L2 figures miss their targets after 8 dumps of
-  settling, which is shorter than the L2 code loop needs from its 0.05 chip
-  start. A longer settle has not been run. Over the 80 ms window the
+- In `loops/tec_s16` (8 L2 dumps of settling) and `loops/tec_long_s16` (20
+  dumps) the L2 figures miss their targets: 0.0012 cycle rms (0.0018 worst)
+  and 0.0062 chip rms (0.0069 worst) in the longer run, where L1 code also
+  reaches 0.0023 chip worst. The code error does not fall with settling, so
+  the test's code loop gains against the ionospheric divergence are the
+  likely cause. The RTL matches the model bit for bit in both runs. Over the 80 ms window the
   injected divergence changes by 0.0010 chip, less than the 0.0021 chip
   residual, so the run does not yet show that the divergence is recovered.
 - No test exists yet for the CL handover (DR6) or for the scintillation and
