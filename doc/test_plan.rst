@@ -142,9 +142,10 @@ in ``dv/tests/known_issues.list``.
        L2 phase error of 0.1 cycle, which matches the size of the steps, but
        the term itself was not printed. The 60/77 split and the reassignment
        of the L1 channel pass in the same run.
-   * - ``loops/tec_s16``
-     - The aided CM channel misses 0.001 cycle and 0.002 chip (worst
-       0.00197 cycle and 0.0047 chip) in a noise-free run with 8 L2 dumps of
-       settling. The code error is still falling from its 0.05 chip start, so
-       this run alone does not show a design fault. L1 meets both targets in
-       the same run.
+   * - ``loops/tec_s16``, ``loops/tec_long_s16``
+     - The aided CM channel misses 0.001 cycle and 0.002 chip in the
+       noise-free dual-frequency run (worst 0.0018 cycle and 0.0069 chip
+       after 20 L2 dumps of settling). The code error does not fall with a
+       longer settle, and the RTL matches the model bit for bit, so the
+       test's code loop gains against the ionospheric divergence are the
+       likely cause. This has not been shown either way.
