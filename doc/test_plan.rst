@@ -13,6 +13,10 @@ and passes only when it prints ``TEST PASSED`` and exits with zero. The CI
 runs are listed in ``dv/tests/ci/*.list`` and the long runs in
 ``dv/tests/accept/*.list``.
 
+``tb_top`` and ``tb_loops`` share one harness (``dv/top/hwk_top_harness.svh``)
+with the DUT, the AXI memory, the monitors, the model feed and the end of
+run. ``tb_loops`` adds the back-end model behind the channel models.
+
 Benches
 -------
 
@@ -49,7 +53,12 @@ Benches
    * - ``tb_loops``
      - ``hwk_top``
      - Closed-loop C/A tracking against the channel and back-end models,
-       pull-in, lock, bit synchronization and the slip flag on a phase step
+       pull-in, lock, bit synchronization and the slip flag on a phase step,
+       an epoch early in a block with a dump later in the same block (DR3),
+       aided CM pull-in and lock with the 60/77 split checked at every epoch,
+       aiding turned off and on and the L1 channel reassigned under a
+       running L2 channel (DR7), the L2 code bias on CM and CL, and a
+       noise-free dual-frequency run with an ionospheric term
    * - ``tb_corr``
      - ``hwk_corr_top``
      - Random visits of several channels on both bands against the channel
@@ -242,3 +251,34 @@ The following failure is open and listed in ``dv/tests/known_issues.list``.
      - busy with PRN 5 in bits 13:8
      - 0x00000001, busy with PRN 0. The field shows 5 once the search is
        2,000 cycles old.
+
+Open failures
+-------------
+
+Runs that fail against the specification stay in their lists and are named
+in ``dv/tests/known_issues.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Run
+     - Failure
+   * - ``loops/l2_aid_switch_s13``
+     - Turning aiding off and on again through L1 installs steps the L2
+       carrier rate by -2.60 Hz and -1.79 Hz, measured from the carrier phase
+       of the blocks on either side of the effective block, against a limit
+       of 0.01 Hz. The model and the RTL agree bit for bit. Both recompute
+       R2 from W2 alone, as the specification's rule for turning aiding off
+       and on says, which leaves out the proportional term (C1 e_p) of the
+       last L2 update. With the test's gains that term is about 1.6 Hz at an
+       L2 phase error of 0.1 cycle, which matches the size of the steps, but
+       the term itself was not printed. The 60/77 split and the reassignment
+       of the L1 channel pass in the same run.
+   * - ``loops/tec_s16``, ``loops/tec_long_s16``
+     - The aided CM channel misses 0.001 cycle and 0.002 chip in the
+       noise-free dual-frequency run (worst 0.0018 cycle and 0.0069 chip
+       after 20 L2 dumps of settling). The code error does not fall with a
+       longer settle, and the RTL matches the model bit for bit, so the
+       test's code loop gains against the ionospheric divergence are the
+       likely cause. This has not been shown either way.
