@@ -61,7 +61,7 @@ path.
 The code frame goes through a forward frame with schedule S_f. Its output
 X_c[k] and block exponent E_c are kept. The stored spectrum is the conjugate
 
-    C[k] = Re X_c[k] - j·sat16(-Im X_c[k])
+    C[k] = Re X_c[k] + j·sat16(-Im X_c[k])
 
 so that only the value -32768 changes (to 32767) and nothing else is
 rounded.

@@ -229,10 +229,9 @@ samples of the code delay computed from the signal generator.
        (about 7 minutes of CPU)
      - 6,961,214
 
-The stored code spectrum is modelled as Re X_c + j·sat16(-Im X_c), which is
-the conjugate that the section "Code spectrum" of the acquisition document
-names. The formula printed there, Re X_c - j·sat16(-Im X_c), is not a
-conjugate and is read as a sign slip.
+The stored code spectrum is modelled as Re X_c + j·sat16(-Im X_c), the
+conjugate defined in the section "Code spectrum" of the acquisition
+document.
 
 Acquisition failures
 --------------------

@@ -148,8 +148,32 @@ module hwk_acq_ctrl
 
   assign busy_o = (main_q != MainIdle);
   assign done_o = (main_q == MainFinish) && (main_d == MainIdle);
-  assign prn_o = prn_q;
   assign first_rate_o = first_rate_q;
+
+  // prn shown in the status, the first of the mask from the accepted start
+  prn_t first_prn;
+  prn_t status_prn_q;
+
+  always_comb begin
+    first_prn = '0;
+    for (int p = NumPrns - 1; p >= 0; p--) begin
+      if (req_i.prns[p]) begin
+        first_prn = prn_t'(p + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_prn_q <= '0;
+    end else if ((main_q == MainIdle) && start_i) begin
+      status_prn_q <= first_prn;
+    end else if ((main_q == MainNextPrn) && (gen_q == GenReady)) begin
+      status_prn_q <= gen_prn_q;
+    end
+  end
+
+  assign prn_o = status_prn_q;
 
   // prn search and code generation
   always_comb begin
