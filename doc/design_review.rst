@@ -50,8 +50,9 @@ First review
        the back end copies the record fields when it reaches the token.
      - Token ordering in ``tb_corr`` and ``top/events``. Records are
        compared word for word with the model in ``loops/closed_loop_s1`` and
-       ``top/dma_100hz``. A directed record test with a dump after the epoch
-       in the same block is not written yet.
+       ``top/dma_100hz``. The directed case, an epoch at offset 40 and a dump
+       at offset 192 of the same block with every record bit exact, is
+       ``loops/epoch_before_dump_s11``.
    * - DR4
      - Snapshot-start and epoch latches shared one slot per channel and
        overwrote each other.
@@ -60,9 +61,12 @@ First review
        controller, latches tagged with kind, sample index and generation.
      - Latch kinds are checked in ``tb_corr``. The store keeps snapshot
        latches only, ignores epoch and L2 latches and clears on release in
-       ``acq_smoke/latches``. The top-level test with a capture and an epoch
-       on one sample is not written yet, because the scheduler does not yet
-       take the snapshot start.
+       ``acq_smoke/latches``. ``tb_meas`` (``sets_snapshot_s6``) keeps
+       snapshot latches on the epoch sample out of records.
+       ``top/acq_fade_epoch`` puts an epoch on the capture's start sample and
+       checks records and snapshot words bit for bit. The store's contents
+       are not yet compared with the epoch latches at the top level, and the
+       CM window from an L1 latch is not built.
    * - DR5
      - The prefetch read a context before the guards, so with one or two
        channels at a fast sample clock a visit could start from stale state
@@ -85,7 +89,8 @@ First review
      - CL loads are checked in ``tb_corr``. ``tb_handover`` checks the
        sequencer alone against a bench model, with the states computed by the
        bench's own GF(2) products, for planted phases including 0, 54, 55 and
-       74. The top-level test at every phase class is not written yet.
+       74, and the schedule covers every phase class. No test runs a
+       handover through the correlator and the back end yet.
    * - DR7
      - Reassigning an L1 channel left its L2 channel aided by the old rate
        for at least 1 ms.
@@ -93,20 +98,28 @@ First review
      - Aiding on and off is an update with an effective block that folds
        q + r/77 into the L2 integrator. An L1 install waits for its L2
        channel and rewrites its aiding terms in the same step.
-     - Not written yet; it needs the loop filters at the top level.
+     - ``loops/l2_aid_switch_s13`` in ``make accept`` switches aiding off
+       and on through L1 installs and reassigns the L1 channel. The 60/77
+       split holds, but the L2 rate steps by about 2 Hz at each switch,
+       because the absorbing rule leaves out the last proportional term. The
+       run is a known issue.
    * - DR8
      - One fixed shift schedule per direction with 16-bit data gave -52 dB
        error vector magnitude at the lowest of three input levels.
      - missed target
      - Every frame is normalized on entry and the shift enters the block
        exponent. Accumulation aligns by exponent.
-     - Not written yet; the FFT engine is not built.
+     - ``fft/evm_noise``, ``fft/evm_snap`` and ``fft/evm_product`` against
+       NumPy at 0, -12 and -24 dB, with the schedules chosen by
+       ``fft/schedules``, and ``top/acq_full`` for the search's cycle count.
    * - DR9
      - The twiddle tables needed 10 to 15 reads per clock from single-port
        RAM and nothing loaded them after reset.
      - impossible throughput
      - Constant, octant-folded, generated twiddle tables in logic.
-     - Not written yet; the FFT engine is not built.
+     - ``fft/throughput_s11`` (3000 frames back to back, every output
+       checked) and the engine's synthesis alone, whose only macros are the
+       input, delay and reorder buffers.
 
 Second review
 -------------
@@ -151,8 +164,11 @@ Second review
        before alignment. The rule is in the acquisition specification.
      - The rule is modelled bit for bit in the acquisition smoke bench and
        its records match on every field (``acq_smoke/search``, and
-       ``acq_engine/search`` with the FFT engine). A directed case with frame
-       peaks on both sides of a power of two is not written yet.
+       ``acq_engine/search`` with the FFT engine). ``top/acq_fade_epoch``
+       fades a satellite by 40 dB in one millisecond, so the frames'
+       exponents differ, and checks the sums bit for bit against the model.
+       ``fft/pow2_s5`` checks the engine's exponent for peaks either side of
+       a power of two.
    * - SR4
      - Nothing released a snapshot, so a capture repeated without a search
        was refused forever, and a CM search after an L1 search could lose
@@ -162,8 +178,10 @@ Second review
        accepted only when no search is running or queued. The rule is in
        the acquisition specification.
      - The controller reports a search as running on its band to the
-       decimator, which refuses the release. No test drives a release
-       during a search yet.
+       decimator, which refuses the release. ``top/acq_rules`` drives a
+       capture while a snapshot is held, a release during a search and a
+       release with nothing held, and ``tb_snap`` covers the same rules at
+       unit level. The CM search after an L1 search is not built.
    * - SR5
      - With the IF at exactly fs/4 and zero Doppler, the noise-free input
        quantizes to the same few phases on every sample, which biases the
