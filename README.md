@@ -193,6 +193,13 @@ yet built.
   `fft/evm_tone_off` fails and is listed in `dv/tests/known_issues.list`.
   The inverse reset schedule clips full-crest noise frames, so noise frames
   are tested with the forward schedule in both directions.
+- FFT probes outside the mutation table: 24 random one-line faults of the
+  engine were run against seven bench runs and 9 survived, six of them
+  changes of `<` to `<=` that may sit on loop bounds. They were not analysed
+  further. The bench's `saturation` test expects no clipping on seed 4
+  where both the model and the engine clip (the listed seed 6 passes).
+  Before clock-tree synthesis the fast corner shows -2 ps of hold slack into
+  the engine's RAM macro pins with ideal clocks.
 - FFT area: 190,231 cells, mostly pipeline registers, the flop delay lines
   and 16 twiddle tables. This is more than a layout of one unit on these
   machines can route (about 60,000 cells in 18 GB), and the back end at
