@@ -391,7 +391,9 @@ sample equals the band's start.
 
 A sample loss (``sample_loss_i`` asserted in any cycle while the band is
 capturing, which is how a sample-domain reset or a FIFO overflow shows in the
-core domain) sets the band's ``invalid`` bit. The capture still runs to its end and the band
+core domain) sets the band's ``invalid`` bit. The input is the sticky
+sample-loss flag, so the host clears ``SP_STATUS`` bit 1 before a capture,
+or the capture is marked invalid. The capture still runs to its end and the band
 becomes valid, but its data must not be searched. The bit clears at the
 release. A core reset returns both bands to idle, clears the start offered to
 the scheduler and clears every status bit, and the RAM contents are then
@@ -424,7 +426,7 @@ index 1 is L2.
    * - ``sample_loss_i``
      - in
      - logic
-     - sample loss, asserted with the first pair after a gap
+     - the sample port's sticky sample-loss flag (``SP_STATUS`` bit 1)
    * - ``snap_next_valid_o``, ``snap_next_o``
      - out
      - logic, ``sample_index_t``

@@ -92,9 +92,10 @@ The sample port presents each pair on ``stream_valid_o`` and ``stream_o``
 (``band_pair_t``) one cycle after it writes the pair into the rings. In that
 cycle ``sample_index_o`` is exactly the index of the presented pair, and in
 other cycles it is the number of samples written, as above. The snapshot
-decimator's ``sample_loss_i`` is driven by the OR of ``irq_sample_loss_o``
-and ``irq_fifo_overflow_o``, which pulse in the same cycle as the first pair
-after the loss.
+decimator's ``sample_loss_i`` is driven by the sticky sample-loss flag
+(``SP_STATUS`` bit 1, which a FIFO overflow also sets), so the flag is seen
+as soon as a sample reset asserts, and a capture made while it is set is
+marked invalid.
 
 A sample reset reaches the FIFO write pointers only through synchronizers,
 so the capture keeps writing for two sample clocks after the reset asserts.

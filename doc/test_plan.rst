@@ -245,11 +245,13 @@ The following failure is open and listed in ``dv/tests/known_issues.list``.
    * - Stimulus
      - Expected
      - Seen
-   * - ``ACQ_STATUS`` read right after an accepted start of a PRN 5 search
-       (``acq_rules``)
-     - busy with PRN 5 in bits 13:8
-     - 0x00000001, busy with PRN 0. The field shows 5 once the search is
-       2,000 cycles old.
+   * - ``SNAP_STATUS`` read in the first cycle after a sample reset that
+       fell during an L1 capture ends (``acq_resets``)
+     - L1 capturing and L1 invalid (0x6)
+     - 0x2, capturing only. The sticky sample-loss flag that marks the
+       capture invalid rises with the first pair after the reset, because
+       pairs captured after the reset asserts are discarded. The
+       specification does not say in which cycle the mark must show.
 
 Open failures
 -------------

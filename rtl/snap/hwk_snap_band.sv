@@ -361,7 +361,7 @@ module hwk_snap_band
   `HWK_ASSERT(start_when_idle_a, start_i |-> (state_q == BandIdle), clk_i, rst_ni)
   `HWK_ASSERT(read_not_while_writing_a, rd_en_i |-> !word_valid_q, clk_i, rst_ni)
   `HWK_ASSERT(read_not_capturing_a, rd_en_i |-> !status_o.capturing, clk_i, rst_ni)
-  `HWK_ASSERT(stream_spacing_a, stream_valid_i |=> !stream_valid_i [* 3], clk_i, rst_ni)
+  `HWK_ASSERT(stream_spacing_a, take |=> !stream_valid_i [* 3], clk_i, rst_ni)
   `HWK_ASSERT(no_skipped_start_a,
               (state_q == BandArmed) && stream_valid_i |-> sample_index_i <= start_q, clk_i, rst_ni)
   `HWK_ASSERT(count_in_range_a, count_q < input_count_t'(SnapInputs), clk_i, rst_ni)

@@ -339,7 +339,7 @@ module hwk_top
       .stream_valid_i   (stream_valid),
       .stream_i         (stream),
       .sample_index_i   (sample_index),
-      .sample_loss_i    (irq_sample_loss || irq_fifo_overflow),
+      .sample_loss_i    (sample_loss),
       .snap_next_valid_o(snap_next_valid),
       .snap_next_o      (snap_next),
       .snap_take_i      (snap_take),

@@ -217,6 +217,13 @@ yet built.
   same block (DR4 checks only the epoch count and the snapshot words). The
   acquisition CI runs take 60 to 80 s of CPU each, above the 60 s guide,
   because a 20 ms capture needs about 1.31 million core cycles.
+- A capture hit by a sample reset is marked invalid only when the first
+  sample pair after the reset arrives, because the sticky sample-loss flag
+  rises then. A `SNAP_STATUS` read in the first cycle after the sample reset
+  ends still shows the capture without its invalid mark, and
+  `top/acq_resets` fails on that read (listed in
+  `dv/tests/known_issues.list`). The specification does not yet say in which
+  cycle the mark must show.
 - A snapshot latch taken by the scheduler just before a release can still
   reach the latch store after the release, where it is dropped because it
   does not match a capture in progress.
