@@ -251,9 +251,10 @@ yet built.
 - Place and route, hold after placement and the gate-level simulation of the
   netlist have not been run. Coverage and formal targets are not in CI until
   the block is feature complete.
-- CI time is above its aim. `.ci/run` in a fresh clone on 8 cores took about
-  52 minutes: lint, elab and tests 31 minutes (108 CPU-minutes), mutants
-  21 minutes (114 CPU-minutes), so about 225 CPU-minutes against the guide of
+- CI time is above its aim. In a fresh clone on 8 cores, `.ci/run` took
+  31 minutes through lint, elab and tests (108 CPU-minutes; that run found
+  the two failures fixed or listed since), and `make mutants` on the same
+  tree took 21 minutes (114 CPU-minutes), so about 225 CPU-minutes against the guide of
   200 and the aim of 25 minutes on 8 cores. The closed-loop bench alone
   takes about 22 minutes to compile, because its tests are inlined into one
   coroutine of about 120,000 lines of C++, and each mutant rebuilds its
