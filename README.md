@@ -44,8 +44,8 @@ What is built and tested:
   32-bit cycle count, 256-entry carrier table with sample-index dither, code
   NCO with per-arm chip-count dither, five complex arms with CM and CL slot
   sums, dumps and latches at any sample, the mod-77 aiding remainder,
-  pending rate updates by effective block, one-time steps, CL search loads
-  at CM epochs and the CL takeover load.
+  pending rate updates by effective block, one-time steps, and CL search
+  loads at CM epochs.
 - C/A Gold codes for PRN 1 to 37, the loadable 27-stage CM/CL LFSR with
   polynomial and reset states from registers, and the GF(2) jump unit.
 - Tracking back end at one queue entry every 16 cycles: pipelined CORDIC for
@@ -58,7 +58,8 @@ What is built and tested:
   CL handover sequencer (75 hypotheses over 19 CM periods on the four
   non-prompt arms, verification against the CM prompt power and the
   runner-up, takeover, the half-cycle step, a second pass and the
-  handover-failed state). The sequencer is tested on its own bench only.
+  handover-failed state). The sequencer is tested on its own bench only,
+  and the correlator's CL takeover load that it drives has no test yet.
 - Measurement epochs from 1 to 100 Hz latched on one sample index for every
   channel, per-channel epoch tokens through the back end, 64-byte records in
   a double-buffered register view and through the DMA writer.
