@@ -850,7 +850,11 @@ A sample reset alone stops the sample stream. The core keeps its state, and
 when samples resume the sample index continues from where it stopped. The
 sticky sample-loss flag is set in ``SP_STATUS``, the ``SAMPLE_LOSS`` cause is
 raised, and every later measurement record carries the sample-loss flag until
-the host clears ``SP_STATUS`` bit 1.
+the host clears ``SP_STATUS`` bit 1. The flag is set from the sample reset
+itself, seen through a synchronizer in the core domain, at most four core
+cycles after the reset asserts. A sample reset lasts at least two sample
+clocks, so the flag, and the invalid mark of a capture that the reset hits,
+can be read in the first core cycle after the reset ends.
 
 A FIFO overflow, which can only happen if the core clock is too slow for the
 sample clock, drops the sample pair, sets ``SP_STATUS`` bit 0 and raises

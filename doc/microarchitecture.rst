@@ -93,9 +93,10 @@ The sample port presents each pair on ``stream_valid_o`` and ``stream_o``
 cycle ``sample_index_o`` is exactly the index of the presented pair, and in
 other cycles it is the number of samples written, as above. The snapshot
 decimator's ``sample_loss_i`` is driven by the sticky sample-loss flag
-(``SP_STATUS`` bit 1, which a FIFO overflow also sets), so the flag is seen
-as soon as a sample reset asserts, and a capture made while it is set is
-marked invalid.
+(``SP_STATUS`` bit 1, which a FIFO overflow also sets). The sample port sets
+the flag from its core-domain synchronizer of the sample reset, not from the
+first pair after it, so a capture hit by the reset is marked invalid while
+the reset is still asserted.
 
 A sample reset reaches the FIFO write pointers only through synchronizers,
 so the capture keeps writing for two sample clocks after the reset asserts.

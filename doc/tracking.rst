@@ -339,12 +339,19 @@ and turning it on subtracts them, so that the L2 rate does not step::
     off:  W2 = wrap_48(W2 + (q << 16) + floor(65536 r / 77))
     on:   W2 = wrap_48(W2 - (q << 16) - floor(65536 r / 77))
 
-after which the L2 rate R2 is recomputed from W2 alone,
-R2 = wrap_32(W2 >> 16) + L2_IF_RATE. Turning aiding off uses the newest q and
-r of channel 20+i and writes ``carr_rate`` = R2 and ``aid_en`` = 0, and it
-leaves ``aid_q``, ``aid_r`` and ``code_rate`` at their newest values. Turning
-it on writes ``carr_rate`` = R2, ``aid_en`` = 1 and the new q and r, and leaves
-``code_rate`` alone.
+The L2 rate written with the change moves the same aiding term between
+``carr_rate`` and ``aid_q``, starting from the newest ``carr_rate`` R of
+channel 20+i, which still holds the last proportional correction::
+
+    off:  R2 = wrap_32(R + q)
+    on:   R2 = wrap_32(R - q)
+
+The NCO rate therefore changes by less than one unit (the r/77 part) at the
+switch. Turning aiding off uses the newest q and r of channel 20+i and writes
+``carr_rate`` = R2 and ``aid_en`` = 0, and it leaves ``aid_q``, ``aid_r`` and
+``code_rate`` at their newest values. Turning it on uses the new q and r,
+writes ``carr_rate`` = R2, ``aid_en`` = 1 and the new q and r, and leaves
+``code_rate`` alone. The next L2 dump recomputes the rate from W2 as usual.
 
 Install
 -------
