@@ -14,7 +14,7 @@ module hwk_sp_capture
     input  logic             rst_core_ni,
     output logic             pair_valid_o,
     output band_pair_t       pair_o,
-    output logic             pair_after_loss_o,
+    output logic             loss_o,
     output logic             pair_after_overflow_o
 );
 
@@ -146,7 +146,6 @@ module hwk_sp_capture
   logic sample_up_core;
   logic sample_up_core_q;
   logic started_q;
-  logic loss_pending_q;
 
   hwk_sync2 u_sample_up_sync (
       .clk_i (clk_core_i),
@@ -156,32 +155,27 @@ module hwk_sp_capture
   );
 
   assign read_ready = 1'b1;
-  assign read_keep  = l1_read_valid && !l1_read.discard;
+  assign read_keep = l1_read_valid && !l1_read.discard;
+
+  // the loss is taken from the falling edge of the synchronized reset, not from the next pair,
+  // so the flag is up while the sample reset is still asserted
+  assign loss_o = sample_up_core_q && !sample_up_core && started_q;
 
   always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
     if (!rst_core_ni) begin
       sample_up_core_q <= 1'b0;
       started_q <= 1'b0;
-      loss_pending_q <= 1'b0;
       pair_valid_o <= 1'b0;
       pair_o <= '0;
-      pair_after_loss_o <= 1'b0;
       pair_after_overflow_o <= 1'b0;
     end else begin
       sample_up_core_q <= sample_up_core;
       pair_valid_o <= read_keep;
-      pair_after_loss_o <= 1'b0;
       pair_after_overflow_o <= 1'b0;
       if (read_keep) begin
         started_q <= 1'b1;
         pair_o <= '{l1: l1_read.entry.sample, l2: l2_read.sample};
-        pair_after_loss_o <= loss_pending_q;
         pair_after_overflow_o <= l1_read.entry.lost;
-      end
-      if (sample_up_core_q && !sample_up_core && started_q) begin
-        loss_pending_q <= 1'b1;
-      end else if (read_keep) begin
-        loss_pending_q <= 1'b0;
       end
     end
   end
@@ -192,5 +186,6 @@ module hwk_sp_capture
       (l1_read_valid == l2_read_valid) && (!l1_read_valid || l1_read.entry.lost == l2_read.lost),
       clk_core_i, rst_core_ni)
   `HWK_ASSERT_KNOWN(pair_valid_known_a, pair_valid_o, clk_core_i, rst_core_ni)
+  `HWK_ASSERT(loss_pulse_a, loss_o |=> !loss_o, clk_core_i, rst_core_ni)
 
 endmodule

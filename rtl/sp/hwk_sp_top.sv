@@ -29,7 +29,7 @@ module hwk_sp_top
 
   logic       pair_valid;
   band_pair_t pair;
-  logic       pair_after_loss;
+  logic       reset_loss;
   logic       pair_after_overflow;
 
   hwk_sp_capture u_capture (
@@ -43,7 +43,7 @@ module hwk_sp_top
       .rst_core_ni          (rst_core_ni),
       .pair_valid_o         (pair_valid),
       .pair_o               (pair),
-      .pair_after_loss_o    (pair_after_loss),
+      .loss_o               (reset_loss),
       .pair_after_overflow_o(pair_after_overflow)
   );
 
@@ -100,7 +100,7 @@ module hwk_sp_top
       .seq_o       (hist_seq)
   );
 
-  assign loss_event = pair_valid && pair_after_loss;
+  assign loss_event = reset_loss;
   assign overflow_event = pair_valid && pair_after_overflow;
 
   hwk_sp_regs u_regs (

@@ -503,10 +503,25 @@ module tb_sp;
     #(delay);
     reset_from   = model.driven.size() - (clk_sample ? 0 : 1);
     rst_sample_n = 1'b0;
-    repeat ($urandom_range(1, 40)) @(posedge clk_sample);
+
+    // flag within four core cycles, while the reset is still asserted
+    fork
+      begin
+        repeat (4) @(posedge clk_core);
+        #1;
+        if (!sample_loss) fail("sample loss not set four core cycles after the sample reset");
+        if (rst_sample_n) fail("sample reset shorter than the bench intends");
+      end
+    join_none
+
+    // the specification's shortest sample reset is two sample clocks
+    repeat ($urandom_range(3, 40)) @(posedge clk_sample);
     #($urandom_range(1, sample_half));
     rst_sample_n = 1'b1;
     reset_to = model.driven.size();
+
+    // access in the first core cycle after the reset ends
+    reg_expect(1'b0, 16'h0400, 0, 2, 1'b0);
     wait_blocks(3);
     foreach (model.written_k[n]) begin
       if (model.written_k[n] >= reset_from && model.written_k[n] < reset_to) begin
