@@ -35,7 +35,8 @@ Visit flow
 ----------
 
 A visit is accepted when the setup stage is free, which is from the first
-beat of the previous visit on. Setup takes six cycles. The ring request for
+beat of the previous visit on. Setup takes six cycles, and 10 or 88 cycles
+for the fresh L2 contexts described under "Arm start". The ring request for
 the channel's band and block modulo 128 is then made, but only when the output
 queues have room for everything the visit can produce (two entries, one dump
 sum and one write-back, reserved at the request). The sample port holds at
@@ -145,6 +146,32 @@ three chips behind the prompt chip, along a chain of eight positions that
 applies the period restarts of every code. The base is kept in the context
 and advanced with the prompt chip during the visit.
 
+A fresh context carries the state of chip K, and setup steps it back three
+chips with the inverse step functions. This is exact inside a code period,
+and on C/A also across the period start, because the Gold registers repeat
+every 1023 chips. On L2 with K below 3 the base lies in the previous period,
+where the CM generator restarts, and at period 0 the CL generator restarts
+as well. For these contexts setup replaces the stepped-back states with the
+states of the last chips of the previous period, which it forms with its own
+instance of the code generator's jump unit and the ``JUMP_ROW`` matrix J:
+
+.. list-table:: End states of a fresh L2 base
+   :header-rows: 1
+
+   * - State
+     - Formed as
+     - Extra setup cycles
+   * - CM, CM chip 10229
+     - J cm_reset, stepped back once
+     - 4
+   * - CL at period 0, CL chip 767,249
+     - J^75 cl_reset, stepped back once
+     - 78 more
+
+With K = 0 the base is one CM and CL chip earlier, and the state is stepped
+back once more. The CL state at other periods is exact by stepping back,
+because the CL code does not restart there.
+
 Dynamic context
 ---------------
 
@@ -166,9 +193,7 @@ has the layout below, and its unused bits are zero.
      - code epoch at the first sample of the next block
 
 The base is the generator position of chip K - 3, where K is the prompt chip.
-A fresh context carries the state of chip K, and setup steps it back three
-chips with the inverse step functions. Outside CL search and CL verify the
-search slots are written with the prompt's CL state, so a later switch to CL
+Outside CL search and CL verify the search slots are written with the prompt's CL state, so a later switch to CL
 search starts from a defined value.
 
 Dumps, entries and latches
@@ -272,8 +297,5 @@ Limits
 ------
 
 The code rate must lie between 2^27 and 2^29, and ``period_adj`` must be
-below M. A fresh L2 context whose prompt chip lies within three composite
-chips of the start of a code period gives the arms behind the prompt states
-stepped back across the period restart. These are not the CM and CL chips of
-the previous period, and they are used for at most three chips of the first
-visit.
+below M. A fresh L2 context whose prompt chip is 0, 1 or 2 needs ``JUMP_ROW``
+to hold the matrix of one CM period for ``LFSR_POLY`` at its first visit.

@@ -410,6 +410,12 @@ position floor(P) at sample 256B:
   ``STG_CODE_B`` the CL state for CL chip 10230 code_period +
   floor(code_chip/2).
 
+The arms behind the prompt of an L2 channel staged with code_chip 0, 1 or 2
+start on the last chips of the previous period, whose states the correlator
+forms with the jump matrix J. ``JUMP_ROW`` must therefore hold the matrix of
+one CM period for ``LFSR_POLY`` from the commit of such a channel until its
+first visit.
+
 Aiding
 ~~~~~~
 

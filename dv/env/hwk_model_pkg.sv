@@ -263,6 +263,14 @@ package hwk_model_pkg;
     int unsigned            old_index     [NumSearchArms];
     bit                     old_clean     [NumSearchArms];
 
+    // takeover load: a CL generator that enters cl_load.period while cl_take is set starts that
+    // period from cl_load.state[0], and keeps that sequence until the CL code restarts
+    bit                     take_on;
+    int unsigned            take_period;
+    hwk_lfsr_table          take_table;
+    bit                     arm_taken     [NumArms];
+    int                     arm_period    [NumArms];
+
     bit                     ca_code       [           ];
     hwk_lfsr_table          cm_table;
     hwk_lfsr_table          cl_table;
@@ -304,6 +312,14 @@ package hwk_model_pkg;
       end
 
       epoch_pending = 0;
+
+      // generators enter periods from the stored position three chips behind the prompt
+      take_on = 0;
+      foreach (arm_taken[k]) begin
+        arm_taken[k]  = 0;
+        arm_period[k] = (code_chip < 3) ? (code_period + period_modulus(mode) - 1) %
+            period_modulus(mode) : code_period;
+      end
 
       if (mode == ModeCa) begin
         ca_tap_pair(cfg.prn, t1, t2);
@@ -350,6 +366,10 @@ package hwk_model_pkg;
 
     function void set_cl_load(cl_load_t load);
       cl_load = load;
+    endfunction
+
+    function void set_cl_take(bit take);
+      take_on = take;
     endfunction
 
     function nco_rates_t rates_for(longint unsigned block);
@@ -564,12 +584,25 @@ package hwk_model_pkg;
             slot = SlotCm;
             chip_bit = ca_code[chip_index];
           end else begin
+            if (chip_period != arm_period[arm]) begin
+              if (take_on && chip_period == int'(cl_load.period)) begin
+                arm_taken[arm] = 1;
+                take_period = chip_period;
+                take_table = hwk_lfsr_table::get(cl_load.state[0], cfg.poly, ClLength);
+              end else if (chip_period == 0) begin
+                arm_taken[arm] = 0;
+              end
+              arm_period[arm] = chip_period;
+            end
             slot = chip_index & 1;
             if (slot == SlotCm) begin
               chip_bit = cm_table.states[chip_index>>1][0];
             end else if ((mode == ModeClSearch || mode == ModeClVerify) && arm != ArmPrompt) begin
               arm_slot = (arm < ArmPrompt) ? arm : arm - 1;
               chip_bit = search_chip(arm_slot, chip_index >> 1);
+            end else if (arm_taken[arm]) begin
+              chip_bit = take_table.states[CmLength*((chip_period+modulus-take_period)%modulus)+
+                                           (chip_index>>1)][0];
             end else begin
               chip_bit = cl_table.states[CmLength*chip_period+(chip_index>>1)][0];
             end

@@ -5,20 +5,22 @@ module hwk_corr_setup
   import hwk_code_pkg::*;
   import hwk_corr_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  lfsr_state_t  lfsr_poly_i,
-    input  logic         start_i,
-    input  visit_t       visit_i,
-    input  logic         consume_i,
-    output logic         done_o,
-    output visit_param_t param_o,
-    output run_state_t   state_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  lfsr_state_t              lfsr_poly_i,
+    input  lfsr_state_t  [LfsrW-1:0] jump_row_i,
+    input  logic                     start_i,
+    input  visit_t                   visit_i,
+    input  logic                     consume_i,
+    output logic                     done_o,
+    output visit_param_t             param_o,
+    output run_state_t               state_o
 );
 
   localparam int unsigned PhaseW = 3;
   localparam logic [PhaseW-1:0] PhaseIdle = 3'd0;
   localparam logic [PhaseW-1:0] PhaseDone = 3'd6;
+  localparam logic [PhaseW-1:0] PhaseJump = 3'd7;
 
   typedef gen_pos_t [ChainLen-1:0] chain_t;
   typedef arm_offset_t [NumArms-1:0] arm_phase_t;
@@ -43,12 +45,26 @@ module hwk_corr_setup
   logic          [        AidRemW:0] rem_first;
   logic          [        AidRemW:0] rem_second;
   arm_phase_t                        arm_phase;
+  logic                              restart;
 
   logic                              frac_carry_q;
   logic                              step_neg_q;
   run_state_t                        state_q;
   arm_phase_t                        arm_phase_q;
   lfsr_state_t   [NumSearchArms-1:0] search_state_q;
+
+  // end states of the previous period
+  logic                              restart_first_q;
+  logic                              restart_cl_q;
+  logic                              jump_req_q;
+  logic                              jump_cl_q;
+  logic                              jump_ready;
+  logic                              jump_done;
+  lfsr_state_t                       jump_result;
+  logic                              jump_finish;
+  lfsr_state_t                       cm_end_q;
+  lfsr_state_t                       cm_end;
+  lfsr_state_t                       cl_end;
 
   // second stage
   chain_t                            chain;
@@ -58,10 +74,10 @@ module hwk_corr_setup
   dist_t         [      NumArms-1:0] dither_hi_q;
 
   // third stage
-  logic signed   [              1:0] whole          [NumArms];
-  logic signed   [              2:0] shift          [NumArms];
+  logic signed   [              1:0] whole           [NumArms];
+  logic signed   [              2:0] shift           [NumArms];
   dist_t         [      NumArms-1:0] dither_sel;
-  logic signed   [              1:0] whole_q        [NumArms];
+  logic signed   [              1:0] whole_q         [NumArms];
   dist_t         [      NumArms-1:0] dither_sel_q;
 
   // position t of a chain, written as a mux so that no index falls outside it
@@ -127,6 +143,11 @@ module hwk_corr_setup
     base_pos.state_b = visit_q.dyn.fresh ? pos.state_b : prompt_pos.state_b;
   end
 
+  // A fresh L2 base that falls in the previous period cannot be stepped back across the
+  // restart, so the CM state of its last chips, and the CL state too when the CL code restarts,
+  // are jumped forward from the reset states by whole CM periods and stepped back once.
+  assign restart = visit_q.dyn.fresh && l2 && (prompt_pos.idx < chip_count_t'(BackSteps));
+
   // arm phase within the prompt chip
   always_comb begin
     for (int unsigned a = 0; a < NumArms; a++) begin
@@ -169,10 +190,48 @@ module hwk_corr_setup
       phase_q <= 3'd1;
     end else if (consume_i) begin
       phase_q <= PhaseIdle;
+    end else if (phase_q == 3'd1 && restart) begin
+      phase_q <= PhaseJump;
+    end else if (phase_q == PhaseJump) begin
+      if (jump_finish) begin
+        phase_q <= 3'd2;
+      end
     end else if (phase_q != PhaseIdle && phase_q != PhaseDone) begin
       phase_q <= phase_q + 1'b1;
     end
   end
+
+  // cm end state first, then the cl end state when the cl code restarts as well
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jump_req_q <= 1'b0;
+      jump_cl_q  <= 1'b0;
+    end else if (phase_q == 3'd1 && restart) begin
+      jump_req_q <= 1'b1;
+      jump_cl_q  <= 1'b0;
+    end else if (jump_req_q && jump_ready) begin
+      jump_req_q <= 1'b0;
+    end else if (phase_q == PhaseJump && jump_done && !jump_cl_q && restart_cl_q) begin
+      jump_req_q <= 1'b1;
+      jump_cl_q  <= 1'b1;
+    end
+  end
+
+  hwk_code_jump u_jump (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .jump_row_i    (jump_row_i),
+      .req_valid_i   (jump_req_q),
+      .req_ready_o   (jump_ready),
+      .req_state_i   (jump_cl_q ? param_q.cl_reset : param_q.cm_reset),
+      .req_count_i   (jump_cl_q ? period_count_t'(CmPeriodsPerCl) : period_count_t'(1)),
+      .result_valid_o(jump_done),
+      .result_state_o(jump_result)
+  );
+
+  assign jump_finish = (phase_q == PhaseJump) && jump_done && (jump_cl_q || !restart_cl_q);
+  assign cm_end = jump_cl_q ? cm_end_q : lfsr_step_back(jump_result, lfsr_poly_i);
+  assign cl_end = lfsr_step_back(jump_result, lfsr_poly_i);
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -220,10 +279,23 @@ module hwk_corr_setup
       state_q.code_period <= period_start;
       state_q.epoch_pend <= !visit_q.dyn.fresh && visit_q.dyn.code_gen[GenEpochFlag];
       state_q.base <= base_pos;
+      restart_first_q <= (prompt_pos.idx == '0);
+      restart_cl_q <= (period_start == '0);
       arm_phase_q <= arm_phase;
       for (int unsigned k = 0; k < NumSearchArms; k++) begin
         search_state_q[k] <= visit_q.dyn.fresh ? prompt_pos.state_b :
             visit_q.dyn.code_gen[GenSearch+k*LfsrW+:LfsrW];
+      end
+    end
+
+    // end states in place of the stepped-back base
+    if (phase_q == PhaseJump && jump_done && !jump_cl_q) begin
+      cm_end_q <= cm_end;
+    end
+    if (jump_finish) begin
+      state_q.base.state_a <= restart_first_q ? lfsr_step_back(cm_end, lfsr_poly_i) : cm_end;
+      if (restart_cl_q) begin
+        state_q.base.state_b <= restart_first_q ? lfsr_step_back(cl_end, lfsr_poly_i) : cl_end;
       end
     end
 
@@ -300,6 +372,7 @@ module hwk_corr_setup
 
   `HWK_ASSERT(start_when_idle_a, start_i |-> phase_q == PhaseIdle, clk_i, rst_ni)
   `HWK_ASSERT(consume_when_done_a, consume_i |-> done_o, clk_i, rst_ni)
+  `HWK_ASSERT(jump_only_l2_a, phase_q == PhaseJump |-> param_q.l2, clk_i, rst_ni)
   `HWK_ASSERT(code_rate_bound_a, phase_q == 3'd2 |-> param_q.code_rate <= MaxCodeRate, clk_i,
               rst_ni)
 

@@ -194,6 +194,7 @@ module hwk_top
       .clk_i           (clk_core_i),
       .rst_ni          (rst_n),
       .lfsr_poly_i     (lfsr_poly),
+      .jump_row_i      (jump_rows),
       .visit_valid_i   (visit_valid),
       .visit_ready_o   (visit_ready),
       .visit_i         (visit),

@@ -51,6 +51,8 @@ module tb_corr;
     longint unsigned block;
     bit              dumped;
     nco_state_t      nco;
+    acc_t            acc;
+    bit              search;
   } exp_wb_t;
 
   typedef struct {
@@ -73,6 +75,8 @@ module tb_corr;
     longint unsigned        hold_until;
     longint unsigned        step_block;
     bit                     step_open;
+    longint unsigned        take_clear;
+    bit                     take_rollover;
 
     // independent phase accounting
     bit              [63:0] sum_phase;
@@ -97,7 +101,8 @@ module tb_corr;
   always #1 clk = ~clk;
 
   // dut ports
-  lfsr_state_t lfsr_poly;
+  lfsr_state_t              lfsr_poly;
+  lfsr_state_t [LfsrW-1:0] jump_rows;
   logic        visit_valid;
   logic        visit_ready;
   visit_t      visit;
@@ -120,6 +125,7 @@ module tb_corr;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .lfsr_poly_i     (lfsr_poly),
+      .jump_row_i      (jump_rows),
       .visit_valid_i   (visit_valid),
       .visit_ready_o   (visit_ready),
       .visit_i         (visit),
@@ -138,6 +144,52 @@ module tb_corr;
       .latch_valid_o   (latch_valid),
       .latch_o         (latch)
   );
+
+  // the code generator's jump unit, driven as the host would use it to reach a CL period
+  logic          jump_req_valid;
+  logic          jump_req_ready;
+  lfsr_state_t   jump_req_state;
+  logic          jump_result_valid;
+  lfsr_state_t   jump_result;
+
+  hwk_code_jump u_host_jump (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .jump_row_i    (jump_rows),
+      .req_valid_i   (jump_req_valid),
+      .req_ready_o   (jump_req_ready),
+      .req_state_i   (jump_req_state),
+      .req_count_i   (period_count_t'(1)),
+      .result_valid_o(jump_result_valid),
+      .result_state_o(jump_result)
+  );
+
+  // S_p for every CL period p and every CL reset state the bench stages, checked against the
+  // model's own generator
+  task automatic jump_cl_periods();
+    bit [26:0] reset_state;
+    bit [26:0] state;
+    hwk_lfsr_table table_entry;
+    for (int k = 0; k < 3; k++) begin
+      reset_state = 27'(5 + k * 27'o7654321);
+      table_entry = hwk_lfsr_table::get(reset_state, lfsr_poly, ClLength);
+      state = reset_state;
+      jumped[{7'd0, reset_state}] = state;
+      for (int p = 1; p < CmPeriodsPerCl; p++) begin
+        @(negedge clk);
+        jump_req_valid = 1'b1;
+        jump_req_state = state;
+        @(negedge clk);
+        jump_req_valid = 1'b0;
+        while (!jump_result_valid) @(negedge clk);
+        state = jump_result;
+        jumped[{7'(p), reset_state}] = state;
+        if (state != table_entry.states[CmLength*p])
+          fail($sformatf("jump unit gives %h for CL period %0d, the model %h", state, p,
+                         table_entry.states[CmLength*p]));
+      end
+    end
+  endtask
 
   // run settings
   tb_rng                  rng;
@@ -198,6 +250,19 @@ module tb_corr;
   int unsigned            cover_start_on_wrap;
   int unsigned            cover_cl_rollover;
 
+  // directed L2 starts: prompt on composite chips 0 to 2, takeover loads, CL rollover
+  int unsigned            near_wrap;
+  int unsigned            take;
+  int unsigned            rollover;
+  int unsigned            directed_starts;
+  int unsigned            cover_restart                    [          3]      [2];
+  int unsigned            cover_takes;
+  int unsigned            cover_take_into_zero;
+  int unsigned            cover_rollover_fresh;
+  int unsigned            cover_rollover_take;
+  int unsigned            cover_rollover_after_take;
+  bit              [26:0] jumped                           [bit [33:0]];
+
   function automatic void fail(string reason);
     errors++;
     $display("[%0d] ERROR %s", cycle, reason);
@@ -237,6 +302,16 @@ module tb_corr;
     z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
     z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
     return z ^ (z >> 31);
+  endfunction
+
+  // jump matrix for one CM period as the host loads it, row r gives bit r of the jumped state
+  function automatic void build_jump_rows(bit [26:0] poly);
+    bit [26:0] column;
+    for (int j = 0; j < LfsrW; j++) begin
+      column = 27'(1) << j;
+      repeat (CmLength) column = lfsr_next(column, poly);
+      for (int r = 0; r < LfsrW; r++) jump_rows[r][j] = column[r];
+    end
   endfunction
 
   function automatic carr_rate_t random_doppler();
@@ -333,6 +408,10 @@ module tb_corr;
     int unsigned ahead;
     int unsigned period;
     bit [31:0] rate;
+    bit staged_jump;
+    bit take_now;
+    cl_load_t take_load;
+    bit [26:0] state;
 
     cfg = new;
     cfg.mode = (ch.band == BandL1) ? ModeCa : modes[rng.below(4)];
@@ -374,6 +453,66 @@ module tb_corr;
       cfg.code_frac = rng.below(rate);
       cover_start_on_wrap++;
     end
+    // directed L2 starts
+    staged_jump = 0;
+    take_load = '0;
+    take_now = 0;
+    ch.take_clear = 0;
+    ch.take_rollover = 0;
+    if (ch.band == BandL2 && (near_wrap != 0 || take != 0 || rollover != 0)) begin
+      if (l2_mode == 0) cfg.mode = rng.chance(50) ? ModeCm : ModeCl;
+      if (near_wrap != 0) begin
+        cfg.code_chip = directed_starts % 3;
+        cfg.code_period = ((directed_starts / 3) % 2 == 0) ? 0 : 1 + rng.below(74);
+        case (rng.below(3))
+          0: cfg.code_frac = rng.below(1 << 26);
+          1: cfg.code_frac = rng.below(rate);
+          default: cfg.code_frac = rng.next32();
+        endcase
+        cfg.early_spacing = 256 + rng.below(769);
+        cfg.very_early_spacing = rng.chance(70) ? 2048 : 1024 + rng.below(1025);
+        cover_restart[cfg.code_chip][cfg.code_period==0]++;
+        ch.session_end = block + 1 + rng.below(session_max);
+      end else begin
+        // an epoch one or two blocks after the start, so every arm starts in the period before
+        ahead = 1 + rng.below(2);
+        offset = rng.below(256);
+        distance = longint'(ahead) * BlockSamples + offset;
+        if (rollover != 0) begin
+          // 1: start in period 74, 2: takeover into period 74, 3: both in turn
+          take_now = (rollover == 2) || (rollover == 3 && (directed_starts % 2) == 1);
+          period = take_now ? CmPeriodsPerCl - 1 : 0;
+          staged_jump = 1;
+        end else begin
+          take_now = 1;
+          period = rng.chance(20) ? 0 : rng.below(CmPeriodsPerCl);
+        end
+        target = longint'(period) * length * Two32 + rng.below(rate);
+        phase = (target + span - (distance * rate) % span) % span;
+        cfg.code_period = int'(phase / (length * Two32));
+        cfg.code_chip = int'((phase / Two32) % length);
+        cfg.code_frac = phase[31:0];
+        if (take_now) begin
+          take_load.period = period_count_t'(period);
+          take_load.state[0] = (rollover != 0) ? jumped[{7'(period), cfg.cl_reset}] :
+              lfsr_state_t'(1 + rng.below((1 << 27) - 1));
+          ch.take_clear = block + ahead + 2;
+          cover_takes++;
+          if (period == 0) cover_take_into_zero++;
+        end
+        ch.session_end = block + ahead + 2 + rng.below(session_max);
+        if (rollover != 0 && take_now) begin
+          // past the next CM epoch, which is the CL rollover
+          ch.session_end = block + ahead + 4 + (longint'(length) * Two32 / rate) / BlockSamples;
+          ch.take_rollover = 1;
+          cover_rollover_take++;
+        end else if (rollover != 0) begin
+          cover_rollover_fresh++;
+        end
+      end
+      directed_starts++;
+    end
+
     if (!wanted_epoch.exists(block + ahead) && rng.chance(60)) wanted_epoch[block+ahead] = offset;
 
     ch.cfg = cfg;
@@ -399,7 +538,8 @@ module tb_corr;
           cfg.rates.int_len
       );
     ch.on = 1;
-    ch.session_end = block + 2 + rng.below(session_max);
+    if (ch.band != BandL2 || (near_wrap == 0 && take == 0 && rollover == 0))
+      ch.session_end = block + 2 + rng.below(session_max);
     ch.hold_until = block;
     ch.step_open = 0;
 
@@ -422,6 +562,20 @@ module tb_corr;
     ch.dyn.nco.code_chip = chip_count_t'(cfg.code_chip);
     ch.dyn.nco.code_frac = cfg.code_frac;
     ch.dyn.code_gen[53:0] = cfg.staged_code();
+    if (staged_jump) begin
+      state = jumped[{7'(cfg.code_period), cfg.cl_reset}];
+      repeat (cfg.code_chip / 2) state = lfsr_next(state, lfsr_poly);
+      ch.dyn.code_gen[53:27] = state;
+    end
+    if (take_now) begin
+      ch.ctl.cl_take = 1'b1;
+      ch.ctl.cl_load = take_load;
+      ch.model.set_cl_load(take_load);
+      ch.model.set_cl_take(1'b1);
+      if (trace)
+        $display("[%0d] chan %0d takeover load period %0d state %h", cycle, ch.number,
+                 take_load.period, take_load.state[0]);
+    end
     if (cfg.mode inside {ModeClSearch, ModeClVerify})
       new_cl_load(ch, (cfg.code_period + 1) % CmPeriodsPerCl);
 
@@ -660,6 +814,11 @@ module tb_corr;
         start_session(ch, block);
         ch.need_install = 0;
       end else begin
+        if (ch.take_clear != 0 && block >= ch.take_clear) begin
+          ch.ctl.cl_take = 1'b0;
+          ch.model.set_cl_take(1'b0);
+          ch.take_clear = 0;
+        end
         mutate_channel(ch, block);
       end
 
@@ -710,6 +869,7 @@ module tb_corr;
             );
           cover_dumps++;
           if (ch.cfg.mode != ModeCa && entry.period == 0) cover_cl_rollover++;
+          if (ch.take_rollover && entry.period == 0) cover_rollover_after_take++;
           if (ch.cfg.mode inside {ModeClSearch, ModeClVerify} && entry.cl_unknown != 4'hf)
             cover_cl_loads++;
           dumps_at_offset[entry.sample%256]++;
@@ -731,6 +891,8 @@ module tb_corr;
       expect_wb.block = block;
       expect_wb.dumped = result.dumped;
       expect_wb.nco = result.nco;
+      expect_wb.acc = ch.model.acc;
+      expect_wb.search = ch.cfg.mode inside {ModeClSearch, ModeClVerify};
       exp_wb.push_back(expect_wb);
       exp_ring.push_back('{band: ch.band, block: block});
       if (!account_matches(ch, result.nco))
@@ -929,6 +1091,27 @@ module tb_corr;
     end
   endfunction
 
+  // the sums carried in the context, every arm and slot that the specification defines
+  function automatic void check_wb_acc(exp_wb_t head);
+    for (int arm = 0; arm < NumArms; arm++) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (head.search && slot == SlotCl && arm != ArmPrompt) continue;
+        if (wb.dyn.acc[arm][slot] !== head.acc[arm][slot])
+          fail($sformatf(
+               "write-back chan %0d block %0d arm %0d slot %0d: I %0d Q %0d, expected I %0d Q %0d",
+               head.chan,
+               head.block,
+               arm,
+               slot,
+               wb.dyn.acc[arm][slot].i,
+               wb.dyn.acc[arm][slot].q,
+               head.acc[arm][slot].i,
+               head.acc[arm][slot].q
+               ));
+      end
+    end
+  endfunction
+
   // latches
   always @(posedge clk) begin
     latch_t head;
@@ -985,6 +1168,7 @@ module tb_corr;
                  )
                  ));
           if (wb.dyn.fresh !== 1'b0) fail("write-back with fresh set");
+          check_wb_acc(head);
           if (ch.gen == head.gen && ch.wb_outstanding) begin
             check_account(ch, wb.dyn.nco);
             ch.dyn = wb.dyn;
@@ -1101,6 +1285,15 @@ module tb_corr;
              cover_double_wrap, cover_zero_cross, cover_cl_loads);
     $display("cover starts on a chip wrap %0d, epochs on a block edge with a code rate change %0d",
              cover_start_on_wrap, cover_ambiguous);
+    if (near_wrap != 0)
+      $display("cover L2 starts on chips 0, 1, 2 in period 0: %0d %0d %0d, in others: %0d %0d %0d",
+               cover_restart[0][1], cover_restart[1][1], cover_restart[2][1], cover_restart[0][0],
+               cover_restart[1][0], cover_restart[2][0]);
+    if (take != 0 || rollover != 0)
+      $display(
+          "cover takeover loads %0d (into period 0 %0d), rollover starts %0d, rollover takeovers %0d with %0d rollovers after them",
+          cover_takes, cover_take_into_zero, cover_rollover_fresh, cover_rollover_take,
+          cover_rollover_after_take);
   endfunction
 
   // coverage goals of a run, by bit: 1 basic, 2 events on a block start, 4 search loads,
@@ -1125,6 +1318,16 @@ module tb_corr;
       for (int k = 0; k < 256; k++)
       if (dumps_at_offset[k] == 0) fail($sformatf("coverage: no dump at offset %0d", k));
     end
+    if (near_wrap != 0) begin
+      foreach (cover_restart[k, p])
+      if (cover_restart[k][p] == 0)
+        fail($sformatf("coverage: no L2 start on chip %0d with period 0 %0d", k, p));
+    end
+    if (take != 0 && (cover_takes < 10 || cover_take_into_zero == 0))
+      fail("coverage: fewer than 10 takeover loads or none into period 0");
+    if (rollover[0] && cover_rollover_fresh == 0) fail("coverage: no start in period 74");
+    if (rollover[1] && cover_rollover_after_take == 0)
+      fail("coverage: no rollover after a takeover into period 74");
     if (require_cover[2]) begin
       if (cover_cl_loads == 0) fail("coverage: no checked search load");
       if (cover_double_wrap == 0) fail("coverage: no aiding remainder with two wraps per beat");
@@ -1157,6 +1360,9 @@ module tb_corr;
     if (!$value$plusargs("any_offset=%d", any_offset)) any_offset = 0;
     if (!$value$plusargs("strict_reset=%d", strict_reset)) strict_reset = 0;
     if (!$value$plusargs("snap_all=%d", snap_all)) snap_all = 1;
+    if (!$value$plusargs("near_wrap=%d", near_wrap)) near_wrap = 0;
+    if (!$value$plusargs("take=%d", take)) take = 0;
+    if (!$value$plusargs("rollover=%d", rollover)) rollover = 0;
     rng = new(64'(seed) * 64'h1000_0001);
     bp_rng = new(64'(seed) ^ 64'hdead_beef);
     sample_seed = rng.next64();
@@ -1186,13 +1392,17 @@ module tb_corr;
 
     lfsr_poly = rng.chance(80) ? lfsr_state_t'(GpsPoly) :
         lfsr_state_t'((1 << 26) | rng.below(1 << 26));
+    build_jump_rows(lfsr_poly);
     first_block = rng.chance(50) ? 64'h1_0000 * (1 + rng.below(1000)) -
         rng.below(rounds) : (longint'(rng.next32()) << 20 | rng.below(1 << 20));
 
+    jump_req_valid = 1'b0;
+    jump_req_state = '0;
     rst_n = 1'b0;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
+    if (rollover != 0) jump_cl_periods();
 
     for (int r = 0; r < rounds; r++) begin
       block = first_block + r;

@@ -26,11 +26,23 @@ module tb_corr_smoke;
   acc_t        be_acc;
   logic        latch_valid;
   latch_t      latch;
+  lfsr_state_t [LfsrW-1:0] jump_rows;
+
+  // one CM period of the polynomial, row r gives bit r of the state after it
+  initial begin
+    logic [26:0] column;
+    for (int j = 0; j < LfsrW; j++) begin
+      column = 27'(1) << j;
+      repeat (CmLength) column = (column >> 1) ^ (column[0] ? GpsPoly : 27'd0);
+      for (int r = 0; r < LfsrW; r++) jump_rows[r][j] = column[r];
+    end
+  end
 
   hwk_corr_top u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .lfsr_poly_i     (GpsPoly),
+      .jump_row_i      (jump_rows),
       .visit_valid_i   (visit_valid),
       .visit_ready_o   (visit_ready),
       .visit_i         (visit),
