@@ -62,9 +62,17 @@ Benches
    * - ``tb_corr``
      - ``hwk_corr_top``
      - Random visits of several channels on both bands against the channel
-       model, dumps at every offset, coincident events, pending and current
-       updates, one-time steps, aiding wraps, CL search and verify loads,
-       backpressure, ring gaps and resets
+       model, dumps at every offset, the context sums of every write-back,
+       coincident events, pending and current updates, one-time steps, aiding
+       wraps, CL search and verify loads, backpressure, ring gaps and resets.
+       Directed L2 runs start channels on composite chips 0, 1 and 2 in CL
+       period 0 and in other periods (``l2_restart_s12``), make takeover
+       loads with random states, some into period 0 (``l2_take_s13``), and
+       cross the CL rollover after a start late in period 74
+       (``l2_rollover_start_s14``) and one CM period after a takeover into
+       period 74 (``l2_rollover_take_s15``). The states of each CL period
+       come from the code generator's jump unit with the bench's jump
+       matrix, checked against the model's own generator
    * - ``tb_corr_smoke``
      - ``hwk_corr_top``
      - Directed dumps at offsets 0, 1, 254 and 255, constant input, back-to-back
@@ -105,7 +113,8 @@ Benches
      - ``hwk_sp_top``
      - Ring contents and streams at clock ratios from 4 upward, overflow,
        histograms, each reset alone, no pair captured after a sample reset
-       asserts reaching a ring
+       asserts reaching a ring, and the sample-loss flag set within four core
+       cycles of a sample reset and read in the first cycle after it
    * - ``tb_snap``
      - ``hwk_snap_top``
      - Every stored word of a 20 ms capture of both bands bit for bit against
@@ -232,26 +241,6 @@ samples of the code delay computed from the signal generator.
 The stored code spectrum is modelled as Re X_c + j·sat16(-Im X_c), the
 conjugate defined in the section "Code spectrum" of the acquisition
 document.
-
-Acquisition failures
---------------------
-
-The following failure is open and listed in ``dv/tests/known_issues.list``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 33 33
-
-   * - Stimulus
-     - Expected
-     - Seen
-   * - ``SNAP_STATUS`` read in the first cycle after a sample reset that
-       fell during an L1 capture ends (``acq_resets``)
-     - L1 capturing and L1 invalid (0x6)
-     - 0x2, capturing only. The sticky sample-loss flag that marks the
-       capture invalid rises with the first pair after the reset, because
-       pairs captured after the reset asserts are discarded. The
-       specification does not say in which cycle the mark must show.
 
 Open failures
 -------------

@@ -58,8 +58,9 @@ What is built and tested:
   CL handover sequencer (75 hypotheses over 19 CM periods on the four
   non-prompt arms, verification against the CM prompt power and the
   runner-up, takeover, the half-cycle step, a second pass and the
-  handover-failed state). The sequencer is tested on its own bench only,
-  and the correlator's CL takeover load that it drives has no test yet.
+  handover-failed state). The sequencer is tested on its own bench, and
+  the correlator's CL takeover load that it drives has its own correlator
+  bench cases.
 - Measurement epochs from 1 to 100 Hz latched on one sample index for every
   channel, per-channel epoch tokens through the back end, 64-byte records in
   a double-buffered register view and through the DMA writer.
@@ -155,8 +156,10 @@ yet built.
   part of DR4, SR4's CM-after-L1 search) have no test.
 - CL handover: the sequencer is tested alone (`tb_handover`, against a bench
   model of its rules). No test runs a handover through the correlator and
-  the back end, the correlator's takeover load (`cl_take`) has no correlator
-  bench case, and the reference model does not implement the handover. DR6
+  the back end, and the reference model does not implement the handover.
+  The correlator bench checks the takeover load (`cl_take`) in the CM and CL
+  modes only, so the search arms of CL verify while it is set are not
+  checked. DR6
   therefore has no top-level test, and the scintillation and CL handover
   acceptance runs are not written.
 - `CHAN_STATUS` and the record's mode field show the installed mode, not the
@@ -182,11 +185,15 @@ yet built.
   The CL bias run (`loops/l2_code_bias_cl_s15`) is listed in `make accept`
   and has not been run. Every top-level L2 run takes 10 to 30 minutes, so
   none is in CI.
-- A fresh L2 channel whose prompt lies within 3 composite chips after the
-  start of a code period gives the arms behind the prompt stepped-back
-  generator states for up to 3 chips of its first visit. No test covers this
-  start. The CL rollover in CL tracking has no correlator test reached by
-  jump-ahead.
+- A fresh L2 channel staged on composite chip 0, 1 or 2 spends 10 cycles in
+  correlator setup instead of 6, or 88 in CL period 0, and needs `JUMP_ROW`
+  loaded. Only the correlator bench starts channels there (`corr/l2_restart_s12`).
+- An L2 period adjustment (the takeover's `period_adj`) moves the period count
+  but not the CL generators, so until the takeover load the CL-slot sums of
+  the prompt and the arms that are not search arms follow the old CL
+  sequence, while the specification defines the CL chip from the period
+  count. This was found by reading the RTL. No result uses these sums, and no
+  test runs a period adjustment on L2.
 - FFT: an off-bin tone reaches only -56.1 dB error vector magnitude with the
   best schedule (all ones), against -60 dB. Every one of the 2048 schedules
   was measured on the bit-accurate model (`fft/schedules_tone` in
@@ -218,13 +225,6 @@ yet built.
   same block (DR4 checks only the epoch count and the snapshot words). The
   acquisition CI runs take 60 to 80 s of CPU each, above the 60 s guide,
   because a 20 ms capture needs about 1.31 million core cycles.
-- A capture hit by a sample reset is marked invalid only when the first
-  sample pair after the reset arrives, because the sticky sample-loss flag
-  rises then. A `SNAP_STATUS` read in the first cycle after the sample reset
-  ends still shows the capture without its invalid mark, and
-  `top/acq_resets` fails on that read (listed in
-  `dv/tests/known_issues.list`). The specification does not yet say in which
-  cycle the mark must show.
 - A snapshot latch taken by the scheduler just before a release can still
   reach the latch store after the release, where it is dropped because it
   does not match a capture in progress.
