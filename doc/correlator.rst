@@ -193,8 +193,9 @@ has the layout below, and its unused bits are zero.
      - code epoch at the first sample of the next block
 
 The base is the generator position of chip K - 3, where K is the prompt chip.
-Outside CL search and CL verify the search slots are written with the prompt's CL state, so a later switch to CL
-search starts from a defined value.
+Outside CL search and CL verify the search slots are written with the
+prompt's CL state, so a later switch to CL search starts from a defined
+value.
 
 Dumps, entries and latches
 --------------------------

@@ -157,6 +157,20 @@ package hwk_model_pkg;
       cache[key] = table_entry;
       return table_entry;
     endfunction
+
+    // states from a loaded state on, not cached
+    static function hwk_lfsr_table run(bit [26:0] start, bit [26:0] poly, int unsigned length);
+      hwk_lfsr_table table_entry;
+      bit [26:0] state;
+      table_entry = new;
+      table_entry.states = new[length];
+      state = start;
+      for (int unsigned k = 0; k < length; k++) begin
+        table_entry.states[k] = state;
+        state = lfsr_next(state, poly);
+      end
+      return table_entry;
+    endfunction
   endclass
 
   // staged configuration of one commit
@@ -315,6 +329,7 @@ package hwk_model_pkg;
 
       // generators enter periods from the stored position three chips behind the prompt
       take_on = 0;
+      take_table = null;
       foreach (arm_taken[k]) begin
         arm_taken[k]  = 0;
         arm_period[k] = (code_chip < 3) ? (code_period + period_modulus(mode) - 1) %
@@ -587,8 +602,12 @@ package hwk_model_pkg;
             if (chip_period != arm_period[arm]) begin
               if (take_on && chip_period == int'(cl_load.period)) begin
                 arm_taken[arm] = 1;
-                take_period = chip_period;
-                take_table = hwk_lfsr_table::get(cl_load.state[0], cfg.poly, ClLength);
+                if (take_table == null || take_table.states[0] != cl_load.state[0] ||
+                    take_period != chip_period) begin
+                  take_table = hwk_lfsr_table::run(cl_load.state[0], cfg.poly,
+                                                   CmLength * (modulus - chip_period));
+                  take_period = chip_period;
+                end
               end else if (chip_period == 0) begin
                 arm_taken[arm] = 0;
               end

@@ -609,8 +609,10 @@ module tb_sp;
 
   initial begin
     int unsigned blocks;
+    int unsigned sample_resets;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 6;
+    if (!$value$plusargs("sample_resets=%d", sample_resets)) sample_resets = 0;
     void'($urandom(seed));
     cycle = 0;
     reg_req = '0;
@@ -666,6 +668,13 @@ module tb_sp;
     core_reset_alone();
     set_ratio($urandom_range(4, 12));
     sample_reset_alone();
+
+    // more sample resets, each at its own clock ratio
+    for (int n = 0; n < sample_resets; n++) begin
+      set_ratio($urandom_range(4, 33));
+      wait_blocks(1);
+      sample_reset_alone();
+    end
 
     $display("TEST PASSED tb_sp seed %0d: %0d streams checked, %0d gaps", seed, streams_checked,
              model.gaps_seen);
