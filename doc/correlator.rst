@@ -42,6 +42,11 @@ queues have room for everything the visit can produce (two entries, one dump
 sum and one write-back, reserved at the request). The sample port holds at
 most one request behind the running stream.
 
+The longer setups are hidden behind the stream of the previous visit. With
+about two visits in three starting fresh on composite chip 0, 1 or 2, and no
+gaps at the ports, a visit takes 130.2 cycles on average
+(``corr/l2_restart_rate_s16``).
+
 The beat counter marks beat 0 and beat 127 of each stream. On beat 0 every
 NCO, arm and parameter register takes its value from the setup stage instead
 of from its own output, which is a 2:1 multiplexer in front of each recurrence

@@ -44,8 +44,8 @@ What is built and tested:
   32-bit cycle count, 256-entry carrier table with sample-index dither, code
   NCO with per-arm chip-count dither, five complex arms with CM and CL slot
   sums, dumps and latches at any sample, the mod-77 aiding remainder,
-  pending rate updates by effective block, one-time steps, and CL search
-  loads at CM epochs.
+  pending rate updates by effective block, one-time steps, CL search and
+  takeover loads at CM epochs, and fresh L2 starts on any composite chip.
 - C/A Gold codes for PRN 1 to 37, the loadable 27-stage CM/CL LFSR with
   polynomial and reset states from registers, and the GF(2) jump unit.
 - Tracking back end at one queue entry every 16 cycles: pipelined CORDIC for
