@@ -67,7 +67,10 @@ Benches
        wraps, CL search and verify loads, backpressure, ring gaps and resets.
        Directed L2 runs start channels on composite chips 0, 1 and 2 in CL
        period 0 and in other periods (``l2_restart_s12``), make takeover
-       loads with random states, some into period 0 (``l2_take_s13``), and
+       loads with random states in the CM and CL modes, some into period 0
+       (``l2_take_s13``), and from CL verify with all four search arms
+       loaded in the period before, switching to CL at the block after the
+       takeover epoch as the handover does (``l2_take_verify_s17``), and
        cross the CL rollover after a start late in period 74
        (``l2_rollover_start_s14``) and one CM period after a takeover into
        period 74 (``l2_rollover_take_s15``). The states of each CL period

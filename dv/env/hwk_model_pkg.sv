@@ -387,6 +387,11 @@ package hwk_model_pkg;
       take_on = take;
     endfunction
 
+    // a mode written by a control-context update, from the next block on
+    function void set_mode(chan_mode_e new_mode);
+      mode = new_mode;
+    endfunction
+
     function nco_rates_t rates_for(longint unsigned block);
       while (update_block.size() > 1 && update_block[1] <= block) begin
         void'(update_block.pop_front());
@@ -545,6 +550,11 @@ package hwk_model_pkg;
             acc = '0;
             foreach (search_clean[k]) search_clean[k] = 0;
           end
+          // the takeover defines the new period of every search arm that was defined before it
+          if ((mode == ModeClSearch || mode == ModeClVerify) && take_on &&
+              cl_load.period == period_count_t'(code_period)) begin
+            foreach (search_clean[k]) search_clean[k] = clean_before[k];
+          end
           if (mode == ModeClSearch || mode == ModeClVerify) begin
             foreach (search_state[k]) begin
               if (cl_load.valid[k] && cl_load.period == period_count_t'(code_period)) begin
@@ -608,7 +618,7 @@ package hwk_model_pkg;
                                                    CmLength * (modulus - chip_period));
                   take_period = chip_period;
                 end
-              end else if (chip_period == 0) begin
+              end else if (chip_period == 0 || chip_period != (arm_period[arm] + 1) % modulus) begin
                 arm_taken[arm] = 0;
               end
               arm_period[arm] = chip_period;
@@ -618,7 +628,12 @@ package hwk_model_pkg;
               chip_bit = cm_table.states[chip_index>>1][0];
             end else if ((mode == ModeClSearch || mode == ModeClVerify) && arm != ArmPrompt) begin
               arm_slot = (arm < ArmPrompt) ? arm : arm - 1;
-              chip_bit = search_chip(arm_slot, chip_index >> 1);
+              if (arm_taken[arm]) begin
+                chip_bit = take_table.states[CmLength*((chip_period+modulus-take_period)%modulus)+
+                                             (chip_index>>1)][0];
+              end else begin
+                chip_bit = search_chip(arm_slot, chip_index >> 1);
+              end
             end else if (arm_taken[arm]) begin
               chip_bit = take_table.states[CmLength*((chip_period+modulus-take_period)%modulus)+
                                            (chip_index>>1)][0];

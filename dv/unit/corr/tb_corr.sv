@@ -77,6 +77,9 @@ module tb_corr;
     bit                     step_open;
     longint unsigned        take_clear;
     bit                     take_rollover;
+    bit                     take_verify;
+    bit                     take_switch;
+    int                     take_checked_period;
 
     // independent phase accounting
     bit              [63:0] sum_phase;
@@ -261,6 +264,7 @@ module tb_corr;
   int unsigned            cover_rollover_fresh;
   int unsigned            cover_rollover_take;
   int unsigned            cover_rollover_after_take;
+  int unsigned            cover_take_verify;
   bit              [26:0] jumped                           [bit [33:0]];
 
   function automatic void fail(string reason);
@@ -459,8 +463,12 @@ module tb_corr;
     take_now = 0;
     ch.take_clear = 0;
     ch.take_rollover = 0;
+    ch.take_verify = 0;
+    ch.take_switch = 0;
+    ch.take_checked_period = -1;
     if (ch.band == BandL2 && (near_wrap != 0 || take != 0 || rollover != 0)) begin
       if (l2_mode == 0) cfg.mode = rng.chance(50) ? ModeCm : ModeCl;
+      if (take == 2) cfg.mode = ModeClVerify;
       if (near_wrap != 0) begin
         cfg.code_chip = directed_starts % 3;
         cfg.code_period = ((directed_starts / 3) % 2 == 0) ? 0 : 1 + rng.below(74);
@@ -483,6 +491,12 @@ module tb_corr;
           take_now = (rollover == 2) || (rollover == 3 && (directed_starts % 2) == 1);
           period = take_now ? CmPeriodsPerCl - 1 : 0;
           staged_jump = 1;
+        end else if (take == 2) begin
+          // the handover's order: all search arms loaded for one period, the takeover load at
+          // the next epoch, mode CL from the block after it
+          take_now = 0;
+          ch.take_verify = 1;
+          period = rng.below(CmPeriodsPerCl);
         end else begin
           take_now = 1;
           period = rng.chance(20) ? 0 : rng.below(CmPeriodsPerCl);
@@ -501,7 +515,10 @@ module tb_corr;
           if (period == 0) cover_take_into_zero++;
         end
         ch.session_end = block + ahead + 2 + rng.below(session_max);
-        if (rollover != 0 && take_now) begin
+        if (ch.take_verify) begin
+          // through the dump that ends the first period after the takeover
+          ch.session_end = block + ahead + 8 + 2 * (longint'(length) * Two32 / rate) / BlockSamples;
+        end else if (rollover != 0 && take_now) begin
           // past the next CM epoch, which is the CL rollover
           ch.session_end = block + ahead + 4 + (longint'(length) * Two32 / rate) / BlockSamples;
           ch.take_rollover = 1;
@@ -578,6 +595,14 @@ module tb_corr;
     end
     if (cfg.mode inside {ModeClSearch, ModeClVerify})
       new_cl_load(ch, (cfg.code_period + 1) % CmPeriodsPerCl);
+    if (ch.take_verify) begin
+      take_load = '0;
+      take_load.valid = 4'hf;
+      take_load.period = period_count_t'((cfg.code_period + 1) % CmPeriodsPerCl);
+      foreach (take_load.state[k]) take_load.state[k] = lfsr_state_t'(1 + rng.below((1 << 27) - 1));
+      ch.ctl.cl_load = take_load;
+      ch.model.set_cl_load(take_load);
+    end
 
     ch.sum_phase = {cfg.carr_int, cfg.carr_frac};
     ch.sum_rho   = 0;
@@ -870,6 +895,19 @@ module tb_corr;
           cover_dumps++;
           if (ch.cfg.mode != ModeCa && entry.period == 0) cover_cl_rollover++;
           if (ch.take_rollover && entry.period == 0) cover_rollover_after_take++;
+          if (entry.period == ch.take_checked_period) begin
+            cover_take_verify++;
+            ch.take_checked_period = -1;
+          end
+          if (ch.take_switch && entry.period == ch.ctl.cl_load.period) begin
+            // the dump at the takeover epoch writes mode CL
+            ch.ctl.mode = ModeCl;
+            ch.cfg.mode = ModeCl;
+            ch.model.set_mode(ModeCl);
+            ch.take_clear = block + 2;
+            ch.take_switch = 0;
+            ch.take_checked_period = (entry.period + 1) % CmPeriodsPerCl;
+          end
           if (ch.cfg.mode inside {ModeClSearch, ModeClVerify} && entry.cl_unknown != 4'hf)
             cover_cl_loads++;
           dumps_at_offset[entry.sample%256]++;
@@ -904,7 +942,25 @@ module tb_corr;
       // next search load once the pending one has been used
       if (ch.cfg.mode inside {ModeClSearch, ModeClVerify} &&
           ch.ctl.cl_load.period != period_count_t'((result.nco.code_period + 1) % 75)) begin
-        new_cl_load(ch, (result.nco.code_period + 1) % CmPeriodsPerCl);
+        if (ch.take_verify) begin
+          cl_load_t load;
+          load = '0;
+          load.period = period_count_t'((result.nco.code_period + 1) % CmPeriodsPerCl);
+          load.state[0] = lfsr_state_t'(1 + rng.below((1 << 27) - 1));
+          ch.ctl.cl_take = 1'b1;
+          ch.ctl.cl_load = load;
+          ch.model.set_cl_load(load);
+          ch.model.set_cl_take(1'b1);
+          ch.take_verify = 0;
+          ch.take_switch = 1;
+          cover_takes++;
+          if (load.period == 0) cover_take_into_zero++;
+          if (trace)
+            $display("[%0d] chan %0d takeover load period %0d state %h", cycle, ch.number,
+                     load.period, load.state[0]);
+        end else begin
+          new_cl_load(ch, (result.nco.code_period + 1) % CmPeriodsPerCl);
+        end
       end
 
       ch.wb_outstanding = 1;
@@ -1291,9 +1347,9 @@ module tb_corr;
                cover_restart[1][0], cover_restart[2][0]);
     if (take != 0 || rollover != 0)
       $display(
-          "cover takeover loads %0d (into period 0 %0d), rollover starts %0d, rollover takeovers %0d with %0d rollovers after them",
-          cover_takes, cover_take_into_zero, cover_rollover_fresh, cover_rollover_take,
-          cover_rollover_after_take);
+          "cover takeover loads %0d (into period 0 %0d), dumps checked after a takeover from CL verify %0d, rollover starts %0d, rollover takeovers %0d with %0d rollovers after them",
+          cover_takes, cover_take_into_zero, cover_take_verify, cover_rollover_fresh,
+          cover_rollover_take, cover_rollover_after_take);
   endfunction
 
   // coverage goals of a run, by bit: 1 basic, 2 events on a block start, 4 search loads,
@@ -1323,8 +1379,10 @@ module tb_corr;
       if (cover_restart[k][p] == 0)
         fail($sformatf("coverage: no L2 start on chip %0d with period 0 %0d", k, p));
     end
-    if (take != 0 && (cover_takes < 10 || cover_take_into_zero == 0))
+    if (take == 1 && (cover_takes < 10 || cover_take_into_zero == 0))
       fail("coverage: fewer than 10 takeover loads or none into period 0");
+    if (take == 2 && cover_take_verify == 0)
+      fail("coverage: no dump checked after a takeover from CL verify");
     if (rollover[0] && cover_rollover_fresh == 0) fail("coverage: no start in period 74");
     if (rollover[1] && cover_rollover_after_take == 0)
       fail("coverage: no rollover after a takeover into period 74");

@@ -157,9 +157,8 @@ yet built.
 - CL handover: the sequencer is tested alone (`tb_handover`, against a bench
   model of its rules). No test runs a handover through the correlator and
   the back end, and the reference model does not implement the handover.
-  The correlator bench checks the takeover load (`cl_take`) in the CM and CL
-  modes only, so the search arms of CL verify while it is set are not
-  checked. DR6
+  The correlator bench checks the takeover load (`cl_take`) alone, in the
+  CM and CL modes and from CL verify into CL. DR6
   therefore has no top-level test, and the scintillation and CL handover
   acceptance runs are not written.
 - `CHAN_STATUS` and the record's mode field show the installed mode, not the
