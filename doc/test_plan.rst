@@ -66,16 +66,18 @@ Benches
        coincident events, pending and current updates, one-time steps, aiding
        wraps, CL search and verify loads, backpressure, ring gaps and resets.
        Directed L2 runs start channels on composite chips 0, 1 and 2 in CL
-       period 0 and in other periods (``l2_restart_s12``), make takeover
-       loads with random states in the CM and CL modes, some into period 0
-       (``l2_take_s13``), and from CL verify with all four search arms
-       loaded in the period before, switching to CL at the block after the
-       takeover epoch as the handover does (``l2_take_verify_s17``), and
-       cross the CL rollover after a start late in period 74
-       (``l2_rollover_start_s14``) and one CM period after a takeover into
-       period 74 (``l2_rollover_take_s15``). The states of each CL period
-       come from the code generator's jump unit with the bench's jump
-       matrix, checked against the model's own generator
+       period 0 and in other periods (``l2_restart_s12``), and measure the
+       visit time when most visits are such starts
+       (``l2_restart_rate_s16``). Takeover loads with random states are made
+       in the CM and CL modes, some into period 0 (``l2_take_s13``). A
+       takeover from CL verify, with all four search arms loaded in the
+       period before, switches to CL at the block after the takeover epoch
+       as the handover does (``l2_take_verify_s17``). The CL rollover is
+       crossed after a start late in period 74 (``l2_rollover_start_s14``)
+       and one CM period after a takeover into period 74
+       (``l2_rollover_take_s15``). The states of each CL period in these two
+       runs come from the code generator's jump unit with the bench's jump
+       matrix and are checked against the model's own generator.
    * - ``tb_corr_smoke``
      - ``hwk_corr_top``
      - Directed dumps at offsets 0, 1, 254 and 255, constant input, back-to-back
