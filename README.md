@@ -140,9 +140,11 @@ configuration outside the repository, with the same settings.
 | `hwk_be_top` (before the CL handover was added) | 208,025 | 42,704 | 6 | +100.2 ps |
 | `hwk_fft_top` | 190,231 | 47,442 | 36 | +351.7 ps |
 | `hwk_snap_top` | 10,853 | 35,024 | 10 | +707 ps |
+| `hwk_corr_top` | 118,358 | 16,244 | | +205.8 ps |
 
-The correlator, the acquisition controller, the measurement unit and the
-register block have not been synthesized alone, and the whole design has not
+The correlator's worst paths start at the first-beat flag that selects every
+NCO and arm recurrence. The acquisition controller, the measurement unit and
+the register block have not been synthesized alone, and the whole design has not
 been synthesized since these changes. A hierarchical synthesis of the design
 as it was before them (without timing) gave 515,512 cells, which located the
 largest flop arrays. Place and route (`make pnr`) has not been run.
