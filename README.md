@@ -144,8 +144,8 @@ configuration outside the repository, with the same settings.
 
 The correlator's worst paths start at the first-beat flag that selects every
 NCO and arm recurrence. The acquisition controller, the measurement unit and
-the register block have not been synthesized alone, and the whole design has not
-been synthesized since these changes. A hierarchical synthesis of the design
+the register block have not been synthesized alone, and the whole design has
+not been synthesized since these changes. A hierarchical synthesis of the design
 as it was before them (without timing) gave 515,512 cells, which located the
 largest flop arrays. Place and route (`make pnr`) has not been run.
 
@@ -189,7 +189,9 @@ yet built.
   none is in CI.
 - A fresh L2 channel staged on composite chip 0, 1 or 2 spends 10 cycles in
   correlator setup instead of 6, or 88 in CL period 0, and needs `JUMP_ROW`
-  loaded. Only the correlator bench starts channels there (`corr/l2_restart_s12`).
+  loaded. Only the correlator bench starts channels there
+  (`corr/l2_restart_s12`), and the top-level harness does not load
+  `JUMP_ROW`.
 - An L2 period adjustment (the takeover's `period_adj`) moves the period count
   but not the CL generators, so until the takeover load the CL-slot sums of
   the prompt and the arms that are not search arms follow the old CL
