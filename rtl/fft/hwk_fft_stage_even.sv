@@ -4,9 +4,8 @@ module hwk_fft_stage_even
   import hwk_pkg::*;
   import hwk_fft_pkg::*;
 #(
-    parameter  int unsigned Stage   = 2,
-    parameter  int unsigned Delay   = 256,
-    localparam int unsigned Latency = Delay + 10
+    parameter int unsigned Stage = 2,
+    parameter int unsigned Delay = 256
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -28,26 +27,84 @@ module hwk_fft_stage_even
   localparam int unsigned QuarterW = Bit + 1;
   localparam int unsigned Scale = Stage - 2;
   localparam int unsigned AlignDepth = 3;
+  localparam int unsigned LookupDepth = 4;
   localparam int unsigned ExactDepth = 4;
   localparam int unsigned ModeDepth = ExactDepth + 1;
   localparam int unsigned SatDepth = 9;
+  localparam int unsigned ProductLatency = 10;
+  localparam int unsigned Units = 3;
+  localparam int unsigned SharedUnit = 0;
 
   typedef logic [QuarterW-1:0] quarter_t;
+  typedef fft_cplx_t [Pairs-1:0] pair_word_t;
 
-  logic                         pair_valid;
-  logic                         pair_first;
-  logic                         unused_pair;
-  word_index_t                  pair_index;
-  frame_ctl_t                   pair_ctl;
-  fft_word_t                    pair_data;
-  fft_word_t                    bfly_data;
-  logic        [     Pairs-1:0] bfly_sat;
-  fft_word_t   [AlignDepth-1:0] align_q;
-  logic        [  SatDepth-1:0] bfly_sat_q;
-  logic        [  AlignDepth:0] inverse_q;
-  logic        [  FftLanes-1:0] lane_sat;
-  fft_word_t                    out_q;
-  logic                         sat_q;
+  // multiplier of each lane, lanes 0 and 2 share unit 0
+  function automatic int unsigned lane_unit(int unsigned lane);
+    return (lane % 2 == 0) ? SharedUnit : 1 + lane / 2;
+  endfunction
+
+  function automatic twiddle_index_t lane_exponent(word_index_t index, logic high, logic low);
+    quarter_t       offset;
+    twiddle_index_t exponent;
+    offset   = {index[Bit-1:1], high, index[0]};
+    exponent = '0;
+    if (index[Bit]) begin
+      exponent = exponent + twiddle_index_t'(offset);
+    end
+    if (low) begin
+      exponent = exponent + (twiddle_index_t'(offset) << 1);
+    end
+    return exponent << Scale;
+  endfunction
+
+  logic                                             pair_valid;
+  logic                                             pair_first;
+  word_index_t                                      pair_index;
+  frame_ctl_t                                       pair_ctl;
+  fft_word_t                                        pair_data;
+  logic                                             late_valid;
+  logic                                             late_first;
+  word_index_t                                      late_index;
+  frame_ctl_t                                       late_ctl;
+  fft_word_t                                        line_in;
+  fft_word_t                                        line_out;
+  logic                                             early_valid;
+  logic                                             early_first;
+  word_index_t                                      early_index;
+  frame_ctl_t                                       early_ctl;
+  logic                                             unused_frame;
+
+  // per path: 0 is lanes 0-1 on time, 1 is lanes 2-3 a delay later
+  word_index_t    [      Pairs-1:0]                 path_index;
+  frame_ctl_t     [      Pairs-1:0]                 path_ctl;
+  pair_word_t     [      Pairs-1:0]                 path_data;
+  pair_word_t     [      Pairs-1:0]                 bfly_data;
+  logic           [      Pairs-1:0]                 bfly_sat;
+  pair_word_t     [      Pairs-1:0][AlignDepth-1:0] align_q;
+  logic           [      Pairs-1:0][  AlignDepth:0] inverse_q;
+  logic           [      Pairs-1:0][  SatDepth-1:0] bfly_sat_q;
+
+  // twiddle lookups and multipliers
+  logic                                             share_early;
+  logic           [LookupDepth-1:0]                 share_q;
+  twiddle_index_t [   FftLanes-1:0]                 exponent;
+  twiddle_index_t [      Units-1:0]                 unit_exponent;
+  logic           [      Units-1:0]                 unit_inverse;
+  fft_cplx_t      [      Units-1:0]                 unit_w;
+  twiddle_mode_t  [      Units-1:0]                 unit_mode;
+  fft_cplx_t      [      Units-1:0]                 unit_a;
+  fft_cplx_t      [      Units-1:0]                 unit_product;
+  logic           [      Units-1:0]                 unit_sat;
+  fft_cplx_t      [   FftLanes-1:0]                 lane_a;
+  twiddle_mode_t  [   FftLanes-1:0]                 lane_mode;
+  fft_word_t                                        lane_q;
+  logic           [   FftLanes-1:0]                 lane_sat;
+
+  // saturation of the early lanes by frame
+  logic           [   FrameIds-1:0]                 early_sat_q;
+  logic                                             early_sat;
+  logic                                             late_sat;
+  logic                                             out_last;
 
   // pairing across lanes 0-1 and 2-3
   hwk_fft_commutator #(
@@ -73,96 +130,146 @@ module hwk_fft_stage_even
       .ctl_o  (pair_ctl)
   );
 
-  assign unused_pair = ^{pair_first, pair_ctl.id};
+  // Lanes 2 and 3 run one delay behind lanes 0 and 1. Lanes 0 and 2 need a
+  // general twiddle only while their pairing bit is set, which now falls in
+  // alternate runs of words, so they share one lookup and one multiplier.
+  // The same line then holds back lanes 0 and 1 to realign the word.
+  assign line_in[0] = pair_data[2];
+  assign line_in[1] = pair_data[3];
+  assign line_in[2] = lane_q[0];
+  assign line_in[3] = lane_q[1];
 
-  // butterflies
-  for (genvar g = 0; g < Pairs; g++) begin : g_pair
+  hwk_fft_delay #(
+      .Width($bits(fft_word_t)),
+      .Delay(Delay)
+  ) u_line (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(line_in),
+      .data_o(line_out)
+  );
+
+  hwk_fft_frame_delay #(
+      .Delay(Delay)
+  ) u_late_frame (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .first_i(pair_first),
+      .ctl_i  (pair_ctl),
+      .valid_o(late_valid),
+      .first_o(late_first),
+      .index_o(late_index),
+      .ctl_o  (late_ctl)
+  );
+
+  assign path_index[0] = pair_index;
+  assign path_ctl[0]   = pair_ctl;
+  assign path_data[0]  = {pair_data[1], pair_data[0]};
+  assign path_index[1] = late_index;
+  assign path_ctl[1]   = late_ctl;
+  assign path_data[1]  = {line_out[1], line_out[0]};
+
+  // butterflies, then data waits for the twiddle lookup
+  for (genvar p = 0; p < Pairs; p++) begin : g_path
     hwk_fft_bfly u_bfly (
         .clk_i  (clk_i),
-        .shift_i(pair_ctl.shift[Stage-1]),
-        .a_i    (pair_data[2*g]),
-        .b_i    (pair_data[2*g+1]),
-        .u_o    (bfly_data[2*g]),
-        .v_o    (bfly_data[2*g+1]),
-        .sat_o  (bfly_sat[g])
+        .shift_i(path_ctl[p].shift[Stage-1]),
+        .a_i    (path_data[p][0]),
+        .b_i    (path_data[p][1]),
+        .u_o    (bfly_data[p][0]),
+        .v_o    (bfly_data[p][1]),
+        .sat_o  (bfly_sat[p])
     );
-  end
 
-  // data waits for the twiddle lookup
-  always_ff @(posedge clk_i) begin
-    align_q[0] <= bfly_data;
-    for (int i = 1; i < AlignDepth; i++) begin
-      align_q[i] <= align_q[i-1];
-    end
-    inverse_q[0] <= pair_ctl.inverse;
-    for (int i = 1; i <= AlignDepth; i++) begin
-      inverse_q[i] <= inverse_q[i-1];
-    end
-    bfly_sat_q[0] <= |bfly_sat;
-    for (int i = 1; i < SatDepth; i++) begin
-      bfly_sat_q[i] <= bfly_sat_q[i-1];
+    always_ff @(posedge clk_i) begin
+      align_q[p][0] <= bfly_data[p];
+      for (int i = 1; i < AlignDepth; i++) begin
+        align_q[p][i] <= align_q[p][i-1];
+      end
+      inverse_q[p][0] <= path_ctl[p].inverse;
+      for (int i = 1; i <= AlignDepth; i++) begin
+        inverse_q[p][i] <= inverse_q[p][i-1];
+      end
+      bfly_sat_q[p][0] <= bfly_sat[p];
+      for (int i = 1; i < SatDepth; i++) begin
+        bfly_sat_q[p][i] <= bfly_sat_q[p][i-1];
+      end
     end
   end
 
   // Lane bits after the swap are (b1, pair bit), and the block offset n3 is
   // the index bits below the swapped one with b1 inserted above bit 0.
-  for (genvar l = 0; l < FftLanes; l++) begin : g_lane
-    localparam logic LaneLow = 1'(l % 2);
-    localparam logic LaneHigh = 1'(l / 2);
+  for (genvar l = 0; l < FftLanes; l++) begin : g_exponent
+    assign exponent[l] = lane_exponent(path_index[l/2], 1'(l / 2), 1'(l % 2));
+    assign lane_a[l]   = align_q[l/2][AlignDepth-1][l%2];
+  end
 
-    quarter_t                        offset;
-    twiddle_index_t                  exponent;
-    fft_cplx_t                       w;
-    twiddle_mode_t                   mode;
-    fft_cplx_t                       product;
-    logic                            product_sat;
-    fft_cplx_t                       exact_q;
-    logic                            exact_sat_q;
-    fft_cplx_t      [ExactDepth-1:0] exact_line_q;
-    logic           [ExactDepth-1:0] exact_sat_line_q;
-    twiddle_mode_t  [ ModeDepth-1:0] mode_line_q;
+  // the early lane 0 takes the shared unit while its pairing bit is set
+  assign share_early = pair_valid && pair_index[Bit];
 
-    assign offset = {pair_index[Bit-1:1], LaneHigh, pair_index[0]};
-
-    always_comb begin
-      exponent = '0;
-      if (pair_index[Bit]) begin
-        exponent = exponent + twiddle_index_t'(offset);
-      end
-      if (LaneLow) begin
-        exponent = exponent + (twiddle_index_t'(offset) << 1);
-      end
-      exponent = exponent << Scale;
+  always_ff @(posedge clk_i) begin
+    share_q[0] <= share_early;
+    for (int i = 1; i < LookupDepth; i++) begin
+      share_q[i] <= share_q[i-1];
     end
+  end
 
+  assign unit_exponent[SharedUnit] = share_early ? exponent[0] : exponent[2];
+  assign unit_inverse[SharedUnit]  = share_early ? pair_ctl.inverse : late_ctl.inverse;
+  assign unit_a[SharedUnit]        = share_q[LookupDepth-1] ? lane_a[0] : lane_a[2];
+  assign unit_exponent[1]          = exponent[1];
+  assign unit_inverse[1]           = pair_ctl.inverse;
+  assign unit_a[1]                 = lane_a[1];
+  assign unit_exponent[2]          = exponent[3];
+  assign unit_inverse[2]           = late_ctl.inverse;
+  assign unit_a[2]                 = lane_a[3];
+
+  for (genvar u = 0; u < Units; u++) begin : g_unit
     hwk_fft_twiddle u_twiddle (
         .clk_i    (clk_i),
-        .index_i  (exponent),
-        .inverse_i(pair_ctl.inverse),
-        .w_o      (w),
-        .mode_o   (mode)
+        .index_i  (unit_exponent[u]),
+        .inverse_i(unit_inverse[u]),
+        .w_o      (unit_w[u]),
+        .mode_o   (unit_mode[u])
     );
 
     hwk_fft_cmul u_cmul (
         .clk_i(clk_i),
-        .a_i  (align_q[AlignDepth-1][l]),
-        .w_i  (w),
-        .p_o  (product),
-        .sat_o(product_sat)
+        .a_i  (unit_a[u]),
+        .w_i  (unit_w[u]),
+        .p_o  (unit_product[u]),
+        .sat_o(unit_sat[u])
     );
+  end
 
-    // e = 0 and e = L/4 bypass the multiplier
+  // the lane that does not hold the shared unit has e = 0
+  assign lane_mode[0] = share_q[LookupDepth-1] ? unit_mode[SharedUnit] : TwiddleOne;
+  assign lane_mode[1] = unit_mode[1];
+  assign lane_mode[2] = share_q[LookupDepth-1] ? TwiddleOne : unit_mode[SharedUnit];
+  assign lane_mode[3] = unit_mode[2];
+
+  // e = 0 and e = L/4 bypass the multiplier
+  for (genvar l = 0; l < FftLanes; l++) begin : g_lane
+    localparam int unsigned Path = l / 2;
+    localparam int unsigned Unit = lane_unit(l);
+
+    fft_cplx_t                      exact_q;
+    logic                           exact_sat_q;
+    fft_cplx_t     [ExactDepth-1:0] exact_line_q;
+    logic          [ExactDepth-1:0] exact_sat_line_q;
+    twiddle_mode_t [ ModeDepth-1:0] mode_line_q;
+
     always_ff @(posedge clk_i) begin
-      if (mode == TwiddleQuarter) begin
-        exact_q     <= rotate(align_q[AlignDepth-1][l], inverse_q[AlignDepth]);
-        exact_sat_q <= rotate_clips(align_q[AlignDepth-1][l], inverse_q[AlignDepth]);
+      if (lane_mode[l] == TwiddleQuarter) begin
+        exact_q     <= rotate(lane_a[l], inverse_q[Path][AlignDepth]);
+        exact_sat_q <= rotate_clips(lane_a[l], inverse_q[Path][AlignDepth]);
       end else begin
-        exact_q     <= align_q[AlignDepth-1][l];
+        exact_q     <= lane_a[l];
         exact_sat_q <= 1'b0;
       end
       exact_line_q[0]     <= exact_q;
       exact_sat_line_q[0] <= exact_sat_q;
-      mode_line_q[0]      <= mode;
+      mode_line_q[0]      <= lane_mode[l];
       for (int i = 1; i < ExactDepth; i++) begin
         exact_line_q[i]     <= exact_line_q[i-1];
         exact_sat_line_q[i] <= exact_sat_line_q[i-1];
@@ -174,35 +281,72 @@ module hwk_fft_stage_even
 
     always_ff @(posedge clk_i) begin
       if (mode_line_q[ModeDepth-1] == TwiddleGeneral) begin
-        out_q[l]    <= product;
-        lane_sat[l] <= product_sat;
+        lane_q[l]   <= unit_product[Unit];
+        lane_sat[l] <= unit_sat[Unit];
       end else begin
-        out_q[l]    <= exact_line_q[ExactDepth-1];
+        lane_q[l]   <= exact_line_q[ExactDepth-1];
         lane_sat[l] <= exact_sat_line_q[ExactDepth-1];
       end
     end
   end
 
-  assign sat_q = |lane_sat || bfly_sat_q[SatDepth-1];
+  assign out_data_o = {lane_q[3], lane_q[2], line_out[3], line_out[2]};
 
-  assign out_data_o = out_q;
-  assign out_sat_o = sat_q;
+  // early lanes leave the multipliers a delay before the word does
+  hwk_fft_frame_delay #(
+      .Delay(ProductLatency)
+  ) u_early_frame (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .first_i(pair_first),
+      .ctl_i  (pair_ctl),
+      .valid_o(early_valid),
+      .first_o(early_first),
+      .index_o(early_index),
+      .ctl_o  (early_ctl)
+  );
 
   hwk_fft_frame_delay #(
-      .Delay(Latency)
+      .Delay(ProductLatency)
   ) u_out_frame (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .first_i(in_first_i),
-      .ctl_i  (in_ctl_i),
+      .first_i(late_first),
+      .ctl_i  (late_ctl),
       .valid_o(out_valid_o),
       .first_o(out_first_o),
       .index_o(out_index_o),
       .ctl_o  (out_ctl_o)
   );
 
+  assign unused_frame = ^{early_index, early_ctl.inverse, early_ctl.shift};
+
+  // Clipping in the early lanes is kept by frame id and reported with the
+  // frame's last output word, by which time every early word has passed.
+  assign early_sat = |lane_sat[1:0] || bfly_sat_q[0][SatDepth-1];
+  assign late_sat = |lane_sat[3:2] || bfly_sat_q[1][SatDepth-1];
+  assign out_last = out_valid_o && (out_index_o == word_index_t'(FftWords - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_sat_q <= '0;
+    end else if (early_valid) begin
+      if (early_first) begin
+        early_sat_q[early_ctl.id] <= early_sat;
+      end else if (early_sat) begin
+        early_sat_q[early_ctl.id] <= 1'b1;
+      end
+    end
+  end
+
+  assign out_sat_o = late_sat || (out_last && early_sat_q[out_ctl_o.id]);
+
   `HWK_ASSERT(pair_frame_a,
               pair_valid |-> in_valid_i || pair_index >= word_index_t'(FftWords - Delay), clk_i,
+              rst_ni)
+  `HWK_ASSERT(share_free_a, share_early |-> !(late_valid && late_index[Bit]), clk_i, rst_ni)
+  `HWK_ASSERT(late_follows_a,
+              late_valid |-> pair_valid || late_index >= word_index_t'(FftWords - Delay), clk_i,
               rst_ni)
 
 endmodule

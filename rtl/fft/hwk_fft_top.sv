@@ -39,7 +39,10 @@ module hwk_fft_top
     if (stage == FftStages) begin
       return stage_delay(stage) + 1;
     end
-    return stage_delay(stage) + ((stage % 2 == 0) ? 10 : 2);
+    if (stage % 2 == 0) begin
+      return 2 * stage_delay(stage) + 10;
+    end
+    return stage_delay(stage) + 2;
   endfunction
 
   function automatic int unsigned pipeline_latency();
