@@ -12,19 +12,21 @@ module hwk_fft_cmul
 );
 
   localparam int unsigned HalfW = FftDataW / 2;
-  localparam int unsigned PartW = FftDataW + HalfW + 1;
-  localparam int unsigned ProductW = 2 * FftDataW;
+  localparam int unsigned FactorW = FftDataW + 1;
+  localparam int unsigned PartW = FactorW + HalfW + 1;
+  localparam int unsigned ProductW = FactorW + FftDataW;
   localparam int unsigned SumW = ProductW + 1;
-  localparam int unsigned Products = 4;
+  localparam int unsigned Products = 3;
 
+  typedef logic signed [FactorW-1:0] factor_t;
   typedef logic signed [PartW-1:0] part_t;
   typedef logic signed [ProductW-1:0] product_t;
   typedef logic signed [SumW-1:0] sum_t;
 
-  fft_cplx_t                a_q;
-  fft_cplx_t                w_q;
-  fft_data_t [Products-1:0] factor;
+  factor_t   [Products-1:0] factor;
+  factor_t   [Products-1:0] factor_q;
   fft_data_t [Products-1:0] coeff;
+  fft_data_t [Products-1:0] coeff_q;
   part_t     [Products-1:0] high_q;
   part_t     [Products-1:0] low_q;
   product_t  [Products-1:0] product_q;
@@ -35,21 +37,26 @@ module hwk_fft_cmul
   fft_cplx_t                p_q;
   logic                     sat_q;
 
-  // products ar wr, ai wi, ar wi, ai wr
-  assign factor = {a_q.im, a_q.re, a_q.im, a_q.re};
-  assign coeff  = {w_q.re, w_q.im, w_q.im, w_q.re};
+  // Three products give the exact sums:
+  // re = wr (ar + ai) - ai (wr + wi), im = wr (ar + ai) + ar (wi - wr)
+  assign factor[0] = factor_t'(a_i.re) + factor_t'(a_i.im);
+  assign factor[1] = factor_t'(w_i.im) - factor_t'(w_i.re);
+  assign factor[2] = factor_t'(w_i.re) + factor_t'(w_i.im);
+  assign coeff[0]  = w_i.re;
+  assign coeff[1]  = a_i.re;
+  assign coeff[2]  = a_i.im;
 
   // operands, split partial products, products, sums, rounding
   always_ff @(posedge clk_i) begin
-    a_q <= a_i;
-    w_q <= w_i;
+    factor_q <= factor;
+    coeff_q  <= coeff;
     for (int i = 0; i < Products; i++) begin
-      high_q[i] <= part_t'(factor[i]) * part_t'($signed(coeff[i][FftDataW-1:HalfW]));
-      low_q[i] <= part_t'(factor[i]) * part_t'($signed({1'b0, coeff[i][HalfW-1:0]}));
+      high_q[i] <= part_t'(factor_q[i]) * part_t'($signed(coeff_q[i][FftDataW-1:HalfW]));
+      low_q[i] <= part_t'(factor_q[i]) * part_t'($signed({1'b0, coeff_q[i][HalfW-1:0]}));
       product_q[i] <= (product_t'(high_q[i]) <<< HalfW) + product_t'(low_q[i]);
     end
-    re_q   <= sum_t'(product_q[0]) - sum_t'(product_q[1]);
-    im_q   <= sum_t'(product_q[2]) + sum_t'(product_q[3]);
+    re_q   <= sum_t'(product_q[0]) - sum_t'(product_q[2]);
+    im_q   <= sum_t'(product_q[0]) + sum_t'(product_q[1]);
     p_q.re <= clip16(re_round);
     p_q.im <= clip16(im_round);
     sat_q  <= clips16(re_round) || clips16(im_round);
