@@ -232,6 +232,41 @@ module tb_fft;
     drain(16 * FftLatency);
   endtask
 
+  // A full-scale impulse with stages 1 and 2 unshifted clips in the stage 2
+  // multipliers only, in lanes 0 and 1 for sample 4 and in lanes 2 and 3 for
+  // sample 2. Sample 0 meets no general twiddle and stays clean.
+  task automatic test_sat_lanes();
+    int positions[3] = '{4, 2, 0};
+    for (int d = 0; d < 2; d++) begin
+      foreach (positions[p]) begin
+        fft_frame frame;
+        frame = stimulus.make(d == 1);
+        stimulus.fill_constant(frame, 0, 0);
+        frame.data[positions[p]].re = 16'sd32767;
+        frame.data[positions[p]].im = 16'sd32767;
+        frame.kind = $sformatf("impulse at %0d", positions[p]);
+        frame.sched_fwd = 11'b111_1111_1100;
+        frame.sched_inv = 11'b111_1111_1100;
+        frame.gap = 0;
+        send(frame);
+      end
+    end
+    for (int f = 0; f < 2 * 3; f++) begin
+      int position;
+      bit expect_sat;
+      position   = positions[f%3];
+      expect_sat = position != 0;
+      while (scoreboard.frames <= f) @(negedge clk);
+      if (scoreboard.last_sat != expect_sat) begin
+        fail($sformatf("impulse at %0d: model flag %0d", position, scoreboard.last_sat));
+      end
+      if (scoreboard.last_result.sat != expect_sat) begin
+        fail($sformatf("impulse at %0d: flag %0d", position, scoreboard.last_result.sat));
+      end
+    end
+    drain(16 * FftLatency);
+  endtask
+
   // the first frame after a reset in mid-frame comes out alone and right
   task automatic test_reset();
     int resets;
@@ -477,6 +512,7 @@ module tb_fft;
       "random": test_random();
       "pow2": test_power_of_two();
       "saturation": test_saturation();
+      "sat_lanes": test_sat_lanes();
       "reset": test_reset();
       "gaps": test_gaps();
       "extremes": test_extremes();
