@@ -213,7 +213,7 @@ id, direction and the frame's schedule). No block stalls.
      - 515
    * - Pad line
      - ``hwk_fft_delay``
-     - 448
+     - 108
    * - Stage 1
      - ``hwk_fft_stage_odd``
      - 2
@@ -222,7 +222,7 @@ id, direction and the frame's schedule). No block stalls.
      - D + 2
    * - Stages 2, 4, 6 and 8
      - ``hwk_fft_stage_even``
-     - D + 10
+     - 2D + 10
    * - Stage 10
      - ``hwk_fft_stage_c8``
      - 7
@@ -237,8 +237,9 @@ id, direction and the frame's schedule). No block stalls.
      - 1
 
 D is the commutator delay of a stage, 2^(10-s) words for stage s from 2 to 9
-and one word for stage 11. The delays add up to 511 cycles, and the pad line
-takes whatever the other blocks leave of the 2048 cycles.
+and one word for stage 11. An even stage holds its data for a second D words
+(see "Twiddles" below). The pad line takes whatever the other blocks leave of
+the 2048 cycles.
 
 Lane order
 ~~~~~~~~~~
@@ -267,17 +268,31 @@ different banks, and so do the four samples of a read word.
 Twiddles
 ~~~~~~~~
 
-Every lane of an even stage has its own twiddle lookup (``hwk_fft_twiddle``)
-and multiplier (``hwk_fft_cmul``). The lookup takes the exponent m = e·4^j of
-W_2048, folds it into the first octant, reads the generated table
-(``hwk_fft_twiddle_rom``, made by ``rtl/fft/gen_fft_twiddle.py``) and unfolds
-the result by octant, quadrant and direction in four cycles. The multiplier
-registers its operands, forms each 16x16 product from two registered 16x8
-partial products, then the two sums, then the rounded and clipped result, in
-five cycles. Elements with e = 0 or e = L/4 take a delay-matched bypass. In
-stage 10 the lanes that need W_8^1 and W_8^3 share the single constant 23170,
-which ``hwk_fft_c8mul`` applies by shift and add to the exact sum or difference
-of the two components, so the rounding is that of the general multiplier.
+An even stage has three twiddle lookups (``hwk_fft_twiddle``) and three
+multipliers (``hwk_fft_cmul``). Lanes 1 and 3 need a general twiddle on almost
+every word and own one each. Lanes 0 and 2 need one only while the stage's
+pairing bit (word-index bit log2(D)) is set, so they share the third. To keep
+them from needing it in the same cycle, the butterfly of lanes 2 and 3 works
+D words behind that of lanes 0 and 1, and lanes 0 and 1 wait D words after
+their twiddle so that the word leaves whole. Both waits share one delay line
+of D words × 128 bits. The pairing bit of the early lanes is set only from
+word D of a frame on, when the late lanes hold the same frame with the bit
+clear, so the shared multiplier is never claimed twice, with or without
+gaps between frames.
+
+The lookup takes the exponent m = e·4^j of W_2048, folds it into the first
+octant, reads the generated table (``hwk_fft_twiddle_rom``, made by
+``rtl/fft/gen_fft_twiddle.py``) and unfolds the result by octant, quadrant and
+direction in four cycles. The multiplier forms the exact products from three
+registered 17x16 products, wr·(ar + ai), ar·(wi - wr) and ai·(wr + wi), each
+built from two registered 17x8 partial products. The real part is the first
+less the third and the imaginary part the first plus the second, so the
+rounding and clipping are those of the four-product form. The multiplier
+takes five cycles. Elements with e = 0 or e = L/4 take a delay-matched
+bypass. In stage 10 the lanes that need W_8^1 and W_8^3 share the single
+constant 23170, which ``hwk_fft_c8mul`` applies by shift and add to the exact
+sum or difference of the two components, so the rounding is that of the
+general multiplier.
 
 Frame records
 ~~~~~~~~~~~~~
@@ -285,9 +300,10 @@ Frame records
 Each frame receives a three-bit id as its word 0 enters. The top keeps the
 frame's metadata, schedule bit count, block exponent and saturation flag by id.
 Every stage reports clipping together with the id of the frame at its output,
-and the flags are gathered into the frame's entry. Eight ids cover the at most
-five frames in flight. The output register copies the entry at word 0 and holds
-it for the frame.
+and the flags are gathered into the frame's entry. An even stage keeps the
+clipping of its early lanes by frame id and reports it with the frame's last
+output word. Eight ids cover the at most five frames in flight. The output
+register copies the entry at word 0 and holds it for the frame.
 
 Memories
 ~~~~~~~~
@@ -305,13 +321,22 @@ Memories
      - 2 frames of 2048 samples × 32 bits
      - eight banks (``hwk_fft_bank``) of 512 × 32
    * - Pad line
-     - 448 words × 128 bits
-     - ``hwk_ram_sp`` of 224 × 256, alternate cycles
-   * - Stage 2, 3 and 4 commutators
-     - 256, 128 and 64 words × 128 bits
-     - ``hwk_ram_sp`` of 128, 64 and 32 × 256, alternate cycles
-   * - Commutators of stages 5 to 11
-     - 32 words × 128 bits or fewer
+     - 108 words × 128 bits
+     - ``hwk_ram_sp`` of 54 × 256, alternate cycles
+   * - Stage 2 commutator and stage 2 lane delay
+     - 256 words × 128 bits each
+     - ``hwk_ram_sp`` of 128 × 256 each, alternate cycles
+   * - Stage 3 commutator
+     - 128 words × 128 bits
+     - ``hwk_ram_sp`` of 64 × 256, alternate cycles
+   * - Stage 4 commutator and stage 4 lane delay
+     - 64 words × 128 bits each
+     - ``hwk_ram_sp`` of 32 × 256 each, alternate cycles
+   * - Stage 5 commutator
+     - 32 words × 128 bits
+     - ``hwk_ram_sp`` of 16 × 256, alternate cycles
+   * - Commutators of stages 6 to 11, lane delays of stages 6 and 8
+     - 16 words × 128 bits or fewer
      - flops
 
 A bank is two ``hwk_ram_sp`` of 256 × 32, one for each half of its addresses,
