@@ -140,9 +140,11 @@ Benches
        back to back. The latency of every frame, and ``out_valid_o`` and
        ``out_first_o`` on every cycle against the input 2048 cycles
        earlier. Peaks either side of a power of two, the exponent limits,
-       clipping and clean schedules, and resets in mid-frame. EVM against
-       NumPy spectra at three levels (see the FFT specification, section
-       "Reset schedules"), and the search for the reset schedules
+       clipping and clean schedules, clipping in the stage 2 multipliers of
+       lanes 0 and 1 alone and of lanes 2 and 3 alone, and resets in
+       mid-frame. EVM against NumPy spectra at three levels (see the FFT
+       specification, section "Reset schedules"), and the search for the
+       reset schedules
    * - ``tb_acq_smoke``, ``tb_acq_engine``
      - ``hwk_acq_top`` with a bench FFT model or with ``hwk_fft_top``
      - A reduced search (three PRNs, five bins, 3 ms) on a synthetic snapshot
