@@ -126,9 +126,9 @@ are tabulated in the FFT specification (section "Reset schedules").
 
 Each unit was synthesized alone with the settings of `make synth UNIT=name`
 (ASAP7, the flow's speed ABC script, slow corner, before placement, ideal
-clocks, unit ports given 20% of the period as io delay). The back end, the
-FFT engine and the snapshot decimator were run from copies of that
-configuration outside the repository, with the same settings.
+clocks, unit ports given 20% of the period as io delay). The back end and
+the snapshot decimator were run from copies of that configuration outside
+the repository, with the same settings.
 
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack at 533 MHz |
 |---|---|---|---|---|
@@ -196,11 +196,25 @@ yet built.
   are tested with the forward schedule in both directions.
 - FFT probes outside the mutation table: 24 random one-line faults of the
   engine were run against seven bench runs and 9 survived, six of them
-  changes of `<` to `<=` that may sit on loop bounds. They were not analysed
-  further. The bench's `saturation` test expects no clipping on seed 4
-  where both the model and the engine clip (the listed seed 6 passes).
-  Before clock-tree synthesis the fast corner shows -2 ps of hold slack into
-  the engine's RAM macro pins with ideal clocks.
+  changes of `<` to `<=`. That fault list is not kept, so seven of the
+  engine's `<` comparisons, at least one of each kind, were changed to `<=`
+  one at a time and run against `fft/random_s1`, and the other loop bounds
+  were classified by reading. A loop bound one too high only adds a write
+  past the end of an array, which the language ignores. The three such
+  faults run (the top's frame record loop, the odd stage's rotation loop
+  and the even stage's align loop) survive as equivalents. The input
+  buffer's peak loop reads one lane past the end, where Verilator returns
+  zero, so it survives too, although a synthesis tool may give that read
+  any value. The flop delay line loop makes the same kind of write, but in
+  Verilator it disturbs the line, and the leading-zero loop's extra read
+  gives a wrong normalization, so `fft/random_s1` kills both. The same
+  change in `clips16` flags a result of exactly -32768 and is killed by
+  `fft/extremes_s8`, not by random frames. The low clip test of `clip16`
+  was not run and is equivalent, because -32768 clips to itself. No missing
+  test was found among these. The bench's `saturation` test expects no
+  clipping on seed 4 where both the model and the engine clip (the listed
+  seed 6 passes). Before clock-tree synthesis the fast corner shows -2 ps of
+  hold slack into the engine's RAM macro pins with ideal clocks.
 - FFT area: 190,231 cells, mostly pipeline registers, the flop delay lines
   and 16 twiddle tables. This is more than a layout of one unit on these
   machines can route (about 60,000 cells in 18 GB), and the back end at
