@@ -345,6 +345,56 @@ delay line held in a single-port RAM writes two words to one entry on odd
 cycles and reads the oldest entry on even cycles. The twiddle tables are
 constant logic, and no twiddle is stored in RAM.
 
+Area
+~~~~
+
+The multipliers set the engine's size. At four samples per clock three of the
+four elements of an even stage need a general twiddle in the busiest words,
+so three multipliers per even stage is the least that keeps the rate, and the
+twelve of them take about half the engine. Further cuts would need a lower
+rate, a higher radix with fewer general-twiddle stages (which changes the
+arithmetic above and the model), or narrower data.
+
+The table gives simple-gate counts from a Yosys synthesis that keeps the
+module hierarchy, before and after the shared multipliers, the three-product
+form and the stage 5 commutator in RAM. With the hierarchy kept, constants do
+not cross module boundaries, so the twiddle tables of stages 4 to 8 count in
+full here although the flat synthesis folds most of them away.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modules
+     - Gates, 16 multipliers
+     - Gates, 12 multipliers
+   * - ``hwk_fft_cmul``
+     - 121,712
+     - 78,192
+   * - ``hwk_fft_twiddle_rom``
+     - 21,114
+     - 15,882
+   * - ``hwk_fft_twiddle``
+     - 7,504
+     - 5,628
+   * - ``hwk_fft_bfly``
+     - 14,124
+     - 14,124
+   * - ``hwk_fft_delay``
+     - 9,710
+     - 9,386
+   * - ``hwk_fft_stage_even``
+     - 9,270
+     - 9,847
+   * - ``hwk_ram_sp``
+     - 4,240
+     - 5,788
+   * - all others
+     - 14,338
+     - 15,103
+   * - total
+     - 202,012
+     - 153,950
+
 Reset schedules
 ---------------
 
