@@ -356,7 +356,7 @@ rate, a higher radix with fewer general-twiddle stages (which changes the
 arithmetic above and the model), or narrower data.
 
 The table gives simple-gate counts from a Yosys synthesis that keeps the
-module hierarchy, before and after the shared multipliers, the three-product
+module hierarchy (``syn/hier_fft.ys``), before and after the shared multipliers, the three-product
 form and the stage 5 commutator in RAM. With the hierarchy kept, constants do
 not cross module boundaries, so the twiddle tables of stages 4 to 8 count in
 full here although the flat synthesis folds most of them away.
