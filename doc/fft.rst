@@ -355,11 +355,20 @@ twelve of them take about half the engine. Further cuts would need a lower
 rate, a higher radix with fewer general-twiddle stages (which changes the
 arithmetic above and the model), or narrower data.
 
+The flat ASAP7 synthesis of the engine alone (``make synth UNIT=fft``, the
+flow's speed ABC script, slow corner, before placement) gives 150,388 cells,
+46,903 um2 with 39 RAM macros, and +412.9 ps of worst setup slack at
+533 MHz. The slowest paths are the 17x8 partial products. Before lanes 0
+and 2 shared a multiplier, before the three-product form and with the stage 5
+commutator in flops, it gave 190,231 cells, 47,442 um2 with 36 macros, and
++351.7 ps. The fast corner shows -2.0 ps of hold slack into the RAM macros'
+data pins with ideal clocks, as it did before.
+
 The table gives simple-gate counts from a Yosys synthesis that keeps the
-module hierarchy (``syn/hier_fft.ys``), before and after the shared multipliers, the three-product
-form and the stage 5 commutator in RAM. With the hierarchy kept, constants do
-not cross module boundaries, so the twiddle tables of stages 4 to 8 count in
-full here although the flat synthesis folds most of them away.
+module hierarchy (``syn/hier_fft.ys``), before and after those changes. With
+the hierarchy kept, constants do not cross module boundaries, so the twiddle
+tables of stages 4 to 8 count in full here although the flat synthesis folds
+most of them away.
 
 .. list-table::
    :header-rows: 1

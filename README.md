@@ -136,7 +136,7 @@ the repository, with the same settings.
 | `hwk_sp_top` | 19,911 | 29,834 | | +585.2 ps |
 | `hwk_dma_top` | 14,590 | 8,128 | 4 | +713.0 ps |
 | `hwk_be_top` (before the CL handover was added) | 208,025 | 42,704 | 6 | +100.2 ps |
-| `hwk_fft_top` | 190,231 | 47,442 | 36 | +351.7 ps |
+| `hwk_fft_top` | 150,388 | 46,903 | 39 | +412.9 ps |
 | `hwk_snap_top` | 10,853 | 35,024 | 10 | +707 ps |
 
 The correlator, the acquisition controller, the measurement unit and the
@@ -215,11 +215,17 @@ yet built.
   clipping on seed 4 where both the model and the engine clip (the listed
   seed 6 passes). Before clock-tree synthesis the fast corner shows -2 ps of
   hold slack into the engine's RAM macro pins with ideal clocks.
-- FFT area: 190,231 cells, mostly pipeline registers, the flop delay lines
-  and 16 twiddle tables. This is more than a layout of one unit on these
-  machines can route (about 60,000 cells in 18 GB), and the back end at
-  208,025 cells is too. Both need their flop arrays and pipelines reduced or
-  a layout at reduced size.
+- FFT area: 150,388 cells, down from 190,231 since lanes 0 and 2 of each
+  even stage share one multiplier and each complex product takes three real
+  products. The twelve complex multipliers remain about half of the engine,
+  and at four samples per clock an even stage needs three of them in its
+  busiest words, so the 60,000 cells that a layout of one unit can route on
+  these machines (in about 18 GB) are out of reach at the specified rate and
+  arithmetic. The area fell only from 47,442 to 46,903 um2, because the new
+  stage 2 and stage 4 lane delays and the stage 5 commutator take three more
+  macros. The back end at 208,025 cells is also above that size. Both need
+  a layout at reduced size, or for the FFT a lower rate or a different
+  arithmetic.
 - Acquisition: the unit has not been synthesized. Its four mutation rows are
   not in CI, because M39 (an out-of-range write in a shift loop) and M40
   (the reset value of a wait flag that is always set again before it is
