@@ -128,9 +128,9 @@ are tabulated in the FFT specification (section "Reset schedules").
 
 Each unit was synthesized alone with the settings of `make synth UNIT=name`
 (ASAP7, the flow's speed ABC script, slow corner, before placement, ideal
-clocks, unit ports given 20% of the period as io delay). The back end, the
-FFT engine and the snapshot decimator were run from copies of that
-configuration outside the repository, with the same settings.
+clocks, unit ports given 20% of the period as io delay). The back end and
+the snapshot decimator were run from copies of that configuration outside
+the repository, with the same settings.
 
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack at 533 MHz |
 |---|---|---|---|---|
@@ -138,7 +138,7 @@ configuration outside the repository, with the same settings.
 | `hwk_sp_top` | 19,911 | 29,834 | | +585.2 ps |
 | `hwk_dma_top` | 14,590 | 8,128 | 4 | +713.0 ps |
 | `hwk_be_top` (before the CL handover was added) | 208,025 | 42,704 | 6 | +100.2 ps |
-| `hwk_fft_top` | 190,231 | 47,442 | 36 | +351.7 ps |
+| `hwk_fft_top` | 150,388 | 46,903 | 39 | +412.9 ps |
 | `hwk_snap_top` | 10,853 | 35,024 | 10 | +707 ps |
 | `hwk_corr_top` | 118,358 | 16,244 | | +205.8 ps |
 
@@ -207,16 +207,36 @@ yet built.
   are tested with the forward schedule in both directions.
 - FFT probes outside the mutation table: 24 random one-line faults of the
   engine were run against seven bench runs and 9 survived, six of them
-  changes of `<` to `<=` that may sit on loop bounds. They were not analysed
-  further. The bench's `saturation` test expects no clipping on seed 4
-  where both the model and the engine clip (the listed seed 6 passes).
-  Before clock-tree synthesis the fast corner shows -2 ps of hold slack into
-  the engine's RAM macro pins with ideal clocks.
-- FFT area: 190,231 cells, mostly pipeline registers, the flop delay lines
-  and 16 twiddle tables. This is more than a layout of one unit on these
-  machines can route (about 60,000 cells in 18 GB), and the back end at
-  208,025 cells is too. Both need their flop arrays and pipelines reduced or
-  a layout at reduced size.
+  changes of `<` to `<=`. That fault list is not kept, so seven of the
+  engine's `<` comparisons, at least one of each kind, were changed to `<=`
+  one at a time and run against `fft/random_s1`, and the other loop bounds
+  were classified by reading. A loop bound one too high only adds a write
+  past the end of an array, which the language ignores. The three such
+  faults run (the top's frame record loop, the odd stage's rotation loop
+  and the even stage's align loop) survive as equivalents. The input
+  buffer's peak loop reads one lane past the end, where Verilator returns
+  zero, so it survives too, although a synthesis tool may give that read
+  any value. The flop delay line loop makes the same kind of write, but in
+  Verilator it disturbs the line, and the leading-zero loop's extra read
+  gives a wrong normalization, so `fft/random_s1` kills both. The same
+  change in `clips16` flags a result of exactly -32768 and is killed by
+  `fft/extremes_s8`, not by random frames. The low clip test of `clip16`
+  was not run and is equivalent, because -32768 clips to itself. No missing
+  test was found among these. The bench's `saturation` test expects no
+  clipping on seed 4 where both the model and the engine clip (the listed
+  seed 6 passes). Before clock-tree synthesis the fast corner shows -2 ps of
+  hold slack into the engine's RAM macro pins with ideal clocks.
+- FFT area: 150,388 cells, down from 190,231 since lanes 0 and 2 of each
+  even stage share one multiplier and each complex product takes three real
+  products. The twelve complex multipliers remain about half of the engine,
+  and at four samples per clock an even stage needs three of them in its
+  busiest words, so the 60,000 cells that a layout of one unit can route on
+  these machines (in about 18 GB) are out of reach at the specified rate and
+  arithmetic. The area fell only from 47,442 to 46,903 um2, because the new
+  stage 2 and stage 4 lane delays and the stage 5 commutator take three more
+  macros. The back end at 208,025 cells is also above that size. Both need
+  a layout at reduced size, or for the FFT a lower rate or a different
+  arithmetic.
 - Acquisition: the unit has not been synthesized. Its four mutation rows are
   not in CI, because M39 (an out-of-range write in a shift loop) and M40
   (the reset value of a wait flag that is always set again before it is
