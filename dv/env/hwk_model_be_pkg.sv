@@ -500,7 +500,7 @@ package hwk_model_be_pkg;
 
       if (chan >= NumL1Channels) begin
         other = chan - NumL1Channels;
-        st.aid_want = rates.aid_en && config_in.mode != ModeOff && !config_in.hold;
+        st.aid_want = rates.aid_en && config_in.mode != ModeOff;
         st.aid_on = 0;
         if (st.aid_want) begin
           if (chans[other].active && chans[other].mode == ModeCa) begin
@@ -520,7 +520,7 @@ package hwk_model_be_pkg;
       if (chan < NumL1Channels) begin
         other   = chan + NumL1Channels;
         partner = state[other];
-        if (partner.installed && !partner.hold && partner.aid_want) begin
+        if (partner.installed && partner.aid_want) begin
           partner_rates = chans[other].newest_rates();
           if (config_in.mode == ModeCa) begin
             if (!partner.aid_on) begin
@@ -691,7 +691,7 @@ package hwk_model_be_pkg;
       // aiding of the L2 partner
       if (entry.chan < NumL1Channels) begin
         other = entry.chan + NumL1Channels;
-        if (state[other].installed && !state[other].hold) begin
+        if (state[other].installed) begin
           partner_rates = chans[other].newest_rates();
           if (partner_rates.aid_en) begin
             aid_terms(rates.carr_rate, cfg.l1_if_rate, partner_rates.aid_q, partner_rates.aid_r);

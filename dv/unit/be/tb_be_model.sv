@@ -102,6 +102,8 @@ module tb_be_model;
   int unsigned num_fields;
   int unsigned num_dumps;
   bit cn0_free;
+  bit held_l2;
+  int unsigned held_writes;
   int unsigned num_pll;
   int unsigned num_slips;
   int unsigned num_steps;
@@ -152,6 +154,7 @@ module tb_be_model;
         fail($sformatf("update %0d of channel %0d", k, c));
       end
       checked_updates[c] = k;
+      if (c >= NumL1Channels && ctl_wr.ctl.hold) held_writes++;
       if (ctl_wr.ctl.step.valid && ctl_wr.ctl.step.block == ctl_wr.ctl.pend_block) num_steps++;
       ctx[c] = ctl_wr.ctl;
     end
@@ -378,6 +381,8 @@ module tb_be_model;
     num_fields = 0;
     num_dumps = 0;
     cn0_free = $test$plusargs("cn0_free");
+    held_l2 = $test$plusargs("held_l2");
+    held_writes = 0;
     num_pll = 0;
     num_slips = 0;
     num_steps = 0;
@@ -449,13 +454,35 @@ module tb_be_model;
                1'b0, 1'b1, 56'd100);
     do_install(6'd25, ModeCl, carr_rate_t'(model_cfg.l2_if_rate + 32'sd9), 32'h1000_0000, 1'b0,
                1'b0, 56'd100);
+
+    // held L2 channels under aiding, one installed before its L1 channel and one after
+    if (held_l2) begin
+      do_install(6'd23, ModeCm, carr_rate_t'(model_cfg.l2_if_rate - 32'sd7000), 32'h1000_0020,
+                 1'b1, 1'b1, 56'd100);
+      do_install(6'd3, ModeCa, carr_rate_t'(l1_if_rate + 32'sd61000), 32'h1000_0030, 1'b0, 1'b0,
+                 56'd100);
+      do_install(6'd4, ModeCa, carr_rate_t'(l1_if_rate - 32'sd45000), 32'h0FFF_FFD0, 1'b0, 1'b0,
+                 56'd100);
+      do_install(6'd24, ModeCm, carr_rate_t'(model_cfg.l2_if_rate + 32'sd300), 32'h1000_0000,
+                 1'b1, 1'b1, 56'd100);
+    end
     run_rounds(56'd100, NumRounds / 2);
 
     do_install(6'd0, ModeCa, carr_rate_t'(l1_if_rate - 32'sd33333), 32'h1000_0000, 1'b0, 1'b0,
                56'd100 + 56'(NumRounds));
+    if (held_l2) begin
+      do_install(6'd3, ModeOff, 0, 0, 1'b0, 1'b0, 56'd100 + 56'(NumRounds));
+      do_install(6'd4, ModeCa, carr_rate_t'(l1_if_rate + 32'sd12000), 32'h1000_0000, 1'b0, 1'b0,
+                 56'd100 + 56'(NumRounds));
+    end
     run_rounds(56'd100 + 56'(NumRounds), NumRounds / 4);
     do_install(6'd2, ModeOff, 0, 0, 1'b0, 1'b0, 56'd100 + 56'(2 * NumRounds));
     do_install(6'd0, ModeOff, 0, 0, 1'b0, 1'b0, 56'd100 + 56'(2 * NumRounds));
+    if (held_l2) begin
+      do_install(6'd3, ModeCa, carr_rate_t'(l1_if_rate - 32'sd2500), 32'h1000_0000, 1'b0, 1'b0,
+                 56'd100 + 56'(2 * NumRounds));
+      do_install(6'd4, ModeOff, 0, 0, 1'b0, 1'b0, 56'd100 + 56'(2 * NumRounds));
+    end
     run_rounds(56'd100 + 56'(2 * NumRounds), NumRounds / 4);
 
     while (!be_idle) @(negedge clk);
@@ -469,6 +496,10 @@ module tb_be_model;
     end
     $display("fields in pll %0d, with slip %0d, alignment steps %0d", num_pll, num_slips,
              num_steps);
+    if (held_l2) begin
+      $display("aiding writes into held L2 channels %0d", held_writes);
+      if (held_writes == 0) fail("no aiding write reached a held L2 channel");
+    end
     $display("TEST PASSED dumps %0d writes %0d fields %0d", num_dumps, num_writes, num_fields);
     $finish;
   end
