@@ -119,8 +119,11 @@ module hwk_be_ctl
       .sum_o(fold_sum)
   );
 
+  // the aiding term moves between carr_rate and aid_q, so the nco rate keeps its last
+  // proportional correction across the switch
   always_ff @(posedge clk_i) begin
-    fold_rate_q <= carr_rate_t'(fold_sum >>> 16) + op_q.if_rate;
+    fold_rate_q <= (op_q.kind == OpAidOff) ? newest_q.carr_rate + newest_q.aid_q
+        : newest_q.carr_rate - op_q.aid_q;
   end
 
   // cycles from the response to a complete merge
@@ -129,7 +132,8 @@ module hwk_be_ctl
     unique case (op_q.kind)
       OpDump: merge_cycles = 3'd6;
       OpAidOff: merge_cycles = 3'd7;
-      OpAidTerms, OpAidSet: merge_cycles = 3'd1;
+      OpAidSet: merge_cycles = op_q.set_carr ? 3'd2 : 3'd1;
+      OpAidTerms: merge_cycles = 3'd1;
     endcase
   end
 
@@ -182,7 +186,7 @@ module hwk_be_ctl
           ctl_new.pend.aid_r = op_q.aid_r;
         end
         if (op_q.set_carr) begin
-          ctl_new.pend.carr_rate = op_q.carr_rate;
+          ctl_new.pend.carr_rate = fold_rate_q;
         end
       end
       OpAidOff: begin

@@ -45,7 +45,6 @@ module hwk_be_install
     InstPeerData,
     InstSplit,
     InstCalc,
-    InstPeerWrite,
     InstOp,
     InstOpWait,
     InstFoldWrite,
@@ -122,7 +121,6 @@ module hwk_be_install
   logic init_valid;
   wide_t on_whole;
   wide_t on_sum;
-  carr_rate_t on_rate_q;
 
   hwk_loop_aid_fold u_fold (
       .clk_i  (clk_i),
@@ -146,10 +144,6 @@ module hwk_be_install
       .b_i  (-wide_t'({1'b0, fold_frac})),
       .sum_o(on_sum)
   );
-
-  always_ff @(posedge clk_i) begin
-    on_rate_q <= carr_rate_t'(on_sum >>> 16) + l2_if_rate_i;
-  end
 
   // initial loop state of the installed channel
   carr_rate_t if_rate;
@@ -222,11 +216,8 @@ module hwk_be_install
         end
         InstCalc: begin
           if (count_q == CountW'(CalcCycles)) begin
-            state_q <= InstPeerWrite;
+            state_q <= InstOp;
           end
-        end
-        InstPeerWrite: begin
-          state_q <= InstOp;
         end
         InstOp: begin
           if (op_ready_i) begin
@@ -235,7 +226,7 @@ module hwk_be_install
         end
         InstOpWait: begin
           if (op_done_i) begin
-            state_q <= (action_q == PeerOff) ? InstFoldWrite : InstInit;
+            state_q <= ((action_q == PeerOff) || (action_q == PeerOn)) ? InstFoldWrite : InstInit;
             count_q <= '0;
           end
         end
@@ -283,16 +274,10 @@ module hwk_be_install
         state_en_o   = 1'b1;
         state_addr_o = peer;
       end
-      InstPeerWrite: begin
-        state_en_o = 1'b1;
-        state_we_o = 1'b1;
-        state_wdata_o.freq = on_sum;
-        state_wdata_o.rate = on_rate_q;
-      end
       InstFoldWrite: begin
         state_en_o = 1'b1;
         state_we_o = 1'b1;
-        state_wdata_o.freq = op_fold_i.freq;
+        state_wdata_o.freq = (action_q == PeerOn) ? on_sum : op_fold_i.freq;
         state_wdata_o.rate = op_fold_i.carr_rate;
       end
       InstInitWrite: begin
@@ -321,7 +306,6 @@ module hwk_be_install
     op_o.l2 = 1'b1;
     op_o.chan = l2_q ? inst_q.chan : peer_q;
     op_o.gen = l2_q ? inst_q.gen : peer_cfg.gen;
-    op_o.if_rate = l2_if_rate_i;
     op_o.freq = peer_state_q.freq;
     op_o.aid_q = quot_q;
     op_o.aid_r = rem_q;
@@ -333,7 +317,6 @@ module hwk_be_install
         op_o.kind = OpAidSet;
         op_o.aid_en = 1'b1;
         op_o.set_carr = 1'b1;
-        op_o.carr_rate = on_rate_q;
       end
       PeerNone, PeerTerms: begin
         op_o.kind   = OpAidSet;
@@ -352,7 +335,9 @@ module hwk_be_install
   assign busy_o = (state_q != InstIdle);
   assign done_o = (state_q == InstInitWrite);
 
-  `HWK_ASSERT(calc_settled_a, (state_q == InstPeerWrite) |-> fold_valid, clk_i, rst_ni)
+  `HWK_ASSERT(calc_settled_a,
+              (state_q == InstCalc) && (count_q == CountW'(CalcCycles)) |-> fold_valid, clk_i,
+              rst_ni)
   `HWK_ASSERT(init_settled_a, (state_q == InstInitWrite) |-> init_valid, clk_i, rst_ni)
   `HWK_ASSERT(take_when_idle_a, install_take_i |-> (state_q == InstIdle), clk_i, rst_ni)
   `HWK_ASSERT(split_expected_a, split_out_valid_i && busy_o |-> (state_q == InstSplit), clk_i,

@@ -125,7 +125,6 @@ package hwk_be_pkg;
     carr_rate_t         aid_q;
     aid_rem_t           aid_r;
     wide_t              freq;
-    carr_rate_t         if_rate;
     ho_out_t            ho;
   } ctl_op_t;
 

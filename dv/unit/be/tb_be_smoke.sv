@@ -544,7 +544,7 @@ module tb_be_smoke;
           longint w;
           w = be_ref::wrap48(st_w[p] - (q <<< 16) - be_ref::floor_div(65536 * r, 77));
           st_w[p] = w;
-          own_rate[p] = carr_rate_t'(be_ref::wrap32(be_ref::wrap32(w >>> 16) + longint'(l2_if)));
+          own_rate[p] = carr_rate_t'(be_ref::wrap32(longint'(own_rate[p]) - q));
         end
         exp_writes[p].push_back('{own: 0, eff: start[15:0], set_rates: 0, set_carr: !aid_on[p],
                                 carr_rate: own_rate[p], code_rate: 0, set_aid: 1, aid_en: 1,
@@ -556,7 +556,7 @@ module tb_be_smoke;
         longint w;
         w = be_ref::wrap48(st_w[p] + (aid_q[p] <<< 16) + be_ref::floor_div(65536 * aid_r[p], 77));
         st_w[p] = w;
-        own_rate[p] = carr_rate_t'(be_ref::wrap32(be_ref::wrap32(w >>> 16) + longint'(l2_if)));
+        own_rate[p] = carr_rate_t'(be_ref::wrap32(longint'(own_rate[p]) + longint'(aid_q[p])));
         exp_writes[p].push_back('{own: 0, eff: start[15:0], set_rates: 0, set_carr: 1,
                                 carr_rate: own_rate[p], code_rate: 0, set_aid: 1, aid_en: 0,
                                 aid_q: 32'(aid_q[p]), aid_r: 7'(aid_r[p]), step: 0,
