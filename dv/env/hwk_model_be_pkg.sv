@@ -465,10 +465,6 @@ package hwk_model_be_pkg;
       return (longint'(rates.aid_q) <<< 16) + (65536 * longint'(rates.aid_r)) / 77;
     endfunction
 
-    function carr_rate_t rate_from_freq(int unsigned chan, longint freq);
-      return carr_rate_t'(sext(freq >>> 16, 32)) + if_rate(chan);
-    endfunction
-
     function void write(int unsigned chan, longint unsigned effective, nco_rates_t rates);
       chans[chan].apply_update(effective, rates);
     endfunction
@@ -531,7 +527,7 @@ package hwk_model_be_pkg;
               partner.aid_on = 1;
               aid_terms(rates.carr_rate, cfg.l1_if_rate, partner_rates.aid_q, partner_rates.aid_r);
               partner.freq = sext(partner.freq - fold(partner_rates), 48);
-              partner_rates.carr_rate = rate_from_freq(other, partner.freq);
+              partner_rates.carr_rate = partner_rates.carr_rate - partner_rates.aid_q;
               partner_rates.aid_en = 1;
             end else begin
               aid_terms(rates.carr_rate, cfg.l1_if_rate, partner_rates.aid_q, partner_rates.aid_r);
@@ -540,7 +536,7 @@ package hwk_model_be_pkg;
           end else if (partner.aid_on) begin
             partner.aid_on = 0;
             partner.freq = sext(partner.freq + fold(partner_rates), 48);
-            partner_rates.carr_rate = rate_from_freq(other, partner.freq);
+            partner_rates.carr_rate = partner_rates.carr_rate + partner_rates.aid_q;
             partner_rates.aid_en = 0;
             write(other, start, partner_rates);
           end
