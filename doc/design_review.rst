@@ -30,7 +30,7 @@ First review
        centred on zero. The carrier dither stays on the sample index.
      - Bit-exact replica checks in ``tb_corr`` and ``tb_top``. The noise-free
        bias sweep across sub-sample delays at zero code Doppler is
-       ``loops/code_bias_low_s6`` and ``loops/code_bias_high_s6`` in
+       ``loops_l1/code_bias_low_s6`` and ``loops_l1/code_bias_high_s6`` in
        ``make accept``.
    * - DR2
      - The host could not know at which round a committed configuration
@@ -98,7 +98,7 @@ First review
      - Aiding on and off is an update with an effective block that folds
        q + r/77 into the L2 integrator. An L1 install waits for its L2
        channel and rewrites its aiding terms in the same step.
-     - ``loops/l2_aid_switch_s13`` in ``make accept`` switches aiding off
+     - ``loops_l2/l2_aid_switch_s13`` in ``make accept`` switches aiding off
        and on through L1 installs and reassigns the L1 channel. The 60/77
        split holds, but the L2 rate steps by about 2 Hz at each switch,
        because the absorbing rule leaves out the last proportional term. The
@@ -191,5 +191,5 @@ Second review
        Doppler range. The specification states the rule and the tests use
        fs/4 + 20 kHz.
      - The signal generator's IF of 4.112 MHz, and the steady-state carrier
-       error run ``loops/steady_rate5_s4`` in ``make accept``. A run at
+       error run ``loops_l1/steady_rate5_s4`` in ``make accept``. A run at
        exactly fs/4 that shows the bias is not written.

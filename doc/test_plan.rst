@@ -13,9 +13,14 @@ and passes only when it prints ``TEST PASSED`` and exits with zero. The CI
 runs are listed in ``dv/tests/ci/*.list`` and the long runs in
 ``dv/tests/accept/*.list``.
 
-``tb_top`` and ``tb_loops`` share one harness (``dv/top/hwk_top_harness.svh``)
-with the DUT, the AXI memory, the monitors, the model feed and the end of
-run. ``tb_loops`` adds the back-end model behind the channel models.
+``tb_top`` and the closed-loop benches share one harness
+(``dv/top/hwk_top_harness.svh``) with the DUT, the AXI memory, the monitors,
+the model feed and the end of run. The closed-loop benches add the back-end
+model behind the channel models and share the helpers in
+``dv/top/loops_common.svh``. Each of them compiles only its own tests
+(``tb_loops`` the CI runs, ``tb_loops_l1`` and ``tb_loops_l2`` the L1 and L2
+acceptance runs), because Verilator inlines every test task into one
+coroutine and a bench holding all of them took about 22 minutes to build.
 
 Benches
 -------
@@ -54,8 +59,14 @@ Benches
      - ``hwk_top``
      - Closed-loop C/A tracking against the channel and back-end models,
        pull-in, lock, bit synchronization and the slip flag on a phase step,
-       an epoch early in a block with a dump later in the same block (DR3),
-       aided CM pull-in and lock with the 60/77 split checked at every epoch,
+       and an epoch early in a block with a dump later in the same block (DR3)
+   * - ``tb_loops_l1``
+     - ``hwk_top``
+     - The L1 acceptance figures in closed loop: steady-state carrier and
+       code error, code bias across sub-sample delays and C/N0 error
+   * - ``tb_loops_l2``
+     - ``hwk_top``
+     - Aided CM pull-in and lock with the 60/77 split checked at every epoch,
        aiding turned off and on and the L1 channel reassigned under a
        running L2 channel (DR7), the L2 code bias on CM and CL, and a
        noise-free dual-frequency run with an ionospheric term
@@ -265,7 +276,7 @@ in ``dv/tests/known_issues.list``.
 
    * - Run
      - Failure
-   * - ``loops/l2_aid_switch_s13``
+   * - ``loops_l2/l2_aid_switch_s13``
      - Turning aiding off and on again through L1 installs steps the L2
        carrier rate by -2.60 Hz and -1.79 Hz, measured from the carrier phase
        of the blocks on either side of the effective block, against a limit
@@ -276,7 +287,7 @@ in ``dv/tests/known_issues.list``.
        L2 phase error of 0.1 cycle, which matches the size of the steps, but
        the term itself was not printed. The 60/77 split and the reassignment
        of the L1 channel pass in the same run.
-   * - ``loops/tec_s16``, ``loops/tec_long_s16``
+   * - ``loops_l2/tec_s16``, ``loops_l2/tec_long_s16``
      - The aided CM channel misses 0.001 cycle and 0.002 chip in the
        noise-free dual-frequency run (worst 0.0018 cycle and 0.0069 chip
        after 20 L2 dumps of settling). The code error does not fall with a

@@ -1,6 +1,16 @@
 module tb_loops;
   `include "hwk_top_harness.svh"
+  `include "loops_common.svh"
   `include "loops_tests.svh"
+
+  task automatic run_test();
+    case (test_name)
+      "closed_loop": test_closed_loop();
+      "slip": test_slip();
+      "epoch_before_dump": test_epoch_before_dump();
+      default: fail_now($sformatf("unknown test %s", test_name));
+    endcase
+  endtask
 
   initial begin
     align_l1_only = 1'b1;

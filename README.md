@@ -99,18 +99,18 @@ measured it. Targets are the requirements' figures.
 | Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round | `make test`, `top/dump_round` |
 | Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 741 to 745 cycles | `make test`, `be_smoke/smoke_burst_slow` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
-| Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean | `make accept`, `loops/steady_rate5_s4` |
-| Steady-state code error, same run | 0.002 chip | 0.00067 chip rms | `make accept`, `loops/steady_rate5_s4` |
-| Steady-state errors at zero Doppler rate | 0.001 cycle, 0.002 chip | 0.000081 cycle mean, 0.0011 chip rms | `make accept`, `loops/steady_rate0_s5` |
-| Code bias across sub-sample delays, zero code Doppler, 1/16-sample steps | 0.002 chip | 0.0013 chip worst | `make accept`, `loops/code_bias_low_s6`, `loops/code_bias_high_s6` |
-| C/N0 error, whole tracking chain, at 35, 40, 45 and 50 dB-Hz | 1 dB | 0.56, 0.80, 0.86 and 0.69 dB | `make accept`, `loops/cn0_35_s7` to `loops/cn0_50_s10` |
+| Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean | `make accept`, `loops_l1/steady_rate5_s4` |
+| Steady-state code error, same run | 0.002 chip | 0.00067 chip rms | `make accept`, `loops_l1/steady_rate5_s4` |
+| Steady-state errors at zero Doppler rate | 0.001 cycle, 0.002 chip | 0.000081 cycle mean, 0.0011 chip rms | `make accept`, `loops_l1/steady_rate0_s5` |
+| Code bias across sub-sample delays, zero code Doppler, 1/16-sample steps | 0.002 chip | 0.0013 chip worst | `make accept`, `loops_l1/code_bias_low_s6`, `loops_l1/code_bias_high_s6` |
+| C/N0 error, whole tracking chain, at 35, 40, 45 and 50 dB-Hz | 1 dB | 0.56, 0.80, 0.86 and 0.69 dB | `make accept`, `loops_l1/cn0_35_s7` to `loops_l1/cn0_50_s10` |
 | C/N0 error, 35 to 50 dB-Hz, lock unit alone | 1 dB | 0.59 dB worst window | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
-| Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes, 16 dumps, 33 epochs | `make accept`, `loops/l2_lock_s12` |
-| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | 0.000075 cycle rms (0.000139 worst), 0.00085 chip rms (0.0015 worst) | `make accept`, `loops/tec_s16` |
-| Same run, aided CM | 0.001 cycle, 0.002 chip | missed: 0.00118 cycle rms (0.00183 worst), 0.0062 chip rms (0.0069 worst) after 20 dumps | `make accept`, `loops/tec_long_s16` |
-| L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst | `make accept`, `loops/l2_code_bias_cm_s14` |
+| Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes, 16 dumps, 33 epochs | `make accept`, `loops_l2/l2_lock_s12` |
+| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | 0.000075 cycle rms (0.000139 worst), 0.00085 chip rms (0.0015 worst) | `make accept`, `loops_l2/tec_s16` |
+| Same run, aided CM | 0.001 cycle, 0.002 chip | missed: 0.00118 cycle rms (0.00183 worst), 0.0062 chip rms (0.0069 worst) after 20 dumps | `make accept`, `loops_l2/tec_long_s16` |
+| L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
 | FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -67.8 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, correlation products (inverse) | -60 dB | -64.2 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -62.5 dB worst | `make test`, `fft/evm_tone_on` |
@@ -162,14 +162,14 @@ yet built.
 - `CHAN_STATUS` and the record's mode field show the installed mode, not the
   mode the handover has set.
 - The aided CM channel misses 0.001 cycle and 0.002 chip in the noise-free
-  dual-frequency run (`loops/tec_s16`, `loops/tec_long_s16`; figures above).
+  dual-frequency run (`loops_l2/tec_s16`, `loops_l2/tec_long_s16`; figures above).
   The RTL matches the model bit for bit, and the code error does not fall
   with longer settling, so the test's loop gains against the ionospheric
   divergence are suspected but not shown. The injected divergence changes by
   only 0.0010 chip over the run's window, less than the 0.0021 chip residual,
   so the run does not yet show that the divergence is recovered.
 - Turning L2 aiding off or on steps the L2 carrier rate by -2.60 Hz and
-  -1.79 Hz (`loops/l2_aid_switch_s13`, DR7). The model and the RTL agree. The
+  -1.79 Hz (`loops_l2/l2_aid_switch_s13`, DR7). The model and the RTL agree. The
   specification recomputes the L2 rate from the frequency integrator alone,
   which leaves out the last L2 proportional correction, a term of about the
   size of the steps. The 60/77 split and the L1 reassignment pass in the same
@@ -179,7 +179,7 @@ yet built.
   held L2 channel with aiding.
 - The L2 code-bias run uses whole-sample arm spacings and two of the four
   delays, so SR1 (spacings that are not whole samples) has no measurement.
-  The CL bias run (`loops/l2_code_bias_cl_s15`) is listed in `make accept`
+  The CL bias run (`loops_l2/l2_code_bias_cl_s15`) is listed in `make accept`
   and has not been run. Every top-level L2 run takes 10 to 30 minutes, so
   none is in CI.
 - A fresh L2 channel whose prompt lies within 3 composite chips after the
