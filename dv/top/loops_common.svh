@@ -386,18 +386,29 @@
 
   // The L2 sets are the same second-order PLL and carrier-aided DLL in both lock states, scaled
   // for 20 ms dumps (K1 0.3 and K2 0.03 per dump for the carrier, 0.25 and 0.016 for the code).
+  // A run can replace the gains with +l2_c1, +l2_c2, +l2_d1 and +l2_d2 (shifts 13, 20, 13, 20).
   task automatic program_l2_loops(int code_gain = 410);
+    int carrier_k1;
+    int carrier_k2;
+    int code_k2;
+    carrier_k1 = 492;
+    carrier_k2 = 315;
+    code_k2 = 168;
+    void'($value$plusargs("l2_c1=%d", carrier_k1));
+    void'($value$plusargs("l2_c2=%d", carrier_k2));
+    void'($value$plusargs("l2_d1=%d", code_gain));
+    void'($value$plusargs("l2_d2=%d", code_k2));
     l2_if = int'(longint'(IfL2Hz / SampleRateHz * 4294967296.0));
     expect_write(RegL2IfRate, l2_if, RespOkay, "L2_IF_RATE");
     be_cfg.l2_if_rate = l2_if;
     for (int set = 2; set < 4; set++) begin
-      write_gain(set, hwk_model_be_pkg::GainC1, 492, 13);
-      write_gain(set, hwk_model_be_pkg::GainC2, 315, 20);
+      write_gain(set, hwk_model_be_pkg::GainC1, carrier_k1, 13);
+      write_gain(set, hwk_model_be_pkg::GainC2, carrier_k2, 20);
       write_gain(set, hwk_model_be_pkg::GainC3, 0, 0);
       write_gain(set, hwk_model_be_pkg::GainF2, 0, 0);
       write_gain(set, hwk_model_be_pkg::GainF3, 0, 0);
       write_gain(set, hwk_model_be_pkg::GainD1, code_gain, 13);
-      write_gain(set, hwk_model_be_pkg::GainD2, 168, 20);
+      write_gain(set, hwk_model_be_pkg::GainD2, code_k2, 20);
     end
   endtask
 
@@ -413,6 +424,8 @@
     l2_cfg.cl_reset = 32'(sat_l2.cl_reset);
     l2_cfg.early_spacing = 512;
     l2_cfg.very_early_spacing = 1024;
+    void'($value$plusargs("l2_early=%d", l2_cfg.early_spacing));
+    void'($value$plusargs("l2_very_early=%d", l2_cfg.very_early_spacing));
     l2_cfg.hold = 1'b0;
     l2_cfg.coef_set = 1;
     l2_cfg.aid_en = aided;
