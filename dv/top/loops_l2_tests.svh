@@ -330,3 +330,392 @@
                $sqrt(residual_sum / residual_count), residual_worst);
     end
   endtask
+
+  // loop gain of one coefficient in rate units per unit of error
+  function automatic real float_gain(int set, hwk_model_be_pkg::gain_e which);
+    longint value;
+    int     shift;
+    value = longint'(signed'(be_cfg.coef[set][which][15:0]));
+    shift = int'(be_cfg.coef[set][which][20:16]);
+    return real'(value) * $pow(2.0, real'(-16 - shift));
+  endfunction
+
+  // A double-precision twin of the CM channel. It correlates the recorded L2 samples with an
+  // exact replica and runs the same loop equations, dump timing and L1 aiding, and it returns
+  // its carrier phase at every epoch sample up to the last sample.
+  function automatic void float_cm_track(longint last, ref real phase_at[longint]);
+    int     l1_chan;
+    int     set;
+    int     next_aid;
+    longint sample;
+    longint first;
+    longint epoch;
+    longint period;
+    longint pending_block;
+    bit     pending;
+    real    early;
+    real    carrier;
+    real    own_rate;
+    real    code;
+    real    code_rate;
+    real    freq;
+    real    code_int;
+    real    aid;
+    real    pending_own;
+    real    pending_code;
+    real    if_rate;
+    real    c1;
+    real    c2;
+    real    d1;
+    real    d2;
+    real    prompt_i;
+    real    prompt_q;
+    real    early_i;
+    real    early_q;
+    real    late_i;
+    real    late_q;
+
+    l1_chan = int'(track_cfg.chan);
+    set = 2 * int'(l2_cfg.coef_set) + 1;
+    c1 = float_gain(set, hwk_model_be_pkg::GainC1);
+    c2 = float_gain(set, hwk_model_be_pkg::GainC2);
+    d1 = float_gain(set, hwk_model_be_pkg::GainD1) / 2.0;
+    d2 = float_gain(set, hwk_model_be_pkg::GainD2) / 2.0;
+    early = real'(l2_cfg.early_spacing) / 1024.0;
+    if_rate = real'(l2_if) / 4294967296.0;
+
+    // start from the staged configuration
+    first = 256 * longint'(l2_cfg.start_block);
+    carrier = real'(l2_cfg.carr_frac) / 4294967296.0;
+    own_rate = real'(l2_cfg.carr_rate) / 4294967296.0;
+    code = real'(l2_cfg.code_period) * L2CompositeLength + real'(l2_cfg.code_chip)
+        + real'(l2_cfg.code_frac) / 4294967296.0;
+    code_rate = real'(l2_cfg.code_rate) / 4294967296.0;
+    next_aid = 0;
+    aid = 0.0;
+    pending = 1'b0;
+    pending_block = 0;
+    pending_own = 0.0;
+    pending_code = 0.0;
+    prompt_i = 0.0;
+    prompt_q = 0.0;
+    early_i = 0.0;
+    early_q = 0.0;
+    late_i = 0.0;
+    late_q = 0.0;
+    period = EpochPeriod;
+    epoch = epoch_first;
+    while (epoch < first) epoch += period;
+
+    for (sample = first; sample < last; sample++) begin
+      logic [7:0] value;
+      real x_i;
+      real x_q;
+      real y_i;
+      real y_q;
+      real angle;
+      real chip;
+      longint prompt_chip;
+      longint early_chip;
+      longint late_chip;
+      real period_before;
+
+      // updates and aiding at block starts
+      if (sample % 256 == 0) begin
+        longint block;
+        block = sample / 256;
+        if (pending && pending_block == block) begin
+          own_rate = pending_own;
+          code_rate = pending_code;
+          pending = 1'b0;
+        end
+        while (next_aid < dump_infos[l1_chan].size()
+               && longint'(dump_infos[l1_chan][next_aid].effective_block) <= block) begin
+          if (dump_infos[l1_chan][next_aid].wrote) begin
+            aid = real'(int'(dump_infos[l1_chan][next_aid].rates.carr_rate) - l1_if) * 60.0 / 77.0
+                / 4294967296.0;
+          end
+          next_aid++;
+        end
+        if (sample == first) begin
+          freq = own_rate - if_rate;
+          code_int = code_rate - 0.0625 - (freq + aid) / L2CyclesPerChip;
+        end
+      end
+      if (sample == epoch) begin
+        phase_at[epoch] = carrier;
+        epoch += period;
+      end
+
+      // correlate in the cm slot
+      value = history(BandL2, sample + sample_offset);
+      x_i = real'(2 * int'(signed'(value[7:4])) + 1);
+      x_q = real'(2 * int'(signed'(value[3:0])) + 1);
+      angle = TwoPi * carrier;
+      y_i = x_i * $cos(angle) + x_q * $sin(angle);
+      y_q = x_q * $cos(angle) - x_i * $sin(angle);
+      prompt_chip = longint'($floor(code));
+      early_chip = longint'($floor(code + early));
+      late_chip = longint'($floor(code - early));
+      if (prompt_chip % 2 == 0) begin
+        chip = gen.code_value(sat_l2, prompt_chip);
+        prompt_i += chip * y_i;
+        prompt_q += chip * y_q;
+      end
+      if (early_chip % 2 == 0) begin
+        chip = gen.code_value(sat_l2, early_chip);
+        early_i += chip * y_i;
+        early_q += chip * y_q;
+      end
+      if (late_chip % 2 == 0) begin
+        chip = gen.code_value(sat_l2, late_chip);
+        late_i += chip * y_i;
+        late_q += chip * y_q;
+      end
+
+      // advance, and dump when the prompt enters a new cm period
+      carrier += own_rate + aid;
+      carrier -= $floor(carrier);
+      period_before = $floor(code / L2CompositeLength);
+      code += code_rate;
+      if ($floor(code / L2CompositeLength) != period_before) begin
+        real phase_err;
+        real code_err;
+        real magnitude_early;
+        real magnitude_late;
+        code -= 2.0 * ClLength * $floor(code / (2.0 * ClLength));
+        phase_err = (prompt_i == 0.0) ? 0.0 : $atan(prompt_q / prompt_i) / TwoPi;
+        magnitude_early = $sqrt(early_i * early_i + early_q * early_q);
+        magnitude_late = $sqrt(late_i * late_i + late_q * late_q);
+        code_err = (magnitude_early + magnitude_late == 0.0) ? 0.0
+            : (magnitude_early - magnitude_late) / (magnitude_early + magnitude_late);
+        freq += c2 * 20.0 * phase_err;
+        code_int += d2 * 20.0 * code_err;
+        pending_own = if_rate + freq + c1 * phase_err;
+        pending_code = 0.0625 + (freq + c1 * phase_err + aid) / L2CyclesPerChip + code_int
+            + d1 * code_err;
+        pending_block = (sample + 1) / 256 + 1;
+        pending = 1'b1;
+        prompt_i = 0.0;
+        prompt_q = 0.0;
+        early_i = 0.0;
+        early_q = 0.0;
+        late_i = 0.0;
+        late_q = 0.0;
+      end
+    end
+  endfunction
+
+  // replica minus truth at every epoch of the L2 channel in a window, and the sign of the truth
+  // that the replica follows
+  function automatic void l2_phase_errors(longint first, longint last, ref real phase_at[longint],
+                                          ref real errors[longint]);
+    real sum_cos[2];
+    real sum_sin[2];
+    int  sign;
+    foreach (sum_cos[k]) begin
+      sum_cos[k] = 0.0;
+      sum_sin[k] = 0.0;
+    end
+    foreach (phase_at[sample]) begin
+      if (sample < first || sample >= last) continue;
+      for (int s = 0; s < 2; s++) begin
+        real difference;
+        difference = phase_at[sample] - (s == 0 ? 1.0 : -1.0) * true_carrier_l2(sample);
+        sum_cos[s] += $cos(2.0 * TwoPi * difference);
+        sum_sin[s] += $sin(2.0 * TwoPi * difference);
+      end
+    end
+    sign = ($sqrt(sum_cos[0] ** 2 + sum_sin[0] ** 2) >= $sqrt(sum_cos[1] ** 2 + sum_sin[1] ** 2))
+        ? 0 : 1;
+    errors.delete();
+    foreach (phase_at[sample]) begin
+      if (sample < first || sample >= last) continue;
+      errors[sample] = wrap_real(phase_at[sample] - (sign == 0 ? 1.0 : -1.0)
+                                 * true_carrier_l2(sample), 1.0);
+    end
+  endfunction
+
+  // standard deviation about the circular mean, folded to half a cycle for the costas ambiguity
+  function automatic real costas_spread(ref real errors[longint], output real centre);
+    real sum_cos;
+    real sum_sin;
+    real total;
+    int  count;
+    sum_cos = 0.0;
+    sum_sin = 0.0;
+    foreach (errors[sample]) begin
+      sum_cos += $cos(2.0 * TwoPi * errors[sample]);
+      sum_sin += $sin(2.0 * TwoPi * errors[sample]);
+    end
+    centre = $atan2(sum_sin, sum_cos) / (2.0 * TwoPi);
+    total = 0.0;
+    count = 0;
+    foreach (errors[sample]) begin
+      total += wrap_real(errors[sample] - centre, 0.5) ** 2;
+      count++;
+    end
+    return (count == 0) ? 0.0 : $sqrt(total / count);
+  endfunction
+
+  // sample at which the truth's l2 code enters the cm period after a sample
+  function automatic longint next_cm_epoch(longint after);
+    real    target;
+    longint sample;
+    target = L2CompositeLength * ($floor(true_code_l2(after) / L2CompositeLength) + 1.0);
+    sample = after;
+    repeat (3) begin
+      sample = sample + longint'((target - true_code_l2(sample)) * 16.0);
+    end
+    while (true_code_l2(sample) >= target) sample--;
+    while (true_code_l2(sample + 1) < target) sample++;
+    return sample + 1;
+  endfunction
+
+  // Scintillation run at 45 dB-Hz on the aided CM channel: phase jitter against the double-
+  // precision twin fed the same samples, a 15 dB fade of 200 ms on both bands with no slip, a
+  // phase step past the costas capture flagged in the record of its dump, and every 100 Hz record.
+  task automatic test_scint();
+    real           cn0;
+    real           fade_db;
+    real           step_cycles;
+    int            settle_dumps;
+    int            window_dumps;
+    int            fade_ms;
+    int            chan;
+    longint        window_first;
+    longint        window_last;
+    longint        fade_first;
+    longint        fade_last;
+    longint        step_sample;
+    longint        step_dump;
+    longint        end_sample;
+    longint        slip_epoch;
+    longint        previous;
+    real           rtl_phase[longint];
+    real           float_phase[longint];
+    real           rtl_errors[longint];
+    real           float_errors[longint];
+    real           rtl_spread;
+    real           float_spread;
+    real           centre;
+    real           unused;
+    real           worst_fade;
+    bit            record_slip[longint];
+    logic [63:0]   record_prompt[longint];
+    int            gaps;
+    int            empty;
+    record_words_t words;
+
+    if (!$value$plusargs("cn0=%f", cn0)) cn0 = 45.0;
+    if (!$value$plusargs("fade_db=%f", fade_db)) fade_db = 15.0;
+    if (!$value$plusargs("fade_ms=%d", fade_ms)) fade_ms = 200;
+    if (!$value$plusargs("step=%f", step_cycles)) step_cycles = 0.3;
+    if (!$value$plusargs("settle_dumps=%d", settle_dumps)) settle_dumps = 15;
+    if (!$value$plusargs("window_dumps=%d", window_dumps)) window_dumps = 30;
+    u_rf.set_ratio(4.0);
+    start_pair(cn0, 0.0, 0.05, 1'b1);
+    if (l2_cfg == null) return;
+    chan = int'(l2_cfg.chan);
+
+    // schedule the fade and the step behind the jitter window
+    window_first = 256 * (longint'(l2_cfg.start_block) + 64 * 20 * settle_dumps);
+    window_last = window_first + 256 * 64 * 20 * window_dumps;
+    fade_first = window_last + 256 * 64 * 20;
+    fade_last = fade_first + longint'(fade_ms) * 16368;
+    sat.add_fade(fade_first + sample_offset, fade_last + sample_offset, fade_db);
+    sat_l2.add_fade(fade_first + sample_offset, fade_last + sample_offset, fade_db);
+    step_dump = next_cm_epoch(fade_last + 256 * 64 * 20 * 5);
+    // 2000 samples into the dump, so that the dump that holds the step sees nearly all of it
+    step_sample = step_dump + 2000;
+    sat_l2.add_phase_step(step_sample + sample_offset, step_cycles);
+    end_sample = step_sample + 256 * 64 * 20 * 3;
+    $display("jitter window %0d to %0d, fade %0d to %0d, step of %0.2f cycle at %0d",
+             window_first, window_last, fade_first, fade_last, step_cycles, step_sample);
+    run_until(end_sample / 256 + 2);
+    settle(end_sample / 256);
+    check_records(words);
+
+    // phase jitter against the double-precision twin
+    foreach (latch_log[k]) begin
+      if (latch_log[k].kind != LatchEpoch || int'(latch_log[k].chan) != chan) continue;
+      rtl_phase[longint'(latch_log[k].sample)] = replica_carrier(latch_log[k].nco);
+    end
+    float_cm_track(window_last, float_phase);
+    l2_phase_errors(window_first, window_last, rtl_phase, rtl_errors);
+    l2_phase_errors(window_first, window_last, float_phase, float_errors);
+    rtl_spread = costas_spread(rtl_errors, centre);
+    float_spread = costas_spread(float_errors, unused);
+    $display("FIGURE scint_phase_std %0.6f cycle, double-precision twin %0.6f cycle, ratio %0.4f over %0d epochs, target within 15%%",
+             rtl_spread, float_spread, rtl_spread / float_spread, rtl_errors.size());
+    if (rtl_errors.size() < window_dumps || float_errors.size() != rtl_errors.size()) begin
+      note_error($sformatf("%0d and %0d epochs in the jitter window", rtl_errors.size(),
+                           float_errors.size()));
+    end else if (magnitude(rtl_spread / float_spread - 1.0) > 0.15) begin
+      note_error($sformatf("phase jitter %0.6f cycle against %0.6f cycle", rtl_spread,
+                           float_spread));
+    end
+
+    // the fade leaves the carrier on the lock point of the jitter window
+    l2_phase_errors(window_last, step_sample, rtl_phase, rtl_errors);
+    worst_fade = 0.0;
+    foreach (rtl_errors[sample]) begin
+      if (magnitude(wrap_real(rtl_errors[sample] - centre, 1.0)) > worst_fade) begin
+        worst_fade = magnitude(wrap_real(rtl_errors[sample] - centre, 1.0));
+      end
+    end
+    $display("FIGURE scint_fade_phase_worst %0.6f cycle over %0d epochs", worst_fade,
+             rtl_errors.size());
+    if (rtl_errors.size() == 0) note_error("no epochs around the fade");
+    else if (worst_fade > 0.25) note_error($sformatf("fade moved the carrier by %0.4f cycle",
+                                                     worst_fade));
+
+    // records of the L2 channel
+    foreach (u_mem.completed[k]) begin
+      record_words_t record;
+      if (u_mem.completed[k].resp != RespOkay) continue;
+      record = u_mem.completed[k].data;
+      if (int'(record[6][5:0]) != chan) continue;
+      record_slip[longint'(record[0])] = record[6][28];
+      record_prompt[longint'(record[0])] = record[4];
+    end
+    slip_epoch = -1;
+    foreach (dump_infos[chan][k]) begin
+      longint dump_sample;
+      dump_sample = 256 * longint'(dump_infos[chan][k].lock_in.block)
+          + longint'(dump_infos[chan][k].lock_in.offset);
+      if (dump_sample > step_sample) begin
+        foreach (record_slip[sample]) begin
+          if (sample >= dump_sample) begin
+            slip_epoch = sample;
+            break;
+          end
+        end
+        break;
+      end
+    end
+    foreach (record_slip[sample]) begin
+      if (sample >= window_first && sample < slip_epoch && record_slip[sample]) begin
+        note_error($sformatf("slip flag in the record of epoch %0d", sample));
+      end
+    end
+    if (slip_epoch < 0 || !record_slip.exists(slip_epoch)) note_error("no record after the step");
+    else if (!record_slip[slip_epoch]) begin
+      note_error($sformatf("no slip flag in the record of epoch %0d after the step", slip_epoch));
+    end else $display("FIGURE scint_step_slip flagged in the record of epoch %0d", slip_epoch);
+
+    // a record with a prompt at every 100 Hz epoch
+    gaps = 0;
+    empty = 0;
+    previous = -1;
+    foreach (record_prompt[sample]) begin
+      if (sample < window_first) continue;
+      if (previous >= 0 && sample - previous != EpochPeriod) gaps++;
+      if (record_prompt[sample] == '0) empty++;
+      previous = sample;
+    end
+    $display("FIGURE scint_records %0d L2 records at 100 Hz, %0d gaps, %0d without a prompt",
+             record_prompt.size(), gaps, empty);
+    if (gaps != 0 || empty != 0) note_error("L2 records missing or without a prompt");
+    $display("%0d records compared", records_checked);
+  endtask

@@ -9,6 +9,7 @@ module tb_loops_l2;
       "l2_aid_switch": test_l2_aid_switch();
       "l2_code_bias": test_l2_code_bias();
       "tec": test_tec();
+      "scint": test_scint();
       default: fail_now($sformatf("unknown test %s", test_name));
     endcase
   endtask
