@@ -68,8 +68,9 @@ Benches
      - ``hwk_top``
      - Aided CM pull-in and lock with the 60/77 split checked at every epoch,
        aiding turned off and on and the L1 channel reassigned under a
-       running L2 channel (DR7), the L2 code bias on CM and CL, and a
-       noise-free dual-frequency run with an ionospheric term
+       running L2 channel (DR7), the L2 code bias on CM and CL with whole and
+       fractional-sample arm spacings (SR1), a noise-free dual-frequency run
+       with an ionospheric term, and the scintillation run
    * - ``tb_corr``
      - ``hwk_corr_top``
      - Random visits of several channels on both bands against the channel
@@ -87,7 +88,9 @@ Benches
    * - ``tb_be_model``
      - ``hwk_be_top``
      - Every control write, lock input and output, and epoch field against
-       the back-end model
+       the back-end model, and with ``+held_l2`` the aiding writes into held
+       L2 channels installed before and after their L1 channel, through L1
+       reinstalls, L1 off and L1 on again
    * - ``tb_be_smoke``, ``tb_be_lock``
      - ``hwk_be_top``
      - Loop arithmetic, installs with aiding on and off, hold, stale entries,
@@ -263,6 +266,95 @@ The following failure is open and listed in ``dv/tests/known_issues.list``.
        capture invalid rises with the first pair after the reset, because
        pairs captured after the reset asserts are discarded. The
        specification does not say in which cycle the mark must show.
+
+Dual-frequency settling
+-----------------------
+
+``dv/env/hwk_loop_float.py`` is a double-precision model of the L1 loop and
+the aided CM loop of the ``tec`` runs. It runs the loop equations and gain
+registers of the tracking specification with ideal noise-free discriminators
+(Costas phase, and early-minus-late over a triangular correlation), applies
+each update from the block after its dump, and follows the signal
+generator's truth on both bands (Doppler, Doppler rate and the ionospheric
+term). It leaves out the carrier table, the replica dither and the sample
+quantization. The CM channel starts with a quarter-cycle phase error and
+0.05 chip of code error, and each figure is the worst 100 Hz epoch of the
+measurement window (four dumps, ten for the last row).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 18 18
+
+   * - L2 gains C1, C2, D1, D2
+     - Settle dumps
+     - Carrier (cycle)
+     - Code (chip)
+     - Divergence residual (chip)
+   * - 492, 315, 410, 168 (the test's)
+     - 8
+     - 0.0039
+     - 0.0065
+     - 0.0035
+   * - 492, 315, 410, 168
+     - 20
+     - 0.0038
+     - 0.0049
+     - 0.0012
+   * - 492, 315, 410, 168
+     - 40
+     - 0.00013
+     - 0.00089
+     - 0.00024
+   * - 900, 1500, 900, 1500
+     - 8
+     - 0.0042
+     - 0.00075
+     - 0.0015
+   * - 900, 1500, 900, 1500
+     - 20
+     - 0.000037
+     - 0.000010
+     - 0.000009
+
+C1 and D1 use shift 13, and C2 and D2 shift 20. The misses of ``tec_s16``
+and ``tec_long_s16`` are the settling of the test's loops and not their
+order. The carrier-aided DLL with its integrator follows the constant
+divergence rate (0.033 chip/s on L2) with no steady-state error, but with
+the test's gains its slowest pole lies at 0.91 per dump, so the start error
+needs about 40 dumps. No second-order gain set settles within 8 dumps,
+because each update acts only from the next 20 ms dump. A grid of C1 = D1
+from 700 to 1400 and C2 = D2 from 600 to 2700 reached 0.0015 cycle at best.
+The set C1 = D1 = 900 and C2 = D2 = 1500 (K1 0.55 and K2 0.143 per dump)
+meets both targets after 20 dumps, and ``loops_l2/tec_gains_s16`` runs it
+through the RTL with a window of ten dumps, over which the injected
+divergence changes by 0.0025 chip. A row is reproduced by, for example::
+
+    python3 dv/env/hwk_loop_float.py --settle-dumps 20 \
+        --gains C1:900:13,C2:1500:20,C3:0:0,D1:900:13,D2:1500:20
+
+Scintillation run
+-----------------
+
+``loops_l2/scint_s19`` tracks one satellite at 45 dB-Hz on L1 and on the
+aided CM channel with the test's L2 gains. CL tracking is not built at the
+top level, so the run measures CM. After 15 dumps of settling it checks:
+
+- The standard deviation of the CM carrier phase error at the 100 Hz epochs
+  of the next 30 dumps is within 15% of that of a double-precision twin of
+  the same loop (``float_cm_track`` in the bench). The twin correlates the
+  same recorded L2 samples with an exact replica, runs the same loop
+  equations, gains and update timing, and takes its aiding from the
+  model's L1 updates. Both errors are taken against the generator's truth
+  with the Costas half-cycle removed.
+- A 15 dB fade of 200 ms on both bands, one dump after that window, leaves
+  the carrier within a quarter cycle of the window's lock point at every
+  epoch up to the step, and no record in that span has the slip flag.
+- A carrier step of 0.3 cycle, past the Costas capture and 2000 samples
+  after the start of an L2 dump, sets the slip flag in the record of the
+  first epoch at or after the end of that dump.
+- Every epoch from the window on has an L2 record with a prompt, 163,680
+  samples after the one before, and every record matches the model bit for
+  bit.
 
 Open failures
 -------------
