@@ -174,9 +174,6 @@ yet built.
   which leaves out the last L2 proportional correction, a term of about the
   size of the steps. The 60/77 split and the L1 reassignment pass in the same
   run.
-- The back-end model applies L2 aiding only to channels that are not held,
-  while the specification says hold plays no part in aiding. No test runs a
-  held L2 channel with aiding.
 - The L2 code-bias run uses whole-sample arm spacings and two of the four
   delays, so SR1 (spacings that are not whole samples) has no measurement.
   The CL bias run (`loops_l2/l2_code_bias_cl_s15`) is listed in `make accept`
