@@ -336,8 +336,8 @@ Scintillation run
 -----------------
 
 ``loops_l2/scint_s19`` tracks one satellite at 45 dB-Hz on L1 and on the
-aided CM channel with the test's L2 gains. CL tracking is not built at the
-top level, so the run measures CM. After 10 dumps of settling it checks:
+aided CM channel with the L2 gains chosen above. CL tracking is not built at the
+top level, so the run measures CM. After 12 dumps of settling it checks:
 
 - The standard deviation of the CM carrier phase error at the 100 Hz epochs
   of the next 10 dumps is within 15% of that of a double-precision twin of
