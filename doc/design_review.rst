@@ -100,9 +100,10 @@ First review
        channel and rewrites its aiding terms in the same step.
      - ``loops_l2/l2_aid_switch_s13`` in ``make accept`` switches aiding off
        and on through L1 installs and reassigns the L1 channel. The 60/77
-       split holds, but the L2 rate steps by about 2 Hz at each switch,
-       because the absorbing rule leaves out the last proportional term. The
-       run is a known issue.
+       split holds, and the L2 rate moves by 0.0034 Hz and 0.0014 Hz at the
+       two switches, because the written rate keeps the last proportional
+       term. ``be_model/model_held_s3`` covers the same switches with held
+       L2 channels.
    * - DR8
      - One fixed shift schedule per direction with 16-bit data gave -52 dB
        error vector magnitude at the lowest of three input levels.

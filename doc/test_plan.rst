@@ -368,21 +368,10 @@ in ``dv/tests/known_issues.list``.
 
    * - Run
      - Failure
-   * - ``loops_l2/l2_aid_switch_s13``
-     - Turning aiding off and on again through L1 installs steps the L2
-       carrier rate by -2.60 Hz and -1.79 Hz, measured from the carrier phase
-       of the blocks on either side of the effective block, against a limit
-       of 0.01 Hz. The model and the RTL agree bit for bit. Both recompute
-       R2 from W2 alone, as the specification's rule for turning aiding off
-       and on says, which leaves out the proportional term (C1 e_p) of the
-       last L2 update. With the test's gains that term is about 1.6 Hz at an
-       L2 phase error of 0.1 cycle, which matches the size of the steps, but
-       the term itself was not printed. The 60/77 split and the reassignment
-       of the L1 channel pass in the same run.
    * - ``loops_l2/tec_s16``, ``loops_l2/tec_long_s16``
      - The aided CM channel misses 0.001 cycle and 0.002 chip in the
        noise-free dual-frequency run (worst 0.0018 cycle and 0.0069 chip
-       after 20 L2 dumps of settling). The code error does not fall with a
-       longer settle, and the RTL matches the model bit for bit, so the
-       test's code loop gains against the ionospheric divergence are the
-       likely cause. This has not been shown either way.
+       after 20 L2 dumps of settling). The RTL matches the model bit for
+       bit. The double-precision loop model shows that the test's L2 gains
+       are still settling at both windows (see "Dual-frequency settling"),
+       so these runs fail on the test's gains and not on the design.

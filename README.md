@@ -108,6 +108,7 @@ measured it. Targets are the requirements' figures.
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
 | Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes, 16 dumps, 33 epochs | `make accept`, `loops_l2/l2_lock_s12` |
+| L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0034 Hz off, +0.0014 Hz on | `make accept`, `loops_l2/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | 0.000075 cycle rms (0.000139 worst), 0.00085 chip rms (0.0015 worst) | `make accept`, `loops_l2/tec_s16` |
 | Same run, aided CM | 0.001 cycle, 0.002 chip | missed: 0.00118 cycle rms (0.00183 worst), 0.0062 chip rms (0.0069 worst) after 20 dumps | `make accept`, `loops_l2/tec_long_s16` |
 | L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
@@ -168,12 +169,6 @@ yet built.
   divergence are suspected but not shown. The injected divergence changes by
   only 0.0010 chip over the run's window, less than the 0.0021 chip residual,
   so the run does not yet show that the divergence is recovered.
-- Turning L2 aiding off or on steps the L2 carrier rate by -2.60 Hz and
-  -1.79 Hz (`loops_l2/l2_aid_switch_s13`, DR7). The model and the RTL agree. The
-  specification recomputes the L2 rate from the frequency integrator alone,
-  which leaves out the last L2 proportional correction, a term of about the
-  size of the steps. The 60/77 split and the L1 reassignment pass in the same
-  run.
 - The L2 code-bias run uses whole-sample arm spacings and two of the four
   delays, so SR1 (spacings that are not whole samples) has no measurement.
   The CL bias run (`loops_l2/l2_code_bias_cl_s15`) is listed in `make accept`
