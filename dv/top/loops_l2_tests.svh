@@ -558,6 +558,19 @@
     return (count == 0) ? 0.0 : $sqrt(total / count);
   endfunction
 
+  // mean phase error on the whole cycle, so that the lock point keeps its half-cycle side
+  function automatic real lock_point(ref real errors[longint]);
+    real sum_cos;
+    real sum_sin;
+    sum_cos = 0.0;
+    sum_sin = 0.0;
+    foreach (errors[sample]) begin
+      sum_cos += $cos(TwoPi * errors[sample]);
+      sum_sin += $sin(TwoPi * errors[sample]);
+    end
+    return $atan2(sum_sin, sum_cos) / TwoPi;
+  endfunction
+
   // sample at which the truth's l2 code enters the cm period after a sample
   function automatic longint next_cm_epoch(longint after);
     real    target;
@@ -644,8 +657,9 @@
     float_cm_track(window_last, float_phase);
     l2_phase_errors(window_first, window_last, rtl_phase, rtl_errors);
     l2_phase_errors(window_first, window_last, float_phase, float_errors);
-    rtl_spread = costas_spread(rtl_errors, centre);
+    rtl_spread = costas_spread(rtl_errors, unused);
     float_spread = costas_spread(float_errors, unused);
+    centre = lock_point(rtl_errors);
     $display("FIGURE scint_phase_std %0.6f cycle, double-precision twin %0.6f cycle, ratio %0.4f over %0d epochs, target within 15%%",
              rtl_spread, float_spread, rtl_spread / float_spread, rtl_errors.size());
     if (rtl_errors.size() < window_dumps || float_errors.size() != rtl_errors.size()) begin
