@@ -142,9 +142,11 @@ Second review
      - missed target
      - On L2 the dither takes the composite count shifted right by one, so
        each slot uses the whole range.
-     - Bit-exact L2 replica checks in ``tb_corr``. The bias measurement on
-       CM and CL with non-integer sample spacings needs the L2 loops and is
-       not written yet.
+     - Bit-exact L2 replica checks in ``tb_corr``. The bias on CM and CL
+       with arms at plus and minus 0.2 chip (3.2 samples) is measured by
+       ``loops_l2/l2_code_bias_cm_frac_s17`` and
+       ``loops_l2/l2_code_bias_cl_frac_s18`` in ``make accept``, which have
+       not been run to completion.
    * - SR2
      - A commit for a future block on a tracking channel blocked every
        visit of that channel until the install, which stalled the rounds

@@ -327,7 +327,9 @@ from 700 to 1400 and C2 = D2 from 600 to 2700 reached 0.0015 cycle at best.
 The set C1 = D1 = 900 and C2 = D2 = 1500 (K1 0.55 and K2 0.143 per dump)
 meets both targets after 20 dumps, and ``loops_l2/tec_gains_s16`` runs it
 through the RTL with a window of ten dumps, over which the injected
-divergence changes by 0.0025 chip. A row is reproduced by, for example::
+divergence changes by 0.0025 chip. That run has not been run to completion,
+so the RTL figures with these gains are not measured. A row is reproduced
+by, for example::
 
     python3 dv/env/hwk_loop_float.py --settle-dumps 20 \
         --gains C1:900:13,C2:1500:20,C3:0:0,D1:900:13,D2:1500:20
@@ -355,6 +357,9 @@ top level, so the run measures CM. After 12 dumps of settling it checks:
 - Every epoch from the window on has an L2 record with a prompt, 163,680
   samples after the one before, and every record matches the model bit for
   bit.
+
+The run has not been run to completion. Two earlier starts were stopped
+before their end, so none of these checks has a result yet.
 
 Open failures
 -------------

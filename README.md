@@ -158,22 +158,37 @@ yet built.
   model of its rules). No test runs a handover through the correlator and
   the back end, the correlator's takeover load (`cl_take`) has no correlator
   bench case, and the reference model does not implement the handover. DR6
-  therefore has no top-level test, and the scintillation and CL handover
-  acceptance runs are not written.
+  therefore has no top-level test, and the CL handover acceptance run is
+  not written.
 - `CHAN_STATUS` and the record's mode field show the installed mode, not the
   mode the handover has set.
 - The aided CM channel misses 0.001 cycle and 0.002 chip in the noise-free
-  dual-frequency run (`loops_l2/tec_s16`, `loops_l2/tec_long_s16`; figures above).
-  The RTL matches the model bit for bit, and the code error does not fall
-  with longer settling, so the test's loop gains against the ionospheric
-  divergence are suspected but not shown. The injected divergence changes by
-  only 0.0010 chip over the run's window, less than the 0.0021 chip residual,
-  so the run does not yet show that the divergence is recovered.
-- The L2 code-bias run uses whole-sample arm spacings and two of the four
-  delays, so SR1 (spacings that are not whole samples) has no measurement.
-  The CL bias run (`loops_l2/l2_code_bias_cl_s15`) is listed in `make accept`
-  and has not been run. Every top-level L2 run takes 10 to 30 minutes, so
-  none is in CI.
+  dual-frequency run (`loops_l2/tec_s16`, `loops_l2/tec_long_s16`; figures
+  above), with the RTL bit exact against the model. A double-precision model
+  of the same loops (`dv/env/hwk_loop_float.py`) shows that the test's L2
+  gains are still settling after 8 and 20 dumps and need about 40. The loop
+  order is not the cause. The model leaves out the carrier table, the
+  replica dither and the sample quantization, so a design limit is ruled
+  out only once the RTL has run with new gains. The gains
+  C1 = D1 = 900 (shift 13) and C2 = D2 = 1500 (shift 20) meet both targets
+  after 20 dumps in that model, with a divergence residual of 0.000009 chip
+  against an injected change of 0.0025 chip. Their top-level run
+  (`loops_l2/tec_gains_s16`) is listed in `make accept` and was not run to
+  completion, so the RTL figures and the recovered divergence are not yet
+  measured.
+- SR1 (arm spacings that are not whole samples) has runs on CM and CL with
+  arms at plus and minus 0.2 chip (`loops_l2/l2_code_bias_cm_frac_s17`,
+  `loops_l2/l2_code_bias_cl_frac_s18`), listed in `make accept`. The CM run
+  was not run to completion. The older CM run uses whole-sample spacings
+  and two of the four delays, and the CL run with whole-sample spacings
+  (`loops_l2/l2_code_bias_cl_s15`) has not been run.
+- The scintillation run (`loops_l2/scint_s19`) measures CM, because CL
+  tracking is not built at the top level. It is listed in `make accept` and
+  was not run to completion, so its phase jitter, fade and slip figures
+  are not measured.
+- A top-level L2 run needs about 3 s of CPU per millisecond of signal (the
+  aiding switch run took 217 s for 68 ms), so the L2 acceptance runs take
+  20 to 50 minutes of CPU each, and none is in CI.
 - A fresh L2 channel whose prompt lies within 3 composite chips after the
   start of a code period gives the arms behind the prompt stepped-back
   generator states for up to 3 chips of its first visit. No test covers this
