@@ -358,8 +358,8 @@ top level, so the run measures CM. After 12 dumps of settling it checks:
   samples after the one before, and every record matches the model bit for
   bit.
 
-The run has not been run to completion. Two earlier starts were stopped
-before their end, so none of these checks has a result yet.
+The run has not been run to completion, so none of these checks has a
+result yet.
 
 Open failures
 -------------
