@@ -380,3 +380,12 @@ in ``dv/tests/known_issues.list``.
        bit. The double-precision loop model shows that the test's L2 gains
        are still settling at both windows (see "Dual-frequency settling"),
        so these runs fail on the test's gains and not on the design.
+   * - ``loops_l2/l2_code_bias_cl_frac_s18``
+     - A CL channel installed in CL mode with aiding at 85 dB-Hz, zero
+       Doppler, arms at plus and minus 0.2 chip and the code bias gains
+       (C1 492, C2 315, D1 983, D2 168) must settle within 0.002 chip of the
+       truth at each of two quarter-sample delays. The mean code error is
+       -0.00241 chip at the first delay and -0.00153 chip at the second.
+       The CL channel reports no phase lock and stays in the FLL state in
+       all 37 of its records, while the L1 channel holds PLL. Every dump,
+       latch and record matches the model bit for bit.

@@ -112,6 +112,7 @@ measured it. Targets are the requirements' figures.
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | 0.000075 cycle rms (0.000139 worst), 0.00085 chip rms (0.0015 worst) | `make accept`, `loops_l2/tec_s16` |
 | Same run, aided CM | 0.001 cycle, 0.002 chip | missed: 0.00118 cycle rms (0.00183 worst), 0.0062 chip rms (0.0069 worst) after 20 dumps | `make accept`, `loops_l2/tec_long_s16` |
 | L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
+| L2 code bias on CL, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | missed: 0.00241 chip worst (0.00153 at the second delay) | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
 | FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -67.8 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, correlation products (inverse) | -60 dB | -64.2 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -62.5 dB worst | `make test`, `fft/evm_tone_on` |
@@ -178,9 +179,14 @@ yet built.
   measured.
 - SR1 (arm spacings that are not whole samples) has runs on CM and CL with
   arms at plus and minus 0.2 chip (`loops_l2/l2_code_bias_cm_frac_s17`,
-  `loops_l2/l2_code_bias_cl_frac_s18`), listed in `make accept`. The CM run
-  was not run to completion. The older CM run uses whole-sample spacings
-  and two of the four delays, and the CL run with whole-sample spacings
+  `loops_l2/l2_code_bias_cl_frac_s18`), listed in `make accept`. The CL run
+  misses 0.002 chip (figures above) and is listed in
+  `dv/tests/known_issues.list`. Its CL channel, installed directly in CL
+  mode, never reports phase lock and stays in the FLL state, while the L1
+  channel holds PLL, so the bias may come from a CL carrier that is not
+  locked. This was not examined further. The CM run was not run to
+  completion. The older CM run uses whole-sample spacings and two of the
+  four delays, and the CL run with whole-sample spacings
   (`loops_l2/l2_code_bias_cl_s15`) has not been run.
 - The scintillation run (`loops_l2/scint_s19`) measures CM, because CL
   tracking is not built at the top level. It is listed in `make accept` and
