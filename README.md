@@ -184,7 +184,8 @@ yet built.
   `dv/tests/known_issues.list`. Its CL channel, installed directly in CL
   mode, never reports phase lock and stays in the FLL state, while the L1
   channel holds PLL, so the bias may come from a CL carrier that is not
-  locked. This was not examined further. The CM run was not run to
+  locked. This was not examined further, and CL tracking at the top level
+  is among the features not built. The CM run was not run to
   completion. The older CM run uses whole-sample spacings and two of the
   four delays, and the CL run with whole-sample spacings
   (`loops_l2/l2_code_bias_cl_s15`) has not been run.
