@@ -331,7 +331,7 @@ divergence changes by 0.0025 chip. That run has not been run to completion,
 so the RTL figures with these gains are not measured. A row is reproduced
 by, for example::
 
-    python3 dv/env/hwk_loop_float.py --settle-dumps 20 \
+    python3 dv/env/hwk_loop_float.py --settle-dumps 20 --measure-dumps 10 \
         --gains C1:900:13,C2:1500:20,C3:0:0,D1:900:13,D2:1500:20
 
 Scintillation run
