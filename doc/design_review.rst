@@ -30,7 +30,7 @@ First review
        centred on zero. The carrier dither stays on the sample index.
      - Bit-exact replica checks in ``tb_corr`` and ``tb_top``. The noise-free
        bias sweep across sub-sample delays at zero code Doppler is
-       ``loops/code_bias_low_s6`` and ``loops/code_bias_high_s6`` in
+       ``loops_l1/code_bias_low_s6`` and ``loops_l1/code_bias_high_s6`` in
        ``make accept``.
    * - DR2
      - The host could not know at which round a committed configuration
@@ -98,11 +98,12 @@ First review
      - Aiding on and off is an update with an effective block that folds
        q + r/77 into the L2 integrator. An L1 install waits for its L2
        channel and rewrites its aiding terms in the same step.
-     - ``loops/l2_aid_switch_s13`` in ``make accept`` switches aiding off
+     - ``loops_l2/l2_aid_switch_s13`` in ``make accept`` switches aiding off
        and on through L1 installs and reassigns the L1 channel. The 60/77
-       split holds, but the L2 rate steps by about 2 Hz at each switch,
-       because the absorbing rule leaves out the last proportional term. The
-       run is a known issue.
+       split holds, and the L2 rate moves by 0.0034 Hz and 0.0014 Hz at the
+       two switches, because the written rate keeps the last proportional
+       term. ``be_model/model_held_s3`` covers the same switches with held
+       L2 channels.
    * - DR8
      - One fixed shift schedule per direction with 16-bit data gave -52 dB
        error vector magnitude at the lowest of three input levels.
@@ -141,9 +142,12 @@ Second review
      - missed target
      - On L2 the dither takes the composite count shifted right by one, so
        each slot uses the whole range.
-     - Bit-exact L2 replica checks in ``tb_corr``. The bias measurement on
-       CM and CL with non-integer sample spacings needs the L2 loops and is
-       not written yet.
+     - Bit-exact L2 replica checks in ``tb_corr``. The bias on CM and CL
+       with arms at plus and minus 0.2 chip (3.2 samples) is measured by
+       ``loops_l2/l2_code_bias_cm_frac_s17`` and
+       ``loops_l2/l2_code_bias_cl_frac_s18`` in ``make accept``. The CL run
+       misses the target (0.00241 chip) and is a known issue, and the CM run
+       has not been run to completion.
    * - SR2
      - A commit for a future block on a tracking channel blocked every
        visit of that channel until the install, which stalled the rounds
@@ -191,5 +195,5 @@ Second review
        Doppler range. The specification states the rule and the tests use
        fs/4 + 20 kHz.
      - The signal generator's IF of 4.112 MHz, and the steady-state carrier
-       error run ``loops/steady_rate5_s4`` in ``make accept``. A run at
+       error run ``loops_l1/steady_rate5_s4`` in ``make accept``. A run at
        exactly fs/4 that shows the bias is not written.
