@@ -153,6 +153,12 @@ package hwk_model_be_pkg;
     int                bs_min                = 40;
     int                bs_margin             = 8;
     int                bs_int_len            = 20;
+    bit                ho_enable             = 0;
+    longint unsigned   ho_enable_from        = 0;
+    int                ho_periods            = 4;
+    int                ho_power_shift        = 1;
+    int                ho_runner_shift       = 2;
+    bit         [26:0] jump_row              [LfsrW];
   endclass
 
   typedef enum int {
@@ -383,6 +389,264 @@ package hwk_model_be_pkg;
     return out;
   endfunction
 
+  // cl handover sequencer
+
+  typedef enum int {
+    HoIdle     = 0,
+    HoSearch   = 1,
+    HoVerify   = 2,
+    HoTakeover = 3,
+    HoTrack    = 4,
+    HoFailed   = 5
+  } ho_state_e;
+
+  localparam int HoSearchDumps = 20;
+
+  typedef struct {
+    longint unsigned block;
+    chan_mode_e      mode;
+  } mode_change_t;
+
+  // what the sequencer writes with one dump's update
+  typedef struct {
+    bit         mode_valid;
+    chan_mode_e mode;
+    bit         load_valid;
+    cl_load_t   load;
+    bit         take;
+    bit         step_valid;
+    bit [31:0]  carr_step;
+    int         period_adj;
+    bit         first_cl;
+  } ho_write_t;
+
+  class hwk_ho_chan;
+    bit              eligible;
+    ho_state_e       state;
+    bit              pass;
+    int              index;
+    int              passed;
+    longint unsigned best;
+    longint unsigned runner;
+    int              hyp;
+    bit              cl_done;
+    bit       [26:0] cl_reset;
+    bit       [26:0] states      [CmPeriodsPerCl];
+    mode_change_t    modes       [$];
+
+    function void clear(bit eligible_in, bit [26:0] cl_reset_in);
+      eligible = eligible_in;
+      state = HoIdle;
+      pass = 0;
+      index = 0;
+      passed = 0;
+      best = 0;
+      runner = 0;
+      hyp = 0;
+      cl_done = 0;
+      cl_reset = cl_reset_in;
+    endfunction
+
+    function ho_report_t report();
+      ho_report_t value;
+      value.state = 3'(state);
+      value.pass = pass;
+      value.hyp = 7'(hyp);
+      return value;
+    endfunction
+
+    function chan_mode_e mode_at(longint unsigned block);
+      chan_mode_e value;
+      value = ModeOff;
+      foreach (modes[k]) if (modes[k].block <= block) value = modes[k].mode;
+      return value;
+    endfunction
+  endclass
+
+  function automatic bit [26:0] jump(hwk_be_config cfg, bit [26:0] state);
+    bit [26:0] result;
+    for (int r = 0; r < LfsrW; r++) result[r] = ^(cfg.jump_row[r] & state);
+    return result;
+  endfunction
+
+  // S_j for j = 0 to 74, one matrix product per step and none across 74
+  function automatic void ho_states(hwk_be_config cfg, hwk_ho_chan ho);
+    ho.states[0] = ho.cl_reset;
+    for (int j = 1; j < CmPeriodsPerCl; j++) ho.states[j] = jump(cfg, ho.states[j-1]);
+  endfunction
+
+  function automatic longint unsigned ho_power(hwk_be_config cfg, iq_t sum);
+    longint i;
+    longint q;
+    i = sat(longint'(sum.i) >>> cfg.iq_shift, 16);
+    q = sat(longint'(sum.q) >>> cfg.iq_shift, 16);
+    return longint'(i * i + q * q);
+  endfunction
+
+  // search period n tests h = 4n + a on arm a
+  function automatic cl_load_t search_load(hwk_ho_chan ho, int n, int e);
+    cl_load_t load;
+    load = '0;
+    load.period = period_count_t'(e);
+    for (int a = 0; a < NumSearchArms; a++) begin
+      if (4 * n + a < CmPeriodsPerCl) begin
+        load.valid[a] = 1'b1;
+        load.state[a] = ho.states[(5*n+a)%CmPeriodsPerCl];
+      end
+    end
+    return load;
+  endfunction
+
+  function automatic cl_load_t verify_load(hwk_ho_chan ho, int index, int e);
+    cl_load_t load;
+    load = '0;
+    load.period = period_count_t'(e);
+    load.valid[0] = 1'b1;
+    load.state[0] = ho.states[(ho.hyp+index+1)%CmPeriodsPerCl];
+    return load;
+  endfunction
+
+  function automatic void ho_start(hwk_be_config cfg, hwk_ho_chan ho, bit pass, int e,
+                                   ref ho_write_t write);
+    ho_states(cfg, ho);
+    ho.state = HoSearch;
+    ho.pass = pass;
+    ho.index = 0;
+    ho.passed = 0;
+    ho.best = 0;
+    ho.runner = 0;
+    ho.hyp = 0;
+    write.mode_valid = 1;
+    write.mode = ModeClSearch;
+    write.load_valid = 1;
+    write.load = search_load(ho, 0, e);
+  endfunction
+
+  function automatic void ho_back_to_cm(ref ho_write_t write);
+    write.mode_valid = 1;
+    write.mode = ModeCm;
+    write.load_valid = 1;
+    write.load = '0;
+  endfunction
+
+  // one dump of an L2 channel; the writes join the dump's own update
+  function automatic ho_write_t ho_step(hwk_be_config cfg, hwk_ho_chan ho, chan_mode_e mode,
+                                        model_entry_t entry, lock_out_t lock_out, iq_t prompt);
+    ho_write_t write;
+    bit locked;
+    int e;
+    int t;
+    int h;
+    longint unsigned metric;
+    longint unsigned power;
+    arm_e arms[NumSearchArms] = '{ArmVeryEarly, ArmEarly, ArmLate, ArmVeryLate};
+
+    write = '{mode: ModeOff, load: '0, carr_step: '0, default: 0};
+    if (!ho.eligible) return write;
+    e = (int'(entry.code_period) + 1) % CmPeriodsPerCl;
+    locked = lock_out.flags.code_lock && lock_out.flags.state == LockPll;
+
+    // loss of lock ends a pass
+    if ((ho.state == HoSearch || ho.state == HoVerify) && !locked) begin
+      ho_back_to_cm(write);
+      ho.state = HoIdle;
+      return write;
+    end
+
+    case (ho.state)
+      HoIdle: begin
+        if (cfg.ho_enable && entry.sample >= cfg.ho_enable_from && mode == ModeCm && locked)
+          ho_start(cfg, ho, ho.pass, e, write);
+      end
+
+      HoSearch: begin
+        if (ho.index >= 1) begin
+          for (int a = 0; a < NumSearchArms; a++) begin
+            h = 4 * (ho.index - 1) + a;
+            if (h >= CmPeriodsPerCl) continue;
+            metric = ho_power(cfg, entry.acc[arms[a]][SlotCl]);
+            if (metric > ho.best) begin
+              ho.runner = ho.best;
+              ho.best = metric;
+              ho.hyp = h;
+            end else if (metric > ho.runner) begin
+              ho.runner = metric;
+            end
+          end
+        end
+        write.load_valid = 1;
+        if (ho.index < HoSearchDumps - 2) begin
+          write.load = search_load(ho, ho.index + 1, e);
+        end else if (ho.index == HoSearchDumps - 2) begin
+          write.load = '0;
+          write.load.period = period_count_t'(e);
+        end else begin
+          write.mode_valid = 1;
+          write.mode = ModeClVerify;
+          write.load = verify_load(ho, ho.index, e);
+          ho.state = HoVerify;
+        end
+        ho.index++;
+      end
+
+      HoVerify: begin
+        if (ho.index > HoSearchDumps) begin
+          metric = ho_power(cfg, entry.acc[ArmVeryEarly][SlotCl]);
+          power = ho_power(cfg, prompt);
+          if (metric < (power >> cfg.ho_power_shift)
+              || metric < ((ho.runner << cfg.ho_runner_shift) & Mask48)) begin
+            if (ho.pass == 0) ho_start(cfg, ho, 1'b1, e, write);
+            else begin
+              ho_back_to_cm(write);
+              ho.state = HoFailed;
+            end
+            return write;
+          end
+          ho.passed++;
+          if (ho.passed == cfg.ho_periods) begin
+            t = (ho.hyp + HoSearchDumps + 1 + cfg.ho_periods) % CmPeriodsPerCl;
+            write.step_valid = 1;
+            write.carr_step = 0;
+            write.period_adj = (t - e + CmPeriodsPerCl) % CmPeriodsPerCl;
+            write.take = 1;
+            write.load_valid = 1;
+            write.load = '0;
+            write.load.period = period_count_t'(t);
+            write.load.state[0] = ho.states[t];
+            ho.state = HoTakeover;
+            return write;
+          end
+        end
+        write.load_valid = 1;
+        write.load = verify_load(ho, ho.index, e);
+        ho.index++;
+      end
+
+      HoTakeover: begin
+        write.mode_valid = 1;
+        write.mode = ModeCl;
+        ho.state = HoTrack;
+      end
+
+      HoTrack: begin
+        if (!ho.cl_done) begin
+          ho.cl_done = 1;
+          write.first_cl = 1;
+          write.load_valid = 1;
+          write.load = '0;
+          if (prompt.i < 0) begin
+            write.step_valid = 1;
+            write.carr_step = 32'h8000_0000;
+            write.period_adj = 0;
+          end
+        end
+      end
+
+      default: ;
+    endcase
+    return write;
+  endfunction
+
   // back-end state of one channel
   class hwk_be_chan;
     generation_t  gen;
@@ -402,9 +666,11 @@ package hwk_model_be_pkg;
     bit           aid_want;
     bit           aid_on;
     hwk_lock_chan lock;
+    hwk_ho_chan   ho;
 
     function new();
       lock = new;
+      ho = new;
     endfunction
   endclass
 
@@ -473,6 +739,28 @@ package hwk_model_be_pkg;
       chans[chan].apply_update(effective, rates);
     endfunction
 
+    function void ho_apply(int unsigned chan, longint unsigned effective, ho_write_t ho_write);
+      hwk_be_chan st;
+      st = state[chan];
+      if (ho_write.mode_valid) begin
+        st.mode = ho_write.mode;
+        st.ho.modes.push_back('{block: effective, mode: ho_write.mode});
+        chans[chan].set_mode(ho_write.mode);
+      end
+      if (ho_write.load_valid) begin
+        chans[chan].set_cl_load(ho_write.load);
+        chans[chan].set_cl_take(ho_write.take);
+      end
+      if (ho_write.step_valid) begin
+        chans[chan].apply_step(effective, ho_write.carr_step, ho_write.period_adj);
+      end
+    endfunction
+
+    // mode in force at a block, as the control context holds it
+    function chan_mode_e mode_at(int unsigned chan, longint unsigned block);
+      return state[chan].ho.mode_at(block);
+    endfunction
+
     // install and the aiding settlement of the pair
     function void install(int unsigned chan, hwk_chan_config config_in);
       hwk_be_chan st;
@@ -499,6 +787,10 @@ package hwk_model_be_pkg;
       st.flags = '0;
       st.cn0 = 0;
       st.lock.clear();
+      st.ho.clear(chan >= NumL1Channels && config_in.mode == ModeCm && !config_in.hold,
+                  config_in.cl_reset);
+      st.ho.modes.delete();
+      st.ho.modes.push_back('{block: start, mode: config_in.mode});
       st.accel = 0;
       st.freq  = sext(longint'(rates.carr_rate) - longint'(if_rate(chan)), 32) <<< 16;
 
@@ -582,6 +874,7 @@ package hwk_model_be_pkg;
       lock_in_t lock_in;
       lock_out_t lock_out;
       int unsigned other;
+      ho_write_t ho_write;
 
       info.chan = entry.chan;
       info.wrote = 0;
@@ -599,6 +892,7 @@ package hwk_model_be_pkg;
         fields.lock = st.flags;
         fields.lock.slip = st.sticky_slip;
         fields.cn0 = Cn0W'(st.cn0);
+        fields.handover = st.ho.report();
         fields_valid = 1;
         st.sticky_slip = 0;
         return;
@@ -663,6 +957,11 @@ package hwk_model_be_pkg;
       info.lock_out = lock_out;
       if (st.hold) return;
 
+      // cl handover, before the loops because the first CL dump changes their inputs
+      ho_write = ho_step(cfg, st.ho, st.mode, entry, lock_out, prompt);
+      if (ho_write.first_cl) freq_err = 0;
+      if (ho_write.step_valid && ho_write.carr_step != 0) phase_err = int'(sext(phase_err + 32768, 16));
+
       // loop filters
       set = 2 * st.coef_set + ((lock_out.flags.state == LockPll) ? 1 : 0);
       term_c3 = sat(gain(set, GainC3, ms * phase_err), 32);
@@ -691,6 +990,7 @@ package hwk_model_be_pkg;
       write(entry.chan, effective, rates);
       info.wrote = 1;
       info.rates = rates;
+      ho_apply(entry.chan, effective, ho_write);
 
       // aiding of the L2 partner
       if (entry.chan < NumL1Channels) begin
@@ -734,6 +1034,9 @@ package hwk_model_be_pkg;
       words[6][27] = fields.lock.bit_sync;
       words[6][28] = fields.lock.slip;
       words[6][33:32] = fields.lock.state;
+      words[6][38:36] = fields.handover.state;
+      words[6][39] = fields.handover.pass;
+      words[6][46:40] = fields.handover.hyp;
     end
     words[6][5:0] = latch.chan;
     words[6][10:8] = mode;

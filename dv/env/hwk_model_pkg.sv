@@ -256,6 +256,7 @@ package hwk_model_pkg;
     int unsigned            step_period;
 
     cl_load_t               cl_load;
+    bit                     cl_take;
     bit              [26:0] search_state  [NumSearchArms];
     int unsigned            search_index  [NumSearchArms];
     bit                     search_clean  [NumSearchArms];
@@ -294,6 +295,7 @@ package hwk_model_pkg;
       update_rates.push_back(cfg.rates);
       step_valid = 0;
       cl_load = '0;
+      cl_take = 0;
       foreach (search_clean[k]) begin
         search_clean[k] = 0;
         old_clean[k] = 0;
@@ -350,6 +352,47 @@ package hwk_model_pkg;
 
     function void set_cl_load(cl_load_t load);
       cl_load = load;
+    endfunction
+
+    // handover writes, in force from the next block
+    function void set_mode(chan_mode_e value);
+      mode = value;
+    endfunction
+
+    function void set_cl_take(bit value);
+      cl_take = value;
+    endfunction
+
+    // search arms whose CL-slot sums since the last dump are undefined
+    function bit [NumSearchArms-1:0] cl_unknown_now();
+      bit [NumSearchArms-1:0] unknown;
+      unknown = '0;
+      if (mode == ModeClSearch || mode == ModeClVerify) begin
+        foreach (search_clean[k]) unknown[k] = !search_clean[k];
+      end
+      return unknown;
+    endfunction
+
+    // The takeover load is modelled for a jump matrix that matches the code only, where the loaded
+    // state is the one the CL table already holds for that period.
+    function void take_over(int unsigned period, bit clean_before[NumSearchArms]);
+      if (cl_load.state[0] != 27'(cl_table.states[CmLength*period]))
+        $error(
+            "model: channel %0d takeover state %o is not CL period %0d of the code",
+            chan,
+            cl_load.state[0],
+            period
+        );
+      if (mode == ModeClSearch || mode == ModeClVerify) begin
+        foreach (search_state[k]) begin
+          old_state[k] = search_state[k];
+          old_index[k] = search_index[k];
+          old_clean[k] = clean_before[k];
+          search_state[k] = cl_load.state[0];
+          search_index[k] = 0;
+          search_clean[k] = 1;
+        end
+      end
     endfunction
 
     function nco_rates_t rates_for(longint unsigned block);
@@ -522,6 +565,8 @@ package hwk_model_pkg;
               end
             end
           end
+          if (mode != ModeCa && cl_take && cl_load.period == period_count_t'(code_period))
+            take_over(code_period, clean_before);
         end
 
         // measurement epoch and snapshot
