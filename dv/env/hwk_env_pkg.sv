@@ -249,6 +249,10 @@ package hwk_env_pkg;
     bit  with_data = 1'b0;
     logic [26:0] cm_reset = 27'd1;
     logic [26:0] cl_reset = 27'd1;
+    int          cl_shift = 0;
+    longint      cl_off_first = -1;
+    longint      cl_off_last = -1;
+    bit          cl_off;
 
     longint fade_start[$];
     longint fade_end[$];
@@ -307,7 +311,9 @@ package hwk_env_pkg;
       index = chip % (2 * ClLength);
       if (index < 0) index += 2 * ClLength;
       if (index % 2 == 0) return sat.chips_cm[(index / 2) % CmLength] ? -1.0 : 1.0;
-      return sat.chips_cl[index / 2] ? -1.0 : 1.0;
+      if (sat.cl_off) return 0.0;
+      index = (index / 2 + CmLength * sat.cl_shift) % ClLength;
+      return sat.chips_cl[index] ? -1.0 : 1.0;
     endfunction
 
     // linear ramp across each chip edge, as a band-limited front end would show it
@@ -339,6 +345,7 @@ package hwk_env_pkg;
       real data;
       longint bit_index;
       t = real'(sample) / SampleRateHz;
+      sat.cl_off = sample >= sat.cl_off_first && sample <= sat.cl_off_last;
       chips_per_cycle = 1.0 / (sat.l2 ? L2CyclesPerChip : L1CyclesPerChip);
       if_hz = sat.l2 ? IfL2Hz : IfL1Hz;
       position = sat.code_phase_chips + ChipRateHz * t
@@ -851,6 +858,8 @@ package hwk_env_pkg;
     latch_t     seen_latches[NumChannels][$];
     writeback_t expected_wbs[NumChannels][$];
     writeback_t seen_wbs[NumChannels][$];
+    logic [3:0] entry_masks[NumChannels][$];
+    logic [3:0] wb_masks[NumChannels][$];
     int         entries_checked;
     int         dumps_checked;
     int         latches_checked;
@@ -892,20 +901,29 @@ package hwk_env_pkg;
                        rates.aid_en, rates.aid_q, rates.aid_r, rates.int_len);
     endfunction
 
-    function void add_entry(be_entry_t entry, acc_t acc);
+    // CL-slot sums of the search arms set in a mask are undefined and not compared
+    static function acc_t mask_acc(acc_t acc, logic [3:0] mask);
+      arm_e arms[4] = '{ArmVeryEarly, ArmEarly, ArmLate, ArmVeryLate};
+      foreach (arms[a]) if (mask[a]) acc[arms[a]][SlotCl] = '0;
+      return acc;
+    endfunction
+
+    function void add_entry(be_entry_t entry, acc_t acc, logic [3:0] mask = '0);
       dump_obs_t item;
       item.entry = entry;
       item.acc = (entry.kind == EntryDump) ? acc : '0;
       item.cycle = 0;
       expected_entries[entry.chan].push_back(item);
+      entry_masks[entry.chan].push_back(mask);
     endfunction
 
     function void add_latch(latch_t latch);
       expected_latches[latch.chan].push_back(latch);
     endfunction
 
-    function void add_wb(writeback_t wb);
+    function void add_wb(writeback_t wb, logic [3:0] mask = '0);
       expected_wbs[wb.chan].push_back(wb);
+      wb_masks[wb.chan].push_back(mask);
     endfunction
 
     function void seen_entry(dump_obs_t item);
@@ -929,8 +947,12 @@ package hwk_env_pkg;
         while (expected_entries[chan].size() > 0 && seen_entries[chan].size() > 0) begin
           dump_obs_t want;
           dump_obs_t seen;
+          logic [3:0] mask;
           want = expected_entries[chan].pop_front();
           seen = seen_entries[chan].pop_front();
+          mask = entry_masks[chan].pop_front();
+          want.acc = mask_acc(want.acc, mask);
+          seen.acc = mask_acc(seen.acc, mask);
           entries_checked++;
           if (want.entry.kind == EntryDump) dumps_checked++;
           if (seen.entry !== want.entry || seen.acc !== want.acc) begin
@@ -954,8 +976,12 @@ package hwk_env_pkg;
         while (expected_wbs[chan].size() > 0 && seen_wbs[chan].size() > 0) begin
           writeback_t want;
           writeback_t seen;
+          logic [3:0] mask;
           want = expected_wbs[chan].pop_front();
           seen = seen_wbs[chan].pop_front();
+          mask = wb_masks[chan].pop_front();
+          want.dyn.acc = mask_acc(want.dyn.acc, mask);
+          seen.dyn.acc = mask_acc(seen.dyn.acc, mask);
           wbs_checked++;
           if (seen.gen !== want.gen || seen.block !== want.block || seen.dumped !== want.dumped
               || seen.dyn.nco !== want.dyn.nco || seen.dyn.acc !== want.dyn.acc) begin
