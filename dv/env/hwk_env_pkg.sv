@@ -287,6 +287,8 @@ package hwk_env_pkg;
     logic [26:0]  poly = LfsrPolyReset;
     byte unsigned hist_l1[$];
     byte unsigned hist_l2[$];
+    bit           keep_history = 1'b1;
+    longint       produced = 0;
 
     function new(longint unsigned seed);
       rng = new(seed);
@@ -387,7 +389,8 @@ package hwk_env_pkg;
       real    sum_i[2];
       real    sum_q[2];
       longint sample;
-      sample = longint'(hist_l1.size());
+      sample = produced;
+      produced++;
       for (int band = 0; band < 2; band++) begin
         sum_i[band] = noise_off ? 0.0 : noise_sigma * rng.gauss();
         sum_q[band] = noise_off ? 0.0 : noise_sigma * rng.gauss();
@@ -397,8 +400,10 @@ package hwk_env_pkg;
       end
       l1 = {quantize(sum_i[0]), quantize(sum_q[0])};
       l2 = {quantize(sum_i[1]), quantize(sum_q[1])};
-      hist_l1.push_back(l1);
-      hist_l2.push_back(l2);
+      if (keep_history) begin
+        hist_l1.push_back(l1);
+        hist_l2.push_back(l2);
+      end
     endfunction
   endclass
 

@@ -481,6 +481,7 @@
 
     source = new(64'(trial_seed));
     signal = new(64'(trial_seed) * 7919 + 17);
+    signal.keep_history = 1'b0;
     item = new_l2_sat(source, cn0);
     signal.add(item);
     cfg_be = new();
