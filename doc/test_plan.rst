@@ -13,9 +13,10 @@ and passes only when it prints ``TEST PASSED`` and exits with zero. The CI
 runs are listed in ``dv/tests/ci/*.list`` and the long runs in
 ``dv/tests/accept/*.list``.
 
-``tb_top`` and ``tb_loops`` share one harness (``dv/top/hwk_top_harness.svh``)
-with the DUT, the AXI memory, the monitors, the model feed and the end of
-run. ``tb_loops`` adds the back-end model behind the channel models.
+``tb_top``, ``tb_loops`` and ``tb_l2_handover`` share one harness
+(``dv/top/hwk_top_harness.svh``) with the DUT, the AXI memory, the monitors,
+the model feed and the end of run. ``tb_loops`` and ``tb_l2_handover`` add the
+back-end model behind the channel models.
 
 Benches
 -------
@@ -59,6 +60,15 @@ Benches
        aiding turned off and on and the L1 channel reassigned under a
        running L2 channel (DR7), the L2 code bias on CM and CL, and a
        noise-free dual-frequency run with an ionospheric term
+   * - ``tb_l2_handover``
+     - ``hwk_top``
+     - CM pull-in of one unaided L2 channel, the CL handover and CL tracking
+       against the channel and back-end models. Every dump, write-back,
+       latch and record is compared bit for bit, ``HO_STATUS`` and
+       ``CHAN_STATUS`` are read once per CM period, and the verified class
+       and the replica's CL period are checked against the signal. The
+       ``trials`` runs drive the two models alone with the signal generator.
+       See "Handover runs".
    * - ``tb_corr``
      - ``hwk_corr_top``
      - Random visits of several channels on both bands against the channel
@@ -178,11 +188,44 @@ need is not built. They are also in the README's known-issues list.
    * - Acquisition handover
      - A PRN found by a search is staged at its reported lag and bin and
        must pull in under closed-loop tracking.
-   * - CL handover
-     - Correct phase found at every CL phase class, including 74, at 38 dB-Hz.
    * - Aiding mid-track
      - Aiding switched on and off and the L1 channel reassigned, with the
        60/77 invariant checked on every sample.
+
+Handover runs
+-------------
+
+``tb_l2_handover`` stages one L2 channel on the signal with a carrier error
+of 0.5 Hz, a code error of 0.1 chip and a period count that differs from the
+signal's CL period by a random number of CM periods. The loops are the L2
+sets of ``tb_loops``, the lock unit declares PLL after 3 dumps in phase lock
+and closes a C/N0 window every 4 dumps, and the handover is enabled from the
+start with the reset ``HO_THR``. ``JUMP_ROW`` holds J = A^10230, which the
+bench forms by stepping each unit vector through 10230 LFSR steps.
+
+When pass 0 starts, the bench moves the generator's CL code by whole CM
+periods so that the true class at E0 is the one the run asks for (``+class``,
+else random). CM tracking does not use the CL chips, and nothing before E0
+depends on them. A planted run (``+plant``) also blanks the CL code over the
+search period that tests the true class, so a wrong class wins pass 0 and
+must fail verification before pass 1 finds the true class. A run passes when
+the scoreboard, the records and the status reads match the model, the
+verified class is the true class, the CL prompt after the half-cycle step
+has a positive in-phase sum and a phase error below 1/16 cycle, and the
+replica's composite code position is within 0.5 chip of the signal's over
+the whole CL period.
+
+CL-slot sums of a search arm that the specification leaves undefined (an arm
+not loaded at the epoch that began its sums, and the three arms not loaded in
+CL verify) are not compared. The model marks them per dump and per
+write-back.
+
+The ``trials`` runs repeat the handover on the two models alone, one seed per
+trial, with ``HO_CTRL`` at its reset value (V = 4). A trial counts as found
+when the channel reaches CL tracking within two passes with the true class,
+and as wrong when it reaches CL tracking with another class. Because the
+top-level runs match the model bit for bit, the trials measure the
+acceptance figure without simulating the design.
 
 Acquisition runs
 ----------------

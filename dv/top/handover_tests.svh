@@ -304,6 +304,7 @@
   // CM pull-in, the handover and CL tracking through the top, checked against the model
   task automatic test_handover();
     real    cn0;
+    real    ratio;
     int     target;
     int     cl_dumps;
     int     limit_dumps;
@@ -324,8 +325,9 @@
 
     sat_l2 = new_l2_sat(rng, cn0);
     gen.add(sat_l2);
+    if (!$value$plusargs("ratio=%f", ratio)) ratio = 3.0;
     reset_all();
-    u_rf.set_ratio(3.0);
+    u_rf.set_ratio(ratio);
     program_handover();
     start_guide();
     chan = NumL1Channels + int'(rng.below(NumL1Channels));
