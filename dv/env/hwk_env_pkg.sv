@@ -863,8 +863,9 @@ package hwk_env_pkg;
     latch_t     seen_latches[NumChannels][$];
     writeback_t expected_wbs[NumChannels][$];
     writeback_t seen_wbs[NumChannels][$];
-    logic [3:0] entry_masks[NumChannels][$];
-    logic [3:0] wb_masks[NumChannels][$];
+    logic [4:0] entry_masks[NumChannels][$];
+    logic [4:0] wb_masks[NumChannels][$];
+    int         prompt_cl_differences;
     int         entries_checked;
     int         dumps_checked;
     int         latches_checked;
@@ -906,14 +907,26 @@ package hwk_env_pkg;
                        rates.aid_en, rates.aid_q, rates.aid_r, rates.int_len);
     endfunction
 
-    // CL-slot sums of the search arms set in a mask are undefined and not compared
-    static function acc_t mask_acc(acc_t acc, logic [3:0] mask);
+    // CL-slot sums of the search arms set in mask bits 3:0 are undefined and not compared. Bit 4
+    // marks prompt CL-slot sums that are counted apart in prompt_cl_differences.
+    static function acc_t mask_acc(acc_t acc, logic [4:0] mask);
       arm_e arms[4] = '{ArmVeryEarly, ArmEarly, ArmLate, ArmVeryLate};
       foreach (arms[a]) if (mask[a]) acc[arms[a]][SlotCl] = '0;
+      if (mask[4]) acc[ArmPrompt][SlotCl] = '0;
       return acc;
     endfunction
 
-    function void add_entry(be_entry_t entry, acc_t acc, logic [3:0] mask = '0);
+    function void count_prompt_cl(string what, acc_t want, acc_t seen, logic [4:0] mask);
+      if (!mask[4] || want[ArmPrompt][SlotCl] === seen[ArmPrompt][SlotCl]) return;
+      if (prompt_cl_differences == 0) begin
+        $display("[scoreboard] %s: prompt CL slot %0d %0d, model %0d %0d", what,
+                 seen[ArmPrompt][SlotCl].i, seen[ArmPrompt][SlotCl].q, want[ArmPrompt][SlotCl].i,
+                 want[ArmPrompt][SlotCl].q);
+      end
+      prompt_cl_differences++;
+    endfunction
+
+    function void add_entry(be_entry_t entry, acc_t acc, logic [4:0] mask = '0);
       dump_obs_t item;
       item.entry = entry;
       item.acc = (entry.kind == EntryDump) ? acc : '0;
@@ -926,7 +939,7 @@ package hwk_env_pkg;
       expected_latches[latch.chan].push_back(latch);
     endfunction
 
-    function void add_wb(writeback_t wb, logic [3:0] mask = '0);
+    function void add_wb(writeback_t wb, logic [4:0] mask = '0);
       expected_wbs[wb.chan].push_back(wb);
       wb_masks[wb.chan].push_back(mask);
     endfunction
@@ -952,10 +965,11 @@ package hwk_env_pkg;
         while (expected_entries[chan].size() > 0 && seen_entries[chan].size() > 0) begin
           dump_obs_t want;
           dump_obs_t seen;
-          logic [3:0] mask;
+          logic [4:0] mask;
           want = expected_entries[chan].pop_front();
           seen = seen_entries[chan].pop_front();
           mask = entry_masks[chan].pop_front();
+          count_prompt_cl(entry_text(want.entry), want.acc, seen.acc, mask);
           want.acc = mask_acc(want.acc, mask);
           seen.acc = mask_acc(seen.acc, mask);
           entries_checked++;
@@ -981,10 +995,12 @@ package hwk_env_pkg;
         while (expected_wbs[chan].size() > 0 && seen_wbs[chan].size() > 0) begin
           writeback_t want;
           writeback_t seen;
-          logic [3:0] mask;
+          logic [4:0] mask;
           want = expected_wbs[chan].pop_front();
           seen = seen_wbs[chan].pop_front();
           mask = wb_masks[chan].pop_front();
+          count_prompt_cl($sformatf("write-back ch%0d block %0d", chan, want.block), want.dyn.acc,
+                          seen.dyn.acc, mask);
           want.dyn.acc = mask_acc(want.dyn.acc, mask);
           seen.dyn.acc = mask_acc(seen.dyn.acc, mask);
           wbs_checked++;

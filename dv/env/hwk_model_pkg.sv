@@ -212,6 +212,7 @@ package hwk_model_pkg;
     acc_t                    acc;
     int unsigned             code_period;
     bit [3:0]                cl_unknown;
+    bit                      prompt_cl_free;
   } model_entry_t;
 
   class hwk_block_result;
@@ -257,6 +258,7 @@ package hwk_model_pkg;
 
     cl_load_t               cl_load;
     bit                     cl_take;
+    bit                     prompt_cl_free;
     bit              [26:0] search_state  [NumSearchArms];
     int unsigned            search_index  [NumSearchArms];
     bit                     search_clean  [NumSearchArms];
@@ -296,6 +298,7 @@ package hwk_model_pkg;
       step_valid = 0;
       cl_load = '0;
       cl_take = 0;
+      prompt_cl_free = 0;
       foreach (search_clean[k]) begin
         search_clean[k] = 0;
         old_clean[k] = 0;
@@ -363,6 +366,12 @@ package hwk_model_pkg;
       cl_take = value;
     endfunction
 
+    // The handover's period adjustment moves code_period ahead of the prompt's CL generator until
+    // the takeover load, so CL-slot prompt sums in between follow the period count here only.
+    function bit prompt_cl_free_now();
+      return prompt_cl_free;
+    endfunction
+
     // search arms whose CL-slot sums since the last dump are undefined
     function bit [NumSearchArms-1:0] cl_unknown_now();
       bit [NumSearchArms-1:0] unknown;
@@ -376,6 +385,7 @@ package hwk_model_pkg;
     // The takeover load is modelled for a jump matrix that matches the code only, where the loaded
     // state is the one the CL table already holds for that period.
     function void take_over(int unsigned period, bit clean_before[NumSearchArms]);
+      prompt_cl_free = 0;
       if (cl_load.state[0] != 27'(cl_table.states[CmLength*period]))
         $error(
             "model: channel %0d takeover state %o is not CL period %0d of the code",
@@ -524,6 +534,7 @@ package hwk_model_pkg;
       if (step_valid && step_block == block) begin
         phase = phase + {{32{step_carr[31]}}, step_carr};
         code_period = (code_period + step_period) % modulus;
+        if (mode != ModeCa && step_period != 0) prompt_cl_free = 1;
         step_valid = 0;
       end
 
@@ -545,6 +556,7 @@ package hwk_model_pkg;
             entry.acc = acc;
             entry.code_period = code_period;
             entry.cl_unknown = '0;
+            entry.prompt_cl_free = prompt_cl_free;
             if (mode == ModeClSearch || mode == ModeClVerify) begin
               foreach (search_clean[k]) entry.cl_unknown[k] = !search_clean[k];
             end
@@ -578,6 +590,7 @@ package hwk_model_pkg;
           entry.acc = '0;
           entry.code_period = code_period;
           entry.cl_unknown = '0;
+          entry.prompt_cl_free = 0;
           result.entries.push_back(entry);
           emit_latch(LatchEpoch, sample, rates, result);
         end

@@ -23,6 +23,7 @@
   int              records_checked = 0;
   int              mode_mismatches = 0;
   int              status_checks = 0;
+  int              status_mismatches = 0;
   longint          status_checked_sample = -1;
 
   // per pass: the dump count at its start and the search winner
@@ -221,9 +222,11 @@
                                      model_fields[key(chan, sample)], mode, 1'b1, 1'b0, 1'b0,
                                      words[7][31:0], want);
       if (words[6][10:8] != want[6][10:8]) begin
+        if (mode_mismatches == 0) begin
+          $display("record ch%0d epoch %0d shows mode %0d, mode in force %0d", chan, sample,
+                   words[6][10:8], want[6][10:8]);
+        end
         mode_mismatches++;
-        note_error($sformatf("record ch%0d epoch %0d: mode %0d, mode in force %0d", chan,
-                             sample, words[6][10:8], want[6][10:8]));
         want[6][10:8] = words[6][10:8];
       end
       for (int word = 0; word < 8; word++) begin
@@ -242,6 +245,8 @@
     longint last;
     logic [31:0] want;
     hwk_model_be_pkg::dump_info_t info;
+    chan_mode_e mode;
+    logic [31:0] value;
     chan = int'(l2_cfg.chan);
     if (dump_infos[chan].size() == 0) return;
     info = dump_infos[chan][$];
@@ -254,9 +259,15 @@
                 be.state[chan].ho.report().state});
     expect_read(RegHoStatus + 16'(4 * (chan - NumL1Channels)), 32'h0000_7F0F, want, RespOkay,
                 "HO_STATUS");
-    expect_read(RegChanStatus + 16'(4 * chan), 32'h0000_0007,
-                32'(be.mode_at(chan, longint'(dut.sample_index) >> OffsetW)), RespOkay,
-                "CHAN_STATUS mode in force");
+    mode = be.mode_at(chan, longint'(dut.sample_index) >> OffsetW);
+    host.chan_status(chan, value);
+    if (value[2:0] != 3'(mode)) begin
+      if (status_mismatches == 0) begin
+        $display("CHAN_STATUS of ch%0d shows mode %0d, mode in force %0d", chan, value[2:0],
+                 mode);
+      end
+      status_mismatches++;
+    end
     status_checks++;
   endtask
 
@@ -367,8 +378,22 @@
     settle(longint'(dut.round) - 2);
     check_records();
     check_handover(chan, plant, cl_dumps);
-    $display("checked %0d records (%0d with the installed mode), %0d status reads",
-             records_checked, mode_mismatches, status_checks);
+    $display("checked %0d records and %0d status reads", records_checked, status_checks);
+
+    // reported last, so that the other checks keep their place among the first errors
+    if (mode_mismatches > 0) begin
+      note_error($sformatf("%0d of %0d records do not show the mode in force", mode_mismatches,
+                           records_checked));
+    end
+    if (sb.prompt_cl_differences > 0) begin
+      note_error($sformatf({"%0d dumps and write-backs between the takeover's period adjustment ",
+                            "and T have prompt CL-slot sums that do not follow code_period"},
+                           sb.prompt_cl_differences));
+    end
+    if (status_mismatches > 0) begin
+      note_error($sformatf("CHAN_STATUS does not show the mode in force at %0d of %0d reads",
+                           status_mismatches, status_checks));
+    end
   endtask
 
   // outcome of the handover against the truth

@@ -456,7 +456,8 @@
           entry.offset = offset_t'(result.entries[k].sample);
           entry.period = (entry.kind == EntryDump) ? period_count_t'(result.entries[k].code_period)
               : '0;
-          sb.add_entry(entry, result.entries[k].acc, result.entries[k].cl_unknown);
+          sb.add_entry(entry, result.entries[k].acc, {result.entries[k].prompt_cl_free,
+                                                       result.entries[k].cl_unknown});
           if (entry.kind == EntryDump) begin
             model_dumps[chan].push_back('{entry: entry, acc: result.entries[k].acc, cycle: 0});
           end
@@ -484,7 +485,7 @@
         wb.dumped = result.dumped;
         wb.dyn.nco = result.nco;
         wb.dyn.acc = models[chan].acc;
-        sb.add_wb(wb, models[chan].cl_unknown_now());
+        sb.add_wb(wb, {models[chan].prompt_cl_free_now(), models[chan].cl_unknown_now()});
       end
       model_block++;
     end
