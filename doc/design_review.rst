@@ -89,8 +89,10 @@ First review
      - CL loads are checked in ``tb_corr``. ``tb_handover`` checks the
        sequencer alone against a bench model, with the states computed by the
        bench's own GF(2) products, for planted phases including 0, 54, 55 and
-       74, and the schedule covers every phase class. No test runs a
-       handover through the correlator and the back end yet.
+       74, and the schedule covers every phase class. ``tb_l2_handover`` runs
+       the handover through the top against the reference model at true
+       classes 7 and 74 (``handover_s1``, ``handover_class74_s2``), and the
+       model-only trials cover random classes.
    * - DR7
      - Reassigning an L1 channel left its L2 channel aided by the old rate
        for at least 1 ms.

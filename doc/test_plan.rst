@@ -226,8 +226,8 @@ must fail verification before pass 1 finds the true class. A run passes when
 the scoreboard, the records and the status reads match the model, the
 verified class is the true class, the CL prompt after the half-cycle step
 has a positive in-phase sum and a phase error below 1/16 cycle, and the
-replica's composite code position is within 0.5 chip of the signal's over
-the whole CL period.
+replica's composite code position at the newest epoch latch is within 0.5
+chip of the signal's, taken modulo the whole CL code.
 
 CL-slot sums of a search arm that the specification leaves undefined (an arm
 not loaded at the epoch that began its sums, and the three arms not loaded in
@@ -240,6 +240,71 @@ when the channel reaches CL tracking within two passes with the true class,
 and as wrong when it reaches CL tracking with another class. Because the
 top-level runs match the model bit for bit, the trials measure the
 acceptance figure without simulating the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 40 24
+
+   * - Run
+     - List
+     - Stimulus
+     - Result
+   * - ``trials_45db_s100``
+     - CI
+     - one model-only trial at 45 dB-Hz
+     - class 63 verified in pass 0 after 35 dumps (34 s of CPU)
+   * - ``trials_38db_s200``
+     - accept
+     - 20 model-only trials at 38 dB-Hz, V = 4
+     - 20 of 20 found, 2 of them in pass 1, no wrong class verified (14
+       minutes of CPU)
+   * - ``handover_s1``
+     - accept
+     - 50 dB-Hz, V = 2, true class 7
+     - class 7 in pass 0, CL code within 0.035 chip, fails on the
+       deviations below (30 minutes of CPU)
+   * - ``handover_class74_s2``
+     - accept
+     - 50 dB-Hz, V = 2, true class 74
+     - see the README
+   * - ``handover_planted_s3``
+     - accept
+     - 50 dB-Hz, V = 2, CL code blanked over the true class's search period
+     - see the README
+   * - ``handover_38db_s4``
+     - accept
+     - 38 dB-Hz, V = 4
+     - not run
+
+Handover failures
+-----------------
+
+The top-level handover runs are listed in ``dv/tests/known_issues.list``
+because of the two deviations below. Every other dump, write-back, latch,
+record field and ``HO_STATUS`` read matches the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Stimulus
+     - Expected
+     - Seen
+   * - ``CHAN_STATUS`` read and records during CL search, CL verify and CL
+       tracking (``handover_s1``)
+     - the mode in force (3, 4, then 5), as the register table of
+       ``CHAN_STATUS`` says
+     - the installed mode (2). The records section of the interface
+       specification says the record shows the installed mode and also calls
+       that the behaviour of ``CHAN_STATUS``, so the specification
+       contradicts itself.
+   * - Prompt CL-slot sums of the write-backs and of the dump at T, from the
+       effective block of the takeover's period adjustment (period 29 in
+       ``handover_s1``) to T
+     - CL chips of period ``code_period``, by the replica definition
+     - sums of the prompt's CL generator continuing its old sequence until
+       the takeover load at T. No result uses these sums, and the handover
+       section describes only the load at T.
 
 Acquisition runs
 ----------------

@@ -58,8 +58,9 @@ What is built and tested:
   CL handover sequencer (75 hypotheses over 19 CM periods on the four
   non-prompt arms, verification against the CM prompt power and the
   runner-up, takeover, the half-cycle step, a second pass and the
-  handover-failed state). The sequencer is tested on its own bench only,
-  and the correlator's CL takeover load that it drives has no test yet.
+  handover-failed state). The handover runs at the top level through the
+  correlator and the back end against the reference model's own sequencer
+  (`tb_l2_handover`).
 - Measurement epochs from 1 to 100 Hz latched on one sample index for every
   channel, per-channel epoch tokens through the back end, 64-byte records in
   a double-buffered register view and through the DMA writer.
@@ -85,8 +86,7 @@ What is built and tested:
   flight per ring, drop counting and stop on error.
 
 Not built yet: the CM search of the acquisition controller (a CM or L2
-request is refused with SLVERR), and the CL handover and CL tracking at the
-top level.
+request is refused with SLVERR).
 
 ## Measured results
 
@@ -118,6 +118,8 @@ measured it. Targets are the requirements' figures.
 | FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles | `make accept`, `top/acq_full` |
+| CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified | `make accept`, `l2_handover/trials_38db_s200` |
+| CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip; fails on the mode and prompt CL-slot deviations (known issues) | `make accept`, `l2_handover/handover_s1` |
 
 The FFT reset schedules and the error vector magnitudes of every candidate
 are tabulated in the FFT specification (section "Reset schedules").
@@ -153,14 +155,26 @@ yet built.
 - Not built: the CM search (partial correlation over a window from the host
   or from the L1 channel's snapshot latch). Its review cases (the CM window
   part of DR4, SR4's CM-after-L1 search) have no test.
-- CL handover: the sequencer is tested alone (`tb_handover`, against a bench
-  model of its rules). No test runs a handover through the correlator and
-  the back end, the correlator's takeover load (`cl_take`) has no correlator
-  bench case, and the reference model does not implement the handover. DR6
-  therefore has no top-level test, and the scintillation and CL handover
-  acceptance runs are not written.
-- `CHAN_STATUS` and the record's mode field show the installed mode, not the
-  mode the handover has set.
+- CL handover at the top level (`l2_handover/handover_*`): CM pull-in, the
+  search, verification, takeover, the half-cycle step and CL tracking match
+  the model bit for bit in every dump, write-back, latch, record field other
+  than the mode, and `HO_STATUS` read. The runs fail on two deviations and
+  are listed in `dv/tests/known_issues.list`. `CHAN_STATUS` and the
+  record's mode field show the installed mode, not the mode in force. The
+  prompt's CL-slot sums from the takeover's period adjustment to T do not
+  follow `code_period` as the replica definition says, because the prompt's
+  CL generator keeps its old sequence until the takeover load. No result
+  uses those sums, and the specification's takeover section does not define
+  them either, so the specification has to decide which side changes.
+- The CL handover acceptance figure (20 trials at 38 dB-Hz) is measured on
+  the reference model alone (`l2_handover/trials_38db_s200`), because a
+  handover through the design takes about 30 CPU-minutes. The top-level run
+  at 38 dB-Hz (`l2_handover/handover_38db_s4`) is listed and has not been
+  run. The correlator's takeover load (`cl_take`) still has no case in the
+  correlator's own bench.
+- The reference model handles the takeover load only for a jump matrix that
+  matches the code. It reports an error when the loaded state differs from
+  the CL code's state at that period.
 - The aided CM channel misses 0.001 cycle and 0.002 chip in the noise-free
   dual-frequency run (`loops_l2/tec_s16`, `loops_l2/tec_long_s16`; figures above).
   The RTL matches the model bit for bit, and the code error does not fall
