@@ -421,7 +421,8 @@
       note_error($sformatf("a wrong class passed verification: %0d, truth %0d", ho.hyp, truth));
     end
     if (plant) begin
-      if (ho.pass != 1 || pass_hyp[0] == truth) begin
+      if (ho.pass != 1 || pass_hyp[0] == true_class(sat_l2, dump_sample(chan, pass_start[0])
+                                                    + sample_offset)) begin
         note_error($sformatf("the planted search gave %0d and ended in pass %0d", pass_hyp[0],
                              ho.pass));
       end
