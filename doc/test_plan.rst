@@ -265,12 +265,16 @@ acceptance figure without simulating the design.
        deviations below (30 minutes of CPU)
    * - ``handover_class74_s2``
      - accept
-     - 50 dB-Hz, V = 2, true class 74
-     - see the README
+     - 50 dB-Hz, V = 2, true class 74, two core cycles per sample
+     - class 74 in pass 0, takeover into period 22, CL code within 0.056
+       chip, fails on the deviations below (about 20 minutes of CPU)
    * - ``handover_planted_s3``
      - accept
-     - 50 dB-Hz, V = 2, CL code blanked over the true class's search period
-     - see the README
+     - 50 dB-Hz, V = 2, CL code blanked over the true class's search
+       period, two core cycles per sample
+     - run only to 30 dumps (``+dumps=30``): wrong class 30 won pass 0
+       (true class 40), failed its first verification period, and pass 1
+       started, with no scoreboard difference. Pass 1 was not run to the end.
    * - ``handover_38db_s4``
      - accept
      - 38 dB-Hz, V = 4
@@ -280,8 +284,9 @@ Handover failures
 -----------------
 
 The top-level handover runs are listed in ``dv/tests/known_issues.list``
-because of the two deviations below. Every other dump, write-back, latch,
-record field and ``HO_STATUS`` read matches the model.
+because of the deviations below. Every other dump, write-back, latch,
+record field and ``HO_STATUS`` read matches the model. At 1.5 core cycles
+per sample the two channels of a run overrun, so the runs use two or three.
 
 .. list-table::
    :header-rows: 1
@@ -305,6 +310,21 @@ record field and ``HO_STATUS`` read matches the model.
      - sums of the prompt's CL generator continuing its old sequence until
        the takeover load at T. No result uses these sums, and the handover
        section describes only the load at T.
+   * - Records during the handover (``handover_class74_s2``,
+       ``handover_planted_s3``)
+     - word 6 with the state in [38:36], the pass in [39] and H in [46:40]
+     - the same 11 bits packed as state in [46:44], pass in [43] and H in
+       [42:36]. ``HO_STATUS`` shows the fields in the right places.
+   * - Prompt CL-slot sums from T to the first CL dump, true class 74
+       (``handover_class74_s2``, write-backs of blocks 43187 to the dump at
+       T + 1)
+     - CL chips of period t = 22 from S_t, as the takeover load defines
+     - the sums differ from the model by one CL chip of the opposite sign
+       from the block of T on (-1700 and -560 in I and Q), and the later
+       chips agree. The dump at T + 1 differs by the same amount, and its
+       phase error and the loops still match. Whether the same happens at
+       class 7 is not known, because ``handover_s1`` ran before these sums
+       were counted apart.
 
 Acquisition runs
 ----------------

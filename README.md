@@ -119,7 +119,9 @@ measured it. Targets are the requirements' figures.
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles | `make accept`, `top/acq_full` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified | `make accept`, `l2_handover/trials_38db_s200` |
-| CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip; fails on the mode and prompt CL-slot deviations (known issues) | `make accept`, `l2_handover/handover_s1` |
+| CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip, fails on the deviations in the known issues | `make accept`, `l2_handover/handover_s1` |
+| Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | class 74 in pass 0, takeover into period 22, CL code within 0.056 chip, fails on the same deviations | `make accept`, `l2_handover/handover_class74_s2` |
+| Same, CL code blanked over the true class's search period | wrong class fails verification | wrong class 30 (true 40) failed its first verification period and pass 1 started, bit exact; run stopped at 30 dumps, pass 1 not finished | `make accept`, `l2_handover/handover_planted_s3` with `+dumps=30` |
 
 The FFT reset schedules and the error vector magnitudes of every candidate
 are tabulated in the FFT specification (section "Reset schedules").
@@ -157,18 +159,26 @@ yet built.
   part of DR4, SR4's CM-after-L1 search) have no test.
 - CL handover at the top level (`l2_handover/handover_*`): CM pull-in, the
   search, verification, takeover, the half-cycle step and CL tracking match
-  the model bit for bit in every dump, write-back, latch, record field other
-  than the mode, and `HO_STATUS` read. The runs fail on two deviations and
-  are listed in `dv/tests/known_issues.list`. `CHAN_STATUS` and the
-  record's mode field show the installed mode, not the mode in force. The
-  prompt's CL-slot sums from the takeover's period adjustment to T do not
-  follow `code_period` as the replica definition says, because the prompt's
-  CL generator keeps its old sequence until the takeover load. No result
-  uses those sums, and the specification's takeover section does not define
-  them either, so the specification has to decide which side changes.
+  the model in every dump, latch and `HO_STATUS` read, apart from the
+  prompt's CL-slot sums below. The runs fail on four deviations and are
+  listed in `dv/tests/known_issues.list` (cases in the test plan, section
+  "Handover failures"). `CHAN_STATUS` and the record's mode field show the
+  installed mode, not the mode in force, and the interface specification
+  contradicts itself on both. The record packs the handover state, pass and
+  H into [46:36] in the reverse order of the specification's fields. From T
+  to the first CL dump, one CL chip of the prompt has the opposite sign to
+  the model's S_t (seen at class 74). From the takeover's period
+  adjustment to T the prompt's CL-slot sums do not follow `code_period` as
+  the replica definition says, because the prompt's CL generator keeps its
+  old sequence until the takeover load. No result uses those sums, and the
+  takeover section does not define them, so the specification has to
+  decide which side changes.
+- `l2_handover/handover_planted_s3` was run only to its 30th dump, past the
+  failed verification of the wrong class and the start of pass 1. The
+  top-level runs take 20 to 30 CPU-minutes each and are not in CI.
 - The CL handover acceptance figure (20 trials at 38 dB-Hz) is measured on
   the reference model alone (`l2_handover/trials_38db_s200`), because a
-  handover through the design takes about 30 CPU-minutes. The top-level run
+  handover through the design takes 20 to 30 CPU-minutes. The top-level run
   at 38 dB-Hz (`l2_handover/handover_38db_s4`) is listed and has not been
   run. The correlator's takeover load (`cl_take`) still has no case in the
   correlator's own bench.
