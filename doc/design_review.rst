@@ -102,9 +102,10 @@ First review
        channel and rewrites its aiding terms in the same step.
      - ``loops_l2/l2_aid_switch_s13`` in ``make accept`` switches aiding off
        and on through L1 installs and reassigns the L1 channel. The 60/77
-       split holds, but the L2 rate steps by about 2 Hz at each switch,
-       because the absorbing rule leaves out the last proportional term. The
-       run is a known issue.
+       split holds, and the L2 rate moves by 0.0034 Hz and 0.0014 Hz at the
+       two switches, because the written rate keeps the last proportional
+       term. ``be_model/model_held_s3`` covers the same switches with held
+       L2 channels.
    * - DR8
      - One fixed shift schedule per direction with 16-bit data gave -52 dB
        error vector magnitude at the lowest of three input levels.
@@ -143,9 +144,12 @@ Second review
      - missed target
      - On L2 the dither takes the composite count shifted right by one, so
        each slot uses the whole range.
-     - Bit-exact L2 replica checks in ``tb_corr``. The bias measurement on
-       CM and CL with non-integer sample spacings needs the L2 loops and is
-       not written yet.
+     - Bit-exact L2 replica checks in ``tb_corr``. The bias on CM and CL
+       with arms at plus and minus 0.2 chip (3.2 samples) is measured by
+       ``loops_l2/l2_code_bias_cm_frac_s17`` and
+       ``loops_l2/l2_code_bias_cl_frac_s18`` in ``make accept``. The CL run
+       misses the target (0.00241 chip) and is a known issue, and the CM run
+       has not been run to completion.
    * - SR2
      - A commit for a future block on a tracking channel blocked every
        visit of that channel until the install, which stalled the rounds

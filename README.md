@@ -108,9 +108,11 @@ measured it. Targets are the requirements' figures.
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
 | Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes, 16 dumps, 33 epochs | `make accept`, `loops_l2/l2_lock_s12` |
+| L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0034 Hz off, +0.0014 Hz on | `make accept`, `loops_l2/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | 0.000075 cycle rms (0.000139 worst), 0.00085 chip rms (0.0015 worst) | `make accept`, `loops_l2/tec_s16` |
 | Same run, aided CM | 0.001 cycle, 0.002 chip | missed: 0.00118 cycle rms (0.00183 worst), 0.0062 chip rms (0.0069 worst) after 20 dumps | `make accept`, `loops_l2/tec_long_s16` |
 | L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
+| L2 code bias on CL, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | missed: 0.00241 chip worst (0.00153 at the second delay) | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
 | FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -67.8 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, correlation products (inverse) | -60 dB | -64.2 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -62.5 dB worst | `make test`, `fft/evm_tone_on` |
@@ -186,23 +188,39 @@ yet built.
   matches the code. It reports an error when the loaded state differs from
   the CL code's state at that period.
 - The aided CM channel misses 0.001 cycle and 0.002 chip in the noise-free
-  dual-frequency run (`loops_l2/tec_s16`, `loops_l2/tec_long_s16`; figures above).
-  The RTL matches the model bit for bit, and the code error does not fall
-  with longer settling, so the test's loop gains against the ionospheric
-  divergence are suspected but not shown. The injected divergence changes by
-  only 0.0010 chip over the run's window, less than the 0.0021 chip residual,
-  so the run does not yet show that the divergence is recovered.
-- Turning L2 aiding off or on steps the L2 carrier rate by -2.60 Hz and
-  -1.79 Hz (`loops_l2/l2_aid_switch_s13`, DR7). The model and the RTL agree. The
-  specification recomputes the L2 rate from the frequency integrator alone,
-  which leaves out the last L2 proportional correction, a term of about the
-  size of the steps. The 60/77 split and the L1 reassignment pass in the same
-  run.
-- The L2 code-bias run uses whole-sample arm spacings and two of the four
-  delays, so SR1 (spacings that are not whole samples) has no measurement.
-  The CL bias run (`loops_l2/l2_code_bias_cl_s15`) is listed in `make accept`
-  and has not been run. Every top-level L2 run takes 10 to 30 minutes, so
-  none is in CI.
+  dual-frequency run (`loops_l2/tec_s16`, `loops_l2/tec_long_s16`; figures
+  above), with the RTL bit exact against the model. A double-precision model
+  of the same loops (`dv/env/hwk_loop_float.py`) shows that the test's L2
+  gains are still settling after 8 and 20 dumps and need about 40. The loop
+  order is not the cause. The model leaves out the carrier table, the
+  replica dither and the sample quantization, so a design limit is ruled
+  out only once the RTL has run with new gains. The gains
+  C1 = D1 = 900 (shift 13) and C2 = D2 = 1500 (shift 20) meet both targets
+  after 20 dumps in that model, with a divergence residual of 0.000009 chip
+  against an injected change of 0.0025 chip. Their top-level run
+  (`loops_l2/tec_gains_s16`) is listed in `make accept` and was not run to
+  completion, so the RTL figures and the recovered divergence are not yet
+  measured.
+- SR1 (arm spacings that are not whole samples) has runs on CM and CL with
+  arms at plus and minus 0.2 chip (`loops_l2/l2_code_bias_cm_frac_s17`,
+  `loops_l2/l2_code_bias_cl_frac_s18`), listed in `make accept`. The CL run
+  misses 0.002 chip (figures above) and is listed in
+  `dv/tests/known_issues.list`. Its CL channel, installed directly in CL
+  mode, never reports phase lock and stays in the FLL state, while the L1
+  channel holds PLL, so the bias may come from a CL carrier that is not
+  locked. This was not examined further. CL tracking at the top level has
+  been run only after a handover (`l2_handover/handover_*`), where the CL
+  prompt is in phase after the half-cycle step. The CM run was not run to
+  completion. The older CM run uses whole-sample spacings and two of the
+  four delays, and the CL run with whole-sample spacings
+  (`loops_l2/l2_code_bias_cl_s15`) has not been run.
+- The scintillation run (`loops_l2/scint_s19`) measures CM, because it was
+  written before CL tracking ran at the top level. It is listed in `make accept` and
+  was not run to completion, so its phase jitter, fade and slip figures
+  are not measured.
+- A top-level L2 run needs about 3 s of CPU per millisecond of signal (the
+  aiding switch run took 217 s for 68 ms), so the L2 acceptance runs take
+  20 to 50 minutes of CPU each, and none is in CI.
 - A fresh L2 channel whose prompt lies within 3 composite chips after the
   start of a code period gives the arms behind the prompt stepped-back
   generator states for up to 3 chips of its first visit. No test covers this
