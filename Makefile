@@ -5,8 +5,15 @@ VLT := $(sort $(wildcard rtl/lint/*.vlt))
 JOBS ?= 4
 
 VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 -j 2 +incdir+$(HWK_ROOT)/rtl/common \
-	+incdir+$(HWK_ROOT)/dv/env
+	--x-assign unique --x-initial unique -O2 -j 2 +incdir+rtl/common +incdir+dv/env
+export VERILATOR_TEST_FLAGS
+
+# Benches are verilated with source paths relative to the tree, so the generated C++ is the same
+# in every checkout and mutant copy and ccache can reuse the objects of unchanged files.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+endif
 
 .PHONY: all ci lint lint-fft test elab accept mutants clean
 
@@ -43,8 +50,9 @@ mutants:
 # one test bench: make tb TB=name
 tb:
 	mkdir -p $(BUILD)/tests/$(TB)
-	verilator $(VERILATOR_TEST_FLAGS) -Mdir $(BUILD)/tests/$(TB)/obj -f dv/tests/$(TB).f \
-		--top-module tb_$(TB) -o $(BUILD)/tests/$(TB)/sim > $(BUILD)/tests/$(TB)/build.log 2>&1
+	HWK_ROOT=. verilator $(VERILATOR_TEST_FLAGS) -Mdir $(BUILD)/tests/$(TB)/obj \
+		-f dv/tests/$(TB).f --top-module tb_$(TB) -o $(BUILD)/tests/$(TB)/sim \
+		> $(BUILD)/tests/$(TB)/build.log 2>&1
 
 clean:
 	rm -rf $(BUILD)

@@ -8,7 +8,15 @@ units_file=$root/dv/mutants/units.txt
 waived_file=$root/dv/mutants/waived.txt
 equivalent_file=$root/dv/mutants/equivalent.txt
 jobs=${JOBS:-4}
+flags=${VERILATOR_TEST_FLAGS:-"--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 -j 2 +incdir+rtl/common +incdir+dv/env"}
 mkdir -p "$build"
+
+# a mutant shares the compiler cache of the unmutated benches, so only its changed files compile
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "${BUILD:-$root/build}")/ccache}
+fi
 
 [ -f "$table" ] || { echo "missing $table"; exit 1; }
 [ -f "$units_file" ] || { echo "missing $units_file"; exit 1; }
@@ -33,10 +41,8 @@ open(path, "w").write("\n".join(lines))
 PY
   bench=${test%% *}
   args=${test#"$bench"}
-  if ! (cd "$work" && HWK_ROOT=$work verilator --binary --timing --assert -Wno-fatal -Wno-lint \
-      -Wno-style --x-assign unique --x-initial unique -O2 -j 2 +incdir+$work/rtl/common \
-      +incdir+$work/dv/env -Mdir "$work/obj" -f "$work/dv/tests/$bench.f" --top-module "tb_$bench" \
-      -o "$work/sim" > "$work/build.log" 2>&1); then
+  if ! (cd "$work" && HWK_ROOT=. verilator $flags -Mdir "$work/obj" -f "dv/tests/$bench.f" \
+      --top-module "tb_$bench" -o "$work/sim" > "$work/build.log" 2>&1); then
     echo "BROKEN $id: does not build ($work/build.log)"; return
   fi
   (cd "$work" && HWK_ROOT=$work timeout 600 "$work/sim" +verilator+rand+reset+2 $args > "$work/run.log" 2>&1)
@@ -53,7 +59,7 @@ PY
   fi
 }
 export -f one
-export root build waived_file equivalent_file
+export root build flags waived_file equivalent_file
 
 enabled=$(grep -vE '^\s*(#|$)' "$units_file" | awk '{print $1}' | tr '\n' '|')
 tail -n +2 "$table" | awk -F'\t' -v units="|$enabled" 'index(units, "|" $2 "|") > 0' \
