@@ -12,8 +12,25 @@ mkdir -p "$build"
 ls dv/tests/$suite/*.list > /dev/null 2>&1 || { echo "no test lists in dv/tests/$suite"; exit 1; }
 cat dv/tests/$suite/*.list > "$list"
 
+build_one() {
+  bench=$1
+  mkdir -p "$BUILD/tests/$bench"
+  TIMEFORMAT='%R %U %S'
+  if { time make -s tb TB="$bench" BUILD="$BUILD" > /dev/null 2>&1; } 2> "$BUILD/tests/$bench/build.time"
+  then
+    awk -v bench="$bench" '{printf "built %s %.0fs %.0f CPU-s\n", bench, $1, $2 + $3}' \
+      "$BUILD/tests/$bench/build.time"
+  else
+    echo "build failed: $bench"
+  fi
+}
+export -f build_one
+export BUILD=$build
+
 benches=$(grep -vE '^\s*(#|$)' "$list" | awk '{print $1}' | sort -u)
-echo "$benches" | xargs -P "$jobs" -I{} sh -c "make -s tb TB={} BUILD=$build >/dev/null 2>&1 || echo 'build failed: {}'" | tee "$build/build_failures.txt"
+echo "$benches" | xargs -P "$jobs" -I{} bash -c 'build_one {}' > "$build/builds_$suite.txt"
+sort "$build/builds_$suite.txt"
+grep '^build failed' "$build/builds_$suite.txt" > "$build/build_failures.txt"
 
 run_one() {
   line="$1"
@@ -23,18 +40,18 @@ run_one() {
   if [ ! -x "$BUILD/tests/$bench/sim" ]; then
     echo "FAIL $bench/$name (no binary)"; return
   fi
-  start=$(date +%s)
-  timeout "$RUN_TIMEOUT" "$BUILD/tests/$bench/sim" +verilator+rand+reset+2 "$@" > "$log" 2>&1
+  TIMEFORMAT='%R %U %S'
+  { time timeout "$RUN_TIMEOUT" "$BUILD/tests/$bench/sim" +verilator+rand+reset+2 "$@" \
+      > "$log" 2>&1; } 2> "$log.time"
   rc=$?
-  took=$(( $(date +%s) - start ))
+  took=$(awk '{printf "%.0fs %.0f CPU-s", $1, $2 + $3}' "$log.time")
   if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -qE "^(TEST FAILED|%Error)" "$log"; then
-    echo "PASS $bench/$name ${took}s"
+    echo "PASS $bench/$name $took"
   else
-    echo "FAIL $bench/$name ${took}s (rc=$rc, $log)"
+    echo "FAIL $bench/$name $took (rc=$rc, $log)"
   fi
 }
 export -f run_one
-export BUILD=$build
 export RUN_TIMEOUT=${RUN_TIMEOUT:-1200}
 
 grep -vE '^\s*(#|$)' "$list" | xargs -P "$jobs" -I{} bash -c 'run_one "{}"' > "$build/results_$suite.txt"
@@ -53,5 +70,7 @@ while read -r status id rest; do
 done < "$build/results_$suite.txt"
 
 echo "known issues failing: $known_fail"
+awk '/^built/ {cpu += $4} END {printf "bench builds: %.0f CPU-s\n", cpu}' "$build/builds_$suite.txt"
+awk '{cpu += $4} END {printf "runs: %.0f CPU-s\n", cpu}' "$build/results_$suite.txt"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ] && [ $((pass + known_fail)) -gt 0 ]

@@ -1,6 +1,12 @@
   import hwk_pkg::*;
   import hwk_env_pkg::*;
 
+  // Helpers called from many places are kept out of line (no_inline_task), because Verilator
+  // otherwise copies every call into the test coroutine and gcc then takes many minutes on it.
+  // None of them drives a DUT input (the resets stay in reset_all and run_bench), so the IMPURE
+  // warning about their references to bench variables is waived.
+  /* verilator lint_off IMPURE */
+
   typedef hwk_model_pkg::hwk_chan_model chan_model_t;
   typedef hwk_model_pkg::hwk_chan_config model_cfg_t;
   typedef hwk_model_pkg::hwk_block_result block_result_t;
@@ -224,17 +230,20 @@
   endtask
 
   task automatic wait_round(longint block);
+    /*verilator no_inline_task*/
     step_name = $sformatf("waiting for round %0d", block);
     while (longint'(dut.round) < block || !rst_core_n) @(posedge clk_core);
   endtask
 
   task automatic wait_block_written(longint block);
+    /*verilator no_inline_task*/
     while (longint'(dut.sample_index) < 256 * (block + 1)) @(posedge clk_core);
   endtask
 
   // find sample index 0 in the history from the first ring stream. A nearly silent L2 band can
   // match at many offsets, so closed-loop runs with weak noise align on the L1 ring only.
   task automatic align();
+    /*verilator no_inline_task*/
     stream_obs_t stream;
     bit found;
     mon_keep_streams = 1'b1;
@@ -271,6 +280,7 @@
 
   // every later ring stream must carry the samples of its block
   function automatic void check_streams();
+    /*verilator no_inline_task*/
     while (sample_offset >= 0 && mon_streams.size() > 0) begin
       stream_obs_t stream;
       longint block;
@@ -291,6 +301,7 @@
   // configuration and model
   function automatic hwk_env_chan_cfg new_ca(int unsigned chan, longint unsigned start,
                                              real doppler_hz, real code_chips);
+    /*verilator no_inline_task*/
     hwk_env_chan_cfg cfg;
     cfg = new();
     cfg.chan = chan;
@@ -315,6 +326,7 @@
 
   function automatic hwk_env_chan_cfg new_cm(int unsigned chan, longint unsigned start,
                                              real doppler_hz);
+    /*verilator no_inline_task*/
     hwk_env_chan_cfg cfg;
     cfg = new();
     cfg.chan = chan;
@@ -341,6 +353,7 @@
   endfunction
 
   function automatic model_cfg_t to_model(hwk_env_chan_cfg cfg, int gen_value);
+    /*verilator no_inline_task*/
     model_cfg_t mcfg;
     mcfg = new();
     mcfg.mode = chan_mode_e'(cfg.mode);
@@ -374,6 +387,7 @@
 
   // stage and commit one channel, expecting the commit to be accepted
   task automatic start_channel(hwk_env_chan_cfg cfg);
+    /*verilator no_inline_task*/
     int unsigned errors_staged;
     logic [1:0] resp;
     logic [31:0] status;
@@ -391,6 +405,7 @@
   endtask
 
   function automatic block_result_t run_model(int chan, longint block, sample_t samples[256]);
+    /*verilator no_inline_task*/
     hwk_model_pkg::block_events_t events;
     block_result_t result;
     events = '{epoch_valid: 1'b0, epoch_offset: 0, snap_valid: 1'b0, snap_offset: 0};
@@ -417,6 +432,7 @@
 
   // advance the model over every block whose samples exist and whose round has started
   function automatic void feed_model(longint limit);
+    /*verilator no_inline_task*/
     sample_t samples_l1[256];
     sample_t samples_l2[256];
     if (sample_offset < 0) return;
@@ -491,6 +507,7 @@
   endfunction
 
   function automatic hwk_env_chan_cfg cfg_for(int chan, longint block);
+    /*verilator no_inline_task*/
     hwk_env_chan_cfg best;
     best = null;
     foreach (running_cfg[chan][k]) begin
@@ -504,6 +521,7 @@
 
   // open-loop phases follow from the staged values alone
   function automatic void closed_form_wb(writeback_t wb);
+    /*verilator no_inline_task*/
     hwk_env_chan_cfg cfg;
     nco_state_t want;
     cfg = cfg_for(int'(wb.chan), longint'(wb.block));
@@ -517,6 +535,7 @@
   endfunction
 
   function automatic void closed_form_latch(latch_t latch);
+    /*verilator no_inline_task*/
     hwk_env_chan_cfg cfg;
     nco_state_t want;
     cfg = cfg_for(int'(latch.chan), longint'(latch.sample >> OffsetW));
@@ -538,6 +557,7 @@
   latch_t latch_log[$];
 
   function automatic void collect();
+    /*verilator no_inline_task*/
     while (mon_entries.size() > 0) begin
       dump_obs_t item;
       item = mon_entries.pop_front();
@@ -579,6 +599,7 @@
 
   // settle traffic up to the given round and report leftovers
   task automatic settle(longint done_block);
+    /*verilator no_inline_task*/
     wait_round(done_block + 2);
     wait_cycles(2000);
     collect();
@@ -603,6 +624,7 @@
 
   task automatic expect_read(logic [15:0] addr, logic [31:0] mask, logic [31:0] want,
                              logic [1:0] want_resp, string what);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     logic [1:0] resp;
     step_name = what;
@@ -615,6 +637,7 @@
 
   task automatic expect_write(logic [15:0] addr, logic [31:0] data, logic [1:0] want_resp,
                               string what);
+    /*verilator no_inline_task*/
     logic [1:0] resp;
     step_name = what;
     host.write(addr, data, resp);
@@ -625,6 +648,7 @@
   endtask
 
   task automatic enable_epochs(longint first, longint period);
+    /*verilator no_inline_task*/
     logic [1:0] resp;
     host.program_epochs(first, int'(period), resp);
     if (resp != RespOkay) note_error($sformatf("epoch programming answered %0d", resp));
@@ -634,6 +658,7 @@
   endtask
 
   task automatic current_round(output longint round);
+    /*verilator no_inline_task*/
     longint unsigned value;
     host.read_round(value);
     round = longint'(value);

@@ -1,3 +1,5 @@
+  // out-of-line helpers as in the harness, none of them drives a DUT input
+  /* verilator lint_off IMPURE */
   typedef hwk_model_be_pkg::record_words_t record_words_t;
 
   localparam logic [15:0] RegCoefBase = 16'h0800;
@@ -28,6 +30,7 @@
   endfunction
 
   function automatic real true_code(longint sample);
+    /*verilator no_inline_task*/
     real t;
     t = true_time(sample);
     return sat.code_phase_chips + ChipRateHz * t
@@ -36,6 +39,7 @@
   endfunction
 
   function automatic real true_carrier(longint sample);
+    /*verilator no_inline_task*/
     real t;
     real phase;
     t = true_time(sample);
@@ -48,6 +52,7 @@
   endfunction
 
   function automatic real true_doppler(longint sample);
+    /*verilator no_inline_task*/
     return sat.doppler_hz + sat.doppler_rate_hz_s * true_time(sample)
         + sat.iono_rate_chips_s * L1CyclesPerChip;
   endfunction
@@ -74,13 +79,23 @@
 
   // code error in chip at the sample of a write-back, positive when the replica is ahead
   function automatic real code_error(writeback_t wb);
+    /*verilator no_inline_task*/
     longint sample;
     sample = 256 * (longint'(wb.block) + 1);
     return wrap_real(replica_code(wb.dyn.nco) - true_code(sample), real'(CaLength));
   endfunction
 
+  // No closed-loop run measures engine time, so +ratio may run the sample clock faster than
+  // the default of 4 core cycles per sample.
+  function automatic void set_loop_ratio();
+    real ratio;
+    if (!$value$plusargs("ratio=%f", ratio)) ratio = 4.0;
+    u_rf.set_ratio(ratio);
+  endfunction
+
   // loop and lock programming
   task automatic write_gain(int set, hwk_model_be_pkg::gain_e which, int value, int shift);
+    /*verilator no_inline_task*/
     logic [31:0] word;
     word = (32'(shift) << 16) | (32'(value) & 32'h0000_FFFF);
     expect_write(RegCoefBase + 16'(32 * set + 4 * int'(which)), word, RespOkay,
@@ -96,6 +111,7 @@
   // 0.0039 per ms), because a weaker code integrator holds its pull-in charge as a code bias.
   task automatic program_loops(int cn0_window, int pll_on, int bs_min, int bs_margin,
                                int bs_length);
+    /*verilator no_inline_task*/
     void'($value$plusargs("cn0_window=%d", cn0_window));
     void'($value$plusargs("pll_on=%d", pll_on));
     void'($value$plusargs("bs_min=%d", bs_min));
@@ -135,6 +151,7 @@
   endtask
 
   function automatic hwk_env_sat new_sat(real cn0);
+    /*verilator no_inline_task*/
     hwk_env_sat item;
     item = new();
     item.prn = 1 + rng.below(32);
@@ -147,6 +164,7 @@
 
   // alternating data bits put a sign change on every bit edge
   function automatic void alternate_bits(hwk_env_sat item);
+    /*verilator no_inline_task*/
     item.with_data = 1'b1;
     item.nav_bits = new[2];
     item.nav_bits[0] = 1'b0;
@@ -156,6 +174,7 @@
   // stage one C/A channel with the given carrier and code errors against the truth
   task automatic start_tracking(real carrier_error_hz, real code_error_chips,
                                 bit with_epochs = 1'b1);
+    /*verilator no_inline_task*/
     longint round;
     longint start;
     real    position;
@@ -194,6 +213,7 @@
 
   // background checking can lag, so the waits also advance the model
   function automatic void keep_up();
+    /*verilator no_inline_task*/
     collect();
     feed_model(longint'(dut.round) + 1);
     sb.compare();
@@ -214,6 +234,7 @@
 
   // let the signal run, keeping the ring drained
   task automatic run_until(longint block);
+    /*verilator no_inline_task*/
     logic [31:0] value;
     step_name = $sformatf("running to round %0d", block);
     while (longint'(dut.round) < block) begin
@@ -225,6 +246,7 @@
   endtask
 
   function automatic lock_out_t last_lock();
+    /*verilator no_inline_task*/
     lock_out_t none;
     int chan;
     chan = int'(track_cfg.chan);
@@ -236,6 +258,7 @@
   // wait until the model has held PLL for the given number of dumps
   task automatic wait_pll(int dumps, longint limit_block, output longint lock_block,
                          input bit code_only = 1'b0);
+    /*verilator no_inline_task*/
     int chan;
     chan = int'(track_cfg.chan);
     lock_block = -1;
@@ -258,6 +281,7 @@
   endtask
 
   function automatic chan_mode_e record_mode(int chan, longint sample);
+    /*verilator no_inline_task*/
     hwk_env_chan_cfg cfg;
     cfg = cfg_for(chan, sample >> OffsetW);
     if (cfg == null) return ModeCa;
@@ -266,6 +290,7 @@
 
   // every record in the ring against the record that the model builds
   function automatic void check_records(output record_words_t last_words);
+    /*verilator no_inline_task*/
     foreach (last_words[k]) last_words[k] = '0;
     foreach (u_mem.completed[k]) begin
       record_words_t words;
@@ -302,6 +327,7 @@
 
   // final nco against the truth: frequency, code and bit edge
   function automatic void check_track(real max_hz, real max_chips, bit want_bit_sync);
+    /*verilator no_inline_task*/
     writeback_t wb;
     longint     sample;
     real        freq_error;
@@ -341,6 +367,7 @@
 
   // L2 twin of the L1 satellite, with the same Doppler scaled by 60/77
   function automatic hwk_env_sat new_l2_sat(hwk_env_sat l1_sat);
+    /*verilator no_inline_task*/
     hwk_env_sat item;
     item = new();
     item.l2 = 1'b1;
@@ -356,6 +383,7 @@
   endfunction
 
   function automatic real true_code_l2(longint sample);
+    /*verilator no_inline_task*/
     real t;
     t = true_time(sample);
     return sat_l2.code_phase_chips + ChipRateHz * t
@@ -364,6 +392,7 @@
   endfunction
 
   function automatic real true_doppler_l2(longint sample);
+    /*verilator no_inline_task*/
     return sat_l2.doppler_hz + sat_l2.doppler_rate_hz_s * true_time(sample)
         + sat_l2.iono_rate_chips_s * L2CyclesPerChip;
   endfunction
@@ -375,6 +404,7 @@
 
   // L2 code error in composite chips at a write-back, positive when the replica is ahead
   function automatic real code_error_l2(writeback_t wb);
+    /*verilator no_inline_task*/
     longint sample;
     sample = 256 * (longint'(wb.block) + 1);
     return wrap_real(replica_code_l2(wb.dyn.nco) - true_code_l2(sample), 2.0 * ClLength);
@@ -387,6 +417,7 @@
   // The L2 sets are the same second-order PLL and carrier-aided DLL in both lock states, scaled
   // for 20 ms dumps (K1 0.3 and K2 0.03 per dump for the carrier, 0.25 and 0.016 for the code).
   task automatic program_l2_loops(int code_gain = 410);
+    /*verilator no_inline_task*/
     l2_if = int'(longint'(IfL2Hz / SampleRateHz * 4294967296.0));
     expect_write(RegL2IfRate, l2_if, RespOkay, "L2_IF_RATE");
     be_cfg.l2_if_rate = l2_if;
@@ -404,6 +435,7 @@
   // stage an L2 channel on the truth of sat_l2 with the given errors
   task automatic start_l2(int unsigned chan, longint start, chan_mode_e mode, bit aided,
                           real carrier_error_hz, real code_error_chips);
+    /*verilator no_inline_task*/
     real position;
     real doppler;
     l2_cfg = new_cm(chan, start, 0.0);
@@ -436,6 +468,7 @@
 
   // aided L2 rates against the L1 rate in force at every pair of epoch latches
   function automatic void check_aiding(int l1_chan);
+    /*verilator no_inline_task*/
     latch_t l1_latches[longint];
     foreach (latch_log[k]) begin
       if (latch_log[k].kind == LatchEpoch && int'(latch_log[k].chan) == l1_chan) begin
@@ -464,6 +497,7 @@
 
   // model-side invariant at every L1 dump that wrote its partner
   function automatic void check_aiding_dumps(int l1_chan);
+    /*verilator no_inline_task*/
     foreach (dump_infos[l1_chan][k]) begin
       hwk_model_be_pkg::dump_info_t info;
       info = dump_infos[l1_chan][k];
@@ -500,6 +534,7 @@
 
   // final L2 state against the truth
   function automatic void check_l2_track(real max_hz, real max_chips);
+    /*verilator no_inline_task*/
     int chan;
     writeback_t wb;
     hwk_model_be_pkg::dump_info_t info;
@@ -526,6 +561,7 @@
 
   // total carrier rate of a channel over one block, from consecutive write-backs
   function automatic real block_rate_hz(int chan, longint block);
+    /*verilator no_inline_task*/
     writeback_t earlier;
     writeback_t later;
     bit found_before;
@@ -551,6 +587,7 @@
 
   // the L2 carrier rate must not step at the block where aiding turns off or on
   function automatic void check_no_step(int chan, longint block, string what);
+    /*verilator no_inline_task*/
     real earlier;
     real later;
     earlier = block_rate_hz(chan, block - 1);
@@ -566,6 +603,7 @@
   endfunction
 
   function automatic real true_carrier_l2(longint sample);
+    /*verilator no_inline_task*/
     real t;
     t = true_time(sample);
     return sat_l2.carrier_phase_cycles + IfL2Hz * t + sat_l2.doppler_hz * t
@@ -578,6 +616,7 @@
                                        output real carrier_rms, output real carrier_worst,
                                        output real code_rms, output real code_worst,
                                        output int count);
+    /*verilator no_inline_task*/
     real sum_cos[2];
     real sum_sin[2];
     real constant;
@@ -634,6 +673,7 @@
 
   // code minus carrier of a latch in chips, with the nominal IF and chip rate taken out
   function automatic real code_minus_carrier(latch_t latch, bit l2);
+    /*verilator no_inline_task*/
     real code;
     real carrier;
     real seconds;
@@ -644,6 +684,7 @@
   endfunction
 
   function automatic real injected_total(longint first, longint last);
+    /*verilator no_inline_task*/
     return 2.0 * (sat_l2.iono_rate_chips_s - sat.iono_rate_chips_s)
         * real'(last - first) / SampleRateHz;
   endfunction
