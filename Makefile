@@ -5,11 +5,13 @@ VLT := $(sort $(wildcard rtl/lint/*.vlt))
 JOBS ?= 4
 
 VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 -j 2 +incdir+rtl/common +incdir+dv/env
+	--x-assign unique --x-initial unique -O2 -j 2 --output-groups 0 +incdir+rtl/common \
+	+incdir+dv/env
 export VERILATOR_TEST_FLAGS
 
 # Benches are verilated with source paths relative to the tree, so the generated C++ is the same
-# in every checkout and mutant copy and ccache can reuse the objects of unchanged files.
+# in every checkout and mutant copy and ccache can reuse the objects of unchanged files. The
+# generated files are not grouped, so a mutant recompiles only the few files it changes.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR := $(abspath $(BUILD))/ccache

@@ -9,7 +9,8 @@ waived_file=$root/dv/mutants/waived.txt
 equivalent_file=$root/dv/mutants/equivalent.txt
 jobs=${JOBS:-4}
 flags=${VERILATOR_TEST_FLAGS:-"--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O2 -j 2 +incdir+rtl/common +incdir+dv/env"}
+  --x-assign unique --x-initial unique -O2 -j 2 --output-groups 0 +incdir+rtl/common \
+  +incdir+dv/env"}
 mkdir -p "$build"
 
 # a mutant shares the compiler cache of the unmutated benches, so only its changed files compile

@@ -276,14 +276,15 @@ yet built.
 
 The test command is `make ci` (lint, elab, test and mutants in that order),
 which `.ci/run` calls after installing what it needs. The tools are
-Verilator 5, slang, Verible, Yosys with `read_slang`, and Python 3 with NumPy.
+Verilator 5, slang, Verible, Yosys with `read_slang`, Python 3 with NumPy, and
+ccache when it is installed.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/hwk_top.f` (waivers with reasons in `rtl/lint/`), and `verible-verilog-format --verify` on every RTL file |
 | `make lint-fft` | the same two linters on the FFT engine alone |
 | `make elab` | Yosys reads the whole design, then checks for latches, combinational loops, multiple drivers and undriven nets |
-| `make test` | builds every bench in `dv/tests/ci/*.list` and runs each line on its fixed seed, printing each run's seconds |
+| `make test` | builds every bench in `dv/tests/ci/*.list` and runs each line on its fixed seed, printing each build's and each run's seconds and CPU seconds and their totals |
 | `make accept` | the long runs in `dv/tests/accept/*.list` |
 | `make mutants` | applies the mutation table's rows of the units listed in `dv/mutants/units.txt` to copies of `rtl/` and runs the named test |
 | `make tb TB=name` | builds one bench |
@@ -291,3 +292,15 @@ Verilator 5, slang, Verible, Yosys with `read_slang`, and Python 3 with NumPy.
 
 A run that fails and is listed in `dv/tests/known_issues.list` is reported
 and does not fail `make test`.
+
+Benches are verilated with source paths relative to the tree and compiled
+through ccache, with the cache in `build/ccache`. A mutant therefore
+recompiles only the C++ files that its one-line fault changes, and the
+Verilator runtime is compiled once for all benches. The closed-loop runs are
+split over three benches so that each compiles only its own tests
+(`tb_loops` for CI, `tb_loops_l1` and `tb_loops_l2` for the acceptance runs).
+The helpers of `dv/top/hwk_top_harness.svh` and `dv/top/loops_common.svh` are
+marked `no_inline_task`, because Verilator otherwise copies every call into
+the test coroutine and gcc spends many minutes on one function. A new
+closed-loop bench includes the harness, `loops_common.svh` and its own tests,
+and defines `run_test`.
