@@ -85,14 +85,6 @@
     return wrap_real(replica_code(wb.dyn.nco) - true_code(sample), real'(CaLength));
   endfunction
 
-  // No closed-loop run measures engine time, so +ratio may run the sample clock faster than
-  // the default of 4 core cycles per sample.
-  function automatic void set_loop_ratio();
-    real ratio;
-    if (!$value$plusargs("ratio=%f", ratio)) ratio = 4.0;
-    u_rf.set_ratio(ratio);
-  endfunction
-
   // loop and lock programming
   task automatic write_gain(int set, hwk_model_be_pkg::gain_e which, int value, int shift);
     /*verilator no_inline_task*/

@@ -24,7 +24,7 @@
     if (!$value$plusargs("rate=%f", rate)) rate = 5.0;
     if (!$value$plusargs("settle_ms=%d", settle_ms)) settle_ms = 100;
     if (!$value$plusargs("measure_ms=%d", measure_ms)) measure_ms = 100;
-    set_loop_ratio();
+    u_rf.set_ratio(4.0);
     sat = new_sat(85.0);
     sat.doppler_rate_hz_s = rng.chance(50) ? rate : -rate;
     gen.noise_sigma = 1.0;
@@ -130,7 +130,7 @@
     if (!$value$plusargs("window_ms=%d", window_ms)) window_ms = 36;
     if (!$value$plusargs("steps=%d", steps)) steps = 8;
     if (!$value$plusargs("first_step=%d", first_step)) first_step = 0;
-    set_loop_ratio();
+    u_rf.set_ratio(4.0);
     sat = new_sat(85.0);
     sat.doppler_hz = 0.0;
     sat.code_phase_chips = $floor(sat.code_phase_chips) - real'(first_step) / 256.0;
@@ -202,7 +202,7 @@
     if (!$value$plusargs("cn0=%f", cn0)) cn0 = 45.0;
     if (!$value$plusargs("window=%d", window)) window = 6;
     if (!$value$plusargs("windows=%d", windows)) windows = 4;
-    set_loop_ratio();
+    u_rf.set_ratio(4.0);
     sat = new_sat(cn0);
     gen.add(sat);
     reset_all();

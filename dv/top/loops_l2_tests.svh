@@ -7,7 +7,7 @@
     int            chan;
     if (!$value$plusargs("dumps=%d", dumps)) dumps = 16;
     aided = !$test$plusargs("unaided");
-    set_loop_ratio();
+    u_rf.set_ratio(4.0);
     start_pair(50.0, aided ? 1.0 : 0.5, 0.2, aided);
     if (l2_cfg == null) return;
     chan = int'(l2_cfg.chan);
@@ -53,7 +53,7 @@
     int              l1_chan;
     int              aided_after;
     if (!$value$plusargs("phase_ms=%d", phase_ms)) phase_ms = 15;
-    set_loop_ratio();
+    u_rf.set_ratio(4.0);
     start_pair(50.0, 1.0, 0.1, 1'b1);
     if (l2_cfg == null) return;
     l1_chan = int'(track_cfg.chan);
@@ -142,7 +142,7 @@
     if (!$value$plusargs("window_dumps=%d", window_dumps)) window_dumps = 3;
     if (!$value$plusargs("settle_dumps=%d", settle_dumps)) settle_dumps = 6;
     mode = $test$plusargs("cl") ? ModeCl : ModeCm;
-    set_loop_ratio();
+    u_rf.set_ratio(4.0);
     sat = new_sat(85.0);
     sat.doppler_hz = 0.0;
     sat_l2 = new_l2_sat(sat);
@@ -229,7 +229,7 @@
     if (!$value$plusargs("iono_rate=%f", iono_rate)) iono_rate = 0.01;
     if (!$value$plusargs("settle_dumps=%d", settle_dumps)) settle_dumps = 15;
     if (!$value$plusargs("measure_dumps=%d", measure_dumps)) measure_dumps = 10;
-    set_loop_ratio();
+    u_rf.set_ratio(4.0);
     gen.noise_off = 1'b1;
     sat = new_sat(85.0);
     sat.doppler_rate_hz_s = rng.chance(50) ? rate : -rate;

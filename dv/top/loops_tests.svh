@@ -12,7 +12,7 @@
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 2700;
     if (rng.chance(50)) carrier_error = -carrier_error;
     if (rng.chance(50)) code_error_chips = -code_error_chips;
-    set_loop_ratio();
+    u_rf.set_ratio(4.0);
     sat = new_sat(55.0);
     alternate_bits(sat);
     gen.add(sat);
@@ -56,7 +56,7 @@
     int            flagged;
 
     if (!$value$plusargs("step=%f", step)) step = 0.3;
-    set_loop_ratio();
+    u_rf.set_ratio(4.0);
     sat = new_sat(55.0);
     gen.add(sat);
     reset_all();
@@ -118,7 +118,7 @@
     record_words_t words;
 
     if (!$value$plusargs("epochs=%d", epochs)) epochs = 2;
-    set_loop_ratio();
+    u_rf.set_ratio(4.0);
     sat = new_sat(50.0);
     sat.doppler_hz = 0.0;
     gen.add(sat);
