@@ -20,7 +20,7 @@ model behind the channel models and share the helpers in
 ``dv/top/loops_common.svh``. Each of them compiles only its own tests
 (``tb_loops`` the CI runs, ``tb_loops_l1`` and ``tb_loops_l2`` the L1 and L2
 acceptance runs), because Verilator inlines every test task into one
-coroutine and a bench holding all of them took about 22 minutes to build.
+coroutine and gcc takes many minutes on a coroutine that holds all of them.
 
 Benches
 -------

@@ -145,6 +145,28 @@ been synthesized since these changes. A hierarchical synthesis of the design
 as it was before them (without timing) gave 515,512 cells, which located the
 largest flop arrays. Place and route (`make pnr`) has not been run.
 
+### CI time
+
+Bench builds were timed cold with `/usr/bin/time make tb TB=name` (the
+bench's own `-j 2`, ccache off or empty). The machine ran far more jobs than
+its 8 cores throughout (load average 20 to 36), so CPU seconds (user and
+system) are the figures to compare, and wall times are given only as
+measured. A second cold build of `tb_loops` took 480 CPU-s, which shows the
+spread under that load. The unsplit closed-loop bench was stopped after its
+largest C++ file alone had used 1,038 CPU-s.
+
+| Item | Before | After |
+|---|---|---|
+| `tb_loops` build | more than 1,038 CPU-s | 400 CPU-s (612 s wall) |
+| `tb_loops_l1` build | part of `tb_loops` | 443 CPU-s (447 s wall) |
+| `tb_loops_l2` build | part of `tb_loops` | 407 CPU-s (450 s wall) |
+| `tb_top` build | not measured | 514 CPU-s (1,301 s wall) |
+| Largest test coroutine of `tb_loops` | 120,810 lines of C++ | 1,095 lines |
+| Largest test coroutine of `tb_top` | 48,999 lines | 10,039 lines |
+| Build of sched mutant M01, ccache filled by the unmutated bench | 486 CPU-s (cold `tb_sched` build) | 19 CPU-s, one C++ file recompiled |
+| Sched mutants M01 and M03 through `dv/mutants/run.sh` (JOBS=1, before file grouping was turned off), build and run | | 60 CPU-s together (334 s wall) |
+| `loops/closed_loop_s1`, `loops/slip_s2`, `loops/epoch_before_dump_s11` runs | | 124, 142 and 98 CPU-s |
+
 ## Known issues
 
 Each line is a missed target, a weakness, a check not run, or a feature not
@@ -252,15 +274,27 @@ yet built.
 - Place and route, hold after placement and the gate-level simulation of the
   netlist have not been run. Coverage and formal targets are not in CI until
   the block is feature complete.
-- CI time is above its aim. In a fresh clone on 8 cores, `.ci/run` took
-  31 minutes through lint, elab and tests (108 CPU-minutes; that run found
-  the two failures fixed or listed since), and `make mutants` on the same
-  tree took 21 minutes (114 CPU-minutes), so about 225 CPU-minutes against the guide of
-  200 and the aim of 25 minutes on 8 cores. The closed-loop bench alone
-  takes about 22 minutes to compile, because its tests are inlined into one
-  coroutine of about 120,000 lines of C++, and each mutant rebuilds its
-  bench. The closed-loop CI runs take about 100 s of CPU each, above the
-  60 s guide.
+- CI time has not been measured again as a whole. Before the changes in
+  "CI time" above, `.ci/run` in a fresh clone on 8 cores took 31 minutes
+  through lint, elab and tests (108 CPU-minutes), and `make mutants` took
+  21 minutes (114 CPU-minutes), about 225 CPU-minutes against the guide of
+  200 and the aim of 25 minutes. Neither `make test` nor `make mutants` has
+  been run in full since. From the figures above, `make test` is expected
+  to fall by at least 15 CPU-minutes (the closed-loop build) and a mutant to
+  cost well under a minute instead of a cold bench build, but these totals
+  are estimates.
+- The unit benches still inline their tests. `tb_sched` has a test
+  coroutine of 97,860 lines of C++ and takes 486 CPU-s to build, 406 of
+  them for that one function, and `tb_dma` has one of 64,123 lines. Marking
+  their helpers `no_inline_task` as in the top-level harness would shorten
+  both builds.
+- The closed-loop CI runs take 98 to 142 CPU-s each, above the 60 s guide,
+  and cannot be shortened without dropping a check. Their lengths are set by
+  what they check (pull-in and bit sync over 20 ms data bits, an epoch after
+  the phase step, two epochs 16 ms apart). At two core cycles per sample
+  they passed in 42 to 59 CPU-s, but four is the fastest ratio the sample
+  port allows, so they stay at four. The same limit keeps `top/dma_*`
+  (33 CPU-s for `top/dma_100hz`) and the `top/acq_*` captures at four.
 
 ## Layout
 
