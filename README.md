@@ -165,7 +165,8 @@ largest C++ file alone had used 1,038 CPU-s.
 | Largest test coroutine of `tb_top` | 48,999 lines | 10,039 lines |
 | Build of sched mutant M01, ccache filled by the unmutated bench | 486 CPU-s (cold `tb_sched` build) | 19 CPU-s, one C++ file recompiled |
 | Sched mutants M01 and M03 through `dv/mutants/run.sh` (JOBS=1, before file grouping was turned off), build and run | | 60 CPU-s together (334 s wall) |
-| `loops/closed_loop_s1`, `loops/slip_s2`, `loops/epoch_before_dump_s11` runs | | 124, 142 and 98 CPU-s |
+| `loops/closed_loop_s1`, `loops/slip_s2`, `loops/epoch_before_dump_s11` runs | | all pass, 124, 142 and 98 CPU-s |
+| The 24 `top/*` CI runs on the out-of-line harness | | 23 pass and `top/acq_resets` fails as listed, 541 CPU-s together, engine load and round figures unchanged |
 
 ## Known issues
 
