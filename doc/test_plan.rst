@@ -252,7 +252,7 @@ acceptance figure without simulating the design.
    * - ``trials_45db_s100``
      - CI
      - one model-only trial at 45 dB-Hz
-     - class 63 verified in pass 0 after 35 dumps (34 s of CPU)
+     - class 63 verified in pass 0 after 35 dumps (26 to 34 s of CPU)
    * - ``trials_38db_s200``
      - accept
      - 20 model-only trials at 38 dB-Hz, V = 4
@@ -285,8 +285,9 @@ Handover failures
 
 The top-level handover runs are listed in ``dv/tests/known_issues.list``
 because of the deviations below. Every other dump, write-back, latch,
-record field and ``HO_STATUS`` read matches the model. At 1.5 core cycles
-per sample the two channels of a run overrun, so the runs use two or three.
+record field and ``HO_STATUS`` read matches the model. A run at 1.5 core
+cycles per sample stopped receiving dumps of its L2 channel early, most
+likely by overrun, which was not examined, so the runs use two or three.
 
 .. list-table::
    :header-rows: 1
@@ -319,9 +320,9 @@ per sample the two channels of a run overrun, so the runs use two or three.
        (``handover_class74_s2``, write-backs of blocks 43187 to the dump at
        T + 1)
      - CL chips of period t = 22 from S_t, as the takeover load defines
-     - the sums differ from the model by one CL chip of the opposite sign
-       from the block of T on (-1700 and -560 in I and Q), and the later
-       chips agree. The dump at T + 1 differs by the same amount, and its
+     - the sums differ from the model by a constant -1700 and -560 in I and
+       Q from the block of T on, the size of one CL chip of the opposite
+       sign, and the later chips agree. The dump at T + 1 differs by the same amount, and its
        phase error and the loops still match. Whether the same happens at
        class 7 is not known, because ``handover_s1`` ran before these sums
        were counted apart.
