@@ -13,14 +13,15 @@ and passes only when it prints ``TEST PASSED`` and exits with zero. The CI
 runs are listed in ``dv/tests/ci/*.list`` and the long runs in
 ``dv/tests/accept/*.list``.
 
-``tb_top`` and the closed-loop benches share one harness
+``tb_top``, ``tb_l2_handover`` and the closed-loop benches share one harness
 (``dv/top/hwk_top_harness.svh``) with the DUT, the AXI memory, the monitors,
-the model feed and the end of run. The closed-loop benches add the back-end
-model behind the channel models and share the helpers in
-``dv/top/loops_common.svh``. Each of them compiles only its own tests
-(``tb_loops`` the CI runs, ``tb_loops_l1`` and ``tb_loops_l2`` the L1 and L2
-acceptance runs), because Verilator inlines every test task into one
-coroutine and a bench holding all of them took about 22 minutes to build.
+the model feed and the end of run. The closed-loop benches and
+``tb_l2_handover`` add the back-end model behind the channel models, and the
+closed-loop benches share the helpers in ``dv/top/loops_common.svh``. Each of
+them compiles only its own tests (``tb_loops`` the CI runs, ``tb_loops_l1``
+and ``tb_loops_l2`` the L1 and L2 acceptance runs), because Verilator inlines
+every test task into one coroutine and gcc takes many minutes on a coroutine
+that holds all of them.
 
 Benches
 -------
@@ -71,6 +72,15 @@ Benches
        running L2 channel (DR7), the L2 code bias on CM and CL with whole and
        fractional-sample arm spacings (SR1), a noise-free dual-frequency run
        with an ionospheric term, and the scintillation run
+   * - ``tb_l2_handover``
+     - ``hwk_top``
+     - CM pull-in of one unaided L2 channel, the CL handover and CL tracking
+       against the channel and back-end models. Every dump, write-back,
+       latch and record is compared bit for bit, ``HO_STATUS`` and
+       ``CHAN_STATUS`` are read once per CM period, and the verified class
+       and the replica's CL period are checked against the signal. The
+       ``trials`` runs drive the two models alone with the signal generator.
+       See "Handover runs".
    * - ``tb_corr``
      - ``hwk_corr_top``
      - Random visits of several channels on both bands against the channel
@@ -208,11 +218,130 @@ need is not built. They are also in the README's known-issues list.
    * - Acquisition handover
      - A PRN found by a search is staged at its reported lag and bin and
        must pull in under closed-loop tracking.
-   * - CL handover
-     - Correct phase found at every CL phase class, including 74, at 38 dB-Hz.
    * - Aiding mid-track
      - Aiding switched on and off and the L1 channel reassigned, with the
        60/77 invariant checked on every sample.
+
+Handover runs
+-------------
+
+``tb_l2_handover`` stages one L2 channel on the signal with a carrier error
+of 0.5 Hz, a code error of 0.1 chip and a period count that differs from the
+signal's CL period by a random number of CM periods. The loops are the L2
+sets of ``tb_loops``, the lock unit declares PLL after 3 dumps in phase lock
+and closes a C/N0 window every 4 dumps, and the handover is enabled from the
+start with the reset ``HO_THR``. ``JUMP_ROW`` holds J = A^10230, which the
+bench forms by stepping each unit vector through 10230 LFSR steps.
+
+When pass 0 starts, the bench moves the generator's CL code by whole CM
+periods so that the true class at E0 is the one the run asks for (``+class``,
+else random). CM tracking does not use the CL chips, and nothing before E0
+depends on them. A planted run (``+plant``) also blanks the CL code over the
+search period that tests the true class, so a wrong class wins pass 0 and
+must fail verification before pass 1 finds the true class. A run passes when
+the scoreboard, the records and the status reads match the model, the
+verified class is the true class, the CL prompt after the half-cycle step
+has a positive in-phase sum and a phase error below 1/16 cycle, and the
+replica's composite code position at the newest epoch latch is within 0.5
+chip of the signal's, taken modulo the whole CL code.
+
+CL-slot sums of a search arm that the specification leaves undefined (an arm
+not loaded at the epoch that began its sums, and the three arms not loaded in
+CL verify) are not compared. The model marks them per dump and per
+write-back.
+
+The ``trials`` runs repeat the handover on the two models alone, one seed per
+trial, with ``HO_CTRL`` at its reset value (V = 4). A trial counts as found
+when the channel reaches CL tracking within two passes with the true class,
+and as wrong when it reaches CL tracking with another class. Because the
+top-level runs match the model bit for bit, the trials measure the
+acceptance figure without simulating the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 40 24
+
+   * - Run
+     - List
+     - Stimulus
+     - Result
+   * - ``trials_45db_s100``
+     - CI
+     - one model-only trial at 45 dB-Hz
+     - class 63 verified in pass 0 after 35 dumps (26 to 34 s of CPU)
+   * - ``trials_38db_s200``
+     - accept
+     - 20 model-only trials at 38 dB-Hz, V = 4
+     - 20 of 20 found, 2 of them in pass 1, no wrong class verified (14
+       minutes of CPU)
+   * - ``handover_s1``
+     - accept
+     - 50 dB-Hz, V = 2, true class 7
+     - class 7 in pass 0, CL code within 0.035 chip, fails on the
+       deviations below (30 minutes of CPU)
+   * - ``handover_class74_s2``
+     - accept
+     - 50 dB-Hz, V = 2, true class 74, two core cycles per sample
+     - class 74 in pass 0, takeover into period 22, CL code within 0.056
+       chip, fails on the deviations below (about 20 minutes of CPU)
+   * - ``handover_planted_s3``
+     - accept
+     - 50 dB-Hz, V = 2, CL code blanked over the true class's search
+       period, two core cycles per sample
+     - run only to 30 dumps (``+dumps=30``): wrong class 30 won pass 0
+       (true class 40), failed its first verification period, and pass 1
+       started, with no scoreboard difference. Pass 1 was not run to the end.
+   * - ``handover_38db_s4``
+     - accept
+     - 38 dB-Hz, V = 4
+     - not run
+
+Handover failures
+-----------------
+
+The top-level handover runs are listed in ``dv/tests/known_issues.list``
+because of the deviations below. Every other dump, write-back, latch,
+record field and ``HO_STATUS`` read matches the model. A run at 1.5 core
+cycles per sample stopped receiving dumps of its L2 channel early, most
+likely by overrun, which was not examined, so the runs use two or three.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Stimulus
+     - Expected
+     - Seen
+   * - ``CHAN_STATUS`` read and records during CL search, CL verify and CL
+       tracking (``handover_s1``)
+     - the mode in force (3, 4, then 5), as the register table of
+       ``CHAN_STATUS`` says
+     - the installed mode (2). The records section of the interface
+       specification says the record shows the installed mode and also calls
+       that the behaviour of ``CHAN_STATUS``, so the specification
+       contradicts itself.
+   * - Prompt CL-slot sums of the write-backs and of the dump at T, from the
+       effective block of the takeover's period adjustment (period 29 in
+       ``handover_s1``) to T
+     - CL chips of period ``code_period``, by the replica definition
+     - sums of the prompt's CL generator continuing its old sequence until
+       the takeover load at T. No result uses these sums, and the handover
+       section describes only the load at T.
+   * - Records during the handover (``handover_class74_s2``,
+       ``handover_planted_s3``)
+     - word 6 with the state in [38:36], the pass in [39] and H in [46:40]
+     - the same 11 bits packed as state in [46:44], pass in [43] and H in
+       [42:36]. ``HO_STATUS`` shows the fields in the right places.
+   * - Prompt CL-slot sums from T to the first CL dump, true class 74
+       (``handover_class74_s2``, write-backs of blocks 43187 to the dump at
+       T + 1)
+     - CL chips of period t = 22 from S_t, as the takeover load defines
+     - the sums differ from the model by a constant -1700 and -560 in I and
+       Q from the block of T on, the size of one CL chip of the opposite
+       sign, and the later chips agree. The dump at T + 1 differs by the same amount, and its
+       phase error and the loops still match. Whether the same happens at
+       class 7 is not known, because ``handover_s1`` ran before these sums
+       were counted apart.
 
 Acquisition runs
 ----------------

@@ -249,6 +249,10 @@ package hwk_env_pkg;
     bit  with_data = 1'b0;
     logic [26:0] cm_reset = 27'd1;
     logic [26:0] cl_reset = 27'd1;
+    int          cl_shift = 0;
+    longint      cl_off_first = -1;
+    longint      cl_off_last = -1;
+    bit          cl_off;
 
     longint fade_start[$];
     longint fade_end[$];
@@ -283,6 +287,8 @@ package hwk_env_pkg;
     logic [26:0]  poly = LfsrPolyReset;
     byte unsigned hist_l1[$];
     byte unsigned hist_l2[$];
+    bit           keep_history = 1'b1;
+    longint       produced = 0;
 
     function new(longint unsigned seed);
       rng = new(seed);
@@ -307,7 +313,9 @@ package hwk_env_pkg;
       index = chip % (2 * ClLength);
       if (index < 0) index += 2 * ClLength;
       if (index % 2 == 0) return sat.chips_cm[(index / 2) % CmLength] ? -1.0 : 1.0;
-      return sat.chips_cl[index / 2] ? -1.0 : 1.0;
+      if (sat.cl_off) return 0.0;
+      index = (index / 2 + CmLength * sat.cl_shift) % ClLength;
+      return sat.chips_cl[index] ? -1.0 : 1.0;
     endfunction
 
     // linear ramp across each chip edge, as a band-limited front end would show it
@@ -339,6 +347,7 @@ package hwk_env_pkg;
       real data;
       longint bit_index;
       t = real'(sample) / SampleRateHz;
+      sat.cl_off = sample >= sat.cl_off_first && sample <= sat.cl_off_last;
       chips_per_cycle = 1.0 / (sat.l2 ? L2CyclesPerChip : L1CyclesPerChip);
       if_hz = sat.l2 ? IfL2Hz : IfL1Hz;
       position = sat.code_phase_chips + ChipRateHz * t
@@ -380,7 +389,8 @@ package hwk_env_pkg;
       real    sum_i[2];
       real    sum_q[2];
       longint sample;
-      sample = longint'(hist_l1.size());
+      sample = produced;
+      produced++;
       for (int band = 0; band < 2; band++) begin
         sum_i[band] = noise_off ? 0.0 : noise_sigma * rng.gauss();
         sum_q[band] = noise_off ? 0.0 : noise_sigma * rng.gauss();
@@ -390,8 +400,10 @@ package hwk_env_pkg;
       end
       l1 = {quantize(sum_i[0]), quantize(sum_q[0])};
       l2 = {quantize(sum_i[1]), quantize(sum_q[1])};
-      hist_l1.push_back(l1);
-      hist_l2.push_back(l2);
+      if (keep_history) begin
+        hist_l1.push_back(l1);
+        hist_l2.push_back(l2);
+      end
     endfunction
   endclass
 
@@ -851,6 +863,9 @@ package hwk_env_pkg;
     latch_t     seen_latches[NumChannels][$];
     writeback_t expected_wbs[NumChannels][$];
     writeback_t seen_wbs[NumChannels][$];
+    logic [4:0] entry_masks[NumChannels][$];
+    logic [4:0] wb_masks[NumChannels][$];
+    int         prompt_cl_differences;
     int         entries_checked;
     int         dumps_checked;
     int         latches_checked;
@@ -892,20 +907,41 @@ package hwk_env_pkg;
                        rates.aid_en, rates.aid_q, rates.aid_r, rates.int_len);
     endfunction
 
-    function void add_entry(be_entry_t entry, acc_t acc);
+    // CL-slot sums of the search arms set in mask bits 3:0 are undefined and not compared. Bit 4
+    // marks prompt CL-slot sums that are counted apart in prompt_cl_differences.
+    static function acc_t mask_acc(acc_t acc, logic [4:0] mask);
+      arm_e arms[4] = '{ArmVeryEarly, ArmEarly, ArmLate, ArmVeryLate};
+      foreach (arms[a]) if (mask[a]) acc[arms[a]][SlotCl] = '0;
+      if (mask[4]) acc[ArmPrompt][SlotCl] = '0;
+      return acc;
+    endfunction
+
+    function void count_prompt_cl(string what, acc_t want, acc_t seen, logic [4:0] mask);
+      if (!mask[4] || want[ArmPrompt][SlotCl] === seen[ArmPrompt][SlotCl]) return;
+      if (prompt_cl_differences == 0) begin
+        $display("[scoreboard] %s: prompt CL slot %0d %0d, model %0d %0d", what,
+                 seen[ArmPrompt][SlotCl].i, seen[ArmPrompt][SlotCl].q, want[ArmPrompt][SlotCl].i,
+                 want[ArmPrompt][SlotCl].q);
+      end
+      prompt_cl_differences++;
+    endfunction
+
+    function void add_entry(be_entry_t entry, acc_t acc, logic [4:0] mask = '0);
       dump_obs_t item;
       item.entry = entry;
       item.acc = (entry.kind == EntryDump) ? acc : '0;
       item.cycle = 0;
       expected_entries[entry.chan].push_back(item);
+      entry_masks[entry.chan].push_back(mask);
     endfunction
 
     function void add_latch(latch_t latch);
       expected_latches[latch.chan].push_back(latch);
     endfunction
 
-    function void add_wb(writeback_t wb);
+    function void add_wb(writeback_t wb, logic [4:0] mask = '0);
       expected_wbs[wb.chan].push_back(wb);
+      wb_masks[wb.chan].push_back(mask);
     endfunction
 
     function void seen_entry(dump_obs_t item);
@@ -929,8 +965,13 @@ package hwk_env_pkg;
         while (expected_entries[chan].size() > 0 && seen_entries[chan].size() > 0) begin
           dump_obs_t want;
           dump_obs_t seen;
+          logic [4:0] mask;
           want = expected_entries[chan].pop_front();
           seen = seen_entries[chan].pop_front();
+          mask = entry_masks[chan].pop_front();
+          count_prompt_cl(entry_text(want.entry), want.acc, seen.acc, mask);
+          want.acc = mask_acc(want.acc, mask);
+          seen.acc = mask_acc(seen.acc, mask);
           entries_checked++;
           if (want.entry.kind == EntryDump) dumps_checked++;
           if (seen.entry !== want.entry || seen.acc !== want.acc) begin
@@ -954,8 +995,14 @@ package hwk_env_pkg;
         while (expected_wbs[chan].size() > 0 && seen_wbs[chan].size() > 0) begin
           writeback_t want;
           writeback_t seen;
+          logic [4:0] mask;
           want = expected_wbs[chan].pop_front();
           seen = seen_wbs[chan].pop_front();
+          mask = wb_masks[chan].pop_front();
+          count_prompt_cl($sformatf("write-back ch%0d block %0d", chan, want.block), want.dyn.acc,
+                          seen.dyn.acc, mask);
+          want.dyn.acc = mask_acc(want.dyn.acc, mask);
+          seen.dyn.acc = mask_acc(seen.dyn.acc, mask);
           wbs_checked++;
           if (seen.gen !== want.gen || seen.block !== want.block || seen.dumped !== want.dumped
               || seen.dyn.nco !== want.dyn.nco || seen.dyn.acc !== want.dyn.acc) begin

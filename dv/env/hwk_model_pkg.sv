@@ -226,6 +226,7 @@ package hwk_model_pkg;
     acc_t                    acc;
     int unsigned             code_period;
     bit [3:0]                cl_unknown;
+    bit                      prompt_cl_free;
   } model_entry_t;
 
   class hwk_block_result;
@@ -270,6 +271,8 @@ package hwk_model_pkg;
     int unsigned            step_period;
 
     cl_load_t               cl_load;
+    bit                     cl_take;
+    bit                     prompt_cl_free;
     bit              [26:0] search_state  [NumSearchArms];
     int unsigned            search_index  [NumSearchArms];
     bit                     search_clean  [NumSearchArms];
@@ -316,6 +319,8 @@ package hwk_model_pkg;
       update_rates.push_back(cfg.rates);
       step_valid = 0;
       cl_load = '0;
+      cl_take = 0;
+      prompt_cl_free = 0;
       foreach (search_clean[k]) begin
         search_clean[k] = 0;
         old_clean[k] = 0;
@@ -383,13 +388,47 @@ package hwk_model_pkg;
       cl_load = load;
     endfunction
 
-    function void set_cl_take(bit take);
-      take_on = take;
+    // handover writes, in force from the next block
+    function void set_mode(chan_mode_e value);
+      mode = value;
     endfunction
 
-    // a mode written by a control-context update, from the next block on
-    function void set_mode(chan_mode_e new_mode);
-      mode = new_mode;
+    // cl_take drives both the generators' takeover load and the handover's bookkeeping
+    function void set_cl_take(bit value);
+      cl_take = value;
+      take_on = value;
+    endfunction
+
+    // The handover's period adjustment moves code_period ahead of the prompt's CL generator until
+    // the takeover load, so CL-slot prompt sums in between follow the period count here only.
+    function bit prompt_cl_free_now();
+      return prompt_cl_free;
+    endfunction
+
+    // search arms whose CL-slot sums since the last dump are undefined
+    function bit [NumSearchArms-1:0] cl_unknown_now();
+      bit [NumSearchArms-1:0] unknown;
+      unknown = '0;
+      if (mode == ModeClSearch || mode == ModeClVerify) begin
+        foreach (search_clean[k]) unknown[k] = !search_clean[k];
+      end
+      return unknown;
+    endfunction
+
+    // generators that enter the period take the loaded state in process_block; this keeps the
+    // search arms' bookkeeping
+    function void take_over(int unsigned period, bit clean_before[NumSearchArms]);
+      prompt_cl_free = 0;
+      if (mode == ModeClSearch || mode == ModeClVerify) begin
+        foreach (search_state[k]) begin
+          old_state[k] = search_state[k];
+          old_index[k] = search_index[k];
+          old_clean[k] = clean_before[k];
+          search_state[k] = cl_load.state[0];
+          search_index[k] = 0;
+          search_clean[k] = 1;
+        end
+      end
     endfunction
 
     function nco_rates_t rates_for(longint unsigned block);
@@ -521,6 +560,7 @@ package hwk_model_pkg;
       if (step_valid && step_block == block) begin
         phase = phase + {{32{step_carr[31]}}, step_carr};
         code_period = (code_period + step_period) % modulus;
+        if (mode != ModeCa && step_period != 0) prompt_cl_free = 1;
         step_valid = 0;
       end
 
@@ -542,6 +582,7 @@ package hwk_model_pkg;
             entry.acc = acc;
             entry.code_period = code_period;
             entry.cl_unknown = '0;
+            entry.prompt_cl_free = prompt_cl_free;
             if (mode == ModeClSearch || mode == ModeClVerify) begin
               foreach (search_clean[k]) entry.cl_unknown[k] = !search_clean[k];
             end
@@ -567,6 +608,8 @@ package hwk_model_pkg;
               end
             end
           end
+          if (mode != ModeCa && cl_take && cl_load.period == period_count_t'(code_period))
+            take_over(code_period, clean_before);
         end
 
         // measurement epoch and snapshot
@@ -578,6 +621,7 @@ package hwk_model_pkg;
           entry.acc = '0;
           entry.code_period = code_period;
           entry.cl_unknown = '0;
+          entry.prompt_cl_free = 0;
           result.entries.push_back(entry);
           emit_latch(LatchEpoch, sample, rates, result);
         end

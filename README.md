@@ -58,9 +58,10 @@ What is built and tested:
   CL handover sequencer (75 hypotheses over 19 CM periods on the four
   non-prompt arms, verification against the CM prompt power and the
   runner-up, takeover, the half-cycle step, a second pass and the
-  handover-failed state). The sequencer is tested on its own bench, and
-  the correlator's CL takeover load that it drives has its own correlator
-  bench cases.
+  handover-failed state). The handover runs at the top level through the
+  correlator and the back end against the reference model's own sequencer
+  (`tb_l2_handover`), and the correlator's CL takeover load has its own
+  correlator bench cases.
 - Measurement epochs from 1 to 100 Hz latched on one sample index for every
   channel, per-channel epoch tokens through the back end, 64-byte records in
   a double-buffered register view and through the DMA writer.
@@ -86,8 +87,7 @@ What is built and tested:
   flight per ring, drop counting and stop on error.
 
 Not built yet: the CM search of the acquisition controller (a CM or L2
-request is refused with SLVERR), and the CL handover and CL tracking at the
-top level.
+request is refused with SLVERR).
 
 ## Measured results
 
@@ -122,6 +122,10 @@ measured it. Targets are the requirements' figures.
 | FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles | `make accept`, `top/acq_full` |
+| CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified | `make accept`, `l2_handover/trials_38db_s200` |
+| CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip, fails on the deviations in the known issues | `make accept`, `l2_handover/handover_s1` |
+| Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | class 74 in pass 0, takeover into period 22, CL code within 0.056 chip, fails on the same deviations | `make accept`, `l2_handover/handover_class74_s2` |
+| Same, CL code blanked over the true class's search period | wrong class fails verification | wrong class 30 (true 40) failed its first verification period and pass 1 started, bit exact; run stopped at 30 dumps, pass 1 not finished | `make accept`, `l2_handover/handover_planted_s3` with `+dumps=30` |
 
 The FFT reset schedules and the error vector magnitudes of every candidate
 are tabulated in the FFT specification (section "Reset schedules").
@@ -151,6 +155,29 @@ not been synthesized since these changes. A hierarchical synthesis of the design
 as it was before them (without timing) gave 515,512 cells, which located the
 largest flop arrays. Place and route (`make pnr`) has not been run.
 
+### CI time
+
+Bench builds were timed cold with `/usr/bin/time make tb TB=name` (the
+bench's own `-j 2`, ccache off or empty). The machine ran far more jobs than
+its 8 cores throughout (load average 20 to 36), so CPU seconds (user and
+system) are the figures to compare, and wall times are given only as
+measured. A second cold build of `tb_loops` took 480 CPU-s, which shows the
+spread under that load. The unsplit closed-loop bench was stopped after its
+largest C++ file alone had used 1,038 CPU-s.
+
+| Item | Before | After |
+|---|---|---|
+| `tb_loops` build | more than 1,038 CPU-s | 400 CPU-s (612 s wall) |
+| `tb_loops_l1` build | part of `tb_loops` | 443 CPU-s (447 s wall) |
+| `tb_loops_l2` build | part of `tb_loops` | 407 CPU-s (450 s wall) |
+| `tb_top` build | not measured | 514 CPU-s (1,301 s wall) |
+| Largest test coroutine of `tb_loops` | 120,810 lines of C++ | 1,095 lines |
+| Largest test coroutine of `tb_top` | 48,999 lines | 10,039 lines |
+| Build of sched mutant M01, ccache filled by the unmutated bench | 486 CPU-s (cold `tb_sched` build) | 19 CPU-s, one C++ file recompiled |
+| Sched mutants M01 and M03 through `dv/mutants/run.sh` (JOBS=1, before file grouping was turned off), build and run | | 60 CPU-s together (334 s wall) |
+| `loops/closed_loop_s1`, `loops/slip_s2`, `loops/epoch_before_dump_s11` runs | | all pass, 124, 142 and 98 CPU-s |
+| The 24 `top/*` CI runs on the out-of-line harness | | 23 pass and `top/acq_resets` fails as listed, 541 CPU-s together, engine load and round figures unchanged |
+
 ## Known issues
 
 Each line is a missed target, a weakness, a check not run, or a feature not
@@ -159,15 +186,30 @@ yet built.
 - Not built: the CM search (partial correlation over a window from the host
   or from the L1 channel's snapshot latch). Its review cases (the CM window
   part of DR4, SR4's CM-after-L1 search) have no test.
-- CL handover: the sequencer is tested alone (`tb_handover`, against a bench
-  model of its rules). No test runs a handover through the correlator and
-  the back end, and the reference model does not implement the handover.
-  The correlator bench checks the takeover load (`cl_take`) alone, in the
-  CM and CL modes and from CL verify into CL. DR6
-  therefore has no top-level test, and the CL handover acceptance run is not
-  written.
-- `CHAN_STATUS` and the record's mode field show the installed mode, not the
-  mode the handover has set.
+- CL handover at the top level (`l2_handover/handover_*`): CM pull-in, the
+  search, verification, takeover, the half-cycle step and CL tracking match
+  the model in every dump, latch and `HO_STATUS` read, apart from the
+  prompt's CL-slot sums below. The runs fail on four deviations and are
+  listed in `dv/tests/known_issues.list` (cases in the test plan, section
+  "Handover failures"). `CHAN_STATUS` and the record's mode field show the
+  installed mode, not the mode in force, and the interface specification
+  contradicts itself on both. The record packs the handover state, pass and
+  H into [46:36] in the reverse order of the specification's fields. From T
+  to the first CL dump, one CL chip of the prompt has the opposite sign to
+  the model's S_t (seen at class 74). From the takeover's period
+  adjustment to T the prompt's CL-slot sums do not follow `code_period` as
+  the replica definition says, because the prompt's CL generator keeps its
+  old sequence until the takeover load. No result uses those sums, and the
+  takeover section does not define them, so the specification has to
+  decide which side changes.
+- `l2_handover/handover_planted_s3` was run only to its 30th dump, past the
+  failed verification of the wrong class and the start of pass 1. The
+  top-level runs take 20 to 30 CPU-minutes each and are not in CI.
+- The CL handover acceptance figure (20 trials at 38 dB-Hz) is measured on
+  the reference model alone (`l2_handover/trials_38db_s200`), because a
+  handover through the design takes 20 to 30 CPU-minutes. The top-level run
+  at 38 dB-Hz (`l2_handover/handover_38db_s4`) is listed and has not been
+  run.
 - The aided CM channel misses 0.001 cycle and 0.002 chip in the noise-free
   dual-frequency run (`loops_l2/tec_s16`, `loops_l2/tec_long_s16`; figures
   above), with the RTL bit exact against the model. A double-precision model
@@ -189,13 +231,14 @@ yet built.
   `dv/tests/known_issues.list`. Its CL channel, installed directly in CL
   mode, never reports phase lock and stays in the FLL state, while the L1
   channel holds PLL, so the bias may come from a CL carrier that is not
-  locked. This was not examined further, and CL tracking at the top level
-  is among the features not built. The CM run was not run to
+  locked. This was not examined further. CL tracking at the top level has
+  been run only after a handover (`l2_handover/handover_*`), where the CL
+  prompt is in phase after the half-cycle step. The CM run was not run to
   completion. The older CM run uses whole-sample spacings and two of the
   four delays, and the CL run with whole-sample spacings
   (`loops_l2/l2_code_bias_cl_s15`) has not been run.
-- The scintillation run (`loops_l2/scint_s19`) measures CM, because CL
-  tracking is not built at the top level. It is listed in `make accept` and
+- The scintillation run (`loops_l2/scint_s19`) measures CM, because it was
+  written before CL tracking ran at the top level. It is listed in `make accept` and
   was not run to completion, so its phase jitter, fade and slip figures
   are not measured.
 - A top-level L2 run needs about 3 s of CPU per millisecond of signal (the
@@ -290,15 +333,27 @@ yet built.
 - Place and route, hold after placement and the gate-level simulation of the
   netlist have not been run. Coverage and formal targets are not in CI until
   the block is feature complete.
-- CI time is above its aim. In a fresh clone on 8 cores, `.ci/run` took
-  31 minutes through lint, elab and tests (108 CPU-minutes; that run found
-  the two failures fixed or listed since), and `make mutants` on the same
-  tree took 21 minutes (114 CPU-minutes), so about 225 CPU-minutes against the guide of
-  200 and the aim of 25 minutes on 8 cores. The closed-loop bench alone
-  takes about 22 minutes to compile, because its tests are inlined into one
-  coroutine of about 120,000 lines of C++, and each mutant rebuilds its
-  bench. The closed-loop CI runs take about 100 s of CPU each, above the
-  60 s guide.
+- CI time has not been measured again as a whole. Before the changes in
+  "CI time" above, `.ci/run` in a fresh clone on 8 cores took 31 minutes
+  through lint, elab and tests (108 CPU-minutes), and `make mutants` took
+  21 minutes (114 CPU-minutes), about 225 CPU-minutes against the guide of
+  200 and the aim of 25 minutes. Neither `make test` nor `make mutants` has
+  been run in full since. From the figures above, `make test` is expected
+  to fall by at least 15 CPU-minutes (the closed-loop build) and a mutant to
+  cost well under a minute instead of a cold bench build, but these totals
+  are estimates.
+- The unit benches still inline their tests. `tb_sched` has a test
+  coroutine of 97,860 lines of C++ and takes 486 CPU-s to build, 406 of
+  them for that one function, and `tb_dma` has one of 64,123 lines. Marking
+  their helpers `no_inline_task` as in the top-level harness would shorten
+  both builds.
+- The closed-loop CI runs take 98 to 142 CPU-s each, above the 60 s guide,
+  and cannot be shortened without dropping a check. Their lengths are set by
+  what they check (pull-in and bit sync over 20 ms data bits, an epoch after
+  the phase step, two epochs 16 ms apart). At two core cycles per sample
+  they passed in 42 to 59 CPU-s, but four is the fastest ratio the sample
+  port allows, so they stay at four. The same limit keeps `top/dma_*`
+  (33 CPU-s for `top/dma_100hz`) and the `top/acq_*` captures at four.
 
 ## Layout
 
@@ -314,14 +369,15 @@ yet built.
 
 The test command is `make ci` (lint, elab, test and mutants in that order),
 which `.ci/run` calls after installing what it needs. The tools are
-Verilator 5, slang, Verible, Yosys with `read_slang`, and Python 3 with NumPy.
+Verilator 5, slang, Verible, Yosys with `read_slang`, Python 3 with NumPy, and
+ccache when it is installed.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/hwk_top.f` (waivers with reasons in `rtl/lint/`), and `verible-verilog-format --verify` on every RTL file |
 | `make lint-fft` | the same two linters on the FFT engine alone |
 | `make elab` | Yosys reads the whole design, then checks for latches, combinational loops, multiple drivers and undriven nets |
-| `make test` | builds every bench in `dv/tests/ci/*.list` and runs each line on its fixed seed, printing each run's seconds |
+| `make test` | builds every bench in `dv/tests/ci/*.list` and runs each line on its fixed seed, printing each build's and each run's seconds and CPU seconds and their totals |
 | `make accept` | the long runs in `dv/tests/accept/*.list` |
 | `make mutants` | applies the mutation table's rows of the units listed in `dv/mutants/units.txt` to copies of `rtl/` and runs the named test |
 | `make tb TB=name` | builds one bench |
@@ -329,3 +385,15 @@ Verilator 5, slang, Verible, Yosys with `read_slang`, and Python 3 with NumPy.
 
 A run that fails and is listed in `dv/tests/known_issues.list` is reported
 and does not fail `make test`.
+
+Benches are verilated with source paths relative to the tree and compiled
+through ccache, with the cache in `build/ccache`. A mutant therefore
+recompiles only the C++ files that its one-line fault changes, and the
+Verilator runtime is compiled once for all benches. The closed-loop runs are
+split over three benches so that each compiles only its own tests
+(`tb_loops` for CI, `tb_loops_l1` and `tb_loops_l2` for the acceptance runs).
+The helpers of `dv/top/hwk_top_harness.svh` and `dv/top/loops_common.svh` are
+marked `no_inline_task`, because Verilator otherwise copies every call into
+the test coroutine and gcc spends many minutes on one function. A new
+closed-loop bench includes the harness, `loops_common.svh` and its own tests,
+and defines `run_test`.
