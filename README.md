@@ -164,6 +164,7 @@ largest C++ file alone had used 1,038 CPU-s.
 | Largest test coroutine of `tb_loops` | 120,810 lines of C++ | 1,095 lines |
 | Largest test coroutine of `tb_top` | 48,999 lines | 10,039 lines |
 | Build of sched mutant M01, ccache filled by the unmutated bench | 486 CPU-s (cold `tb_sched` build) | 19 CPU-s, one C++ file recompiled |
+| Dma mutant M06 through `dv/mutants/run.sh` after `make tb TB=dma`, build and run | 293 CPU-s (cold `tb_dma` build) and the run | 13 CPU-s, one of 34 C++ files recompiled |
 | Sched mutants M01 and M03 through `dv/mutants/run.sh` (JOBS=1, before file grouping was turned off), build and run | | 60 CPU-s together (334 s wall) |
 | `loops/closed_loop_s1`, `loops/slip_s2`, `loops/epoch_before_dump_s11` runs | | all pass, 124, 142 and 98 CPU-s |
 | The 24 `top/*` CI runs on the out-of-line harness | | 23 pass and `top/acq_resets` fails as listed, 541 CPU-s together, engine load and round figures unchanged |
