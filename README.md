@@ -282,9 +282,10 @@ yet built.
   21 minutes (114 CPU-minutes), about 225 CPU-minutes against the guide of
   200 and the aim of 25 minutes. Neither `make test` nor `make mutants` has
   been run in full since. From the figures above, `make test` is expected
-  to fall by at least 15 CPU-minutes (the closed-loop build) and a mutant to
-  cost well under a minute instead of a cold bench build, but these totals
-  are estimates.
+  to fall by at least 15 CPU-minutes (the closed-loop build), and a mutant
+  to build in under 20 CPU-s instead of the 290 to 490 CPU-s of a cold bench
+  build (measured on one sched and one dma row), but these totals are
+  estimates.
 - The unit benches still inline their tests. `tb_sched` has a test
   coroutine of 97,860 lines of C++ and takes 486 CPU-s to build, 406 of
   them for that one function, and `tb_dma` has one of 64,123 lines. Marking
