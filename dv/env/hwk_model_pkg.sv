@@ -157,6 +157,20 @@ package hwk_model_pkg;
       cache[key] = table_entry;
       return table_entry;
     endfunction
+
+    // states from a loaded state on, not cached
+    static function hwk_lfsr_table run(bit [26:0] start, bit [26:0] poly, int unsigned length);
+      hwk_lfsr_table table_entry;
+      bit [26:0] state;
+      table_entry = new;
+      table_entry.states = new[length];
+      state = start;
+      for (int unsigned k = 0; k < length; k++) begin
+        table_entry.states[k] = state;
+        state = lfsr_next(state, poly);
+      end
+      return table_entry;
+    endfunction
   endclass
 
   // staged configuration of one commit
@@ -263,6 +277,14 @@ package hwk_model_pkg;
     int unsigned            old_index     [NumSearchArms];
     bit                     old_clean     [NumSearchArms];
 
+    // takeover load: a CL generator that enters cl_load.period while cl_take is set starts that
+    // period from cl_load.state[0], and keeps that sequence until the CL code restarts
+    bit                     take_on;
+    int unsigned            take_period;
+    hwk_lfsr_table          take_table;
+    bit                     arm_taken     [NumArms];
+    int                     arm_period    [NumArms];
+
     bit                     ca_code       [           ];
     hwk_lfsr_table          cm_table;
     hwk_lfsr_table          cl_table;
@@ -304,6 +326,15 @@ package hwk_model_pkg;
       end
 
       epoch_pending = 0;
+
+      // generators enter periods from the stored position three chips behind the prompt
+      take_on = 0;
+      take_table = null;
+      foreach (arm_taken[k]) begin
+        arm_taken[k]  = 0;
+        arm_period[k] = (code_chip < 3) ? (code_period + period_modulus(mode) - 1) %
+            period_modulus(mode) : code_period;
+      end
 
       if (mode == ModeCa) begin
         ca_tap_pair(cfg.prn, t1, t2);
@@ -350,6 +381,15 @@ package hwk_model_pkg;
 
     function void set_cl_load(cl_load_t load);
       cl_load = load;
+    endfunction
+
+    function void set_cl_take(bit take);
+      take_on = take;
+    endfunction
+
+    // a mode written by a control-context update, from the next block on
+    function void set_mode(chan_mode_e new_mode);
+      mode = new_mode;
     endfunction
 
     function nco_rates_t rates_for(longint unsigned block);
@@ -510,6 +550,11 @@ package hwk_model_pkg;
             acc = '0;
             foreach (search_clean[k]) search_clean[k] = 0;
           end
+          // the takeover defines the new period of every search arm that was defined before it
+          if ((mode == ModeClSearch || mode == ModeClVerify) && take_on &&
+              cl_load.period == period_count_t'(code_period)) begin
+            foreach (search_clean[k]) search_clean[k] = clean_before[k];
+          end
           if (mode == ModeClSearch || mode == ModeClVerify) begin
             foreach (search_state[k]) begin
               if (cl_load.valid[k] && cl_load.period == period_count_t'(code_period)) begin
@@ -564,12 +609,34 @@ package hwk_model_pkg;
             slot = SlotCm;
             chip_bit = ca_code[chip_index];
           end else begin
+            if (chip_period != arm_period[arm]) begin
+              if (take_on && chip_period == int'(cl_load.period)) begin
+                arm_taken[arm] = 1;
+                if (take_table == null || take_table.states[0] != cl_load.state[0] ||
+                    take_period != chip_period) begin
+                  take_table = hwk_lfsr_table::run(cl_load.state[0], cfg.poly,
+                                                   CmLength * (modulus - chip_period));
+                  take_period = chip_period;
+                end
+              end else if (chip_period == 0 || chip_period != (arm_period[arm] + 1) % modulus) begin
+                arm_taken[arm] = 0;
+              end
+              arm_period[arm] = chip_period;
+            end
             slot = chip_index & 1;
             if (slot == SlotCm) begin
               chip_bit = cm_table.states[chip_index>>1][0];
             end else if ((mode == ModeClSearch || mode == ModeClVerify) && arm != ArmPrompt) begin
               arm_slot = (arm < ArmPrompt) ? arm : arm - 1;
-              chip_bit = search_chip(arm_slot, chip_index >> 1);
+              if (arm_taken[arm]) begin
+                chip_bit = take_table.states[CmLength*((chip_period+modulus-take_period)%modulus)+
+                                             (chip_index>>1)][0];
+              end else begin
+                chip_bit = search_chip(arm_slot, chip_index >> 1);
+              end
+            end else if (arm_taken[arm]) begin
+              chip_bit = take_table.states[CmLength*((chip_period+modulus-take_period)%modulus)+
+                                           (chip_index>>1)][0];
             end else begin
               chip_bit = cl_table.states[CmLength*chip_period+(chip_index>>1)][0];
             end

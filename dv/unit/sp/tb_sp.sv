@@ -503,10 +503,25 @@ module tb_sp;
     #(delay);
     reset_from   = model.driven.size() - (clk_sample ? 0 : 1);
     rst_sample_n = 1'b0;
-    repeat ($urandom_range(1, 40)) @(posedge clk_sample);
+
+    // flag within four core cycles, while the reset is still asserted
+    fork
+      begin
+        repeat (4) @(posedge clk_core);
+        #1;
+        if (!sample_loss) fail("sample loss not set four core cycles after the sample reset");
+        if (rst_sample_n) fail("sample reset shorter than the bench intends");
+      end
+    join_none
+
+    // the specification's shortest sample reset is two sample clocks
+    repeat ($urandom_range(3, 40)) @(posedge clk_sample);
     #($urandom_range(1, sample_half));
     rst_sample_n = 1'b1;
     reset_to = model.driven.size();
+
+    // access in the first core cycle after the reset ends
+    reg_expect(1'b0, 16'h0400, 0, 2, 1'b0);
     wait_blocks(3);
     foreach (model.written_k[n]) begin
       if (model.written_k[n] >= reset_from && model.written_k[n] < reset_to) begin
@@ -594,8 +609,10 @@ module tb_sp;
 
   initial begin
     int unsigned blocks;
+    int unsigned sample_resets;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 6;
+    if (!$value$plusargs("sample_resets=%d", sample_resets)) sample_resets = 0;
     void'($urandom(seed));
     cycle = 0;
     reg_req = '0;
@@ -651,6 +668,13 @@ module tb_sp;
     core_reset_alone();
     set_ratio($urandom_range(4, 12));
     sample_reset_alone();
+
+    // more sample resets, each at its own clock ratio
+    for (int n = 0; n < sample_resets; n++) begin
+      set_ratio($urandom_range(4, 33));
+      wait_blocks(1);
+      sample_reset_alone();
+    end
 
     $display("TEST PASSED tb_sp seed %0d: %0d streams checked, %0d gaps", seed, streams_checked,
              model.gaps_seen);

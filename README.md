@@ -44,8 +44,8 @@ What is built and tested:
   32-bit cycle count, 256-entry carrier table with sample-index dither, code
   NCO with per-arm chip-count dither, five complex arms with CM and CL slot
   sums, dumps and latches at any sample, the mod-77 aiding remainder,
-  pending rate updates by effective block, one-time steps, and CL search
-  loads at CM epochs.
+  pending rate updates by effective block, one-time steps, CL search and
+  takeover loads at CM epochs, and fresh L2 starts on any composite chip.
 - C/A Gold codes for PRN 1 to 37, the loadable 27-stage CM/CL LFSR with
   polynomial and reset states from registers, and the GF(2) jump unit.
 - Tracking back end at one queue entry every 16 cycles: pipelined CORDIC for
@@ -58,8 +58,9 @@ What is built and tested:
   CL handover sequencer (75 hypotheses over 19 CM periods on the four
   non-prompt arms, verification against the CM prompt power and the
   runner-up, takeover, the half-cycle step, a second pass and the
-  handover-failed state). The sequencer is tested on its own bench only,
-  and the correlator's CL takeover load that it drives has no test yet.
+  handover-failed state). The sequencer is tested on its own bench, and
+  the correlator's CL takeover load that it drives has its own correlator
+  bench cases.
 - Measurement epochs from 1 to 100 Hz latched on one sample index for every
   channel, per-channel epoch tokens through the back end, 64-byte records in
   a double-buffered register view and through the DMA writer.
@@ -99,6 +100,7 @@ measured it. Targets are the requirements' figures.
 | Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round | `make test`, `top/dump_round` |
 | Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 741 to 745 cycles | `make test`, `be_smoke/smoke_burst_slow` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
+| Visit time with fresh L2 starts on composite chips 0 to 2 on about two visits in three, no port gaps | at most 132 cycles | 130.2 cycles on average | `make test`, `corr/l2_restart_rate_s16` |
 | Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean | `make accept`, `loops_l1/steady_rate5_s4` |
 | Steady-state code error, same run | 0.002 chip | 0.00067 chip rms | `make accept`, `loops_l1/steady_rate5_s4` |
 | Steady-state errors at zero Doppler rate | 0.001 cycle, 0.002 chip | 0.000081 cycle mean, 0.0011 chip rms | `make accept`, `loops_l1/steady_rate0_s5` |
@@ -108,9 +110,11 @@ measured it. Targets are the requirements' figures.
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
 | Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes, 16 dumps, 33 epochs | `make accept`, `loops_l2/l2_lock_s12` |
+| L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0034 Hz off, +0.0014 Hz on | `make accept`, `loops_l2/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | 0.000075 cycle rms (0.000139 worst), 0.00085 chip rms (0.0015 worst) | `make accept`, `loops_l2/tec_s16` |
 | Same run, aided CM | 0.001 cycle, 0.002 chip | missed: 0.00118 cycle rms (0.00183 worst), 0.0062 chip rms (0.0069 worst) after 20 dumps | `make accept`, `loops_l2/tec_long_s16` |
 | L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
+| L2 code bias on CL, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | missed: 0.00241 chip worst (0.00153 at the second delay) | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
 | FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -67.8 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, correlation products (inverse) | -60 dB | -64.2 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -62.5 dB worst | `make test`, `fft/evm_tone_on` |
@@ -126,9 +130,9 @@ are tabulated in the FFT specification (section "Reset schedules").
 
 Each unit was synthesized alone with the settings of `make synth UNIT=name`
 (ASAP7, the flow's speed ABC script, slow corner, before placement, ideal
-clocks, unit ports given 20% of the period as io delay). The back end, the
-FFT engine and the snapshot decimator were run from copies of that
-configuration outside the repository, with the same settings.
+clocks, unit ports given 20% of the period as io delay). The back end and
+the snapshot decimator were run from copies of that configuration outside
+the repository, with the same settings.
 
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack at 533 MHz |
 |---|---|---|---|---|
@@ -136,12 +140,14 @@ configuration outside the repository, with the same settings.
 | `hwk_sp_top` | 19,911 | 29,834 | | +585.2 ps |
 | `hwk_dma_top` | 14,590 | 8,128 | 4 | +713.0 ps |
 | `hwk_be_top` (before the CL handover was added) | 208,025 | 42,704 | 6 | +100.2 ps |
-| `hwk_fft_top` | 190,231 | 47,442 | 36 | +351.7 ps |
+| `hwk_fft_top` | 150,388 | 46,903 | 39 | +412.9 ps |
 | `hwk_snap_top` | 10,853 | 35,024 | 10 | +707 ps |
+| `hwk_corr_top` | 118,358 | 16,244 | | +205.8 ps |
 
-The correlator, the acquisition controller, the measurement unit and the
-register block have not been synthesized alone, and the whole design has not
-been synthesized since these changes. A hierarchical synthesis of the design
+The correlator's worst paths start at the first-beat flag that selects every
+NCO and arm recurrence. The acquisition controller, the measurement unit and
+the register block have not been synthesized alone, and the whole design has
+not been synthesized since these changes. A hierarchical synthesis of the design
 as it was before them (without timing) gave 515,512 cells, which located the
 largest flop arrays. Place and route (`make pnr`) has not been run.
 
@@ -179,38 +185,57 @@ yet built.
   part of DR4, SR4's CM-after-L1 search) have no test.
 - CL handover: the sequencer is tested alone (`tb_handover`, against a bench
   model of its rules). No test runs a handover through the correlator and
-  the back end, the correlator's takeover load (`cl_take`) has no correlator
-  bench case, and the reference model does not implement the handover. DR6
-  therefore has no top-level test, and the scintillation and CL handover
-  acceptance runs are not written.
+  the back end, and the reference model does not implement the handover.
+  The correlator bench checks the takeover load (`cl_take`) alone, in the
+  CM and CL modes and from CL verify into CL. DR6
+  therefore has no top-level test, and the CL handover acceptance run is not
+  written.
 - `CHAN_STATUS` and the record's mode field show the installed mode, not the
   mode the handover has set.
 - The aided CM channel misses 0.001 cycle and 0.002 chip in the noise-free
-  dual-frequency run (`loops_l2/tec_s16`, `loops_l2/tec_long_s16`; figures above).
-  The RTL matches the model bit for bit, and the code error does not fall
-  with longer settling, so the test's loop gains against the ionospheric
-  divergence are suspected but not shown. The injected divergence changes by
-  only 0.0010 chip over the run's window, less than the 0.0021 chip residual,
-  so the run does not yet show that the divergence is recovered.
-- Turning L2 aiding off or on steps the L2 carrier rate by -2.60 Hz and
-  -1.79 Hz (`loops_l2/l2_aid_switch_s13`, DR7). The model and the RTL agree. The
-  specification recomputes the L2 rate from the frequency integrator alone,
-  which leaves out the last L2 proportional correction, a term of about the
-  size of the steps. The 60/77 split and the L1 reassignment pass in the same
-  run.
-- The back-end model applies L2 aiding only to channels that are not held,
-  while the specification says hold plays no part in aiding. No test runs a
-  held L2 channel with aiding.
-- The L2 code-bias run uses whole-sample arm spacings and two of the four
-  delays, so SR1 (spacings that are not whole samples) has no measurement.
-  The CL bias run (`loops_l2/l2_code_bias_cl_s15`) is listed in `make accept`
-  and has not been run. Every top-level L2 run takes 10 to 30 minutes, so
-  none is in CI.
-- A fresh L2 channel whose prompt lies within 3 composite chips after the
-  start of a code period gives the arms behind the prompt stepped-back
-  generator states for up to 3 chips of its first visit. No test covers this
-  start. The CL rollover in CL tracking has no correlator test reached by
-  jump-ahead.
+  dual-frequency run (`loops_l2/tec_s16`, `loops_l2/tec_long_s16`; figures
+  above), with the RTL bit exact against the model. A double-precision model
+  of the same loops (`dv/env/hwk_loop_float.py`) shows that the test's L2
+  gains are still settling after 8 and 20 dumps and need about 40. The loop
+  order is not the cause. The model leaves out the carrier table, the
+  replica dither and the sample quantization, so a design limit is ruled
+  out only once the RTL has run with new gains. The gains
+  C1 = D1 = 900 (shift 13) and C2 = D2 = 1500 (shift 20) meet both targets
+  after 20 dumps in that model, with a divergence residual of 0.000009 chip
+  against an injected change of 0.0025 chip. Their top-level run
+  (`loops_l2/tec_gains_s16`) is listed in `make accept` and was not run to
+  completion, so the RTL figures and the recovered divergence are not yet
+  measured.
+- SR1 (arm spacings that are not whole samples) has runs on CM and CL with
+  arms at plus and minus 0.2 chip (`loops_l2/l2_code_bias_cm_frac_s17`,
+  `loops_l2/l2_code_bias_cl_frac_s18`), listed in `make accept`. The CL run
+  misses 0.002 chip (figures above) and is listed in
+  `dv/tests/known_issues.list`. Its CL channel, installed directly in CL
+  mode, never reports phase lock and stays in the FLL state, while the L1
+  channel holds PLL, so the bias may come from a CL carrier that is not
+  locked. This was not examined further, and CL tracking at the top level
+  is among the features not built. The CM run was not run to
+  completion. The older CM run uses whole-sample spacings and two of the
+  four delays, and the CL run with whole-sample spacings
+  (`loops_l2/l2_code_bias_cl_s15`) has not been run.
+- The scintillation run (`loops_l2/scint_s19`) measures CM, because CL
+  tracking is not built at the top level. It is listed in `make accept` and
+  was not run to completion, so its phase jitter, fade and slip figures
+  are not measured.
+- A top-level L2 run needs about 3 s of CPU per millisecond of signal (the
+  aiding switch run took 217 s for 68 ms), so the L2 acceptance runs take
+  20 to 50 minutes of CPU each, and none is in CI.
+- A fresh L2 channel staged on composite chip 0, 1 or 2 spends 10 cycles in
+  correlator setup instead of 6, or 88 in CL period 0, and needs `JUMP_ROW`
+  loaded. Only the correlator bench starts channels there
+  (`corr/l2_restart_s12`), and the top-level harness does not load
+  `JUMP_ROW`.
+- An L2 period adjustment (the takeover's `period_adj`) moves the period count
+  but not the CL generators, so until the takeover load the CL-slot sums of
+  the prompt and the arms that are not search arms follow the old CL
+  sequence, while the specification defines the CL chip from the period
+  count. This was found by reading the RTL. No result uses these sums, and no
+  test runs a period adjustment on L2.
 - FFT: an off-bin tone reaches only -56.1 dB error vector magnitude with the
   best schedule (all ones), against -60 dB. Every one of the 2048 schedules
   was measured on the bit-accurate model (`fft/schedules_tone` in
@@ -220,16 +245,36 @@ yet built.
   are tested with the forward schedule in both directions.
 - FFT probes outside the mutation table: 24 random one-line faults of the
   engine were run against seven bench runs and 9 survived, six of them
-  changes of `<` to `<=` that may sit on loop bounds. They were not analysed
-  further. The bench's `saturation` test expects no clipping on seed 4
-  where both the model and the engine clip (the listed seed 6 passes).
-  Before clock-tree synthesis the fast corner shows -2 ps of hold slack into
-  the engine's RAM macro pins with ideal clocks.
-- FFT area: 190,231 cells, mostly pipeline registers, the flop delay lines
-  and 16 twiddle tables. This is more than a layout of one unit on these
-  machines can route (about 60,000 cells in 18 GB), and the back end at
-  208,025 cells is too. Both need their flop arrays and pipelines reduced or
-  a layout at reduced size.
+  changes of `<` to `<=`. That fault list is not kept, so seven of the
+  engine's `<` comparisons, at least one of each kind, were changed to `<=`
+  one at a time and run against `fft/random_s1`, and the other loop bounds
+  were classified by reading. A loop bound one too high only adds a write
+  past the end of an array, which the language ignores. The three such
+  faults run (the top's frame record loop, the odd stage's rotation loop
+  and the even stage's align loop) survive as equivalents. The input
+  buffer's peak loop reads one lane past the end, where Verilator returns
+  zero, so it survives too, although a synthesis tool may give that read
+  any value. The flop delay line loop makes the same kind of write, but in
+  Verilator it disturbs the line, and the leading-zero loop's extra read
+  gives a wrong normalization, so `fft/random_s1` kills both. The same
+  change in `clips16` flags a result of exactly -32768 and is killed by
+  `fft/extremes_s8`, not by random frames. The low clip test of `clip16`
+  was not run and is equivalent, because -32768 clips to itself. No missing
+  test was found among these. The bench's `saturation` test expects no
+  clipping on seed 4 where both the model and the engine clip (the listed
+  seed 6 passes). Before clock-tree synthesis the fast corner shows -2 ps of
+  hold slack into the engine's RAM macro pins with ideal clocks.
+- FFT area: 150,388 cells, down from 190,231 since lanes 0 and 2 of each
+  even stage share one multiplier and each complex product takes three real
+  products. The twelve complex multipliers remain about half of the engine,
+  and at four samples per clock an even stage needs three of them in its
+  busiest words, so the 60,000 cells that a layout of one unit can route on
+  these machines (in about 18 GB) are out of reach at the specified rate and
+  arithmetic. The area fell only from 47,442 to 46,903 um2, because the new
+  stage 2 and stage 4 lane delays and the stage 5 commutator take three more
+  macros. The back end at 208,025 cells is also above that size. Both need
+  a layout at reduced size, or for the FFT a lower rate or a different
+  arithmetic.
 - Acquisition: the unit has not been synthesized. Its four mutation rows are
   not in CI, because M39 (an out-of-range write in a shift loop) and M40
   (the reset value of a wait flag that is always set again before it is
@@ -242,13 +287,6 @@ yet built.
   same block (DR4 checks only the epoch count and the snapshot words). The
   acquisition CI runs take 60 to 80 s of CPU each, above the 60 s guide,
   because a 20 ms capture needs about 1.31 million core cycles.
-- A capture hit by a sample reset is marked invalid only when the first
-  sample pair after the reset arrives, because the sticky sample-loss flag
-  rises then. A `SNAP_STATUS` read in the first cycle after the sample reset
-  ends still shows the capture without its invalid mark, and
-  `top/acq_resets` fails on that read (listed in
-  `dv/tests/known_issues.list`). The specification does not yet say in which
-  cycle the mark must show.
 - A snapshot latch taken by the scheduler just before a release can still
   reach the latch store after the release, where it is dropped because it
   does not match a capture in progress.
