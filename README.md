@@ -165,7 +165,7 @@ largest C++ file alone had used 1,038 CPU-s.
 |---|---|---|
 | `tb_loops` build | more than 1,038 CPU-s | 400 CPU-s (612 s wall) |
 | `tb_loops_l1` build | part of `tb_loops` | 443 CPU-s (447 s wall) |
-| `tb_loops_l2` build | part of `tb_loops` | 407 CPU-s (450 s wall) |
+| `tb_loops_l2` build, before the later L2 runs were merged | part of `tb_loops` | 407 CPU-s (450 s wall) |
 | `tb_top` build | not measured | 514 CPU-s (1,301 s wall) |
 | Largest test coroutine of `tb_loops` | 120,810 lines of C++ | 1,095 lines |
 | Largest test coroutine of `tb_top` | 48,999 lines | 10,039 lines |
