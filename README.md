@@ -173,6 +173,7 @@ largest C++ file alone had used 1,038 CPU-s.
 | Dma mutant M06 through `dv/mutants/run.sh` after `make tb TB=dma`, build and run | 293 CPU-s (cold `tb_dma` build) and the run | 13 CPU-s, one of 34 C++ files recompiled |
 | Sched mutants M01 and M03 through `dv/mutants/run.sh` (JOBS=1, before file grouping was turned off), build and run | | 60 CPU-s together (334 s wall) |
 | `loops/closed_loop_s1`, `loops/slip_s2`, `loops/epoch_before_dump_s11` runs | | all pass, 124, 142 and 98 CPU-s |
+| Same runs and `tb_loops` build after main was merged, `dv/run_tests.sh` on `dv/tests/ci/loops.list`, JOBS=2 | | build 415 CPU-s (296 s wall), runs pass in 160, 188 and 120 CPU-s |
 | The 24 `top/*` CI runs on the out-of-line harness | | 23 pass and `top/acq_resets` fails as listed, 541 CPU-s together, engine load and round figures unchanged |
 
 ## Known issues
@@ -329,7 +330,7 @@ yet built.
   them for that one function, and `tb_dma` has one of 64,123 lines. Marking
   their helpers `no_inline_task` as in the top-level harness would shorten
   both builds.
-- The closed-loop CI runs take 98 to 142 CPU-s each, above the 60 s guide,
+- The closed-loop CI runs take 98 to 188 CPU-s each, above the 60 s guide,
   and cannot be shortened without dropping a check. Their lengths are set by
   what they check (pull-in and bit sync over 20 ms data bits, an epoch after
   the phase step, two epochs 16 ms apart). At two core cycles per sample
