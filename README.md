@@ -169,13 +169,15 @@ largest C++ file alone had used 1,038 CPU-s.
 |---|---|---|
 | `tb_loops` build | more than 1,038 CPU-s | 400 CPU-s (612 s wall) |
 | `tb_loops_l1` build | part of `tb_loops` | 443 CPU-s (447 s wall) |
-| `tb_loops_l2` build | part of `tb_loops` | 407 CPU-s (450 s wall) |
+| `tb_loops_l2` build, before the later L2 runs were merged | part of `tb_loops` | 407 CPU-s (450 s wall) |
 | `tb_top` build | not measured | 514 CPU-s (1,301 s wall) |
 | Largest test coroutine of `tb_loops` | 120,810 lines of C++ | 1,095 lines |
 | Largest test coroutine of `tb_top` | 48,999 lines | 10,039 lines |
 | Build of sched mutant M01, ccache filled by the unmutated bench | 486 CPU-s (cold `tb_sched` build) | 19 CPU-s, one C++ file recompiled |
+| Dma mutant M06 through `dv/mutants/run.sh` after `make tb TB=dma`, build and run | 293 CPU-s (cold `tb_dma` build) and the run | 13 CPU-s, one of 34 C++ files recompiled |
 | Sched mutants M01 and M03 through `dv/mutants/run.sh` (JOBS=1, before file grouping was turned off), build and run | | 60 CPU-s together (334 s wall) |
 | `loops/closed_loop_s1`, `loops/slip_s2`, `loops/epoch_before_dump_s11` runs | | all pass, 124, 142 and 98 CPU-s |
+| Same runs and `tb_loops` build after main was merged, `dv/run_tests.sh` on `dv/tests/ci/loops.list`, JOBS=2 | | build 415 CPU-s (296 s wall), runs pass in 160, 188 and 120 CPU-s |
 | The 24 `top/*` CI runs on the out-of-line harness | | 23 pass and `top/acq_resets` fails as listed, 541 CPU-s together, engine load and round figures unchanged |
 
 ## Known issues
@@ -339,15 +341,16 @@ yet built.
   21 minutes (114 CPU-minutes), about 225 CPU-minutes against the guide of
   200 and the aim of 25 minutes. Neither `make test` nor `make mutants` has
   been run in full since. From the figures above, `make test` is expected
-  to fall by at least 15 CPU-minutes (the closed-loop build) and a mutant to
-  cost well under a minute instead of a cold bench build, but these totals
-  are estimates.
+  to fall by at least 15 CPU-minutes (the closed-loop build), and a mutant
+  to build in under 20 CPU-s instead of the 290 to 490 CPU-s of a cold bench
+  build (measured on one sched and one dma row), but these totals are
+  estimates.
 - The unit benches still inline their tests. `tb_sched` has a test
   coroutine of 97,860 lines of C++ and takes 486 CPU-s to build, 406 of
   them for that one function, and `tb_dma` has one of 64,123 lines. Marking
   their helpers `no_inline_task` as in the top-level harness would shorten
   both builds.
-- The closed-loop CI runs take 98 to 142 CPU-s each, above the 60 s guide,
+- The closed-loop CI runs take 98 to 188 CPU-s each, above the 60 s guide,
   and cannot be shortened without dropping a check. Their lengths are set by
   what they check (pull-in and bit sync over 20 ms data bits, an epoch after
   the phase step, two epochs 16 ms apart). At two core cycles per sample
