@@ -4,10 +4,11 @@ TOP_F := rtl/hwk_top.f
 VLT := $(sort $(wildcard rtl/lint/*.vlt))
 JOBS ?= 4
 
-VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+HWK_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 -j 2 --output-groups 0 +incdir+rtl/common \
 	+incdir+dv/env
-export VERILATOR_TEST_FLAGS
+# not VERILATOR_TEST_FLAGS, which the verilator script itself appends to every call
+export HWK_VERILATOR_FLAGS
 
 # Benches are verilated with source paths relative to the tree, so the generated C++ is the same
 # in every checkout and mutant copy and ccache can reuse the objects of unchanged files. The
@@ -52,7 +53,7 @@ mutants:
 # one test bench: make tb TB=name
 tb:
 	mkdir -p $(BUILD)/tests/$(TB)
-	HWK_ROOT=. verilator $(VERILATOR_TEST_FLAGS) -Mdir $(BUILD)/tests/$(TB)/obj \
+	HWK_ROOT=. verilator $(HWK_VERILATOR_FLAGS) -Mdir $(BUILD)/tests/$(TB)/obj \
 		-f dv/tests/$(TB).f --top-module tb_$(TB) -o $(BUILD)/tests/$(TB)/sim \
 		> $(BUILD)/tests/$(TB)/build.log 2>&1
 

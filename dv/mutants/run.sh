@@ -8,7 +8,7 @@ units_file=$root/dv/mutants/units.txt
 waived_file=$root/dv/mutants/waived.txt
 equivalent_file=$root/dv/mutants/equivalent.txt
 jobs=${JOBS:-4}
-flags=${VERILATOR_TEST_FLAGS:-"--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+flags=${HWK_VERILATOR_FLAGS:-"--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -j 2 --output-groups 0 +incdir+rtl/common \
   +incdir+dv/env"}
 mkdir -p "$build"
