@@ -6,8 +6,10 @@ the snapshot decimator for a set of PRNs over a grid of Doppler bins. It
 correlates every millisecond of the snapshot against the code in the
 frequency domain with the FFT engine, adds the squared correlations of
 successive milliseconds on one scale, and reports for each PRN the strongest
-code phase and Doppler bin in a 64-byte record. This document defines the
-search bit for bit, so that a reference model reproduces every record field.
+code phase and Doppler bin in a 64-byte record. An L2 search for one PRN
+uses the CM code by zero-padded partial correlation over a window of code
+phases, described under "CM search". This document defines both searches bit
+for bit, so that a reference model reproduces every record field.
 
 Every quantity below is an integer. sat16(v) clips v to -32768 to 32767,
 sat32u(v) clips v to 0 to 2^32 - 1, and rnd(v, k) is floor((v + 2^(k-1)) /
@@ -25,7 +27,7 @@ A search is described by the request registers (see Registers below):
    * - Field
      - Meaning
    * - band, code
-     - the snapshot band and the code searched (C/A on L1)
+     - the snapshot band and the code searched (C/A on L1, CM on L2)
    * - PRN mask
      - bit p-1 set searches PRN p, for p = 1 to 32
    * - R_c, R_s
@@ -34,7 +36,8 @@ A search is described by the request registers (see Registers below):
    * - N_b
      - number of Doppler bins, 1 to 63
    * - N_m
-     - noncoherent length in milliseconds, 1 to 20
+     - noncoherent length, 1 to 20 (milliseconds for C/A, code segments
+       for CM)
    * - S_f, S_i
      - FFT stage-shift schedules for forward and inverse frames
    * - k_p
@@ -235,6 +238,9 @@ little endian. Unlisted bits are zero.
      - 12:8
      - N_m, the noncoherent length
 
+Words 6 and 7 are zero in a C/A record. A CM record uses them as given
+under "Record fields" of the CM search.
+
 The newest record is also readable in the result view (``ACQ_RESULT``), and
 ``IrqAcqDone`` (cause 9) is raised once after the last record of a search.
 
@@ -264,6 +270,195 @@ sums from the other. The sums of the last millisecond of a bin are written as
 well, and the next inverse frame, which starts a new bin and reads no sums,
 reads them back for the second peak. After the last bin of a PRN this read is
 made without an inverse frame.
+
+CM search
+---------
+
+A CM search takes the L2 snapshot and one PRN. The CM code (10,230 chips at
+511.5 kchip/s) has a period of 20 ms, which is 40,960 snapshot samples, so a
+search over the whole period is neither possible with 2048-point frames nor
+needed. The search covers a window of N_w = 2^w code phases instead (w from 0
+to 10, so up to 1024 lags), placed either by the host or by the L1 channel
+that tracks the same satellite. It follows the C/A search in every step
+except the ones given here.
+
+Code positions
+~~~~~~~~~~~~~~
+
+A code position u is a sample of the CM period at 2.048 Msps, 0 to 40,959.
+Position u lies in composite chip k(u) = floor(1023·u / 2048), 0 to 20,459.
+An even k is a CM slot carrying CM chip k/2, and an odd k is a CL slot. CM
+chip j is therefore floor(1023·u / 4096).
+
+A snapshot whose sample s carries the code at position (s + D) mod 40960 is
+said to have code position D. The search hypotheses are positions D, and the
+window is the N_w consecutive positions D_lo to D_lo + N_w - 1 (mod 40960).
+The anchor of the code segments is
+
+    P_0 = (D_lo + N_w - 1) mod 40960
+
+Window from the host
+~~~~~~~~~~~~~~~~~~~~
+
+With ``ACQ_CM_SOURCE`` bit 0 clear, the window starts at the first sample of
+CM chip W from ``ACQ_CM_WINDOW``, and the Doppler centre is R_c from
+``ACQ_CENTRE``:
+
+    D_lo = floor((4096·W + 1022) / 1023)
+
+Window from the L1 channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``ACQ_CM_SOURCE`` bit 0 set, L1 channel c from ``ACQ_CM_SOURCE`` places
+the window and the Doppler centre, using its entry in the snapshot latch
+store. The entry was latched at the snapshot start sample, so it gives the
+received L1 code phase at snapshot sample 0. Once bit synchronization has
+moved the channel's period count, code_period is 0 at every data bit edge,
+and every bit edge is also a CM code epoch on L2 (both are 20 ms apart and
+aligned). With p = code_period, c = code_chip and f = code_frac of the
+entry, the time since the bit edge is 1023p + c + f/2^32 C/A chips, the CM
+chip is half of it, and the code position is
+
+    U   = 2048·p + floor((2048·c + floor(f / 2^21)) / 1023)
+    D_lo = (U - floor(N_w / 2)) mod 40960
+
+so the window is centred on the predicted position. The width exponent w
+still comes from ``ACQ_CM_WINDOW``, and W is not used.
+
+The Doppler centre is exactly 60/77 of the L1 Doppler, rounded to the
+acquisition's rate unit. With R1 the entry's carrier rate and R1_IF the
+``L1_IF_RATE`` register (the same pair that L2 aiding uses), both in 2^-32
+cycle per 16.368 Msps sample,
+
+    D1  = R1 - R1_IF                            (signed, 33 bits)
+    R_c = wrap_32(floor((1395·D1 + 112) / 224))
+
+because 1395/224 is 60/77 times the ratio 1023/128 of the two sample rates.
+The value is rounded to the nearest unit, with halves rounded up. Note that
+the L2 snapshot must have been mixed with the L2 IF, so that its residual
+carrier is the L2 Doppler alone.
+
+The channel is checked before any frame is fed. The controller keeps the
+phase lock flag, the bit sync flag and the generation of the newest epoch
+fields of every L1 channel (the fields that the back end hands to the
+measurement unit), and uses those received before the cycle in which the
+start is answered. The search of the PRN is replaced by a record with a
+status other than 0 when the first of these holds, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Condition
+   * - 1
+     - the channel's entry in the snapshot latch store is not held
+   * - 2
+     - no epoch fields of the entry's generation have been received, or
+       their phase lock flag is clear
+   * - 3
+     - their bit sync flag is clear
+
+Such a record carries words 0, 1 and 5 and the source fields of word 6, and
+every other field is zero. A core reset clears the kept flags.
+
+Code segments
+~~~~~~~~~~~~~
+
+Item (b, n) of a CM search is Doppler bin b and code segment n, for n = 0
+to N_m - 1, and it is taken in the same order as the C/A items. Its code
+frame has the sample
+
+    v[m] = 0                          for m = 1024 to 2047
+    v[m] = 0                          for an odd k(u)
+    v[m] = 127 or -127                for an even k(u), chip value 0 or 1
+
+with u = (P_0 + 1024n + m) mod 40960 for m = 0 to 1023. The chip value of CM
+chip j is the output s[0] of the 27-stage generator (polynomial from
+``LFSR_POLY``, the same generator as in the correlator) after j steps from
+the state in ``ACQ_CM_STATE``, which the host loads with the PRN's CM
+initial state. The segments of one bin are contiguous in the code, and
+chip 10,229 is followed by chip 0.
+
+Every item has its own code frame and code spectrum, with its own exponent
+E_c, computed as in "Code spectrum".
+
+Signal frames
+~~~~~~~~~~~~~
+
+The forward frame of item (b, n) holds the L2 snapshot samples s = 1024n + m
+for m = 0 to 2047 (words 256n to 256n + 511), wiped off as in "Wipe-off"
+with the phase phi_b(s) = (R_b·s) mod 2^32. Successive segments therefore
+overlap by 1024 samples, and each segment advances code and signal by
+1024 samples.
+
+Only lags l = 0 to 1023 of the inverse frame are free of wrapped products,
+and lag l is the hypothesis
+
+    D(l) = (P_0 - l) mod 40960
+
+so lag 0 is the last position of the window and lag N_w - 1 the first.
+Alignment, the reference T_ref (bin 0, segment 0) and accumulation are those
+of the C/A search, with segments in place of milliseconds.
+
+Peak, second peak and noise floor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only the window's lags l = 0 to N_w - 1 take part:
+
+- P_b is the largest S_b[l], and L_b the smallest l at which S_b[l] = P_b,
+- Q_b is the largest S_b[l] with |l - L_b| > 4 (one CM chip either side),
+  or 0 when there is none,
+- N_b = floor((S_b[0] + ... + S_b[N_w - 1]) / N_w).
+
+The best bin is chosen as for C/A.
+
+Record fields
+~~~~~~~~~~~~~
+
+A CM record has code 1 and band 1 in word 0 and fills words 0 to 5 as a C/A
+record does, with the lag L_b from the table above. Words 6 and 7 are zero
+in a C/A record and hold the following in a CM record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 6
+     - 15:0
+     - code position D(L_b) of the peak
+   * - 6
+     - 29:16
+     - CM chip of the peak, floor(1023·D(L_b) / 4096)
+   * - 6
+     - 47:32
+     - window start D_lo
+   * - 6
+     - 51:48
+     - width exponent w
+   * - 6
+     - 52
+     - source (0 host, 1 L1 channel)
+   * - 6
+     - 60:56
+     - source channel c (0 with the host source)
+   * - 7
+     - 31:0
+     - Doppler centre R_c
+
+CM search schedule
+~~~~~~~~~~~~~~~~~~
+
+Before its first frame the search derives the window (a few tens of cycles)
+and steps the code generator from chip 0 to the chip at P_0, one chip per
+cycle, so the setup takes up to about 10,300 cycles. Items are fed in groups
+of up to two, as code frame, signal frame, code frame, signal frame, and
+each inverse frame follows its signal frame as it leaves the engine. The code
+spectrum is written as the code frame leaves and read by the signal frame
+directly behind it. A group therefore takes about eight frame slots, and a
+search of N_b bins and N_m segments takes about 4·N_b·N_m slots of 512
+cycles after the setup.
 
 Snapshot ownership
 ------------------
@@ -572,6 +767,22 @@ SLVERR.
      - RO
      - 0
      - [19:0] snapshot latch of L1 channel ch held
+   * - 0x1134
+     - ``ACQ_CM_WINDOW``
+     - RW
+     - 0x000A0000
+     - [13:0] window start chip W (0 to 10229), [19:16] width exponent w
+       (0 to 10)
+   * - 0x1138
+     - ``ACQ_CM_SOURCE``
+     - RW
+     - 0
+     - [0] source (0 host, 1 L1 channel), [12:8] L1 channel c (0 to 19)
+   * - 0x113C
+     - ``ACQ_CM_STATE``
+     - RW
+     - 0
+     - [26:0] CM generator state at chip 0 of the PRN
    * - 0x1140 to 0x117C
      - ``ACQ_RESULT``
      - RO
@@ -659,7 +870,12 @@ when any of the following holds:
 - the snapshot of the requested band is not valid (not captured, still
   capturing, or marked invalid by the decimator),
 - the PRN mask is zero,
-- the code is CM or the band is L2, because the CM search is not built.
+- the band and code are not C/A on L1 or CM on L2,
+- the code is CM and the PRN mask has more than one bit set.
+
+An L1 channel that cannot place a CM window does not refuse the start. It
+gives a record with an error status, as listed under "Window from the L1
+channel".
 
 A write of 0 to ``ACQ_START`` does nothing. A start and a snapshot release in
 the same cycle cannot meet, because the register port serves one access at a
@@ -699,13 +915,16 @@ Implementation
      - first pass (peak and noise floor), second pass (second peak), best bin
    * - ``hwk_acq_latch``
      - snapshot latch store
-   * - ``hwk_acq_mul``
-     - signed multiplier with registered operands, split partial products and
-       a registered sum
+   * - ``hwk_acq_cm_setup``
+     - CM window and Doppler centre from the registers or the L1 latch, source
+       checks
+   * - ``hwk_acq_cm_code``
+     - CM generator, code positions and the lanes of a CM code frame
 
 The FFT engine is a separate unit under ``hwk_top``. The controller drives
 its input from either the wipe-off or the multiplier, never both in one cycle,
-and reads its output into both the multiplier and the power stage. The code
+and reads its output into both the multiplier and the power stage. The
+multipliers are the correlator's ``hwk_corr_mult``. The code
 spectrum is four 512 x 32 RAMs, one per lane. Each accumulation buffer is
 eight 256 x 32 RAMs (four lanes, two halves). The halves are separate because
 a frame reads its first words while the frame before it still writes its last
@@ -718,6 +937,8 @@ of the PRN's last bin. Every multiplier has registered operands, an internal
 stage and a registered product. The alignment shift and the saturating add
 each take one stage.
 
-The CM search is not built. A start with the CM code or the L2 band is
-refused, as listed under error outcomes.
+The CM search adds ``hwk_acq_cm_setup`` (window, Doppler centre and source
+checks, with a serial divider by a constant) and ``hwk_acq_cm_code`` (the
+27-stage generator and the code frame lanes) to the controller, and the
+controller keeps the L1 flags from the epoch fields.
 

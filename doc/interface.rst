@@ -501,7 +501,10 @@ The arithmetic of the tracking loops, the lock indicators and C/N0, and the
 registers from 0x0800 to 0x0FFF are part of this specification and are given
 in the documents "Tracking back end" and "Lock and sync"
 of this manual. The acquisition search, its records and the registers
-from 0x1100 to 0x16FF are given in the document "Acquisition path". Every
+from 0x1100 to 0x16FF are given in the document "Acquisition path". A CM
+search reads ``LFSR_POLY`` and ``L1_IF_RATE`` and, when an L1 channel places
+its window, the phase lock and bit sync flags of that channel's newest epoch
+fields. Every
 other address from 0x1000 to 0x1FFF answers SLVERR. The C header ``sw/include/hwk_regs.h`` names every register.
 
 Identification, interrupts and time base

@@ -185,6 +185,11 @@
 #define HWK_ACQ_COUNT             0x1128u
 #define HWK_ACQ_CYCLES            0x112Cu
 #define HWK_ACQ_LATCH_HELD        0x1130u
+#define HWK_ACQ_CM_WINDOW         0x1134u
+#define HWK_ACQ_CM_WINDOW_VALUE(chip, width_log2) (((uint32_t)(chip) & 0x3FFFu) | (((uint32_t)(width_log2) & 0xFu) << 16))
+#define HWK_ACQ_CM_SOURCE         0x1138u
+#define HWK_ACQ_CM_SOURCE_VALUE(from_l1, chan) (((uint32_t)(from_l1) & 1u) | (((uint32_t)(chan) & 0x1Fu) << 8))
+#define HWK_ACQ_CM_STATE          0x113Cu
 #define HWK_ACQ_RESULT(word)      (0x1140u + 4u * (uint32_t)(word))
 #define HWK_ACQ_LATCH(ch, word)   (0x1200u + 64u * (uint32_t)(ch) + 4u * (uint32_t)(word))
 #define HWK_ACQ_RATE_PER_HZ       2097.152
@@ -240,7 +245,8 @@ struct hwk_acq_record {
   uint64_t position;
   uint64_t scale;
   uint64_t request;
-  uint64_t spare[2];
+  uint64_t cm_window;
+  uint64_t cm_centre;
 };
 
 #define HWK_ACQ_REC_SEARCH(r)      ((uint32_t)(r)->header)
@@ -261,5 +267,20 @@ struct hwk_acq_record {
 #define HWK_ACQ_REC_SHIFT(r)       ((uint32_t)((r)->scale >> 40) & 0x1Fu)
 #define HWK_ACQ_REC_BINS(r)        ((uint32_t)(r)->request & 0x3Fu)
 #define HWK_ACQ_REC_LENGTH(r)      ((uint32_t)((r)->request >> 8) & 0x1Fu)
+
+/* record status; 1 to 3 are cm searches whose l1 channel could not place the window */
+#define HWK_ACQ_STATUS_SEARCHED    0u
+#define HWK_ACQ_STATUS_NO_LATCH    1u
+#define HWK_ACQ_STATUS_NO_LOCK     2u
+#define HWK_ACQ_STATUS_NO_BIT_SYNC 3u
+
+/* cm records only */
+#define HWK_ACQ_REC_CM_POSITION(r) ((uint32_t)(r)->cm_window & 0xFFFFu)
+#define HWK_ACQ_REC_CM_CHIP(r)     ((uint32_t)((r)->cm_window >> 16) & 0x3FFFu)
+#define HWK_ACQ_REC_CM_START(r)    ((uint32_t)((r)->cm_window >> 32) & 0xFFFFu)
+#define HWK_ACQ_REC_CM_WIDTH_LOG2(r) ((uint32_t)((r)->cm_window >> 48) & 0xFu)
+#define HWK_ACQ_REC_CM_FROM_L1(r)  ((uint32_t)((r)->cm_window >> 52) & 0x1u)
+#define HWK_ACQ_REC_CM_CHAN(r)     ((uint32_t)((r)->cm_window >> 56) & 0x1Fu)
+#define HWK_ACQ_REC_CM_CENTRE(r)   ((int32_t)(uint32_t)(r)->cm_centre)
 
 #endif
