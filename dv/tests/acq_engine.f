@@ -2,6 +2,7 @@
 -f ${HWK_ROOT}/rtl/code/code.f
 -f ${HWK_ROOT}/rtl/fft/fft.f
 ${HWK_ROOT}/rtl/corr/hwk_corr_carrier_table.sv
+${HWK_ROOT}/rtl/corr/hwk_corr_mult.sv
 -f ${HWK_ROOT}/rtl/acq/acq.f
 ${HWK_ROOT}/dv/unit/acq/tb_acq_smoke.sv
 ${HWK_ROOT}/dv/unit/acq/tb_acq_engine.sv

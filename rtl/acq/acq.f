@@ -1,5 +1,7 @@
 ${HWK_ROOT}/rtl/acq/hwk_acq_pkg.sv
-${HWK_ROOT}/rtl/acq/hwk_acq_mul.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_divide.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_cm_setup.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_cm_code.sv
 ${HWK_ROOT}/rtl/acq/hwk_acq_ctrl.sv
 ${HWK_ROOT}/rtl/acq/hwk_acq_wipe.sv
 ${HWK_ROOT}/rtl/acq/hwk_acq_prod.sv

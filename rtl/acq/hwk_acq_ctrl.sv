@@ -9,16 +9,21 @@ module hwk_acq_ctrl
     input  logic                        rst_ni,
     input  logic                        start_i,
     input  acq_request_t                req_i,
+    input  lfsr_state_t                 poly_i,
+    input  logic                        setup_done_i,
+    input  cm_window_t                  window_i,
     output logic                        busy_o,
     output prn_t                        prn_o,
     output carr_rate_t                  first_rate_o,
     output logic                        done_o,
+    output logic                        error_record_o,
     output logic                        snap_rd_valid_o,
     output snap_rd_req_t                snap_rd_req_o,
     output logic                        issue_valid_o,
     output fft_meta_t                   issue_meta_o,
     output logic                        issue_code_o,
     output logic         [FftLanes-1:0] issue_chips_o,
+    output logic         [FftLanes-1:0] issue_zero_o,
     output phase_frac_t  [FftLanes-1:0] issue_phase_o,
     input  logic                        inv_done_i,
     input  logic                        rec_valid_i
@@ -27,9 +32,12 @@ module hwk_acq_ctrl
   localparam int unsigned CodeFracW = 11;
   localparam int unsigned GenCountW = 10;
   localparam int unsigned CodeStep = FftLanes * CaLength - FftPoints;
+  localparam int unsigned SegmentShift = $clog2(CmSegmentSamples);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     MainIdle,
+    MainSetup,
+    MainError,
     MainInit,
     MainNextPrn,
     MainCode,
@@ -43,6 +51,7 @@ module hwk_acq_ctrl
     GenFind,
     GenLoad,
     GenRun,
+    GenPrep,
     GenReady,
     GenNone
   } gen_state_e;
@@ -84,11 +93,23 @@ module hwk_acq_ctrl
   logic                        item_last_bin;
   logic                        group_full;
   logic                        items_done_q;
+  logic                        cm;
+  logic                        cm_code_q;
+  logic                        cm_ready;
+  logic                        cm_code_frame;
+  logic                        cm_signal_frame;
+  phase_frac_t                 segment_phase_q;
 
   assign word_last = (word_q == word_index_t'(FftWords - 1));
   assign item_last_ms = (ms_q == req_i.ms - 1'b1);
   assign item_last_bin = (bin_q == req_i.bin_count - 1'b1);
-  assign group_full = (group_fed_q == 3'(GroupFrames - 1));
+  assign cm = req_i.code_cm;
+  assign cm_code_frame = cm && (main_q == MainFeed) && cm_code_q;
+  assign cm_signal_frame = cm && (main_q == MainFeed) && !cm_code_q;
+
+  // a cm group holds two items, each a code frame and a signal frame
+  assign group_full = cm ? (group_fed_q == 3'(GroupFrames / 2 - 1))
+                         : (group_fed_q == 3'(GroupFrames - 1));
 
   // main sequence
   always_comb begin
@@ -97,8 +118,16 @@ module hwk_acq_ctrl
     unique case (main_q)
       MainIdle: begin
         if (start_i) begin
-          main_d = MainInit;
+          main_d = req_i.code_cm ? MainSetup : MainInit;
         end
+      end
+      MainSetup: begin
+        if (setup_done_i) begin
+          main_d = (window_i.status == StatusSearched) ? MainInit : MainError;
+        end
+      end
+      MainError: begin
+        main_d = MainFinish;
       end
       MainInit: begin
         if (init_count_q == '0) begin
@@ -108,7 +137,8 @@ module hwk_acq_ctrl
       end
       MainNextPrn: begin
         if (gen_q == GenReady) begin
-          main_d = MainCode;
+          main_d = cm ? MainFeed : MainCode;
+          gen_start = cm;
         end else if (gen_q == GenNone) begin
           main_d = MainFinish;
         end
@@ -120,7 +150,7 @@ module hwk_acq_ctrl
         end
       end
       MainFeed: begin
-        if (word_last && (group_full || (item_last_ms && item_last_bin))) begin
+        if (word_last && !cm_code_q && (group_full || (item_last_ms && item_last_bin))) begin
           main_d = MainWait;
         end
       end
@@ -148,6 +178,7 @@ module hwk_acq_ctrl
 
   assign busy_o = (main_q != MainIdle);
   assign done_o = (main_q == MainFinish) && (main_d == MainIdle);
+  assign error_record_o = (main_q == MainError);
   assign first_rate_o = first_rate_q;
 
   // prn shown in the status, the first of the mask from the accepted start
@@ -190,7 +221,7 @@ module hwk_acq_ctrl
         if (find_prn_q == prn_t'(NumPrns)) begin
           gen_d = GenNone;
         end else if (req_i.prns[find_prn_q[PrnW-2:0]]) begin
-          gen_d = GenLoad;
+          gen_d = cm ? GenPrep : GenLoad;
         end
       end
       GenLoad: begin
@@ -200,6 +231,11 @@ module hwk_acq_ctrl
       GenRun: begin
         gen_step = 1'b1;
         if (gen_count_q == GenCountW'(CaLength - 1)) begin
+          gen_d = GenReady;
+        end
+      end
+      GenPrep: begin
+        if (cm_ready) begin
           gen_d = GenReady;
         end
       end
@@ -232,7 +268,7 @@ module hwk_acq_ctrl
         find_prn_q <= '0;
       end else if (gen_q == GenFind && gen_d == GenFind) begin
         find_prn_q <= find_prn_q + 1'b1;
-      end else if (gen_q == GenLoad) begin
+      end else if (gen_q == GenLoad || (gen_q == GenFind && gen_d == GenPrep)) begin
         find_prn_q <= find_prn_q + 1'b1;
       end
       if (gen_q == GenFind) begin
@@ -286,10 +322,36 @@ module hwk_acq_ctrl
     end
   end
 
+  // cm code frames: the code of the segment, then zeros
+  logic cm_restart;
+  logic cm_step;
+  logic [FftLanes-1:0] cm_chips;
+  logic [FftLanes-1:0] cm_zero;
+
+  assign cm_restart = (cm && main_q == MainNextPrn && gen_q == GenReady) || (cm_signal_frame && word_last && item_last_ms);
+  assign cm_step = cm_code_frame && (word_q < word_index_t'(CmSegmentWords));
+
+  hwk_acq_cm_code u_cm_code (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .poly_i       (poly_i),
+      .chip0_state_i(req_i.cm_state),
+      .prepare_i    (setup_done_i && window_i.status == StatusSearched),
+      .slot_i       (window_i.slot),
+      .frac_i       (window_i.frac),
+      .ready_o      (cm_ready),
+      .restart_i    (cm_restart),
+      .step_i       (cm_step),
+      .chips_o      (cm_chips),
+      .zero_o       (cm_zero)
+  );
+
   // items, groups and the carrier nco
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prn_q <= '0;
+      cm_code_q <= 1'b0;
+      segment_phase_q <= '0;
       bin_q <= '0;
       ms_q <= '0;
       word_q <= '0;
@@ -313,6 +375,12 @@ module hwk_acq_ctrl
           init_count_q <= req_i.bin_count >> 1;
           first_rate_q <= req_i.centre;
         end
+        MainSetup: begin
+          first_rate_q <= window_i.centre;
+        end
+        MainError: begin
+          prns_started_q <= prns_started_q + 1'b1;
+        end
         MainInit: begin
           if (init_count_q != '0) begin
             init_count_q <= init_count_q - 1'b1;
@@ -326,6 +394,8 @@ module hwk_acq_ctrl
           group_done_q <= '0;
           rate_q <= first_rate_q;
           items_done_q <= 1'b0;
+          cm_code_q <= cm;
+          segment_phase_q <= '0;
           if (gen_q == GenReady) begin
             prn_q <= gen_prn_q;
             prns_started_q <= prns_started_q + 1'b1;
@@ -341,12 +411,24 @@ module hwk_acq_ctrl
           end
         end
         MainFeed: begin
-          next_rate_q  <= rate_q + req_i.step;
+          next_rate_q <= rate_q + req_i.step;
           next_rate3_q <= next_rate_q + (next_rate_q <<< 1);
+          rate3_q <= rate_q + (rate_q <<< 1);
           for (int unsigned l = 0; l < FftLanes; l++) begin
             phase_q[l] <= phase_q[l] + (rate_q <<< 2);
           end
-          if (word_last) begin
+          if (word_last && cm_code_q) begin
+            cm_code_q  <= 1'b0;
+            phase_q[0] <= segment_phase_q;
+            phase_q[1] <= segment_phase_q + rate_q;
+            phase_q[2] <= segment_phase_q + (rate_q <<< 1);
+            phase_q[3] <= segment_phase_q + rate3_q;
+          end
+          if (word_last && cm_signal_frame) begin
+            cm_code_q <= 1'b1;
+            segment_phase_q <= item_last_ms ? '0 : segment_phase_q + (rate_q <<< SegmentShift);
+          end
+          if (word_last && !cm_code_q) begin
             group_fed_q  <= group_fed_q + 1'b1;
             items_done_q <= item_last_ms && item_last_bin;
             if (item_last_ms) begin
@@ -377,6 +459,10 @@ module hwk_acq_ctrl
         word_q <= '0;
       end
 
+      if (main_q == MainIdle) begin
+        cm_code_q <= 1'b0;
+      end
+
       if (inv_done_i && main_q != MainNextPrn) begin
         group_done_q <= group_done_q + 1'b1;
       end
@@ -393,6 +479,7 @@ module hwk_acq_ctrl
     fft_meta_t                  meta;
     logic                       code;
     logic [FftLanes-1:0]        chips;
+    logic [FftLanes-1:0]        zero;
     phase_frac_t [FftLanes-1:0] phase;
   } issue_t;
 
@@ -404,7 +491,12 @@ module hwk_acq_ctrl
     issue_tag = '0;
     if (main_q == MainCode) begin
       issue_tag.code = 1'b1;
-      issue_tag.bin  = prn_q;
+      issue_tag.first_ms = 1'b1;
+      issue_tag.bin = prn_q;
+    end else if (cm_code_frame) begin
+      issue_tag.code = 1'b1;
+      issue_tag.first_ms = (ms_q == '0) && (bin_q == '0);
+      issue_tag.bin = prn_q;
     end else begin
       issue_tag.first_ms = (ms_q == '0);
       issue_tag.last_ms = item_last_ms;
@@ -412,8 +504,9 @@ module hwk_acq_ctrl
     end
     issue.valid = (main_q == MainCode) || (main_q == MainFeed);
     issue.meta  = '{inverse: 1'b0, tag: issue_tag};
-    issue.code  = (main_q == MainCode);
-    issue.chips = lane_chips;
+    issue.code  = (main_q == MainCode) || cm_code_frame;
+    issue.chips = cm ? cm_chips : lane_chips;
+    issue.zero  = cm_step ? cm_zero : {FftLanes{cm_code_frame}};
     issue.phase = phase_q;
   end
 
@@ -428,18 +521,32 @@ module hwk_acq_ctrl
     end
   end
 
-  assign snap_rd_valid_o = (main_q == MainFeed);
-  assign snap_rd_req_o = '{band: req_i.band, addr: {ms_q, word_q}};
+  assign snap_rd_valid_o = (main_q == MainFeed) && !cm_code_q;
+  assign snap_rd_req_o = '{
+          band: req_i.band,
+          addr:
+          cm
+          ?
+          (snap_addr_t'(ms_q) << $clog2(CmSegmentWords)) + snap_addr_t'(word_q)
+          : {
+          ms_q
+          ,
+          word_q
+          }
+      };
 
   assign issue_valid_o = issue_q[SnapReadLatency-1].valid;
   assign issue_meta_o = issue_q[SnapReadLatency-1].meta;
   assign issue_code_o = issue_q[SnapReadLatency-1].code;
   assign issue_chips_o = issue_q[SnapReadLatency-1].chips;
+  assign issue_zero_o = issue_q[SnapReadLatency-1].zero;
   assign issue_phase_o = issue_q[SnapReadLatency-1].phase;
 
   `HWK_ASSERT(group_done_bounded_a, main_q == MainWait |-> group_done_q <= group_fed_q, clk_i,
               rst_ni)
   `HWK_ASSERT(code_ready_before_feed_a, main_q == MainCode |-> gen_q != GenRun, clk_i, rst_ni)
+  `HWK_ASSERT(cm_one_prn_a, main_q == MainSetup |-> $onehot(req_i.prns), clk_i, rst_ni)
+  `HWK_ASSERT(cm_code_ready_a, cm_code_frame |-> cm_ready, clk_i, rst_ni)
   `HWK_ASSERT(records_bounded_a, records_q <= prns_started_q, clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(state_known_a, {main_q, gen_q}, clk_i, rst_ni)
 

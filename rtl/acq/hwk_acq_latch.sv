@@ -14,6 +14,9 @@ module hwk_acq_latch
     input  channel_t                          rd_chan_i,
     output logic                              rd_done_o,
     output latch_t                            rd_data_o,
+    input  logic                              cm_rd_valid_i,
+    input  channel_t                          cm_rd_chan_i,
+    output logic                              cm_rd_done_o,
     output logic          [NumL1Channels-1:0] held_o
 );
 
@@ -27,6 +30,10 @@ module hwk_acq_latch
   logic [AddrW-1:0] read_chan_q;
   logic read_issued_q;
   logic [AddrW-1:0] issued_chan_q;
+  logic cm_read;
+  logic cm_pending_q;
+  logic [AddrW-1:0] cm_chan_q;
+  logic cm_issued_q;
   latch_t ram_rdata;
 
   // Only latches of the capture in progress are taken, because a latch of a
@@ -51,7 +58,24 @@ module hwk_acq_latch
   assign write = accept_q;
 
   // a latch write wins the port, and a read waits for the next free cycle
-  assign read  = (rd_valid_i || read_pending_q) && !write;
+  assign read = (rd_valid_i || read_pending_q) && !write;
+
+  // the cm search reads behind the register port
+  assign cm_read = (cm_rd_valid_i || cm_pending_q) && !write && !(rd_valid_i || read_pending_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cm_pending_q <= 1'b0;
+      cm_chan_q <= '0;
+      cm_issued_q <= 1'b0;
+    end else begin
+      if (cm_rd_valid_i) begin
+        cm_chan_q <= cm_rd_chan_i[AddrW-1:0];
+      end
+      cm_pending_q <= (cm_rd_valid_i || cm_pending_q) && !cm_read;
+      cm_issued_q  <= cm_read;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -73,6 +97,8 @@ module hwk_acq_latch
       read_issued_q  <= read;
       if (read) begin
         issued_chan_q <= rd_valid_i ? rd_chan_i[AddrW-1:0] : read_chan_q;
+      end else if (cm_read) begin
+        issued_chan_q <= cm_rd_valid_i ? cm_rd_chan_i[AddrW-1:0] : cm_chan_q;
       end
     end
   end
@@ -81,22 +107,27 @@ module hwk_acq_latch
       .Depth(NumL1Channels),
       .Width(EntryW)
   ) u_store (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (write || read),
-      .we_i   (write),
-      .addr_i (write ? latch_q.chan[AddrW-1:0] : (rd_valid_i ? rd_chan_i[AddrW-1:0] : read_chan_q)),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(write || read || cm_read),
+      .we_i(write),
+      .addr_i (write ? latch_q.chan[AddrW-1:0] : (read ? (rd_valid_i ? rd_chan_i[AddrW-1:0] : read_chan_q)
+          : (cm_rd_valid_i ? cm_rd_chan_i[AddrW-1:0] : cm_chan_q))),
       .wdata_i(latch_q),
       .rdata_o(ram_rdata)
   );
 
   // an entry that is not held reads as zero
   assign rd_done_o = read_issued_q;
+  assign cm_rd_done_o = cm_issued_q;
   assign rd_data_o = held_q[issued_chan_q] ? ram_rdata : '0;
   assign held_o = held_q;
 
   `HWK_ASSERT(read_chan_in_range_a, rd_valid_i |-> 32'(rd_chan_i) < NumL1Channels, clk_i, rst_ni)
   `HWK_ASSERT(no_read_while_pending_a, read_pending_q |-> !rd_valid_i, clk_i, rst_ni)
+  `HWK_ASSERT(cm_chan_in_range_a, cm_rd_valid_i |-> 32'(cm_rd_chan_i) < NumL1Channels, clk_i,
+              rst_ni)
+  `HWK_ASSERT(no_cm_read_while_pending_a, cm_pending_q |-> !cm_rd_valid_i, clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(ctrl_known_a, {write, read, release_i}, clk_i, rst_ni)
 
 endmodule

@@ -8,6 +8,8 @@ module hwk_acq_peak
     input  logic                             rst_ni,
     input  carr_rate_t                       first_rate_i,
     input  carr_rate_t                       step_i,
+    input  logic                             cm_i,
+    input  cm_width_t                        cm_width_i,
     input  logic                             sum_valid_i,
     input  logic                             sum_first_i,
     input  logic                             sum_last_i,
@@ -41,6 +43,21 @@ module hwk_acq_peak
     bin_t        bin;
   } stream_t;
 
+  // a cm search keeps only the window's lags, so the others enter both passes as zero
+  function automatic logic in_window(word_index_t word, lane_t lane, logic cm, cm_width_t width);
+    lag_t lag;
+    lag = {word, lane};
+    return !cm || ((lag >> width) == '0);
+  endfunction
+
+  logic [FftLanes-1:0][31:0] sum_window;
+
+  always_comb begin
+    for (int unsigned l = 0; l < FftLanes; l++) begin
+      sum_window[l] = in_window(sum_word_i, lane_t'(l), cm_i, cm_width_i) ? sum_i[l] : '0;
+    end
+  end
+
   // word maxima and sums
   stream_t s1_q;
   stream_t s2_q;
@@ -69,14 +86,14 @@ module hwk_acq_peak
 
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < 2; p++) begin
-      if (sum_i[2*p+1] > sum_i[2*p]) begin
-        pair_max_q[p]  <= sum_i[2*p+1];
+      if (sum_window[2*p+1] > sum_window[2*p]) begin
+        pair_max_q[p]  <= sum_window[2*p+1];
         pair_lane_q[p] <= lane_t'(2 * p + 1);
       end else begin
-        pair_max_q[p]  <= sum_i[2*p];
+        pair_max_q[p]  <= sum_window[2*p];
         pair_lane_q[p] <= lane_t'(2 * p);
       end
-      pair_sum_q[p] <= {1'b0, sum_i[2*p]} + {1'b0, sum_i[2*p+1]};
+      pair_sum_q[p] <= {1'b0, sum_window[2*p]} + {1'b0, sum_window[2*p+1]};
     end
     if (pair_max_q[1] > pair_max_q[0]) begin
       word_max_q <= pair_max_q[1];
@@ -125,10 +142,12 @@ module hwk_acq_peak
       end
       if (s3_last_q) begin
         logic [NoiseHighW-1:0] high;
-        high = noise_high_q + NoiseHighW'(noise_carry_q);
+        logic [NoiseHighW+NoiseLowW-1:0] total;
+        high  = noise_high_q + NoiseHighW'(noise_carry_q);
+        total = {high, noise_low_q};
         ctx_q.peak <= peak_q;
         ctx_q.lag <= lag_q;
-        ctx_q.noise <= {high, noise_low_q[NoiseLowW-1:FftStages]};
+        ctx_q.noise <= 32'(total >> (cm_i ? cm_width_i : cm_width_t'(FftStages)));
         ctx_q.bin <= s3_bin_q;
         ctx_q.second <= '0;
       end
@@ -195,11 +214,17 @@ module hwk_acq_peak
   end
 
   // lags within one chip of the peak, circularly, are masked to zero
+  lag_t chip_lags;
+
+  assign chip_lags = cm_i ? lag_t'(CmChipLags) : lag_t'(ChipLags);
+
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < FftLanes; l++) begin
       lag_t distance;
+      logic near;
       distance = {pass_in.word, lane_t'(l)} - ctx_use.lag;
-      if (distance <= lag_t'(ChipLags) || distance >= lag_t'(FftPoints - ChipLags)) begin
+      near = (distance <= chip_lags) || (distance >= lag_t'(FftPoints) - chip_lags);
+      if (near || !in_window(pass_in.word, lane_t'(l), cm_i, cm_width_i)) begin
         masked_q[l] <= '0;
       end else begin
         masked_q[l] <= pass_data_q[PassDelay-1][l];

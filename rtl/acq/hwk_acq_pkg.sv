@@ -19,6 +19,25 @@ package hwk_acq_pkg;
   typedef logic [FftWordW-1:0] word_index_t;
   typedef logic [FftWordW+1:0] lag_t;
 
+  // cm code positions: samples of the 20 ms cm period at 2.048 Msps
+  localparam int unsigned CmPositions = 40960;
+  localparam int unsigned CmPosW = 16;
+  localparam int unsigned CmChipW = 14;
+  localparam int unsigned CmSlotW = 15;
+  localparam int unsigned CmFracW = 11;
+  localparam int unsigned CmWidthW = 4;
+  localparam int unsigned CmMaxWidthLog = 10;
+  localparam int unsigned CmSegmentSamples = 1024;
+  localparam int unsigned CmSegmentWords = CmSegmentSamples / FftLanes;
+  localparam int unsigned CmChipLags = 4;
+
+  typedef logic [CmPosW-1:0] cm_pos_t;
+  typedef logic [CmChipW-1:0] cm_chip_t;
+  typedef logic [CmSlotW-1:0] cm_slot_t;
+  typedef logic [CmFracW-1:0] cm_frac_t;
+  typedef logic [CmWidthW-1:0] cm_width_t;
+  typedef logic [$clog2(NumL1Channels)-1:0] l1_chan_t;
+
   // reset schedules and scales
   localparam fft_sched_t SchedFwdReset = 11'b01010101011;
   localparam fft_sched_t SchedInvReset = 11'b11110101010;
@@ -55,7 +74,30 @@ package hwk_acq_pkg;
     fft_sched_t         sched_fwd;
     fft_sched_t         sched_inv;
     shift_t             prod_shift;
+    cm_chip_t           cm_start;
+    cm_width_t          cm_width;
+    logic               cm_from_l1;
+    l1_chan_t           cm_chan;
+    lfsr_state_t        cm_state;
   } acq_request_t;
+
+  // cm window and doppler centre, from the host or from an l1 channel
+  typedef struct packed {
+    logic [3:0] status;
+    cm_pos_t    start;
+    cm_pos_t    anchor;
+    cm_slot_t   slot;
+    cm_frac_t   frac;
+    carr_rate_t centre;
+  } cm_window_t;
+
+  // flags of the newest epoch fields of an l1 channel
+  typedef struct packed {
+    logic        seen;
+    generation_t gen;
+    logic        phase_lock;
+    logic        bit_sync;
+  } l1_flags_t;
 
   // one bin's peak search
   typedef struct packed {
@@ -87,6 +129,9 @@ package hwk_acq_pkg;
   localparam logic [RegAddrW-1:0] AcqCountAddr = 16'h1128;
   localparam logic [RegAddrW-1:0] AcqCyclesAddr = 16'h112C;
   localparam logic [RegAddrW-1:0] AcqLatchHeldAddr = 16'h1130;
+  localparam logic [RegAddrW-1:0] AcqCmWindowAddr = 16'h1134;
+  localparam logic [RegAddrW-1:0] AcqCmSourceAddr = 16'h1138;
+  localparam logic [RegAddrW-1:0] AcqCmStateAddr = 16'h113C;
   localparam logic [RegAddrW-1:0] AcqResultAddr = 16'h1140;
   localparam logic [RegAddrW-1:0] AcqResultEnd = 16'h117C;
   localparam logic [RegAddrW-1:0] AcqLatchAddr = 16'h1200;
@@ -94,5 +139,12 @@ package hwk_acq_pkg;
 
   // record status
   localparam logic [3:0] StatusSearched = 4'd0;
+  localparam logic [3:0] StatusNoLatch = 4'd1;
+  localparam logic [3:0] StatusNoLock = 4'd2;
+  localparam logic [3:0] StatusNoBitSync = 4'd3;
+
+  // cm register fields
+  localparam int unsigned CmLastChip = CmLength - 1;
+  localparam cm_width_t CmWidthReset = cm_width_t'(CmMaxWidthLog);
 
 endpackage

@@ -171,14 +171,20 @@ module hwk_acq_power
   end
 
   for (genvar l = 0; l < FftLanes; l++) begin : g_square
-    hwk_acq_mul u_mul_re (
+    hwk_corr_mult #(
+        .AW(FftDataW),
+        .BW(FftDataW)
+    ) u_mul_re (
         .clk_i(clk_i),
         .a_i  (z_q[l].re),
         .b_i  (z_q[l].re),
         .p_o  (square[l][0])
     );
 
-    hwk_acq_mul u_mul_im (
+    hwk_corr_mult #(
+        .AW(FftDataW),
+        .BW(FftDataW)
+    ) u_mul_im (
         .clk_i(clk_i),
         .a_i  (z_q[l].im),
         .b_i  (z_q[l].im),

@@ -115,14 +115,18 @@ module hwk_acq_prod
       if (code_frame && fft_first_i) begin
         code_exp_q <= fft_exp_i;
         prn_q <= tag.bin;
-        flags_q <= '{prod_sat: 1'b0, fft_sat: fft_sat_i};
-      end else begin
-        if (signal_frame && fft_sat_i) begin
-          flags_q.fft_sat <= 1'b1;
-        end
-        if (side_q[Latency-2].valid && |clip) begin
-          flags_q.prod_sat <= 1'b1;
-        end
+      end
+
+      // a cm search has a code frame per item, and only the prn's first one clears the flags
+      if (code_frame && fft_first_i && tag.first_ms) begin
+        flags_q.fft_sat <= fft_sat_i;
+      end else if ((code_frame || signal_frame) && fft_sat_i) begin
+        flags_q.fft_sat <= 1'b1;
+      end
+      if (side_q[Latency-2].valid && |clip) begin
+        flags_q.prod_sat <= 1'b1;
+      end else if (code_frame && fft_first_i && tag.first_ms) begin
+        flags_q.prod_sat <= 1'b0;
       end
       if (inv_done_o && out_tag.last_ms && out_tag.bin == bin_count_i - 1'b1) begin
         flags_done_q <= flags_q;
@@ -158,28 +162,40 @@ module hwk_acq_prod
 
   // products: fr cr, fi ci, fr ci, fi cr
   for (genvar l = 0; l < FftLanes; l++) begin : g_lane
-    hwk_acq_mul u_mul_rr (
+    hwk_corr_mult #(
+        .AW(FftDataW),
+        .BW(FftDataW)
+    ) u_mul_rr (
         .clk_i(clk_i),
         .a_i  (fwd_q[l].re),
         .b_i  (spectrum[l].re),
         .p_o  (product[l][0])
     );
 
-    hwk_acq_mul u_mul_ii (
+    hwk_corr_mult #(
+        .AW(FftDataW),
+        .BW(FftDataW)
+    ) u_mul_ii (
         .clk_i(clk_i),
         .a_i  (fwd_q[l].im),
         .b_i  (spectrum[l].im),
         .p_o  (product[l][1])
     );
 
-    hwk_acq_mul u_mul_ri (
+    hwk_corr_mult #(
+        .AW(FftDataW),
+        .BW(FftDataW)
+    ) u_mul_ri (
         .clk_i(clk_i),
         .a_i  (fwd_q[l].re),
         .b_i  (spectrum[l].im),
         .p_o  (product[l][2])
     );
 
-    hwk_acq_mul u_mul_ir (
+    hwk_corr_mult #(
+        .AW(FftDataW),
+        .BW(FftDataW)
+    ) u_mul_ir (
         .clk_i(clk_i),
         .a_i  (fwd_q[l].im),
         .b_i  (spectrum[l].re),

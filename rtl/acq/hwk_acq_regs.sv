@@ -27,6 +27,8 @@ module hwk_acq_regs
 );
 
   localparam logic [31:0] SchedMask = 32'h07FF_07FF;
+  localparam logic [31:0] CmWindowMask = 32'h000F_3FFF;
+  localparam logic [31:0] CmSourceMask = 32'h0000_1F01;
 
   acq_request_t req_q;
   logic [31:0] count_q;
@@ -40,6 +42,7 @@ module hwk_acq_regs
   logic read_error;
   logic [31:0] read_data;
   logic start_ok;
+  logic one_prn;
   logic rsp_valid_q;
   logic rsp_error_q;
   logic [31:0] rsp_rdata_q;
@@ -78,8 +81,9 @@ module hwk_acq_regs
   assign latch_read = local_valid && !reg_req_i.write && full_word && in_latch;
   assign latch_rd_valid_o = latch_read;
   assign latch_rd_chan_o = channel_t'((reg_req_i.addr - AcqLatchAddr) >> 6);
-  assign start_ok = !busy_i && (req_q.band == BandL1) && !req_q.code_cm
-                 && snap_ready_i[req_q.band] && (req_q.prns != '0);
+  assign one_prn = ((req_q.prns & (req_q.prns - 1'b1)) == '0);
+  assign start_ok = !busy_i && ((req_q.band == BandL2) == req_q.code_cm)
+                 && snap_ready_i[req_q.band] && (req_q.prns != '0) && (!req_q.code_cm || one_prn);
 
   // snapshot decimator range
   always_comb begin
@@ -99,6 +103,14 @@ module hwk_acq_regs
         AcqLengthAddr: write_error = busy_i || (wdata == '0) || (wdata > MaxMs);
         AcqSchedAddr: write_error = busy_i || ((wdata & ~SchedMask) != '0);
         AcqShiftAddr: write_error = busy_i || (wdata > 32'd31);
+        AcqCmWindowAddr:
+        write_error = busy_i || ((wdata & ~CmWindowMask) != '0)
+                   || (wdata[CmChipW-1:0] > CmChipW'(CmLastChip))
+                   || (wdata[16+:CmWidthW] > CmWidthW'(CmMaxWidthLog));
+        AcqCmSourceAddr:
+        write_error = busy_i || ((wdata & ~CmSourceMask) != '0)
+                   || (wdata[8+:5] >= 5'(NumL1Channels));
+        AcqCmStateAddr: write_error = busy_i || (wdata[31:LfsrW] != '0);
         default: write_error = 1'b1;
       endcase
     end
@@ -130,6 +142,9 @@ module hwk_acq_regs
         AcqCountAddr: read_data = count_q;
         AcqCyclesAddr: read_data = cycles_q;
         AcqLatchHeldAddr: read_data = 32'(latch_held_i);
+        AcqCmWindowAddr: read_data = {12'h0, req_q.cm_width, 2'h0, req_q.cm_start};
+        AcqCmSourceAddr: read_data = {19'h0, req_q.cm_chan, 7'h0, req_q.cm_from_l1};
+        AcqCmStateAddr: read_data = 32'(req_q.cm_state);
         default: read_error = 1'b1;
       endcase
     end
@@ -148,7 +163,12 @@ module hwk_acq_regs
           ms: ms_t'(MsReset),
           sched_fwd: SchedFwdReset,
           sched_inv: SchedInvReset,
-          prod_shift: ProdShiftReset
+          prod_shift: ProdShiftReset,
+          cm_start: '0,
+          cm_width: CmWidthReset,
+          cm_from_l1: 1'b0,
+          cm_chan: '0,
+          cm_state: '0
       };
     end else if (write_ok) begin
       unique case (reg_req_i.addr)
@@ -166,6 +186,15 @@ module hwk_acq_regs
           req_q.sched_inv <= wdata[16+:FftStages];
         end
         AcqShiftAddr: req_q.prod_shift <= shift_t'(wdata);
+        AcqCmWindowAddr: begin
+          req_q.cm_start <= wdata[CmChipW-1:0];
+          req_q.cm_width <= wdata[16+:CmWidthW];
+        end
+        AcqCmSourceAddr: begin
+          req_q.cm_from_l1 <= wdata[0];
+          req_q.cm_chan <= l1_chan_t'(wdata[12:8]);
+        end
+        AcqCmStateAddr: req_q.cm_state <= wdata[LfsrW-1:0];
         default: ;
       endcase
     end

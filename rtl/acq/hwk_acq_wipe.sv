@@ -10,6 +10,7 @@ module hwk_acq_wipe
     input  fft_meta_t                  in_meta_i,
     input  logic                       in_code_i,
     input  logic        [FftLanes-1:0] in_chips_i,
+    input  logic        [FftLanes-1:0] in_zero_i,
     input  phase_frac_t [FftLanes-1:0] in_phase_i,
     input  snap_word_t                 in_samples_i,
     output logic                       out_valid_o,
@@ -64,7 +65,7 @@ module hwk_acq_wipe
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < FftLanes; l++) begin
       if (in_code_i) begin
-        level_i_q[0][l] <= in_chips_i[l] ? -level_t'(1) : level_t'(1);
+        level_i_q[0][l] <= in_zero_i[l] ? '0 : (in_chips_i[l] ? -level_t'(1) : level_t'(1));
         level_q_q[0][l] <= '0;
         index_q[l] <= '0;
       end else begin
@@ -87,7 +88,7 @@ module hwk_acq_wipe
         .sin_o  (sin_d[l])
     );
 
-    hwk_acq_mul #(
+    hwk_corr_mult #(
         .AW(LevelW),
         .BW(TableW)
     ) u_mul_ic (
@@ -97,7 +98,7 @@ module hwk_acq_wipe
         .p_o  (product[l][0])
     );
 
-    hwk_acq_mul #(
+    hwk_corr_mult #(
         .AW(LevelW),
         .BW(TableW)
     ) u_mul_qs (
@@ -107,7 +108,7 @@ module hwk_acq_wipe
         .p_o  (product[l][1])
     );
 
-    hwk_acq_mul #(
+    hwk_corr_mult #(
         .AW(LevelW),
         .BW(TableW)
     ) u_mul_qc (
@@ -117,7 +118,7 @@ module hwk_acq_wipe
         .p_o  (product[l][2])
     );
 
-    hwk_acq_mul #(
+    hwk_corr_mult #(
         .AW(LevelW),
         .BW(TableW)
     ) u_mul_is (

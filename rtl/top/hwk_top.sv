@@ -411,7 +411,11 @@ module hwk_top
       .irq_done_o     (irq_acq_done),
       .latch_valid_i  (latch_valid),
       .latch_i        (latch),
-      .snap_release_i (snap_release)
+      .snap_release_i (snap_release),
+      .lfsr_poly_i    (lfsr_poly),
+      .l1_if_rate_i   (l1_if_rate),
+      .fields_valid_i (fields_valid),
+      .fields_i       (fields)
   );
 
   // interrupt causes

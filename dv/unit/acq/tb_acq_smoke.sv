@@ -46,6 +46,10 @@ module tb_acq_smoke #(
   logic latch_valid;
   latch_t latch;
   logic snap_release;
+  lfsr_state_t lfsr_poly;
+  carr_rate_t l1_if_rate;
+  logic fields_valid;
+  epoch_fields_t fields;
 
   hwk_acq_top u_dut (
       .clk_i          (clk),
@@ -75,7 +79,11 @@ module tb_acq_smoke #(
       .irq_done_o     (irq_done),
       .latch_valid_i  (latch_valid),
       .latch_i        (latch),
-      .snap_release_i (snap_release)
+      .snap_release_i (snap_release),
+      .lfsr_poly_i    (lfsr_poly),
+      .l1_if_rate_i   (l1_if_rate),
+      .fields_valid_i (fields_valid),
+      .fields_i       (fields)
   );
 
   // run settings
@@ -994,6 +1002,404 @@ module tb_acq_smoke #(
     check_latches("new snapshot");
   endtask
 
+  // cm search: code positions of the 20 ms period, chips of one prn from the lfsr
+  localparam int CmPositions = 40960;
+  localparam logic [26:0] CmPoly = 27'o445112474;
+  localparam logic [26:0] CmState = 27'o742417664;
+
+  bit cm_code[10230];
+  bit cl_code[10230];
+
+  function automatic void build_cm(logic [26:0] state);
+    logic [26:0] s = state;
+    for (int j = 0; j < 10230; j++) begin
+      cm_code[j] = s[0];
+      s = (s >> 1) ^ (s[0] ? CmPoly : 27'd0);
+      cl_code[j] = $urandom_range(1);
+    end
+  endfunction
+
+  function automatic int floor_div(longint a, longint b);
+    longint q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0))) q--;
+    return int'(q);
+  endfunction
+
+  // l2 snapshot with the cm code at position d and the cl slots filled
+  function automatic void build_l2(int d, longint rate, real amplitude, real sigma);
+    for (int s = 0; s < SnapSamples; s++) begin
+      int  u = (s + d) % CmPositions;
+      int  k = int'((longint'(u) * 1023) / 2048);
+      bit  chip = (k % 2 == 0) ? cm_code[k/2] : cl_code[k/2];
+      real sign = chip ? -1.0 : 1.0;
+      real phase = 2.0 * Pi * real'((rate * s) % Two32) / real'(Two32);
+      real re = amplitude * sign * $cos(phase) + sigma * gauss();
+      real im = amplitude * sign * $sin(phase) + sigma * gauss();
+      snap_mem[1][s/4][s%4] = '{i: quantize(re), q: quantize(im)};
+    end
+  endfunction
+
+  typedef struct {
+    expect_t base;
+    int      start;
+    int      position;
+    int      chip;
+    logic [31:0] centre;
+  } cm_expect_t;
+
+  function automatic cm_expect_t model_cm(int prn, int start, int width_log, logic [31:0] centre,
+                                          logic [31:0] step, int bin_count, int segments,
+                                          logic [10:0] fwd, logic [10:0] inv, int kp);
+    cm_expect_t result;
+    expect_t e;
+    frame_t xr, xi, cr, ci, fr, fi, zr, zi, yr, yi;
+    longint acc[N];
+    int width = 1 << width_log;
+    int anchor = (start + width - 1) % CmPositions;
+    int code_exp, fwd_exp, inv_exp, reference;
+    bit sat;
+    e.prn = prn;
+    e.acc_sat = 0;
+    e.prod_sat = 0;
+    e.fft_sat = 0;
+    e.peak = -1;
+    acc_flag = 1'b0;
+    for (int b = 0; b < bin_count; b++) begin
+      logic [31:0] rate = centre + 32'(b - bin_count / 2) * step;
+      longint peak, second, total;
+      int lag;
+      for (int n = 0; n < segments; n++) begin
+        int total_exp, shift;
+        for (int m = 0; m < N; m++) begin
+          xi[m] = 0;
+          xr[m] = 0;
+          if (m < 1024) begin
+            int u = (anchor + 1024 * n + m) % CmPositions;
+            int k = int'((longint'(u) * 1023) / 2048);
+            if (k % 2 == 0) xr[m] = cm_code[k/2] ? -127 : 127;
+          end
+        end
+        model_fft(xr, xi, 1'b0, fwd, cr, ci, code_exp, sat);
+        e.fft_sat |= sat;
+        for (int k = 0; k < N; k++) ci[k] = (ci[k] == -32768) ? 32767 : -ci[k];
+        for (int m = 0; m < N; m++) begin
+          longint s = 1024 * longint'(n) + m;
+          snap_word_t word = snap_mem[1][s/4];
+          int li = 2 * int'(word[s%4].i) + 1;
+          int lq = 2 * int'(word[s%4].q) + 1;
+          logic [31:0] phase = 32'((longint'(rate) * s) % Two32);
+          int t = phase[31:24];
+          xr[m] = li * carrier_cos[t] + lq * carrier_sin[t];
+          xi[m] = lq * carrier_cos[t] - li * carrier_sin[t];
+        end
+        model_fft(xr, xi, 1'b0, fwd, fr, fi, fwd_exp, sat);
+        e.fft_sat |= sat;
+        for (int k = 0; k < N; k++) begin
+          longint pr = longint'(fr[k]) * cr[k] - longint'(fi[k]) * ci[k];
+          longint pi = longint'(fr[k]) * ci[k] + longint'(fi[k]) * cr[k];
+          model_sat = 1'b0;
+          zr[k] = int'(sat16(rnd(pr, kp)));
+          zi[k] = int'(sat16(rnd(pi, kp)));
+          e.prod_sat |= model_sat;
+        end
+        model_fft(zr, zi, 1'b1, inv, yr, yi, inv_exp, sat);
+        e.fft_sat |= sat;
+        total_exp = fwd_exp + code_exp + inv_exp;
+        if (b == 0 && n == 0) reference = total_exp;
+        shift = 2 * (total_exp - reference) - Headroom;
+        for (int l = 0; l < N; l++) begin
+          longint q = longint'(yr[l]) * yr[l] + longint'(yi[l]) * yi[l];
+          longint a;
+          if (shift >= 0) a = sat32u((shift >= 32) ? ((q != 0) ? 64'h1_0000_0000 : 0) : q << shift);
+          else a = (-shift >= 32) ? 0 : q >> (-shift);
+          acc[l] = (n == 0) ? a : sat32u(acc[l] + a);
+        end
+      end
+      peak  = -1;
+      total = 0;
+      for (int l = 0; l < width; l++) begin
+        total += acc[l];
+        if (acc[l] > peak) begin
+          peak = acc[l];
+          lag  = l;
+        end
+      end
+      second = 0;
+      for (int l = 0; l < width; l++) begin
+        if ((l - lag > 4 || lag - l > 4) && acc[l] > second) second = acc[l];
+      end
+      if (peak > e.peak) begin
+        e.peak = peak;
+        e.second = second;
+        e.noise = total / width;
+        e.lag = lag;
+        e.bin = b;
+        e.rate = rate;
+      end
+    end
+    e.reference = reference;
+    e.acc_sat = acc_flag;
+    result.base = e;
+    result.start = start;
+    result.position = (anchor - e.lag + CmPositions) % CmPositions;
+    result.chip = int'((longint'(result.position) * 1023) / 4096);
+    result.centre = centre;
+    return result;
+  endfunction
+
+  function automatic void check_cm_record(record_t r, cm_expect_t c, int count, int bin_count,
+                                          int segments, int kp, int width_log, bit from_l1,
+                                          int chan);
+    expect_t e = c.base;
+    check_field("search number", r[31:0], count, e.prn);
+    check_field("prn", r[37:32], e.prn, e.prn);
+    check_field("band and code", r[41:40], 3, e.prn);
+    check_field("status", r[51:48], 0, e.prn);
+    check_field("accumulation saturated", r[56], e.acc_sat, e.prn);
+    check_field("product saturated", r[57], e.prod_sat, e.prn);
+    check_field("fft saturated", r[58], e.fft_sat, e.prn);
+    check_field("snapshot start", r[127:64], 64'h0000_0001_2345_6700, e.prn);
+    check_field("peak", r[159:128], e.peak, e.prn);
+    check_field("second peak", r[191:160], e.second, e.prn);
+    check_field("noise floor", r[223:192], e.noise, e.prn);
+    check_field("lag", r[234:224], e.lag, e.prn);
+    check_field("bin", r[245:240], e.bin, e.prn);
+    check_field("rate", r[287:256], e.rate, e.prn);
+    check_field("reference", longint'($signed(r[294:288])), e.reference, e.prn);
+    check_field("product shift", r[300:296], kp, e.prn);
+    check_field("bins", r[325:320], bin_count, e.prn);
+    check_field("length", r[332:328], segments, e.prn);
+    check_field("code position", r[399:384], c.position, e.prn);
+    check_field("cm chip", r[413:400], c.chip, e.prn);
+    check_field("window start", r[431:416], c.start, e.prn);
+    check_field("width", r[435:432], width_log, e.prn);
+    check_field("source", r[436], from_l1, e.prn);
+    check_field("source channel", r[444:440], from_l1 ? chan : 0, e.prn);
+    check_field("centre", r[479:448], c.centre, e.prn);
+    check_field("unused bits", {r[511:480], r[447:445], r[439:437], r[415:414], r[383:333],
+                                r[319:301], r[295], r[255:246], r[239:235], r[63:59],
+                                r[55:52], r[47:42], r[39:38]}, 0, e.prn);
+  endfunction
+
+  function automatic void check_cm_error(record_t r, int prn, int status, int count,
+                                         int bin_count, int segments, int chan);
+    check_field("search number", r[31:0], count, prn);
+    check_field("prn", r[37:32], prn, prn);
+    check_field("band and code", r[41:40], 3, prn);
+    check_field("status", r[51:48], status, prn);
+    check_field("snapshot start", r[127:64], 64'h0000_0001_2345_6700, prn);
+    check_field("bins", r[325:320], bin_count, prn);
+    check_field("length", r[332:328], segments, prn);
+    check_field("source", r[436], 1, prn);
+    check_field("source channel", r[444:440], chan, prn);
+    check_field("other fields", {r[511:445], r[439:437], r[435:333], r[319:128], r[63:52],
+                                 r[47:42], r[39:38]}, 0, prn);
+  endfunction
+
+  task automatic cm_registers(int prn, int width_log, int bin_count, int segments, int kp,
+                              logic [31:0] centre, logic [31:0] step);
+    write_ok(16'h1104, 32'd3);
+    write_ok(16'h1108, 32'd1 << (prn - 1));
+    write_ok(16'h110C, centre);
+    write_ok(16'h1110, step);
+    write_ok(16'h1114, bin_count);
+    write_ok(16'h1118, segments);
+    write_ok(16'h1120, kp);
+    write_ok(16'h113C, 32'(CmState));
+  endtask
+
+  // host window: the satellite sits inside a 64-lag window
+  localparam int CmPrn = 5;
+  localparam int CmPosition = 23461;
+  localparam int CmSegments = 4;
+  localparam int CmBins = 3;
+
+  task automatic run_cm_host();
+    int width_log = 6;
+    int chip = 5845;
+    int start = floor_div(4096 * chip + 1022, 1023);
+    int kp = 16;
+    logic [31:0] centre = 32'hFFF0_0000;
+    logic [31:0] step = 32'd1048576;
+    longint rate;
+    cm_expect_t c;
+
+    rate = longint'($signed(centre)) + step + 700;
+
+    build_cm(CmState);
+    build_l2(CmPosition, rate, 2.0, 4.0);
+    snap_status[1] <= '{valid: 1'b1, capturing: 1'b0, invalid: 1'b0, start: 64'h1_2345_6700};
+
+    // register fields and their limits
+    read_check(16'h1134, 32'h000A_0000, "cm window reset value");
+    read_check(16'h1138, 32'd0, "cm source reset value");
+    write_refused(16'h1134, 32'd10230, "cm start chip 10230");
+    write_refused(16'h1134, 32'h000B_0000, "cm width 2^11");
+    write_refused(16'h1134, 32'h0000_4000, "cm window bit 14");
+    write_refused(16'h1138, 32'h0000_1401, "cm channel 20");
+    write_refused(16'h1138, 32'h0000_0002, "cm source bit 1");
+    write_refused(16'h113C, 32'h0800_0000, "cm state bit 27");
+    write_ok(16'h1134, {12'h0, 4'(width_log), 2'h0, 14'(chip)});
+    write_ok(16'h1138, 32'd0);
+    read_check(16'h1134, {12'h0, 4'(width_log), 2'h0, 14'(chip)}, "cm window");
+    cm_registers(CmPrn, width_log, CmBins, CmSegments, kp, centre, step);
+    read_check(16'h113C, 32'(CmState), "cm state");
+
+    // start rules for the band, the code and the prn mask
+    write_ok(16'h1108, 32'h0000_0011);
+    write_refused(16'h1100, 32'd1, "cm start with two prns");
+    write_ok(16'h1108, 32'd1 << (CmPrn - 1));
+    write_ok(16'h1104, 32'd2);
+    write_refused(16'h1100, 32'd1, "cm on l1");
+    write_ok(16'h1104, 32'd3);
+    snap_status[1].invalid <= 1'b1;
+    write_refused(16'h1100, 32'd1, "cm on an invalid l2 snapshot");
+    snap_status[1].invalid <= 1'b0;
+
+    write_ok(16'h1100, 32'd1);
+    if (search_busy != 2'b10) begin
+      $display("TEST FAILED: cm search not running on l2");
+      errors++;
+    end
+    write_refused(16'h1134, 32'd0, "cm window while busy");
+    c = model_cm(CmPrn, start, width_log, centre, step, CmBins, CmSegments, SchedFwd, SchedInv,
+                 kp);
+    wait_idle(MaxCycles);
+    repeat (10) @(posedge clk);
+    if (records.size() != 1 || irq_count != 1) begin
+      $display("TEST FAILED: %0d records and %0d interrupts", records.size(), irq_count);
+      errors++;
+    end else begin
+      check_cm_record(records[0], c, 1, CmBins, CmSegments, kp, width_log, 1'b0, 0);
+      if (records[0][399:384] != CmPosition || records[0][245:240] != 2) begin
+        $display("TEST FAILED: cm signal found at position %0d bin %0d", records[0][399:384],
+                 records[0][245:240]);
+        errors++;
+      end
+      $display("cm prn %0d: peak %0d second %0d noise %0d lag %0d position %0d chip %0d bin %0d",
+               CmPrn, records[0][159:128], records[0][191:160], records[0][223:192],
+               records[0][234:224], records[0][399:384], records[0][413:400],
+               records[0][245:240]);
+    end
+    read_check(16'h1128, 32'd1, "search count");
+  endtask
+
+  // window and doppler from an l1 channel, and the three source errors
+  localparam int CmChan = 6;
+
+  task automatic send_fields(int chan, int gen, bit lock, bit sync);
+    @(posedge clk);
+    fields_valid <= 1'b1;
+    fields <= '0;
+    fields.chan <= channel_t'(chan);
+    fields.gen <= generation_t'(gen);
+    fields.lock.phase_lock <= lock;
+    fields.lock.bit_sync <= sync;
+    @(posedge clk);
+    fields_valid <= 1'b0;
+  endtask
+
+  task automatic cm_l1_search(int width_log, int count, output record_t r);
+    write_ok(16'h1134, {12'h0, 4'(width_log), 2'h0, 14'd0});
+    write_ok(16'h1138, {19'h0, 5'(CmChan), 7'h0, 1'b1});
+    write_ok(16'h1100, 32'd1);
+    wait_idle(MaxCycles);
+    repeat (10) @(posedge clk);
+    if (records.size() != count || irq_count != count) begin
+      $display("TEST FAILED: %0d records and %0d interrupts, expected %0d", records.size(),
+               irq_count, count);
+      errors++;
+      r = '0;
+    end else begin
+      r = records[count-1];
+    end
+  endtask
+
+  task automatic run_cm_l1();
+    latch_t entry;
+    record_t r;
+    int width_log = 5;
+    int kp = 16;
+    logic [31:0] step = 32'd524288;
+    longint d1;
+    int centre;
+    int u;
+    int start;
+    int position;
+    cm_expect_t c;
+
+    // l1 channel: 1.5 kHz above the if, period 11 and chip 437.3 since the bit edge
+    l1_if_rate = 32'h4050_0000;
+    entry = '0;
+    entry.kind = LatchSnapshot;
+    entry.chan = channel_t'(CmChan);
+    entry.gen = 8'd9;
+    entry.sample = 64'h1_2345_6700;
+    entry.nco.code_period = 7'd11;
+    entry.nco.code_chip = 15'd437;
+    entry.nco.code_frac = 32'h4CCC_CCCD;
+    entry.rates.carr_rate = l1_if_rate + 32'd393_429;
+    d1 = longint'($signed(entry.rates.carr_rate)) - longint'($signed(l1_if_rate));
+    centre = floor_div(1395 * d1 + 112, 224);
+    u = 2048 * 11 + floor_div(2048 * 437 + (32'h4CCC_CCCD >> 21), 1023);
+    start = (u - (1 << (width_log - 1)) + CmPositions) % CmPositions;
+    position = u + 3;
+
+    build_cm(CmState);
+    build_l2(position, longint'(centre) + 200, 2.0, 4.0);
+    snap_status[0] <= '{valid: 1'b0, capturing: 1'b1, invalid: 1'b0, start: 64'h1_2345_6700};
+    snap_status[1] <= '{valid: 1'b0, capturing: 1'b1, invalid: 1'b0, start: 64'h1_2345_6700};
+    @(posedge clk);
+    cm_registers(CmPrn, width_log, 3, CmSegments, kp, 32'h1234_5678, step);
+    snap_status[0] <= '{valid: 1'b1, capturing: 1'b0, invalid: 1'b0, start: 64'h1_2345_6700};
+    snap_status[1] <= '{valid: 1'b1, capturing: 1'b0, invalid: 1'b0, start: 64'h1_2345_6700};
+
+    // no latch held for the channel
+    cm_l1_search(width_log, 1, r);
+    check_cm_error(r, CmPrn, 1, 1, 3, CmSegments, CmChan);
+
+    // latch held, no fields, then fields of another generation, then no bit sync
+    snap_status[0] <= '{valid: 1'b0, capturing: 1'b1, invalid: 1'b0, start: 64'h1_2345_6700};
+    send_latch(entry);
+    snap_status[0] <= '{valid: 1'b1, capturing: 1'b0, invalid: 1'b0, start: 64'h1_2345_6700};
+    cm_l1_search(width_log, 2, r);
+    check_cm_error(r, CmPrn, 2, 2, 3, CmSegments, CmChan);
+    send_fields(CmChan, 8, 1'b1, 1'b1);
+    cm_l1_search(width_log, 3, r);
+    check_cm_error(r, CmPrn, 2, 3, 3, CmSegments, CmChan);
+    send_fields(CmChan, 9, 1'b0, 1'b1);
+    cm_l1_search(width_log, 4, r);
+    check_cm_error(r, CmPrn, 2, 4, 3, CmSegments, CmChan);
+    send_fields(CmChan, 9, 1'b1, 1'b0);
+    cm_l1_search(width_log, 5, r);
+    check_cm_error(r, CmPrn, 3, 5, 3, CmSegments, CmChan);
+
+    // locked and synchronized: the search runs on the window and centre from the latch
+    send_fields(CmChan + 1, 9, 1'b0, 1'b0);
+    send_fields(CmChan, 9, 1'b1, 1'b1);
+    c = model_cm(CmPrn, start, width_log, 32'(centre), step, 3, CmSegments, SchedFwd, SchedInv,
+                 kp);
+    cm_l1_search(width_log, 6, r);
+    check_cm_record(r, c, 6, 3, CmSegments, kp, width_log, 1'b1, CmChan);
+    if (r[399:384] != position || r[245:240] != 1) begin
+      $display("TEST FAILED: cm signal found at position %0d bin %0d, expected %0d bin 1",
+               r[399:384], r[245:240], position);
+      errors++;
+    end
+    $display("cm from l1: start %0d centre %0d position %0d chip %0d", start, centre, r[399:384],
+             r[413:400]);
+
+    // a negative doppler rounds the other way
+    entry.rates.carr_rate = l1_if_rate - 32'd611_011;
+    snap_status[0] <= '{valid: 1'b0, capturing: 1'b1, invalid: 1'b0, start: 64'h1_2345_6700};
+    send_latch(entry);
+    snap_status[0] <= '{valid: 1'b1, capturing: 1'b0, invalid: 1'b0, start: 64'h1_2345_6700};
+    d1 = longint'($signed(entry.rates.carr_rate)) - longint'($signed(l1_if_rate));
+    centre = floor_div(1395 * d1 + 112, 224);
+    cm_l1_search(width_log, 7, r);
+    check_field("negative centre", r[479:448], longint'(centre) & 64'hFFFF_FFFF, CmPrn);
+  endtask
+
   // full search: 32 prns, 21 bins, 10 ms against the 8 M cycle budget
   task automatic run_budget();
     logic [31:0] cycles;
@@ -1031,6 +1437,10 @@ module tb_acq_smoke #(
     latch = '0;
     snap_release = 1'b0;
     snap_status = '0;
+    lfsr_poly = CmPoly;
+    l1_if_rate = '0;
+    fields_valid = 1'b0;
+    fields = '0;
     rst_n = 1'b0;
     build_ca();
     build_tables();
@@ -1044,6 +1454,8 @@ module tb_acq_smoke #(
     else if (test == "budget") run_budget();
     else if (test == "latches") run_latches();
     else if (test == "saturate") run_saturate();
+    else if (test == "cm_host") run_cm_host();
+    else if (test == "cm_l1") run_cm_l1();
     else begin
       $display("TEST FAILED: unknown test %s", test);
       errors++;
