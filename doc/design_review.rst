@@ -65,8 +65,10 @@ First review
        snapshot latches on the epoch sample out of records.
        ``top/acq_fade_epoch`` puts an epoch on the capture's start sample and
        checks records and snapshot words bit for bit. The store's contents
-       are not yet compared with the epoch latches at the top level, and the
-       CM window from an L1 latch is not built.
+       are not yet compared with the epoch latches at the top level. The CM
+       window from an L1 latch is tested on the acquisition unit bench
+       (``acq_smoke/cm_l1``), with latches driven by the bench, and not with
+       epochs at 100 Hz.
    * - DR5
      - The prefetch read a context before the guards, so with one or two
        channels at a fast sample clock a visit could start from stale state
@@ -181,7 +183,9 @@ Second review
        decimator, which refuses the release. ``top/acq_rules`` drives a
        capture while a snapshot is held, a release during a search and a
        release with nothing held, and ``tb_snap`` covers the same rules at
-       unit level. The CM search after an L1 search is not built.
+       unit level. A CM search after an L1 search on one snapshot is run on
+       the acquisition unit bench (``acq_smoke/cm_l1``) and not at the top
+       level.
    * - SR5
      - With the IF at exactly fs/4 and zero Doppler, the noise-free input
        quantizes to the same few phases on every sample, which biases the

@@ -155,7 +155,16 @@ Benches
        into saturation. The snapshot latch store is read during a stream of
        latches and after a release, and it ignores latches outside a capture
        or of another start. The full 32-PRN, 21-bin, 10 ms search against the cycle
-       budget is the long run ``acq_smoke/budget``.
+       budget is the long run ``acq_smoke/budget``. ``cm_host`` runs a CM
+       search of three bins and four segments over a 64-lag window from the
+       registers on an L2 snapshot with CL chips in the odd slots, checks
+       every record field against a CM model of the search written in the
+       bench and the peak on the true code position and bin, and covers the
+       CM register limits and start rules. ``cm_l1`` runs an L1 search and
+       then CM searches on the same snapshot with the window and Doppler
+       centre from an L1 latch, each of the three source statuses, a
+       positive and a negative L1 Doppler, and the search itself bit exact
+       against the model.
 
 Cases not yet covered
 ---------------------
@@ -170,8 +179,10 @@ need is not built. They are also in the README's known-issues list.
    * - Case
      - Test to write
    * - Snapshot release
-     - A CM search after an L1 search on one snapshot. The CM search is not
-       built, so only its refusal is tested.
+     - A CM search after an L1 search on one snapshot through ``hwk_top``.
+       The order is tested on the acquisition unit bench only
+       (``acq_smoke/cm_l1``), and the reference model does not implement
+       the CM search.
    * - Capture and epoch on one sample
      - The snapshot latches against the epoch latches of the same block, and a
        CM window taken from the L1 latch with epochs at 100 Hz.

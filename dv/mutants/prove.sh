@@ -24,6 +24,7 @@ for side in gold gate; do
 [$side]
 read_slang -D SYNTHESIS -I $root/rtl/common $sources $work/$side.sv --top $top
 prep -top $top
+memory_map
 flatten
 
 EQY
@@ -34,5 +35,5 @@ use sby
 depth 2
 engine smtbmc yices
 EQY
-cd "$work" && eqy -j 4 -f "$id.eqy" > eqy.log 2>&1
+cd "$work" && eqy -j "${JOBS:-4}" -f "$id.eqy" > eqy.log 2>&1
 grep -q "Successfully proved designs equivalent" eqy.log

@@ -1345,42 +1345,59 @@ module tb_acq_smoke #(
     start = (u - (1 << (width_log - 1)) + CmPositions) % CmPositions;
     position = u + 3;
 
+    build_snapshot(SignalPrn, SignalDelay, 0, 2.0, 4.0);
     build_cm(CmState);
     build_l2(position, longint'(centre) + 200, 2.0, 4.0);
     snap_status[0] <= '{valid: 1'b0, capturing: 1'b1, invalid: 1'b0, start: 64'h1_2345_6700};
     snap_status[1] <= '{valid: 1'b0, capturing: 1'b1, invalid: 1'b0, start: 64'h1_2345_6700};
     @(posedge clk);
-    cm_registers(CmPrn, width_log, 3, CmSegments, kp, 32'h1234_5678, step);
     snap_status[0] <= '{valid: 1'b1, capturing: 1'b0, invalid: 1'b0, start: 64'h1_2345_6700};
     snap_status[1] <= '{valid: 1'b1, capturing: 1'b0, invalid: 1'b0, start: 64'h1_2345_6700};
 
+    // an l1 search of the same snapshot comes first and leaves the store alone
+    write_ok(16'h1108, 32'd1 << (SignalPrn - 1));
+    write_ok(16'h1114, 32'd1);
+    write_ok(16'h1118, 32'd1);
+    write_ok(16'h1100, 32'd1);
+    wait_idle(MaxCycles);
+    repeat (10) @(posedge clk);
+    if (records.size() != 1) begin
+      $display("TEST FAILED: %0d records after the l1 search", records.size());
+      errors++;
+    end else begin
+      expect_t e = model_search(SignalPrn, BandL1, 0, 1048576, 1, 1, SchedFwd, SchedInv,
+                                ShiftReset);
+      check_record(records[0], e, 1, 1, 1, ShiftReset);
+    end
+    cm_registers(CmPrn, width_log, 3, CmSegments, kp, 32'h1234_5678, step);
+
     // no latch held for the channel
-    cm_l1_search(width_log, 1, r);
-    check_cm_error(r, CmPrn, 1, 1, 3, CmSegments, CmChan);
+    cm_l1_search(width_log, 2, r);
+    check_cm_error(r, CmPrn, 1, 2, 3, CmSegments, CmChan);
 
     // latch held, no fields, then fields of another generation, then no bit sync
     snap_status[0] <= '{valid: 1'b0, capturing: 1'b1, invalid: 1'b0, start: 64'h1_2345_6700};
     send_latch(entry);
     snap_status[0] <= '{valid: 1'b1, capturing: 1'b0, invalid: 1'b0, start: 64'h1_2345_6700};
-    cm_l1_search(width_log, 2, r);
-    check_cm_error(r, CmPrn, 2, 2, 3, CmSegments, CmChan);
-    send_fields(CmChan, 8, 1'b1, 1'b1);
     cm_l1_search(width_log, 3, r);
     check_cm_error(r, CmPrn, 2, 3, 3, CmSegments, CmChan);
-    send_fields(CmChan, 9, 1'b0, 1'b1);
+    send_fields(CmChan, 8, 1'b1, 1'b1);
     cm_l1_search(width_log, 4, r);
     check_cm_error(r, CmPrn, 2, 4, 3, CmSegments, CmChan);
-    send_fields(CmChan, 9, 1'b1, 1'b0);
+    send_fields(CmChan, 9, 1'b0, 1'b1);
     cm_l1_search(width_log, 5, r);
-    check_cm_error(r, CmPrn, 3, 5, 3, CmSegments, CmChan);
+    check_cm_error(r, CmPrn, 2, 5, 3, CmSegments, CmChan);
+    send_fields(CmChan, 9, 1'b1, 1'b0);
+    cm_l1_search(width_log, 6, r);
+    check_cm_error(r, CmPrn, 3, 6, 3, CmSegments, CmChan);
 
     // locked and synchronized: the search runs on the window and centre from the latch
     send_fields(CmChan + 1, 9, 1'b0, 1'b0);
     send_fields(CmChan, 9, 1'b1, 1'b1);
     c = model_cm(CmPrn, start, width_log, 32'(centre), step, 3, CmSegments, SchedFwd, SchedInv,
                  kp);
-    cm_l1_search(width_log, 6, r);
-    check_cm_record(r, c, 6, 3, CmSegments, kp, width_log, 1'b1, CmChan);
+    cm_l1_search(width_log, 7, r);
+    check_cm_record(r, c, 7, 3, CmSegments, kp, width_log, 1'b1, CmChan);
     if (r[399:384] != position || r[245:240] != 1) begin
       $display("TEST FAILED: cm signal found at position %0d bin %0d, expected %0d bin 1",
                r[399:384], r[245:240], position);
@@ -1396,7 +1413,7 @@ module tb_acq_smoke #(
     snap_status[0] <= '{valid: 1'b1, capturing: 1'b0, invalid: 1'b0, start: 64'h1_2345_6700};
     d1 = longint'($signed(entry.rates.carr_rate)) - longint'($signed(l1_if_rate));
     centre = floor_div(1395 * d1 + 112, 224);
-    cm_l1_search(width_log, 7, r);
+    cm_l1_search(width_log, 8, r);
     check_field("negative centre", r[479:448], longint'(centre) & 64'hFFFF_FFFF, CmPrn);
   endtask
 

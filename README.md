@@ -80,13 +80,19 @@ What is built and tested:
   squared magnitude aligned by the three block exponents, saturating
   accumulation, peak, second peak and noise floor, one record per PRN to the
   acquisition ring, a result view and the search-done interrupt.
+- CM search of one PRN on the L2 snapshot by zero-padded partial
+  correlation: 1024-sample CM segments with the CL slots zero, padded to
+  2048 points, up to 20 segments added noncoherently, and a window of up to
+  1024 lags. The window and the Doppler centre come from registers or from
+  the L1 channel's snapshot latch (code phase since the bit edge, exactly
+  60/77 of the L1 Doppler), and an L1 channel that is not locked or not
+  bit-synchronized gives a record with an error status. The multipliers of
+  the acquisition path are the correlator's.
 - AXI4-Lite register block with SLVERR rules and sticky, individually
   enabled interrupt causes; AXI4 write master with two rings, four bursts in
   flight per ring, drop counting and stop on error.
 
-Not built yet: the CM search of the acquisition controller (a CM or L2
-request is refused with SLVERR), and the CL handover and CL tracking at the
-top level.
+Not built yet: the CL handover and CL tracking at the top level.
 
 ## Measured results
 
@@ -118,6 +124,8 @@ measured it. Targets are the requirements' figures.
 | FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles | `make accept`, `top/acq_full` |
+| CM search, 64-lag window from the registers, 3 bins, 4 segments, records bit exact against the bench model, with the bench FFT model and with the engine | true cell wins | passes | `make test`, `acq_smoke/cm_host`, `acq_engine/cm_host` |
+| CM search with the window and Doppler from an L1 latch after an L1 search, and the three source statuses | | passes | `make test`, `acq_smoke/cm_l1` |
 
 The FFT reset schedules and the error vector magnitudes of every candidate
 are tabulated in the FFT specification (section "Reset schedules").
@@ -150,9 +158,17 @@ largest flop arrays. Place and route (`make pnr`) has not been run.
 Each line is a missed target, a weakness, a check not run, or a feature not
 yet built.
 
-- Not built: the CM search (partial correlation over a window from the host
-  or from the L1 channel's snapshot latch). Its review cases (the CM window
-  part of DR4, SR4's CM-after-L1 search) have no test.
+- The CM search is tested on the acquisition unit bench only, against a
+  model of the search written in that bench. The reference model in
+  `dv/env` does not implement it, so no top-level test runs it, and the CM
+  window from an L1 latch with epochs at 100 Hz (DR4) and the CM search
+  after an L1 search through `hwk_top` (SR4) have no top-level test. The L1
+  lock and bit sync flags come from the epoch fields, so a CM search from
+  an L1 channel needs measurement epochs to be running.
+- In `acq_smoke/cm_host` the record's FFT saturation flag is set with the
+  reset schedules, and which frame clips was not analysed. With a product
+  shift of 12 the same search clipped its products and ranked the wrong
+  Doppler bin first, so the product shift of 16 is used there.
 - CL handover: the sequencer is tested alone (`tb_handover`, against a bench
   model of its rules). No test runs a handover through the correlator and
   the back end, the correlator's takeover load (`cl_take`) has no correlator
