@@ -269,10 +269,10 @@ struct hwk_acq_record {
 #define HWK_ACQ_REC_LENGTH(r)      ((uint32_t)((r)->request >> 8) & 0x1Fu)
 
 /* record status; 1 to 3 are cm searches whose l1 channel could not place the window */
-#define HWK_ACQ_STATUS_SEARCHED    0u
-#define HWK_ACQ_STATUS_NO_LATCH    1u
-#define HWK_ACQ_STATUS_NO_LOCK     2u
-#define HWK_ACQ_STATUS_NO_BIT_SYNC 3u
+#define HWK_ACQ_REC_SEARCHED       0u
+#define HWK_ACQ_REC_NO_LATCH       1u
+#define HWK_ACQ_REC_NO_LOCK        2u
+#define HWK_ACQ_REC_NO_BIT_SYNC    3u
 
 /* cm records only */
 #define HWK_ACQ_REC_CM_POSITION(r) ((uint32_t)(r)->cm_window & 0xFFFFu)
