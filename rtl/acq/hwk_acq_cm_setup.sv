@@ -149,6 +149,8 @@ module hwk_acq_cm_setup
   logic [8:0] round_sum;
   logic round_up;
 
+  // the rounding works on the magnitude, so a negative doppler adds 111 instead of 112 to keep
+  // halves rounding up
   assign round_sum = {1'b0, frac_rem} + 9'(negative_q ? HalfDown : HalfUp);
   assign round_up  = (round_sum >= 9'(CentreDivisor));
 
