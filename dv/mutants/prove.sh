@@ -29,7 +29,12 @@ flatten
 
 EQY
 done
+# yosys sat first, because a partition per bit makes one sby run each too slow for a whole unit
 cat >> "$work/$id.eqy" <<EQY
+[strategy sat]
+use sat
+depth 2
+
 [strategy sby]
 use sby
 depth 2
