@@ -117,7 +117,8 @@ module hwk_acq_cm_code
   end
 
   assign gen_load = (state_q == CodeLoad) || restart_i || (step_i && chip_moves && last_chip);
-  assign gen_step = ((state_q == CodeSkip) && (skip_q != '0)) || (step_i && chip_moves && !last_chip);
+  assign gen_step = ((state_q == CodeSkip) && (skip_q != '0))
+                 || (step_i && chip_moves && !last_chip);
   assign gen_load_state = restart_i ? anchor_state_q : chip0_state_i;
 
   hwk_code_lfsr_gen u_gen (

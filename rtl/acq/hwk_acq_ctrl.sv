@@ -328,7 +328,8 @@ module hwk_acq_ctrl
   logic [FftLanes-1:0] cm_chips;
   logic [FftLanes-1:0] cm_zero;
 
-  assign cm_restart = (cm && main_q == MainNextPrn && gen_q == GenReady) || (cm_signal_frame && word_last && item_last_ms);
+  assign cm_restart = (cm && main_q == MainNextPrn && gen_q == GenReady)
+                   || (cm_signal_frame && word_last && item_last_ms);
   assign cm_step = cm_code_frame && (word_q < word_index_t'(CmSegmentWords));
 
   hwk_acq_cm_code u_cm_code (
@@ -457,10 +458,6 @@ module hwk_acq_ctrl
         word_q <= word_q + 1'b1;
       end else begin
         word_q <= '0;
-      end
-
-      if (main_q == MainIdle) begin
-        cm_code_q <= 1'b0;
       end
 
       if (inv_done_i && main_q != MainNextPrn) begin

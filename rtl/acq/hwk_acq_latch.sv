@@ -103,16 +103,28 @@ module hwk_acq_latch
     end
   end
 
+  // a latch write, then a register read, then a cm read
+  logic [AddrW-1:0] ram_addr;
+
+  always_comb begin
+    if (write) begin
+      ram_addr = latch_q.chan[AddrW-1:0];
+    end else if (read) begin
+      ram_addr = rd_valid_i ? rd_chan_i[AddrW-1:0] : read_chan_q;
+    end else begin
+      ram_addr = cm_rd_valid_i ? cm_rd_chan_i[AddrW-1:0] : cm_chan_q;
+    end
+  end
+
   hwk_ram_sp #(
       .Depth(NumL1Channels),
       .Width(EntryW)
   ) u_store (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .en_i(write || read || cm_read),
-      .we_i(write),
-      .addr_i (write ? latch_q.chan[AddrW-1:0] : (read ? (rd_valid_i ? rd_chan_i[AddrW-1:0] : read_chan_q)
-          : (cm_rd_valid_i ? cm_rd_chan_i[AddrW-1:0] : cm_chan_q))),
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (write || read || cm_read),
+      .we_i   (write),
+      .addr_i (ram_addr),
       .wdata_i(latch_q),
       .rdata_o(ram_rdata)
   );
