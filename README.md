@@ -222,13 +222,19 @@ yet built.
   machines can route (about 60,000 cells in 18 GB), and the back end at
   208,025 cells is too. Both need their flop arrays and pipelines reduced or
   a layout at reduced size.
-- Acquisition: the unit has not been synthesized. Its four mutation rows are
-  not in CI, because M39 (an out-of-range write in a shift loop) and M40
-  (the reset value of a wait flag that is always set again before it is
-  read) survive and were not proved equivalent (an eqy run of M39 did not
-  finish in 15 minutes), and the waiver list already holds two rows. The
-  reset product shift of 16 was chosen from one bench search, and the
-  searches in the tests set their own schedules and product shift.
+- Acquisition mutation rows: M37 and M38 are killed by `acq_smoke/search`,
+  and M39 (an out-of-range write in a shift loop) is proved equivalent with
+  eqy on `hwk_acq_wipe` in under 4 minutes, after the proof script maps the
+  carrier table ROM and tries yosys `sat` on each partition before `sby`.
+  M40 (the reset value of a wait flag that every latch-store read sets again
+  before the store answers) cannot be told apart by any test. eqy on
+  `hwk_acq_regs` finds it not equivalent at that module's ports, because
+  the store's answer is a free input there, and no proof on `hwk_acq_top`
+  was run. The row is recorded in `dv/mutants/survived.txt`, and acq is
+  therefore not in `dv/mutants/units.txt`. The proof of M04 was not rerun
+  with the changed script. The reset product shift of 16 was chosen from
+  one bench search, and the searches in the tests set their own schedules
+  and product shift.
 - Acquisition tests not written: a found PRN handed to tracking through
   staging, and the snapshot latches compared with the epoch latches of the
   same block (DR4 checks only the epoch count and the snapshot words). The
