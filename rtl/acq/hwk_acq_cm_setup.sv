@@ -248,7 +248,6 @@ module hwk_acq_cm_setup
           end
         end
         SetSum: begin
-          sum_q   <= 32'(whole_scaled) + 32'(frac_quot) + 32'(round_up);
           state_q <= SetAnchor;
         end
         SetAnchor: begin
@@ -272,8 +271,11 @@ module hwk_acq_cm_setup
     end
   end
 
-  // latch entry, doppler and its magnitude
+  // latch entry, doppler and its magnitude, and the centre's magnitude
   always_ff @(posedge clk_i) begin
+    if (state_q == SetSum) begin
+      sum_q <= 32'(whole_scaled) + 32'(frac_quot) + 32'(round_up);
+    end
     if (latch_rd_done_i && state_q == SetRead) begin
       entry_q <= latch_rd_data_i;
     end
