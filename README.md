@@ -146,9 +146,20 @@ configuration outside the repository, with the same settings.
 | `hwk_be_top` (before the CL handover was added) | 208,025 | 42,704 | 6 | +100.2 ps |
 | `hwk_fft_top` | 190,231 | 47,442 | 36 | +351.7 ps |
 | `hwk_snap_top` | 10,853 | 35,024 | 10 | +707 ps |
+| `hwk_acq_top` (with the CM search) | 93,319 | 34,722 | 22 | +305.5 ps |
 
-The correlator, the acquisition controller, the measurement unit and the
-register block have not been synthesized alone, and the whole design has not
+The acquisition controller was run with `make synth UNIT=acq` in its own
+worktree. Its worst path is the L1 IF rate input into the CM Doppler
+subtraction, and the worst internal paths (about +420 ps) are the
+accumulation RAM read into the noncoherent sum and the multipliers. A first
+run failed by 7.7 ns because a non-reset register of the CM setup sat in
+a reset block, which put the reset net on its enable. That register was
+moved out, and the figures above are from the run after the fix. At the
+fast corner with ideal clocks, 10 paths into the snapshot latch store's
+RAM macro show -2.3 ps of hold slack.
+
+The correlator, the measurement unit and the register block have not been
+synthesized alone, and the whole design has not
 been synthesized since these changes. A hierarchical synthesis of the design
 as it was before them (without timing) gave 515,512 cells, which located the
 largest flop arrays. Place and route (`make pnr`) has not been run.
