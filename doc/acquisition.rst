@@ -920,6 +920,8 @@ Implementation
        checks
    * - ``hwk_acq_cm_code``
      - CM generator, code positions and the lanes of a CM code frame
+   * - ``hwk_acq_divide``
+     - serial division by a constant, one quotient bit per cycle
 
 The FFT engine is a separate unit under ``hwk_top``. The controller drives
 its input from either the wipe-off or the multiplier, never both in one cycle,
