@@ -416,8 +416,8 @@ Record fields
 ~~~~~~~~~~~~~
 
 A CM record has code 1 and band 1 in word 0 and fills words 0 to 5 as a C/A
-record does, with the lag L_b from the table above. Words 6 and 7 are zero
-in a C/A record and hold the following in a CM record:
+record does, with the lag L_b from the table above. Words 6 and 7 hold the
+CM fields:
 
 .. list-table::
    :header-rows: 1
@@ -450,9 +450,10 @@ in a C/A record and hold the following in a CM record:
 CM search schedule
 ~~~~~~~~~~~~~~~~~~
 
-Before its first frame the search derives the window (a few tens of cycles)
-and steps the code generator from chip 0 to the chip at P_0, one chip per
-cycle, so the setup takes up to about 10,300 cycles. Items are fed in groups
+Before its first frame the search derives the window and the Doppler
+centre with serial dividers (under 100 cycles from an L1 channel) and steps
+the code generator from chip 0 to the chip at P_0, one chip per cycle, so
+the setup takes up to about 10,350 cycles. Items are fed in groups
 of up to two, as code frame, signal frame, code frame, signal frame, and
 each inverse frame follows its signal frame as it leaves the engine. The code
 spectrum is written as the code frame leaves and read by the signal frame
