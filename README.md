@@ -82,12 +82,17 @@ What is built and tested:
   squared magnitude aligned by the three block exponents, saturating
   accumulation, peak, second peak and noise floor, one record per PRN to the
   acquisition ring, a result view and the search-done interrupt.
+- CM search of one PRN on the L2 snapshot by zero-padded partial
+  correlation: 1024-sample CM segments with the CL slots zero, padded to
+  2048 points, up to 20 segments added noncoherently, and a window of up to
+  1024 lags. The window and the Doppler centre come from registers or from
+  the L1 channel's snapshot latch (code phase since the bit edge, exactly
+  60/77 of the L1 Doppler), and an L1 channel that is not locked or not
+  bit-synchronized gives a record with an error status. The multipliers of
+  the acquisition path are the correlator's.
 - AXI4-Lite register block with SLVERR rules and sticky, individually
   enabled interrupt causes; AXI4 write master with two rings, four bursts in
   flight per ring, drop counting and stop on error.
-
-Not built yet: the CM search of the acquisition controller (a CM or L2
-request is refused with SLVERR).
 
 ## Measured results
 
@@ -126,6 +131,8 @@ measured it. Targets are the requirements' figures.
 | CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip, fails on the deviations in the known issues | `make accept`, `l2_handover/handover_s1` |
 | Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | class 74 in pass 0, takeover into period 22, CL code within 0.056 chip, fails on the same deviations | `make accept`, `l2_handover/handover_class74_s2` |
 | Same, CL code blanked over the true class's search period | wrong class fails verification | wrong class 30 (true 40) failed its first verification period and pass 1 started, bit exact; run stopped at 30 dumps, pass 1 not finished | `make accept`, `l2_handover/handover_planted_s3` with `+dumps=30` |
+| CM search, 64-lag window from the registers, 3 bins, 4 segments, records bit exact against the bench model, with the bench FFT model and with the engine | true cell wins | passes | `make test`, `acq_smoke/cm_host`, `acq_engine/cm_host` |
+| CM search with the window and Doppler from an L1 latch after an L1 search, and the three source statuses | | passes | `make test`, `acq_smoke/cm_l1` |
 
 The FFT reset schedules and the error vector magnitudes of every candidate
 are tabulated in the FFT specification (section "Reset schedules").
@@ -147,11 +154,20 @@ the repository, with the same settings.
 | `hwk_fft_top` | 150,388 | 46,903 | 39 | +412.9 ps |
 | `hwk_snap_top` | 10,853 | 35,024 | 10 | +707 ps |
 | `hwk_corr_top` | 118,358 | 16,244 | | +205.8 ps |
+| `hwk_acq_top` (with the CM search) | 93,319 | 34,722 | 22 | +305.5 ps |
 
-The correlator's worst paths start at the first-beat flag that selects every
-NCO and arm recurrence. The acquisition controller, the measurement unit and
-the register block have not been synthesized alone, and the whole design has
-not been synthesized since these changes. A hierarchical synthesis of the design
+The acquisition controller was run with `make synth UNIT=acq` in its own
+worktree. Its worst path is the L1 IF rate input into the CM Doppler
+subtraction, and the worst internal paths (about +420 ps) are the
+accumulation RAM read into the noncoherent sum and the multipliers. A first
+run failed by 7.7 ns because a non-reset register of the CM setup sat in
+a reset block, which put the reset net on its enable. That register was
+moved out, and the figures above are from the run after the fix. At the
+fast corner with ideal clocks, 10 paths into the snapshot latch store's
+RAM macro show -2.3 ps of hold slack.
+
+The whole design has not been synthesized since these changes. A
+hierarchical synthesis of the design
 as it was before them (without timing) gave 515,512 cells, which located the
 largest flop arrays. Place and route (`make pnr`) has not been run.
 
@@ -185,9 +201,17 @@ largest C++ file alone had used 1,038 CPU-s.
 Each line is a missed target, a weakness, a check not run, or a feature not
 yet built.
 
-- Not built: the CM search (partial correlation over a window from the host
-  or from the L1 channel's snapshot latch). Its review cases (the CM window
-  part of DR4, SR4's CM-after-L1 search) have no test.
+- The CM search is tested on the acquisition unit bench only, against a
+  model of the search written in that bench. The reference model in
+  `dv/env` does not implement it, so no top-level test runs it, and the CM
+  window from an L1 latch with epochs at 100 Hz (DR4) and the CM search
+  after an L1 search through `hwk_top` (SR4) have no top-level test. The L1
+  lock and bit sync flags come from the epoch fields, so a CM search from
+  an L1 channel needs measurement epochs to be running.
+- In `acq_smoke/cm_host` the record's FFT saturation flag is set with the
+  reset schedules, and which frame clips was not analysed. With a product
+  shift of 12 the same search clipped its products and ranked the wrong
+  Doppler bin first, so the product shift of 16 is used there.
 - CL handover at the top level (`l2_handover/handover_*`): CM pull-in, the
   search, verification, takeover, the half-cycle step and CL tracking match
   the model in every dump, latch and `HO_STATUS` read, apart from the
@@ -296,13 +320,19 @@ yet built.
   macros. The back end at 208,025 cells is also above that size. Both need
   a layout at reduced size, or for the FFT a lower rate or a different
   arithmetic.
-- Acquisition: the unit has not been synthesized. Its four mutation rows are
-  not in CI, because M39 (an out-of-range write in a shift loop) and M40
-  (the reset value of a wait flag that is always set again before it is
-  read) survive and were not proved equivalent (an eqy run of M39 did not
-  finish in 15 minutes), and the waiver list already holds two rows. The
-  reset product shift of 16 was chosen from one bench search, and the
-  searches in the tests set their own schedules and product shift.
+- Acquisition mutation rows: M37 and M38 are killed by `acq_smoke/search`,
+  and M39 (an out-of-range write in a shift loop) is proved equivalent with
+  eqy on `hwk_acq_wipe` in under 4 minutes, after the proof script maps the
+  carrier table ROM and tries yosys `sat` on each partition before `sby`.
+  M40 (the reset value of a wait flag that every latch-store read sets again
+  before the store answers) cannot be told apart by any test. eqy on
+  `hwk_acq_regs` finds it not equivalent at that module's ports, because
+  the store's answer is a free input there, and no proof on `hwk_acq_top`
+  was run. The row is recorded in `dv/mutants/survived.txt`, and acq is
+  therefore not in `dv/mutants/units.txt`. The proof of M04 was not rerun
+  with the changed script. The reset product shift of 16 was chosen from
+  one bench search, and the searches in the tests set their own schedules
+  and product shift.
 - Acquisition tests not written: a found PRN handed to tracking through
   staging, and the snapshot latches compared with the epoch latches of the
   same block (DR4 checks only the epoch count and the snapshot words). The
