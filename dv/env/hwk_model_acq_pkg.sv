@@ -374,4 +374,248 @@ package hwk_model_acq_pkg;
     endfunction
   endclass
 
+  localparam int unsigned CmPositions = 40960;
+  localparam int unsigned CmSegment = 1024;
+  localparam int unsigned CmPeakExclusion = 4;
+  localparam logic [26:0] CmPolyReset = 27'o0445112474;
+
+  function automatic longint floor_div(longint value, longint divisor);
+    longint quotient;
+    quotient = value / divisor;
+    if (value % divisor != 0 && value < 0) quotient--;
+    return quotient;
+  endfunction
+
+  // CM search of the L2 snapshot over a window of code positions
+  class hwk_model_acq_cm extends hwk_model_acq;
+    logic [26:0] poly;
+    logic [26:0] cm_state;
+    int          width_exp;
+    bit          source_l1;
+    int          source_chan;
+    int          status;
+    int          window_start;
+    int          anchor;
+    bit          chips[];
+
+    function new();
+      super.new();
+      band = 1'b1;
+      code = 1'b1;
+      poly = CmPolyReset;
+      width_exp = 10;
+    endfunction
+
+    function int window_width();
+      return 1 << width_exp;
+    endfunction
+
+    function void host_window(int window_chip);
+      source_l1 = 1'b0;
+      source_chan = 0;
+      window_start = (4096 * window_chip + 1022) / 1023;
+      anchor = (window_start + window_width() - 1) % CmPositions;
+    endfunction
+
+    // window and Doppler centre from the source channel's snapshot latch
+    function void latch_window(int chan, latch_t latch, int l1_if_rate);
+      longint position;
+      longint doppler;
+      source_l1 = 1'b1;
+      source_chan = chan;
+      position = 2048 * longint'(latch.nco.code_period)
+          + (2048 * longint'(latch.nco.code_chip) + longint'(latch.nco.code_frac >> 21)) / 1023;
+      window_start = int'((position - window_width() / 2 + CmPositions) % CmPositions);
+      anchor = (window_start + window_width() - 1) % CmPositions;
+      doppler = longint'(latch.rates.carr_rate) - longint'(l1_if_rate);
+      centre = int'(32'(floor_div(1395 * doppler + 112, 224)));
+    endfunction
+
+    function int position_of(int lag);
+      return (anchor - lag + CmPositions) % CmPositions;
+    endfunction
+
+    function void code_frame(int segment, output fft_frame_t frame);
+      for (int m = 0; m < FftPoints; m++) frame[m] = '0;
+      for (int m = 0; m < CmSegment; m++) begin
+        int u;
+        int k;
+        u = (anchor + CmSegment * segment + m) % CmPositions;
+        k = (1023 * u) / 2048;
+        if (k % 2 == 0) frame[m].re = chips[k/2] ? -16'sd127 : 16'sd127;
+      end
+    endfunction
+
+    function void segment_spectrum(int segment, output fft_frame_t spectrum, output int exponent,
+                                   ref bit fft_sat);
+      fft_frame_t frame;
+      fft_frame_t outputs;
+      bit clipped;
+      bit unused;
+      code_frame(segment, frame);
+      fft.transform(frame, 1'b0, sched_fwd, sched_inv, outputs, exponent, clipped);
+      fft_sat |= clipped;
+      unused = 1'b0;
+      for (int k = 0; k < FftPoints; k++) begin
+        spectrum[k].re = outputs[k].re;
+        spectrum[k].im = fft_data_t'(sat16(-longint'(outputs[k].im), unused));
+      end
+    endfunction
+
+    // signal frame of one segment, which overlaps the next by half
+    function void wipe_segment(int rate, int segment, output fft_frame_t frame);
+      for (int m = 0; m < FftPoints; m++) begin
+        longint s;
+        int unsigned phi;
+        int index;
+        sample_t sample;
+        int x_i;
+        int x_q;
+        s = longint'(CmSegment * segment + m);
+        phi = 32'(longint'(rate) * s);
+        index = phi >> 24;
+        sample = snapshot[s/4][s%4];
+        x_i = 2 * int'(sample.i) + 1;
+        x_q = 2 * int'(sample.q) + 1;
+        frame[m].re = fft_data_t'(x_i * table_cos[index] + x_q * table_sin[index]);
+        frame[m].im = fft_data_t'(x_q * table_cos[index] - x_i * table_sin[index]);
+      end
+    endfunction
+
+    function void search_cm(input int prn, output acq_result_t result);
+      int reference;
+      bit fft_sat;
+      bit prod_sat;
+      bit acc_sat;
+      logic [26:0] state;
+
+      result = '{prn: prn, acc_sat: 0, prod_sat: 0, fft_sat: 0, peak: 0, second: 0, noise: 0,
+                 lag: 0, bin: 0, rate: 0, reference: 0};
+      frame_total.delete();
+      bin_peak.delete();
+      if (status != 0) return;
+
+      chips = new[CmLength];
+      state = cm_state;
+      for (int j = 0; j < CmLength; j++) begin
+        chips[j] = state[0];
+        state = (state >> 1) ^ (state[0] ? poly : 27'd0);
+      end
+      fft_sat = 1'b0;
+      prod_sat = 1'b0;
+      acc_sat = 1'b0;
+      for (int bin = 0; bin < bin_count; bin++) begin
+        longint unsigned peak;
+        longint unsigned second;
+        longint unsigned total;
+        int lag;
+
+        for (int segment = 0; segment < length; segment++) begin
+          fft_frame_t spectrum;
+          fft_frame_t frame;
+          fft_frame_t forward;
+          fft_frame_t product;
+          fft_frame_t lags;
+          int code_exp;
+          int forward_exp;
+          int inverse_exp;
+          int total_exp;
+          int shift;
+          bit clipped;
+
+          segment_spectrum(segment, spectrum, code_exp, fft_sat);
+          wipe_segment(bin_rate(bin), segment, frame);
+          fft.transform(frame, 1'b0, sched_fwd, sched_inv, forward, forward_exp, clipped);
+          fft_sat |= clipped;
+          for (int k = 0; k < FftPoints; k++) begin
+            longint fr;
+            longint fi;
+            longint cr;
+            longint ci;
+            fr = forward[k].re;
+            fi = forward[k].im;
+            cr = spectrum[k].re;
+            ci = spectrum[k].im;
+            product[k].re = fft_data_t'(sat16(rnd(fr * cr - fi * ci, product_shift), prod_sat));
+            product[k].im = fft_data_t'(sat16(rnd(fr * ci + fi * cr, product_shift), prod_sat));
+          end
+          fft.transform(product, 1'b1, sched_fwd, sched_inv, lags, inverse_exp, clipped);
+          fft_sat |= clipped;
+
+          total_exp = forward_exp + code_exp + inverse_exp;
+          if (bin == 0 && segment == 0) reference = total_exp;
+          frame_total.push_back(total_exp);
+          shift = 2 * (total_exp - reference) - int'(AlignHeadroom);
+          for (int l = 0; l < FftPoints; l++) begin
+            longint unsigned power;
+            longint unsigned aligned;
+            power = longint'(lags[l].re) * longint'(lags[l].re)
+                + longint'(lags[l].im) * longint'(lags[l].im);
+            if (shift >= 0) aligned = sat32u(longint'(power << shift), acc_sat);
+            else if (shift <= -32) aligned = 0;
+            else aligned = power >> (-shift);
+            if (shift >= 32 && power != 0) begin
+              aligned = 64'hFFFF_FFFF;
+              acc_sat = 1'b1;
+            end
+            if (segment == 0) sums[l] = aligned;
+            else sums[l] = sat32u(longint'(sums[l] + aligned), acc_sat);
+          end
+        end
+
+        // only the window's lags take part
+        peak = 0;
+        lag = 0;
+        total = 0;
+        for (int l = 0; l < window_width(); l++) begin
+          if (sums[l] > peak) begin
+            peak = sums[l];
+            lag = l;
+          end
+          total += sums[l];
+        end
+        second = 0;
+        for (int l = 0; l < window_width(); l++) begin
+          int distance;
+          distance = (l > lag) ? l - lag : lag - l;
+          if (distance > int'(CmPeakExclusion) && sums[l] > second) second = sums[l];
+        end
+        bin_peak.push_back(peak);
+        if (bin == 0 || peak > result.peak) begin
+          result.peak = peak;
+          result.second = second;
+          result.noise = total / longint'(window_width());
+          result.lag = lag;
+          result.bin = bin;
+          result.rate = bin_rate(bin);
+        end
+      end
+      result.reference = reference;
+      result.fft_sat = fft_sat;
+      result.prod_sat = prod_sat;
+      result.acc_sat = acc_sat;
+    endfunction
+
+    function void pack_cm(input acq_result_t result, input int unsigned count,
+                          input longint unsigned start, output acq_record_t words);
+      int position;
+      pack(result, count, start, words);
+      if (status != 0) begin
+        words[0][51:48] = 4'(status);
+        for (int k = 2; k < 5; k++) words[k] = '0;
+        words[6][52] = source_l1;
+        words[6][60:56] = 5'(source_chan);
+        return;
+      end
+      position = position_of(int'(result.lag));
+      words[6][15:0] = 16'(position);
+      words[6][29:16] = 14'((1023 * position) / 4096);
+      words[6][47:32] = 16'(window_start);
+      words[6][51:48] = 4'(width_exp);
+      words[6][52] = source_l1;
+      words[6][60:56] = source_l1 ? 5'(source_chan) : 5'd0;
+      words[7][31:0] = 32'(centre);
+    endfunction
+  endclass
+
 endpackage
