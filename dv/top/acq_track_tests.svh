@@ -14,6 +14,7 @@
   localparam real SnapOutputCentre = 0.5 * 1023.0 / 128.0 - 0.5;
 
   int          measurements_checked = 0;
+  int          entries_compared = 0;
   logic [31:0] meas_read_index = 0;
 
   // truth of one satellite at design sample s
@@ -236,6 +237,7 @@
 
   function automatic void compare_latch(int chan, latch_words_t seen, latch_words_t want,
                                         string against);
+    entries_compared++;
     for (int k = 0; k < 16; k++) begin
       if (seen[k] !== want[k]) begin
         note_error($sformatf("ACQ_LATCH ch%0d word %0d (%s): %h, %s gives %h", chan, k,
@@ -560,7 +562,8 @@
     current_round(round);
     settle(round);
     check_measurements(-1, last);
-    $display("%0d measurement records compared", measurements_checked);
+    $display("%0d store entries and %0d measurement records compared", entries_compared,
+             measurements_checked);
     if (measurements_checked < 2 * channels.size()) begin
       note_error($sformatf("only %0d records compared", measurements_checked));
     end
