@@ -13,9 +13,10 @@ and passes only when it prints ``TEST PASSED`` and exits with zero. The CI
 runs are listed in ``dv/tests/ci/*.list`` and the long runs in
 ``dv/tests/accept/*.list``.
 
-``tb_top`` and ``tb_loops`` share one harness (``dv/top/hwk_top_harness.svh``)
-with the DUT, the AXI memory, the monitors, the model feed and the end of
-run. ``tb_loops`` adds the back-end model behind the channel models.
+``tb_top``, ``tb_loops`` and ``tb_acq_track`` share one harness
+(``dv/top/hwk_top_harness.svh``) with the DUT, the AXI memory, the monitors,
+the model feed and the end of run. ``tb_loops`` and ``tb_acq_track`` add the
+back-end model behind the channel models.
 
 Benches
 -------
@@ -50,6 +51,17 @@ Benches
        changes the frame exponents, a measurement epoch on the snapshot start
        sample, the refusals of the request, start, capture and release, a
        sample reset during a capture and the first access after each reset
+   * - ``tb_acq_track``
+     - ``hwk_top``
+     - Acquisition runs against the channel, back-end and search models
+       together. A PRN found by a cold-start search is staged on an L1
+       channel at the winning lag and bin and must pull in, lock and reach
+       bit sync. The snapshot latch store is read through ``ACQ_LATCH`` and
+       compared with the increment sum of the staged channels, with the
+       model's epoch latch and with the measurement record of the same
+       sample. CM searches place their window from the host or from a
+       bit-synchronized L1 channel, and sources that cannot place a window
+       give error records.
    * - ``tb_loops``
      - ``hwk_top``
      - Closed-loop C/A tracking against the channel and back-end models,

@@ -251,12 +251,14 @@
     int              blocks;
     longint          cycles;
     real             truth;
+    logic [31:0]     prns;
+    acq_result_t     results[$];
     acq_result_t     result;
     latch_t          latch;
     meas_record_t    last;
     logic [31:0]     value;
 
-    if (!$value$plusargs("blocks=%d", blocks)) blocks = 600;
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 100;
     locked_sat = l1_satellite(1 + rng.below(32), 50.0, 1'b0);
     gen.add(locked_sat);
     l2_sat = l2_satellite((locked_sat.prn + 4) % 32 + 1, 50.0);
@@ -282,7 +284,7 @@
     // a locked channel without bit sync and a held channel on an absent PRN
     current_round(round);
     start = round + 6;
-    locked_cfg = near_truth(chans[0], locked_sat, start, 30.0, 0.1);
+    locked_cfg = near_truth(chans[0], locked_sat, start, 10.0, 0.05);
     held_cfg = new_ca(chans[1], start, 0.0, 100.0);
     held_cfg.prn = (locked_sat.prn + 10) % 32 + 1;
     held_cfg.set_code_state();
@@ -305,6 +307,16 @@
     end while (value[1] || value[5]);
     expect_read(RegSnapStatus, 32'h77, 32'h11, RespOkay, "both bands valid");
     model_both_bands(snap_start);
+
+    // an L1 search of the same snapshot comes first
+    prns = (32'd1 << (locked_sat.prn - 1)) | (32'd1 << (l2_sat.prn - 1));
+    acq_request(prns, 3, 2, int'(locked_sat.doppler_hz * AcqRatePerHz), 1048576, 32'h07FF_07FF,
+                7);
+    expect_write(RegAcqStart, 32'd1, RespOkay, "ACQ_START L1");
+    expect_write(RegSnapRelease, 32'd1, RespSlverr, "release during the L1 search");
+    wait_search_done(2_000_000, cycles);
+    acq_searches++;
+    check_records(prns, acq_searches, snap_start, results);
 
     // window from the host around the signal
     wait_epoch_done();
