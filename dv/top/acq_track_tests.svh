@@ -547,6 +547,9 @@
       end
     end
 
+    expect_read(RegOverrunLo, '1, 32'd0, RespOkay, "OVERRUN_LO");
+    expect_read(RegOverrunHi, '1, 32'd0, RespOkay, "OVERRUN_HI");
+
     // the release clears every held mark
     expect_write(RegSnapRelease, 32'd1, RespOkay, "release");
     expect_read(RegAcqLatchHeld, '1, 32'd0, RespOkay, "ACQ_LATCH_HELD after the release");
