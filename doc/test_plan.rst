@@ -245,6 +245,67 @@ The stored code spectrum is modelled as Re X_c + j·sat16(-Im X_c), the
 conjugate defined in the section "Code spectrum" of the acquisition
 document.
 
+Closed-loop acquisition runs
+----------------------------
+
+The ``tb_acq_track`` runs capture and search as the ``acq_*`` runs of
+``tb_top`` do, and compare every dump, write-back, epoch latch and measurement
+record with the channel and back-end models while channels run. Records of
+the acquisition ring are compared with ``hwk_model_acq_pkg`` as eight 64-bit
+words.
+
+In the handover runs a search of 9 bins of 250 Hz and 4 ms covers the
+present PRN and one absent PRN. An L1 channel is then staged 8 blocks ahead
+at the bin's carrier rate and code Doppler. Its code phase is the lag L of
+the record taken as -L·1023/2048 chip at the centre of snapshot output 0 and
+carried forward to the start block. The channel must reach PLL, code lock
+and bit sync within 2700 blocks and end within 5 Hz and 0.05 chip of the
+signal, with its bit edge within half a chip of the data edge. Tracking
+costs about 50 ms of CPU per block, and an 800-block run was still in FLL at
+its last record, so the handover runs are in ``make accept``.
+
+In the latch runs, held L1 channels and one L2 channel are started, and the
+capture start and the first 100 Hz epoch fall on one sample (or on two
+samples of one block). Every ``ACQ_LATCH`` entry is read after the first
+epoch set. A held entry must equal the increment sum of its staged
+configuration and, on a shared sample, the model's epoch latch and the
+measurement record field by field. An entry that is not held must read zero.
+The entries are read again after the second epoch, which falls during the
+capture, and after the release, which must clear every held mark.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 44 24
+
+   * - Run
+     - List
+     - Case
+     - Result
+   * - ``acq_latches_s22``
+     - CI
+     - 4 L1 channels and one L2 channel, capture and epoch on sample 4096,
+       release during the capture
+     - passes, 33 s of CPU
+   * - ``acq_latches_block_s23``
+     - CI
+     - as above, with the epoch 77 samples after the capture start
+     - passes, 28 s
+   * - ``acq_latches_full_s26``
+     - accept
+     - 5 L1 channels and one L2 channel, entries read again at the end of
+       the capture
+     - passes, 71 s
+   * - ``acq_track_s21``
+     - accept
+     - PRN 2 at 733 Hz found in bin 7 at lag 1750, staged 17.0 Hz and
+       0.058 chip off the signal
+     - lock and bit sync, 1.2 Hz and 0.019 chip at the end, 168 s
+   * - ``acq_track_s25``
+     - accept
+     - PRN 29 at -192 Hz found in bin 3 at lag 39, staged 58.0 Hz and
+       0.190 chip off the signal
+     - lock and bit sync, 0.4 Hz and 0.032 chip at the end, 203 s
+
 Acquisition failures
 --------------------
 
