@@ -281,6 +281,20 @@
     program_tracking(2, 4, 1, 1, 2);
     snapshot_setup();
 
+    // CM request fields
+    expect_read(RegAcqCmWindow, '1, 32'h000A_0000, RespOkay, "ACQ_CM_WINDOW reset");
+    expect_read(RegAcqCmSource, '1, 32'd0, RespOkay, "ACQ_CM_SOURCE reset");
+    expect_read(RegAcqCmState, '1, 32'd0, RespOkay, "ACQ_CM_STATE reset");
+    expect_write(RegAcqCmWindow, 32'd10230, RespSlverr, "ACQ_CM_WINDOW chip 10230");
+    expect_write(RegAcqCmWindow, 32'h000B_0000, RespSlverr, "ACQ_CM_WINDOW width 11");
+    expect_write(RegAcqCmSource, 32'h0000_1401, RespSlverr, "ACQ_CM_SOURCE channel 20");
+    expect_write(RegAcqCmSource, 32'h0000_0002, RespSlverr, "ACQ_CM_SOURCE bit 1");
+    expect_write(RegAcqCmState, 32'h0800_0000, RespSlverr, "ACQ_CM_STATE bit 27");
+    expect_write(RegAcqCmWindow, 32'h0003_27F5, RespOkay, "ACQ_CM_WINDOW chip 10229");
+    expect_read(RegAcqCmWindow, '1, 32'h0003_27F5, RespOkay, "ACQ_CM_WINDOW after refusals");
+    expect_read(RegAcqCmSource, '1, 32'd0, RespOkay, "ACQ_CM_SOURCE after refusals");
+    expect_read(RegAcqCmState, '1, 32'd0, RespOkay, "ACQ_CM_STATE after refusals");
+
     // a locked channel without bit sync and a held channel on an absent PRN
     current_round(round);
     start = round + 6;
@@ -317,6 +331,15 @@
     wait_search_done(2_000_000, cycles);
     acq_searches++;
     check_records(prns, acq_searches, snap_start, results);
+
+    // one PRN per CM search, and CM only on L2
+    expect_write(RegAcqMode, 32'd3, RespOkay, "ACQ_MODE CM on L2");
+    expect_write(RegAcqStart, 32'd1, RespSlverr, "ACQ_START CM with two PRNs");
+    expect_write(RegAcqMode, 32'd2, RespOkay, "ACQ_MODE CM on L1");
+    expect_write(RegAcqPrns, 32'd1 << (l2_sat.prn - 1), RespOkay, "ACQ_PRNS");
+    expect_write(RegAcqStart, 32'd1, RespSlverr, "ACQ_START CM on L1");
+    expect_write(RegAcqMode, 32'd1, RespOkay, "ACQ_MODE C/A on L2");
+    expect_write(RegAcqStart, 32'd1, RespSlverr, "ACQ_START C/A on L2");
 
     // window from the host around the signal
     wait_epoch_done();
