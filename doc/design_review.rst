@@ -40,8 +40,11 @@ First review
      - The staging area carries a start block B and phases at sample 256B.
        Install happens between rounds B-1 and B. A commit for a block that
        has begun is refused with SLVERR.
-     - ``top/ca_open`` (start at a chosen block, bit exact) and
-       ``top/recommit`` (late and double commits refused).
+     - ``top/ca_open`` (start at a chosen block, bit exact),
+       ``top/recommit`` (late and double commits refused), and
+       ``acq_track/acq_track_s21`` and ``acq_track_s25`` in ``make accept``
+       (a searched cell staged at a chosen block pulls in to lock and bit
+       sync).
    * - DR3
      - An epoch early in a block and a dump later in the same block: the
        record took prompt, lock and C/N0 from after the epoch.
@@ -64,9 +67,14 @@ First review
        ``acq_smoke/latches``. ``tb_meas`` (``sets_snapshot_s6``) keeps
        snapshot latches on the epoch sample out of records.
        ``top/acq_fade_epoch`` puts an epoch on the capture's start sample and
-       checks records and snapshot words bit for bit. The store's contents
-       are not yet compared with the epoch latches at the top level, and the
-       CM window from an L1 latch is not built.
+       checks records and snapshot words bit for bit.
+       ``acq_track/acq_latches_s22`` reads every store entry through
+       ``ACQ_LATCH`` and compares it field by field with the model's epoch
+       latch and the measurement record of the same sample, and with the
+       increment sum of the staged channel. The entries are read again after
+       a second epoch during the capture and after the release.
+       ``acq_latches_block_s23`` places the epoch later in the capture's
+       block.
    * - DR5
      - The prefetch read a context before the guards, so with one or two
        channels at a fast sample clock a visit could start from stale state
