@@ -375,7 +375,7 @@
 
   // refusals of the request, start, capture and release
   task automatic test_acq_rules();
-    logic [15:0] unlisted[$] = '{16'h1134, 16'h113C, 16'h1180, 16'h11FC, 16'h1800, 16'h1FFC};
+    logic [15:0] unlisted[$] = '{16'h1180, 16'h11FC, 16'h1700, 16'h1800, 16'h1FFC};
     longint unsigned block;
     longint unsigned start;
     longint      cycles;
