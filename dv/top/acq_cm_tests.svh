@@ -83,6 +83,8 @@
     cm_model.product_shift = 7;
     cm_model.width_exp = width_exp;
     cm_model.status = 0;
+    cm_model.source_l1 = source_l1;
+    cm_model.source_chan = source_l1 ? source_chan : 0;
     if (!source_l1) cm_model.host_window(window_chip);
   endtask
 
@@ -249,6 +251,7 @@
     int              centre;
     int              want_status[3];
     int              blocks;
+    bit              with_lock;
     longint          cycles;
     real             truth;
     logic [31:0]     prns;
@@ -259,6 +262,7 @@
     logic [31:0]     value;
 
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 100;
+    with_lock = !$test$plusargs("no_lock");
     locked_sat = l1_satellite(1 + rng.below(32), 50.0, 1'b0);
     gen.add(locked_sat);
     l2_sat = l2_satellite((locked_sat.prn + 4) % 32 + 1, 50.0);
@@ -304,7 +308,7 @@
     held_cfg.set_code_state();
     enable_epochs(256 * (start + 4) + longint'(rng.below(256)), EpochSpacing);
     checking = 1'b1;
-    start_channel(locked_cfg);
+    if (with_lock) start_channel(locked_cfg);
     start_channel(held_cfg);
 
     // both bands after the loop has settled
@@ -363,9 +367,9 @@
       wait_search_done(1_000_000, cycles);
       check_cm_record(l2_sat.prn, snap_start, result);
     end
-    if (want_status[0] != 3 || want_status[1] != 2 || want_status[2] != 1) begin
-      note_error($sformatf("sources gave status %0d, %0d and %0d, the run needs 3, 2 and 1",
-                           want_status[0], want_status[1], want_status[2]));
+    if (want_status[0] != (with_lock ? 3 : 1) || want_status[1] != 2 || want_status[2] != 1) begin
+      note_error($sformatf("sources gave status %0d, %0d and %0d", want_status[0],
+                           want_status[1], want_status[2]));
     end
     expect_read(RegAcqCount, '1, 32'(acq_searches), RespOkay, "ACQ_COUNT");
 
@@ -375,6 +379,10 @@
     current_round(round);
     settle(round);
     check_measurements(chans[0], last);
+    if (with_lock && (last[6][33:32] != 2'(LockPll) || last[6][27])) begin
+      note_error($sformatf("last record of ch%0d: state %0d bit sync %0d", chans[0],
+                           last[6][33:32], last[6][27]));
+    end
   endtask
 
   // L1 search, then a CM search on the window of the bit-synchronized L1 channel
