@@ -367,7 +367,8 @@
       wait_search_done(1_000_000, cycles);
       check_cm_record(l2_sat.prn, snap_start, result);
     end
-    if (want_status[0] != (with_lock ? 3 : 1) || want_status[1] != 2 || want_status[2] != 1) begin
+    if (want_status[0] != (with_lock ? 3 : 1) || want_status[1] != 2 || want_status[2] != 1)
+    begin
       note_error($sformatf("sources gave status %0d, %0d and %0d", want_status[0],
                            want_status[1], want_status[2]));
     end
