@@ -268,6 +268,7 @@
     real             doppler;
     real             position;
     real             lag;
+    int              want_bin;
     int              chan;
     hwk_env_chan_cfg cfg;
     meas_record_t    last;
@@ -337,8 +338,8 @@
       return;
     end
     lag = true_lag(item, start);
-    if (found.bin != int'($floor(item.doppler_hz * AcqRatePerHz / real'(step) + 0.5)) + bin_count / 2
-        || circular_distance(real'(found.lag), lag) > 2) begin
+    want_bin = int'($floor(item.doppler_hz * AcqRatePerHz / real'(step) + 0.5)) + bin_count / 2;
+    if (found.bin != want_bin || circular_distance(real'(found.lag), lag) > 2) begin
       note_error($sformatf("PRN %0d found at bin %0d lag %0d, signal at %0.0f Hz lag %.1f",
                            item.prn, found.bin, found.lag, item.doppler_hz, lag));
     end
