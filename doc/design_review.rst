@@ -74,7 +74,9 @@ First review
        increment sum of the staged channel. The entries are read again after
        a second epoch during the capture and after the release.
        ``acq_latches_block_s23`` places the epoch later in the capture's
-       block.
+       block. ``acq_cm_l1_s27`` in ``make accept`` takes a CM window from
+       the entry of a bit-synchronized L1 channel with an epoch on the
+       capture start sample and epochs about every 10 ms.
    * - DR5
      - The prefetch read a context before the guards, so with one or two
        channels at a fast sample clock a visit could start from stale state
@@ -189,7 +191,9 @@ Second review
        decimator, which refuses the release. ``top/acq_rules`` drives a
        capture while a snapshot is held, a release during a search and a
        release with nothing held, and ``tb_snap`` covers the same rules at
-       unit level. The CM search after an L1 search is not built.
+       unit level. ``acq_track/acq_cm_checks_s24`` and, in ``make accept``,
+       ``acq_cm_l1_s27`` run an L1 search and then a CM search on one
+       snapshot, with the release refused during each.
    * - SR5
      - With the IF at exactly fs/4 and zero Doppler, the noise-free input
        quantizes to the same few phases on every sample, which biases the

@@ -181,15 +181,6 @@ need is not built. They are also in the README's known-issues list.
 
    * - Case
      - Test to write
-   * - Snapshot release
-     - A CM search after an L1 search on one snapshot. The CM search is not
-       built, so only its refusal is tested.
-   * - Capture and epoch on one sample
-     - The snapshot latches against the epoch latches of the same block, and a
-       CM window taken from the L1 latch with epochs at 100 Hz.
-   * - Acquisition handover
-     - A PRN found by a search is staged at its reported lag and bin and
-       must pull in under closed-loop tracking.
    * - CL handover
      - Correct phase found at every CL phase class, including 74, at 38 dB-Hz.
    * - Aiding mid-track
@@ -273,6 +264,24 @@ measurement record field by field. An entry that is not held must read zero.
 The entries are read again after the second epoch, which falls during the
 capture, and after the release, which must clear every held mark.
 
+The CM runs capture both bands. Their L2 satellite carries CM and CL chips
+from random generator states, and the model (``hwk_model_acq_cm``) follows
+the CM search of the acquisition document on the model's L2 snapshot. The
+peak's code position D(L_b) must lie within two samples of the position
+that the signal generator gives for snapshot output 0. In the checks run an
+L1 search of the same snapshot comes first, a CM search with a host window
+of 128 positions follows, and the release and a capture are refused while
+it runs. Three L1 sources then give error records: a channel that was off at
+the capture (status 1), a held channel on an absent PRN (status 2) and, in
+the accept run, a locked channel on a satellite without data bits
+(status 3). The expected status comes from the model's newest epoch fields
+of the channel. In ``acq_cm_l1`` the epoch period is 163,840 samples, so
+that an epoch falls on the block-aligned capture start. The L1 channel
+reaches PLL and bit sync first, and the L2 satellite's CM epochs fall on
+its data bit edges. The window of 256 positions and the Doppler centre come
+from the channel's entry, which is compared with the model's epoch latch of
+the same sample.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 10 44 24
@@ -305,6 +314,21 @@ capture, and after the release, which must clear every held mark.
      - PRN 29 at -192 Hz found in bin 3 at lag 39, staged 58.0 Hz and
        0.190 chip off the signal
      - lock and bit sync, 0.4 Hz and 0.032 chip at the end, 203 s
+   * - ``acq_cm_checks_s24``
+     - CI
+     - CM request fields and refusals, L1 search, host window on PRN 17,
+       3 bins of 250 Hz, 4 segments, sources of status 1 and 2
+     - passes
+   * - ``acq_cm_checks_lock_s24``
+     - accept
+     - as above, with a locked L1 channel without bit sync (status 3)
+     - passes
+   * - ``acq_cm_l1_s27``
+     - accept
+     - PRN 31 at 2688 Hz, bit sync at block 1609, L1 search, then CM from
+       the L1 entry (window start 22464, centre 2095.8 Hz against 2094.5 Hz
+       on L2), 3 bins of 125 Hz, 4 segments
+     - passes, peak at position 22593 against 22593.4, 186 s
 
 Acquisition failures
 --------------------
