@@ -118,6 +118,9 @@ measured it. Targets are the requirements' figures.
 | FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles | `make accept`, `top/acq_full` |
+| Searched cell staged on an L1 channel, 9 bins of 250 Hz, 4 ms, 50 dB-Hz | lock and bit sync | passes, staged 17 Hz and 0.058 chip off, 1.2 Hz and 0.019 chip at the end | `make accept`, `acq_track/acq_track_s21` |
+| Snapshot latch store against the epoch latches and records of the same sample | field by field | passes, 4 L1 channels | `make test`, `acq_track/acq_latches_s22` |
+| CM search with the window from a bit-synchronized L1 channel, records bit exact | true position within 2 samples | 22593 against 22593.4, CM search 34,118 cycles | `make accept`, `acq_track/acq_cm_l1_s27` |
 
 The FFT reset schedules and the error vector magnitudes of every candidate
 are tabulated in the FFT specification (section "Reset schedules").
@@ -150,9 +153,11 @@ largest flop arrays. Place and route (`make pnr`) has not been run.
 Each line is a missed target, a weakness, a check not run, or a feature not
 yet built.
 
-- Not built: the CM search (partial correlation over a window from the host
-  or from the L1 channel's snapshot latch). Its review cases (the CM window
-  part of DR4, SR4's CM-after-L1 search) have no test.
+- The CM search from an L1 channel's window (`acq_track/acq_cm_l1_s27`) and
+  the status 3 record of a locked source without bit sync
+  (`acq_track/acq_cm_checks_lock_s24`) run only in `make accept`, because
+  they need a tracking channel. A source whose newest epoch fields carry
+  another generation than its latch entry has no test.
 - CL handover: the sequencer is tested alone (`tb_handover`, against a bench
   model of its rules). No test runs a handover through the correlator and
   the back end, the correlator's takeover load (`cl_take`) has no correlator
@@ -213,11 +218,12 @@ yet built.
   finish in 15 minutes), and the waiver list already holds two rows. The
   reset product shift of 16 was chosen from one bench search, and the
   searches in the tests set their own schedules and product shift.
-- Acquisition tests not written: a found PRN handed to tracking through
-  staging, and the snapshot latches compared with the epoch latches of the
-  same block (DR4 checks only the epoch count and the snapshot words). The
-  acquisition CI runs take 60 to 80 s of CPU each, above the 60 s guide,
-  because a 20 ms capture needs about 1.31 million core cycles.
+- A found PRN handed to tracking (`acq_track/acq_track_s21`,
+  `acq_track_s25`) pulls in to lock and bit sync in `make accept` only.
+  Tracking in the closed-loop bench costs about 50 ms of CPU per block, and
+  a run cut to 800 blocks for CI was still in FLL at its last record. The
+  acquisition CI runs take 30 to 80 s of CPU each, some above the 60 s
+  guide, because a 20 ms capture needs about 1.31 million core cycles.
 - A capture hit by a sample reset is marked invalid only when the first
   sample pair after the reset arrives, because the sticky sample-loss flag
   rises then. A `SNAP_STATUS` read in the first cycle after the sample reset
