@@ -130,7 +130,7 @@
     feed_model(longint'(dut.round) + 1);
   endtask
 
-  // the next record of the acquisition ring and the result view against the model
+  // next CM record against the model
   task automatic check_cm_record(int prn, longint unsigned start, output acq_result_t result);
     acq_record_t want;
     acq_record_t seen;
@@ -160,7 +160,7 @@
     check_result_view(want);
   endtask
 
-  // a CM search whose release and capture are refused while it runs
+  // CM search with refusals while it runs
   task automatic run_cm_search(int prn, longint unsigned start, output acq_result_t result);
     longint cycles;
     expect_write(RegAcqStart, 32'd1, RespOkay, "ACQ_START CM");
@@ -173,7 +173,7 @@
     check_cm_record(prn, start, result);
   endtask
 
-  // an L1 C/A satellite and an L2 satellite for the window from the host
+  // satellites
   function automatic hwk_env_sat l2_satellite(int prn, real cn0);
     hwk_env_sat item;
     item = new();
@@ -235,7 +235,7 @@
     end
   endfunction
 
-  // CM window from the host, and the error records of L1 sources that cannot place one
+  // host window and source errors
   task automatic test_acq_cm_checks();
     hwk_env_sat      locked_sat;
     hwk_env_sat      l2_sat;
@@ -311,7 +311,7 @@
     if (with_lock) start_channel(locked_cfg);
     start_channel(held_cfg);
 
-    // both bands after the loop has settled
+    // capture of both bands
     track_until(start + blocks);
     current_round(round);
     block = longint'(round) + 8;
@@ -357,7 +357,7 @@
     run_cm_search(l2_sat.prn, snap_start, result);
     check_cm_truth(l2_sat, snap_start, result);
 
-    // an L1 source that is bit synchronized is refused in order of the checks
+    // sources that cannot place a window
     for (int k = 2; k >= 0; k--) begin
       want_status[k] = expected_status(chans[k], snap_start, latch);
       cm_request(l2_sat.prn, l2_sat.cm_reset, 3, 4, 0, 524288, 8, 0, 1'b1, chans[k]);
@@ -386,7 +386,7 @@
     end
   endtask
 
-  // L1 search, then a CM search on the window of the bit-synchronized L1 channel
+  // CM window from a tracked L1 channel
   task automatic test_acq_cm_l1();
     hwk_env_sat      l1_sat;
     hwk_env_sat      l2_sat;

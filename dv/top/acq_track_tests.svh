@@ -49,7 +49,7 @@
         + real'(nco.code_frac) / 4294967296.0;
   endfunction
 
-  // gains and lock settings of the closed-loop bench, written to the design and the model
+  // loop gains and lock settings
   task automatic program_tracking(int cn0_window, int pll_on, int bs_min, int bs_margin,
                                   int bs_length);
     int l1_rate;
@@ -94,7 +94,7 @@
     be_cfg.coef[set][which] = word;
   endtask
 
-  // keep the model level with the design and the measurement ring drained
+  // model level with the design, ring drained
   task automatic track_until(longint block);
     logic [31:0] value;
     step_name = $sformatf("running to round %0d", block);
@@ -134,7 +134,7 @@
     return 1'b0;
   endfunction
 
-  // every measurement record against the record the back-end model builds
+  // measurement records against the model
   function automatic void check_measurements(int track_chan, output meas_record_t last);
     foreach (last[k]) last[k] = '0;
     foreach (u_mem.completed[k]) begin
@@ -246,7 +246,7 @@
     end
   endfunction
 
-  // cold start on one satellite, then an L1 channel staged on the winning cell
+  // cold start handed to tracking
   task automatic test_acq_track();
     hwk_env_sat      item;
     int              absent;
@@ -411,7 +411,7 @@
     end
   endtask
 
-  // snapshot latch store against the epoch latches of a capture in the epoch's block
+  // snapshot latch store against epoch latches
   task automatic test_acq_latches();
     int              offset;
     int              count;
@@ -492,7 +492,7 @@
         continue;
       end
 
-      // the staged configuration and its increment sum
+      // increment sum of the staging
       latch = '0;
       latch.kind = LatchSnapshot;
       latch.chan = channel_t'(chan);
@@ -504,7 +504,7 @@
       compare_latch(chan, entries[chan], want, "the increment sum");
       if (offset != 0) continue;
 
-      // the epoch latch of the same sample, from the model and from the record
+      // epoch latch of the same sample
       if (!model_epoch_latches.exists(key(chan, snap_start))) begin
         note_error($sformatf("the model has no epoch latch of ch%0d at %0d", chan, snap_start));
       end else begin
