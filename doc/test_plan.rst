@@ -345,10 +345,10 @@ The following failure is open and listed in ``dv/tests/known_issues.list``.
    * - ``SNAP_STATUS`` read in the first cycle after a sample reset that
        fell during an L1 capture ends (``acq_resets``)
      - L1 capturing and L1 invalid (0x6)
-     - 0x2, capturing only. The sticky sample-loss flag that marks the
-       capture invalid rises with the first pair after the reset, because
-       pairs captured after the reset asserts are discarded. The
-       specification does not say in which cycle the mark must show.
+     - 0x2, capturing only. The interface specification (section "Resets")
+       requires the mark in that cycle, because the sample-loss flag is set
+       from the synchronized sample reset. The read still gives 0x2 on the
+       main line with that change and with the CM search merged.
 
 Open failures
 -------------

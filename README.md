@@ -224,13 +224,12 @@ yet built.
   a run cut to 800 blocks for CI was still in FLL at its last record. The
   acquisition CI runs take 30 to 80 s of CPU each, some above the 60 s
   guide, because a 20 ms capture needs about 1.31 million core cycles.
-- A capture hit by a sample reset is marked invalid only when the first
-  sample pair after the reset arrives, because the sticky sample-loss flag
-  rises then. A `SNAP_STATUS` read in the first cycle after the sample reset
-  ends still shows the capture without its invalid mark, and
-  `top/acq_resets` fails on that read (listed in
-  `dv/tests/known_issues.list`). The specification does not yet say in which
-  cycle the mark must show.
+- A `SNAP_STATUS` read in the first cycle after a sample reset ends still
+  shows a capture that the reset hit without its invalid mark (0x2 instead
+  of 0x6), although the interface specification (section "Resets") requires
+  the mark in that cycle. `top/acq_resets` fails on that read, with the
+  sample-loss flag set from the synchronized sample reset and with the CM
+  search merged, and is listed in `dv/tests/known_issues.list`.
 - A snapshot latch taken by the scheduler just before a release can still
   reach the latch store after the release, where it is dropped because it
   does not match a capture in progress.
