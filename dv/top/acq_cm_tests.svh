@@ -346,7 +346,7 @@
     expect_write(RegAcqStart, 32'd1, RespSlverr, "ACQ_START C/A on L2");
 
     // window from the host around the signal
-    wait_epoch_done();
+    if (with_lock) wait_epoch_done();
     truth = truth_cm_position(l2_sat, snap_start);
     width_exp = 7;
     window_chip = (int'($floor(truth * 1023.0 / 4096.0)) - 10 - int'(rng.below(12)) + CmLength)
