@@ -322,7 +322,7 @@ the same sample.
    * - ``acq_cm_checks_lock_s24``
      - accept
      - as above, with a locked L1 channel without bit sync (status 3)
-     - passes
+     - passes, 110 s
    * - ``acq_cm_l1_s27``
      - accept
      - PRN 31 at 2688 Hz, bit sync at block 1609, L1 search, then CM from
