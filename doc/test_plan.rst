@@ -294,11 +294,11 @@ the same sample.
      - CI
      - 4 L1 channels and one L2 channel, capture and epoch on sample 4096,
        release during the capture
-     - passes, 33 s of CPU
+     - passes, 31 s of CPU
    * - ``acq_latches_block_s23``
      - CI
      - as above, with the epoch 77 samples after the capture start
-     - passes, 28 s
+     - passes, 35 s
    * - ``acq_latches_full_s26``
      - accept
      - 5 L1 channels and one L2 channel, entries read again at the end of
@@ -308,7 +308,7 @@ the same sample.
      - accept
      - PRN 2 at 733 Hz found in bin 7 at lag 1750, staged 17.0 Hz and
        0.058 chip off the signal
-     - lock and bit sync, 1.2 Hz and 0.019 chip at the end, 168 s
+     - lock and bit sync, 1.2 Hz and 0.019 chip at the end, 178 s
    * - ``acq_track_s25``
      - accept
      - PRN 29 at -192 Hz found in bin 3 at lag 39, staged 58.0 Hz and
@@ -329,6 +329,10 @@ the same sample.
        the L1 entry (window start 22464, centre 2095.8 Hz against 2094.5 Hz
        on L2), 3 bins of 125 Hz, 4 segments
      - passes, peak at position 22593 against 22593.4, 186 s
+
+``acq_track_s25`` and ``acq_latches_full_s26`` were run before the CM search
+was merged, and the other runs after it. The CPU times were measured on a
+shared, heavily loaded machine.
 
 Acquisition failures
 --------------------
