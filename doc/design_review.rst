@@ -77,6 +77,8 @@ First review
        block. ``acq_cm_l1_s27`` in ``make accept`` takes a CM window from
        the entry of a bit-synchronized L1 channel with an epoch on the
        capture start sample and epochs about every 10 ms.
+       ``acq_smoke/cm_l1`` covers the CM window from a latch driven by the
+       unit bench.
    * - DR5
      - The prefetch read a context before the guards, so with one or two
        channels at a fast sample clock a visit could start from stale state
@@ -194,6 +196,7 @@ Second review
        unit level. ``acq_track/acq_cm_checks_s24`` and, in ``make accept``,
        ``acq_cm_l1_s27`` run an L1 search and then a CM search on one
        snapshot, with the release refused during each.
+       ``acq_smoke/cm_l1`` runs the same order on the unit bench.
    * - SR5
      - With the IF at exactly fs/4 and zero Doppler, the noise-free input
        quantizes to the same few phases on every sample, which biases the

@@ -167,7 +167,16 @@ Benches
        into saturation. The snapshot latch store is read during a stream of
        latches and after a release, and it ignores latches outside a capture
        or of another start. The full 32-PRN, 21-bin, 10 ms search against the cycle
-       budget is the long run ``acq_smoke/budget``.
+       budget is the long run ``acq_smoke/budget``. ``cm_host`` runs a CM
+       search of three bins and four segments over a 64-lag window from the
+       registers on an L2 snapshot with CL chips in the odd slots, checks
+       every record field against a CM model of the search written in the
+       bench and the peak on the true code position and bin, and covers the
+       CM register limits and start rules. ``cm_l1`` runs an L1 search and
+       then CM searches on the same snapshot with the window and Doppler
+       centre from an L1 latch, each of the three source statuses, a
+       positive and a negative L1 Doppler, and the search itself bit exact
+       against the model.
 
 Cases not yet covered
 ---------------------

@@ -80,13 +80,19 @@ What is built and tested:
   squared magnitude aligned by the three block exponents, saturating
   accumulation, peak, second peak and noise floor, one record per PRN to the
   acquisition ring, a result view and the search-done interrupt.
+- CM search of one PRN on the L2 snapshot by zero-padded partial
+  correlation: 1024-sample CM segments with the CL slots zero, padded to
+  2048 points, up to 20 segments added noncoherently, and a window of up to
+  1024 lags. The window and the Doppler centre come from registers or from
+  the L1 channel's snapshot latch (code phase since the bit edge, exactly
+  60/77 of the L1 Doppler), and an L1 channel that is not locked or not
+  bit-synchronized gives a record with an error status. The multipliers of
+  the acquisition path are the correlator's.
 - AXI4-Lite register block with SLVERR rules and sticky, individually
   enabled interrupt causes; AXI4 write master with two rings, four bursts in
   flight per ring, drop counting and stop on error.
 
-Not built yet: the CM search of the acquisition controller (a CM or L2
-request is refused with SLVERR), and the CL handover and CL tracking at the
-top level.
+Not built yet: the CL handover and CL tracking at the top level.
 
 ## Measured results
 
@@ -118,6 +124,8 @@ measured it. Targets are the requirements' figures.
 | FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles | `make accept`, `top/acq_full` |
+| CM search, 64-lag window from the registers, 3 bins, 4 segments, records bit exact against the bench model, with the bench FFT model and with the engine | true cell wins | passes | `make test`, `acq_smoke/cm_host`, `acq_engine/cm_host` |
+| CM search with the window and Doppler from an L1 latch after an L1 search, and the three source statuses | | passes | `make test`, `acq_smoke/cm_l1` |
 | Searched cell staged on an L1 channel, 9 bins of 250 Hz, 4 ms, 50 dB-Hz | lock and bit sync | passes, staged 17 Hz and 0.058 chip off, 1.2 Hz and 0.019 chip at the end | `make accept`, `acq_track/acq_track_s21` |
 | Snapshot latch store against the epoch latches and records of the same sample | field by field | passes, 4 L1 channels | `make test`, `acq_track/acq_latches_s22` |
 | CM search with the window from a bit-synchronized L1 channel, records bit exact | true position within 2 samples | 22593 against 22593.4, CM search 34,118 cycles | `make accept`, `acq_track/acq_cm_l1_s27` |
@@ -158,6 +166,10 @@ yet built.
   (`acq_track/acq_cm_checks_lock_s24`) run only in `make accept`, because
   they need a tracking channel. A source whose newest epoch fields carry
   another generation than its latch entry has no test.
+- In `acq_smoke/cm_host` the record's FFT saturation flag is set with the
+  reset schedules, and which frame clips was not analysed. With a product
+  shift of 12 the same search clipped its products and ranked the wrong
+  Doppler bin first, so the product shift of 16 is used there.
 - CL handover: the sequencer is tested alone (`tb_handover`, against a bench
   model of its rules). No test runs a handover through the correlator and
   the back end, the correlator's takeover load (`cl_take`) has no correlator
@@ -211,13 +223,19 @@ yet built.
   machines can route (about 60,000 cells in 18 GB), and the back end at
   208,025 cells is too. Both need their flop arrays and pipelines reduced or
   a layout at reduced size.
-- Acquisition: the unit has not been synthesized. Its four mutation rows are
-  not in CI, because M39 (an out-of-range write in a shift loop) and M40
-  (the reset value of a wait flag that is always set again before it is
-  read) survive and were not proved equivalent (an eqy run of M39 did not
-  finish in 15 minutes), and the waiver list already holds two rows. The
-  reset product shift of 16 was chosen from one bench search, and the
-  searches in the tests set their own schedules and product shift.
+- Acquisition mutation rows: M37 and M38 are killed by `acq_smoke/search`,
+  and M39 (an out-of-range write in a shift loop) is proved equivalent with
+  eqy on `hwk_acq_wipe` in under 4 minutes, after the proof script maps the
+  carrier table ROM and tries yosys `sat` on each partition before `sby`.
+  M40 (the reset value of a wait flag that every latch-store read sets again
+  before the store answers) cannot be told apart by any test. eqy on
+  `hwk_acq_regs` finds it not equivalent at that module's ports, because
+  the store's answer is a free input there, and no proof on `hwk_acq_top`
+  was run. The row is recorded in `dv/mutants/survived.txt`, and acq is
+  therefore not in `dv/mutants/units.txt`. The proof of M04 was not rerun
+  with the changed script. The reset product shift of 16 was chosen from
+  one bench search, and the searches in the tests set their own schedules
+  and product shift.
 - A found PRN handed to tracking (`acq_track/acq_track_s21`,
   `acq_track_s25`) pulls in to lock and bit sync in `make accept` only.
   Tracking in the closed-loop bench costs about 50 ms of CPU per block, and
