@@ -303,11 +303,11 @@ the same sample.
      - CI
      - 4 L1 channels and one L2 channel, capture and epoch on sample 4096,
        release during the capture
-     - passes, 31 s of CPU
+     - passes, 32 s of CPU
    * - ``acq_latches_block_s23``
      - CI
      - as above, with the epoch 77 samples after the capture start
-     - passes, 35 s
+     - passes, 36 s
    * - ``acq_latches_full_s26``
      - accept
      - 5 L1 channels and one L2 channel, entries read again at the end of
@@ -327,7 +327,7 @@ the same sample.
      - CI
      - CM request fields and refusals, L1 search, host window on PRN 17,
        3 bins of 250 Hz, 4 segments, sources of status 1 and 2
-     - passes
+     - passes, 85 s
    * - ``acq_cm_checks_lock_s24``
      - accept
      - as above, with a locked L1 channel without bit sync (status 3)
@@ -337,10 +337,11 @@ the same sample.
      - PRN 31 at 2688 Hz, bit sync at block 1609, L1 search, then CM from
        the L1 entry (window start 22464, centre 2095.8 Hz against 2094.5 Hz
        on L2), 3 bins of 125 Hz, 4 segments
-     - passes, peak at position 22593 against 22593.4, 186 s
+     - passes, peak at position 22593 against 22593.4, 208 s
 
 ``acq_track_s25`` and ``acq_latches_full_s26`` were run before the CM search
-was merged, and the other runs after it. The CPU times were measured on a
+was merged, and ``acq_track_s21`` before its last changes. The other runs
+were repeated on the final merge. The CPU times were measured on a
 shared, heavily loaded machine.
 
 Acquisition failures
