@@ -128,7 +128,7 @@ measured it. Targets are the requirements' figures.
 | CM search with the window and Doppler from an L1 latch after an L1 search, and the three source statuses | | passes | `make test`, `acq_smoke/cm_l1` |
 | Searched cell staged on an L1 channel, 9 bins of 250 Hz, 4 ms, 50 dB-Hz | lock and bit sync | passes, staged 17 Hz and 0.058 chip off, 1.2 Hz and 0.019 chip at the end | `make accept`, `acq_track/acq_track_s21` |
 | Snapshot latch store against the epoch latches and records of the same sample | field by field | passes, 4 L1 channels | `make test`, `acq_track/acq_latches_s22` |
-| CM search with the window from a bit-synchronized L1 channel, records bit exact | true position within 2 samples | 22593 against 22593.4, CM search 34,118 cycles | `make accept`, `acq_track/acq_cm_l1_s27` |
+| CM search with the window from a bit-synchronized L1 channel, records bit exact | true position within 2 samples | 22593 against 22593.4, search done within 34,118 cycles of polling | `make accept`, `acq_track/acq_cm_l1_s27` |
 
 The FFT reset schedules and the error vector magnitudes of every candidate
 are tabulated in the FFT specification (section "Reset schedules").
