@@ -312,12 +312,12 @@ the same sample.
      - accept
      - 5 L1 channels and one L2 channel, entries read again at the end of
        the capture
-     - passes, 71 s
+     - passes, 75 s
    * - ``acq_track_s21``
      - accept
      - PRN 2 at 733 Hz found in bin 7 at lag 1750, staged 17.0 Hz and
        0.058 chip off the signal
-     - lock and bit sync, 1.2 Hz and 0.019 chip at the end, 178 s
+     - lock and bit sync, 1.2 Hz and 0.019 chip at the end, 228 s
    * - ``acq_track_s25``
      - accept
      - PRN 29 at -192 Hz found in bin 3 at lag 39, staged 58.0 Hz and
@@ -339,10 +339,8 @@ the same sample.
        on L2), 3 bins of 125 Hz, 4 segments
      - passes, peak at position 22593 against 22593.4, 208 s
 
-``acq_track_s25`` and ``acq_latches_full_s26`` were run before the CM search
-was merged, and ``acq_track_s21`` before its last changes. The other runs
-were repeated on the final merge. The CPU times were measured on a
-shared, heavily loaded machine.
+Every run above passed on the branch with the CM search merged. The CPU
+times were measured on a shared, heavily loaded machine.
 
 Acquisition failures
 --------------------
