@@ -240,7 +240,7 @@ yet built.
   `acq_track_s25`) pulls in to lock and bit sync in `make accept` only.
   Tracking in the closed-loop bench costs about 50 ms of CPU per block, and
   a run cut to 800 blocks for CI was still in FLL at its last record. The
-  acquisition CI runs take 30 to 80 s of CPU each, some above the 60 s
+  acquisition CI runs take 30 to 95 s of CPU each, some above the 60 s
   guide, because a 20 ms capture needs about 1.31 million core cycles.
 - A `SNAP_STATUS` read in the first cycle after a sample reset ends still
   shows a capture that the reset hit without its invalid mark (0x2 instead
