@@ -40,8 +40,11 @@ First review
      - The staging area carries a start block B and phases at sample 256B.
        Install happens between rounds B-1 and B. A commit for a block that
        has begun is refused with SLVERR.
-     - ``top/ca_open`` (start at a chosen block, bit exact) and
-       ``top/recommit`` (late and double commits refused).
+     - ``top/ca_open`` (start at a chosen block, bit exact),
+       ``top/recommit`` (late and double commits refused), and
+       ``acq_track/acq_track_s21`` and ``acq_track_s25`` in ``make accept``
+       (a searched cell staged at a chosen block pulls in to lock and bit
+       sync).
    * - DR3
      - An epoch early in a block and a dump later in the same block: the
        record took prompt, lock and C/N0 from after the epoch.
@@ -64,11 +67,18 @@ First review
        ``acq_smoke/latches``. ``tb_meas`` (``sets_snapshot_s6``) keeps
        snapshot latches on the epoch sample out of records.
        ``top/acq_fade_epoch`` puts an epoch on the capture's start sample and
-       checks records and snapshot words bit for bit. The store's contents
-       are not yet compared with the epoch latches at the top level. The CM
-       window from an L1 latch is tested on the acquisition unit bench
-       (``acq_smoke/cm_l1``), with latches driven by the bench, and not with
-       epochs at 100 Hz.
+       checks records and snapshot words bit for bit.
+       ``acq_track/acq_latches_s22`` reads every store entry through
+       ``ACQ_LATCH`` and compares it field by field with the model's epoch
+       latch and the measurement record of the same sample, and with the
+       increment sum of the staged channel. The entries are read again after
+       a second epoch during the capture and after the release.
+       ``acq_latches_block_s23`` places the epoch later in the capture's
+       block. ``acq_cm_l1_s27`` in ``make accept`` takes a CM window from
+       the entry of a bit-synchronized L1 channel with an epoch on the
+       capture start sample and epochs about every 10 ms.
+       ``acq_smoke/cm_l1`` covers the CM window from a latch driven by the
+       unit bench.
    * - DR5
      - The prefetch read a context before the guards, so with one or two
        channels at a fast sample clock a visit could start from stale state
@@ -189,9 +199,10 @@ Second review
        decimator, which refuses the release. ``top/acq_rules`` drives a
        capture while a snapshot is held, a release during a search and a
        release with nothing held, and ``tb_snap`` covers the same rules at
-       unit level. A CM search after an L1 search on one snapshot is run on
-       the acquisition unit bench (``acq_smoke/cm_l1``) and not at the top
-       level.
+       unit level. ``acq_track/acq_cm_checks_s24`` and, in ``make accept``,
+       ``acq_cm_l1_s27`` run an L1 search and then a CM search on one
+       snapshot, with the release refused during each.
+       ``acq_smoke/cm_l1`` runs the same order on the unit bench.
    * - SR5
      - With the IF at exactly fs/4 and zero Doppler, the noise-free input
        quantizes to the same few phases on every sample, which biases the

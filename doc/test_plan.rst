@@ -13,15 +13,15 @@ and passes only when it prints ``TEST PASSED`` and exits with zero. The CI
 runs are listed in ``dv/tests/ci/*.list`` and the long runs in
 ``dv/tests/accept/*.list``.
 
-``tb_top``, ``tb_l2_handover`` and the closed-loop benches share one harness
-(``dv/top/hwk_top_harness.svh``) with the DUT, the AXI memory, the monitors,
-the model feed and the end of run. The closed-loop benches and
-``tb_l2_handover`` add the back-end model behind the channel models, and the
-closed-loop benches share the helpers in ``dv/top/loops_common.svh``. Each of
-them compiles only its own tests (``tb_loops`` the CI runs, ``tb_loops_l1``
-and ``tb_loops_l2`` the L1 and L2 acceptance runs), because Verilator inlines
-every test task into one coroutine and gcc takes many minutes on a coroutine
-that holds all of them.
+``tb_top``, ``tb_l2_handover``, ``tb_acq_track`` and the closed-loop benches
+share one harness (``dv/top/hwk_top_harness.svh``) with the DUT, the AXI
+memory, the monitors, the model feed and the end of run. The closed-loop
+benches, ``tb_l2_handover`` and ``tb_acq_track`` add the back-end model behind
+the channel models, and the closed-loop benches share the helpers in
+``dv/top/loops_common.svh``. Each of them compiles only its own tests
+(``tb_loops`` the CI runs, ``tb_loops_l1`` and ``tb_loops_l2`` the L1 and L2
+acceptance runs), because Verilator inlines every test task into one
+coroutine and gcc takes many minutes on a coroutine that holds all of them.
 
 Benches
 -------
@@ -56,6 +56,17 @@ Benches
        changes the frame exponents, a measurement epoch on the snapshot start
        sample, the refusals of the request, start, capture and release, a
        sample reset during a capture and the first access after each reset
+   * - ``tb_acq_track``
+     - ``hwk_top``
+     - Acquisition runs against the channel, back-end and search models
+       together. A PRN found by a cold-start search is staged on an L1
+       channel at the winning lag and bin and must pull in, lock and reach
+       bit sync. The snapshot latch store is read through ``ACQ_LATCH`` and
+       compared with the increment sum of the staged channels, with the
+       model's epoch latch and with the measurement record of the same
+       sample. CM searches place their window from the host or from a
+       bit-synchronized L1 channel, and sources that cannot place a window
+       give error records.
    * - ``tb_loops``
      - ``hwk_top``
      - Closed-loop C/A tracking against the channel and back-end models,
@@ -218,17 +229,6 @@ need is not built. They are also in the README's known-issues list.
 
    * - Case
      - Test to write
-   * - Snapshot release
-     - A CM search after an L1 search on one snapshot through ``hwk_top``.
-       The order is tested on the acquisition unit bench only
-       (``acq_smoke/cm_l1``), and the reference model does not implement
-       the CM search.
-   * - Capture and epoch on one sample
-     - The snapshot latches against the epoch latches of the same block, and a
-       CM window taken from the L1 latch with epochs at 100 Hz.
-   * - Acquisition handover
-     - A PRN found by a search is staged at its reported lag and bin and
-       must pull in under closed-loop tracking.
    * - Aiding mid-track
      - Aiding switched on and off and the L1 channel reassigned, with the
        60/77 invariant checked on every sample.
@@ -402,6 +402,103 @@ samples of the code delay computed from the signal generator.
 The stored code spectrum is modelled as Re X_c + j·sat16(-Im X_c), the
 conjugate defined in the section "Code spectrum" of the acquisition
 document.
+
+Closed-loop acquisition runs
+----------------------------
+
+The ``tb_acq_track`` runs capture and search as the ``acq_*`` runs of
+``tb_top`` do, and compare every dump, write-back, epoch latch and measurement
+record with the channel and back-end models while channels run. Records of
+the acquisition ring are compared with ``hwk_model_acq_pkg`` as eight 64-bit
+words.
+
+In the handover runs a search of 9 bins of 250 Hz and 4 ms covers the
+present PRN and one absent PRN. An L1 channel is then staged 8 blocks ahead
+at the bin's carrier rate and code Doppler. Its code phase is the lag L of
+the record taken as -L·1023/2048 chip at the centre of snapshot output 0 and
+carried forward to the start block. The channel must reach PLL, code lock
+and bit sync within 2700 blocks and end within 5 Hz and 0.05 chip of the
+signal, with its bit edge within half a chip of the data edge. Tracking
+costs about 50 ms of CPU per block, and an 800-block run was still in FLL at
+its last record, so the handover runs are in ``make accept``.
+
+In the latch runs, held L1 channels and one L2 channel are started, and the
+capture start and the first 100 Hz epoch fall on one sample (or on two
+samples of one block). Every ``ACQ_LATCH`` entry is read after the first
+epoch set. A held entry must equal the increment sum of its staged
+configuration and, on a shared sample, the model's epoch latch and the
+measurement record field by field. An entry that is not held must read zero.
+The entries are read again after the second epoch, which falls during the
+capture, and after the release, which must clear every held mark.
+
+The CM runs capture both bands. Their L2 satellite carries CM and CL chips
+from random generator states, and the model (``hwk_model_acq_cm``) follows
+the CM search of the acquisition document on the model's L2 snapshot. The
+peak's code position D(L_b) must lie within two samples of the position
+that the signal generator gives for snapshot output 0. In the checks run an
+L1 search of the same snapshot comes first, a CM search with a host window
+of 128 positions follows, and the release and a capture are refused while
+it runs. Three L1 sources then give error records: a channel that was off at
+the capture (status 1), a held channel on an absent PRN (status 2) and, in
+the accept run, a locked channel on a satellite without data bits
+(status 3). The expected status comes from the model's newest epoch fields
+of the channel. In ``acq_cm_l1`` the epoch period is 163,840 samples, so
+that an epoch falls on the block-aligned capture start. The L1 channel
+reaches PLL and bit sync first, and the L2 satellite's CM epochs fall on
+its data bit edges. The window of 256 positions and the Doppler centre come
+from the channel's entry, which is compared with the model's epoch latch of
+the same sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 44 24
+
+   * - Run
+     - List
+     - Case
+     - Result
+   * - ``acq_latches_s22``
+     - CI
+     - 4 L1 channels and one L2 channel, capture and epoch on sample 4096,
+       release during the capture
+     - passes, 32 s of CPU
+   * - ``acq_latches_block_s23``
+     - CI
+     - as above, with the epoch 77 samples after the capture start
+     - passes, 36 s
+   * - ``acq_latches_full_s26``
+     - accept
+     - 5 L1 channels and one L2 channel, entries read again at the end of
+       the capture
+     - passes, 75 s
+   * - ``acq_track_s21``
+     - accept
+     - PRN 2 at 733 Hz found in bin 7 at lag 1750, staged 17.0 Hz and
+       0.058 chip off the signal
+     - lock and bit sync, 1.2 Hz and 0.019 chip at the end, 228 s
+   * - ``acq_track_s25``
+     - accept
+     - PRN 29 at -192 Hz found in bin 3 at lag 39, staged 58.0 Hz and
+       0.190 chip off the signal
+     - lock and bit sync, 0.4 Hz and 0.032 chip at the end, 203 s
+   * - ``acq_cm_checks_s24``
+     - CI
+     - CM request fields and refusals, L1 search, host window on PRN 17,
+       3 bins of 250 Hz, 4 segments, sources of status 1 and 2
+     - passes, 85 s
+   * - ``acq_cm_checks_lock_s24``
+     - accept
+     - as above, with a locked L1 channel without bit sync (status 3)
+     - passes, 110 s
+   * - ``acq_cm_l1_s27``
+     - accept
+     - PRN 31 at 2688 Hz, bit sync at block 1609, L1 search, then CM from
+       the L1 entry (window start 22464, centre 2095.8 Hz against 2094.5 Hz
+       on L2), 3 bins of 125 Hz, 4 segments
+     - passes, peak at position 22593 against 22593.4, 208 s
+
+Every run above passed on the branch with the CM search merged. The CPU
+times were measured on a shared, heavily loaded machine.
 
 Dual-frequency settling
 -----------------------

@@ -133,6 +133,9 @@ measured it. Targets are the requirements' figures.
 | Same, CL code blanked over the true class's search period | wrong class fails verification | wrong class 30 (true 40) failed its first verification period and pass 1 started, bit exact; run stopped at 30 dumps, pass 1 not finished | `make accept`, `l2_handover/handover_planted_s3` with `+dumps=30` |
 | CM search, 64-lag window from the registers, 3 bins, 4 segments, records bit exact against the bench model, with the bench FFT model and with the engine | true cell wins | passes | `make test`, `acq_smoke/cm_host`, `acq_engine/cm_host` |
 | CM search with the window and Doppler from an L1 latch after an L1 search, and the three source statuses | | passes | `make test`, `acq_smoke/cm_l1` |
+| Searched cell staged on an L1 channel, 9 bins of 250 Hz, 4 ms, 50 dB-Hz | lock and bit sync | passes, staged 17 Hz and 0.058 chip off, 1.2 Hz and 0.019 chip at the end | `make accept`, `acq_track/acq_track_s21` |
+| Snapshot latch store against the epoch latches and records of the same sample | field by field | passes, 4 L1 channels | `make test`, `acq_track/acq_latches_s22` |
+| CM search with the window from a bit-synchronized L1 channel, records bit exact | true position within 2 samples | 22593 against 22593.4, search done within 34,118 cycles of polling | `make accept`, `acq_track/acq_cm_l1_s27` |
 
 The FFT reset schedules and the error vector magnitudes of every candidate
 are tabulated in the FFT specification (section "Reset schedules").
@@ -201,13 +204,11 @@ largest C++ file alone had used 1,038 CPU-s.
 Each line is a missed target, a weakness, a check not run, or a feature not
 yet built.
 
-- The CM search is tested on the acquisition unit bench only, against a
-  model of the search written in that bench. The reference model in
-  `dv/env` does not implement it, so no top-level test runs it, and the CM
-  window from an L1 latch with epochs at 100 Hz (DR4) and the CM search
-  after an L1 search through `hwk_top` (SR4) have no top-level test. The L1
-  lock and bit sync flags come from the epoch fields, so a CM search from
-  an L1 channel needs measurement epochs to be running.
+- The CM search from an L1 channel's window (`acq_track/acq_cm_l1_s27`) and
+  the status 3 record of a locked source without bit sync
+  (`acq_track/acq_cm_checks_lock_s24`) run only in `make accept`, because
+  they need a tracking channel. A source whose newest epoch fields carry
+  another generation than its latch entry has no test.
 - In `acq_smoke/cm_host` the record's FFT saturation flag is set with the
   reset schedules, and which frame clips was not analysed. With a product
   shift of 12 the same search clipped its products and ranked the wrong
@@ -333,11 +334,12 @@ yet built.
   with the changed script. The reset product shift of 16 was chosen from
   one bench search, and the searches in the tests set their own schedules
   and product shift.
-- Acquisition tests not written: a found PRN handed to tracking through
-  staging, and the snapshot latches compared with the epoch latches of the
-  same block (DR4 checks only the epoch count and the snapshot words). The
-  acquisition CI runs take 60 to 80 s of CPU each, above the 60 s guide,
-  because a 20 ms capture needs about 1.31 million core cycles.
+- A found PRN handed to tracking (`acq_track/acq_track_s21`,
+  `acq_track_s25`) pulls in to lock and bit sync in `make accept` only.
+  Tracking in the closed-loop bench costs about 50 ms of CPU per block, and
+  a run cut to 800 blocks for CI was still in FLL at its last record. The
+  acquisition CI runs take 30 to 95 s of CPU each, some above the 60 s
+  guide, because a 20 ms capture needs about 1.31 million core cycles.
 - A snapshot latch taken by the scheduler just before a release can still
   reach the latch store after the release, where it is dropped because it
   does not match a capture in progress.
