@@ -51,20 +51,23 @@ Ports
 Timing
 ~~~~~~
 
-The result of a dump leaves ``out_o`` exactly 12 cycles after the dump is
-accepted. ``in_ready_o`` is low during reset, in the cycle in which the
-pipeline writes a channel's state back, and while any dump or C/N0
-computation of the channel in ``in_i`` is still in flight. A dump of another
-channel can therefore be accepted in most cycles. A dump of one channel is
-accepted at the earliest 13 cycles after the channel's previous dump, or 51
+A dump is accepted into an input register and enters the 12-stage pipeline from
+there. ``in_ready_o`` comes from flops. It is low during reset and while the
+input register holds a dump. The dump in the register enters the pipeline in
+the first cycle in which the pipeline does not write a channel's state back
+and no dump or C/N0 computation of its own channel is in flight. Its result
+leaves ``out_o`` 12 cycles after it enters the pipeline, which is 13 cycles
+after it is accepted when it does not wait. A dump of one channel enters the
+pipeline at the earliest 13 cycles after the channel's previous dump, or 51
 cycles after it when that dump closed a C/N0 window. The back end offers one
 dump every 16 cycles or slower, and dumps of one channel are at least 1 ms
-apart, so neither stall slows it in operation.
+apart, so neither wait slows it in operation.
 
-A clear takes effect before a dump of the same channel accepted in the same
-cycle. A dump or C/N0 computation of that channel still in flight when the
-clear arrives leaves no trace in the channel's state or C/N0. Its own
-result still appears on ``out_o``.
+A clear takes effect before a dump of the same channel that enters the
+pipeline in the same cycle or is still waiting in the input register. A dump
+or C/N0 computation of that channel already in the pipeline when the clear
+arrives leaves no trace in the channel's state or C/N0. Its own result still
+appears on ``out_o``.
 
 Inputs
 ------

@@ -65,38 +65,54 @@ module hwk_lock_top
       .status_o        (ho_status)
   );
 
+  // input register
+  // A dump waits here until no dump or c/n0 computation of its channel is in flight, so
+  // in_ready_o comes from flops. The register values are those of the cycle the dump was taken,
+  // and a clear of its channel while it waits takes effect before it.
+  logic held_valid_q;
+  lock_in_t held_q;
+  lock_cfg_t held_cfg_q;
+  logic ready_q;
+  logic take;
+  logic issue;
+
   // stage registers and tags
   pipe_t [Depth:1] pipe_q;
   pipe_t [Depth:1] pipe_d;
   logic [Depth:1] valid_q;
   logic [Depth:1] alive_q;
-  logic ready_q;
-  logic accept;
   logic hit;
   logic engine_hit;
 
   always_comb begin
     hit = engine_hit;
     for (int unsigned k = 1; k <= Depth; k++) begin
-      if (valid_q[k] && pipe_q[k].in.chan == in_i.chan) begin
+      if (valid_q[k] && pipe_q[k].in.chan == held_q.chan) begin
         hit = 1'b1;
       end
     end
   end
 
   // the write-back owns the ram port in its cycle
-  assign in_ready_o = ready_q && !valid_q[Depth] && !hit;
-  assign accept     = in_valid_i && in_ready_o;
+  assign in_ready_o = ready_q && !held_valid_q;
+  assign take       = in_valid_i && in_ready_o;
+  assign issue      = held_valid_q && !valid_q[Depth] && !hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
-      valid_q <= '0;
-      alive_q <= '0;
+      ready_q      <= 1'b0;
+      held_valid_q <= 1'b0;
+      valid_q      <= '0;
+      alive_q      <= '0;
     end else begin
-      ready_q    <= 1'b1;
-      valid_q    <= {valid_q[Depth-1:1], accept};
-      alive_q[1] <= accept;
+      ready_q <= 1'b1;
+      if (take) begin
+        held_valid_q <= 1'b1;
+      end else if (issue) begin
+        held_valid_q <= 1'b0;
+      end
+      valid_q    <= {valid_q[Depth-1:1], issue};
+      alive_q[1] <= issue;
       for (int unsigned k = 2; k <= Depth; k++) begin
         alive_q[k] <= alive_q[k-1] && !(clear_valid_i && pipe_q[k-1].in.chan == clear_chan_i);
       end
@@ -110,15 +126,14 @@ module hwk_lock_top
   // cleared channels read as zero state until their next dump
   logic [NumChannels-1:0] stale_q;
   logic clear_hit;
-
   logic read_stale;
 
-  assign clear_hit = clear_valid_i && clear_chan_i == in_i.chan;
+  assign clear_hit = clear_valid_i && clear_chan_i == held_q.chan;
 
   always_comb begin
     read_stale = 1'b0;
     for (int unsigned c = 0; c < NumChannels; c++) begin
-      if (in_i.chan == channel_t'(c)) begin
+      if (held_q.chan == channel_t'(c)) begin
         read_stale = stale_q[c];
       end
     end
@@ -128,7 +143,7 @@ module hwk_lock_top
 
   always_comb begin
     for (int unsigned c = 0; c < NumChannels; c++) begin
-      if (accept && in_i.chan == channel_t'(c)) begin
+      if (issue && held_q.chan == channel_t'(c)) begin
         stale_d[c] = 1'b0;
       end else if (clear_valid_i && clear_chan_i == channel_t'(c)) begin
         stale_d[c] = 1'b1;
@@ -146,6 +161,13 @@ module hwk_lock_top
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      held_q     <= in_i;
+      held_cfg_q <= cfg;
+    end
+  end
+
   // channel state ram
   logic ram_write;
   logic [ChanStateW-1:0] ram_rdata;
@@ -158,9 +180,9 @@ module hwk_lock_top
   ) u_state_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .en_i   (accept || ram_write),
+      .en_i   (issue || ram_write),
       .we_i   (ram_write),
-      .addr_i (ram_write ? pipe_q[Depth].in.chan : in_i.chan),
+      .addr_i (ram_write ? pipe_q[Depth].in.chan : held_q.chan),
       .wdata_i(pipe_q[Depth].st),
       .rdata_o(ram_rdata)
   );
@@ -234,7 +256,7 @@ module hwk_lock_top
       .win_i       (pipe_q[Depth-1].cfg.cn0_win),
       .kill_valid_i(clear_valid_i),
       .kill_chan_i (clear_chan_i),
-      .probe_chan_i(in_i.chan),
+      .probe_chan_i(held_q.chan),
       .probe_hit_o (engine_hit),
       .done_o      (engine_done),
       .done_chan_o (engine_chan),
@@ -361,8 +383,8 @@ module hwk_lock_top
 
     // accept
     pipe_d[1]           = '0;
-    pipe_d[1].in        = in_i;
-    pipe_d[1].cfg       = cfg;
+    pipe_d[1].in        = held_q;
+    pipe_d[1].cfg       = held_cfg_q;
     pipe_d[1].zero      = read_stale || clear_hit;
 
     // state read
@@ -529,14 +551,15 @@ module hwk_lock_top
   `HWK_ASSERT(in_chan_range_a, in_valid_i |-> (in_i.chan < channel_t'(NumChannels)), clk_i, rst_ni)
   `HWK_ASSERT(clear_chan_range_a, clear_valid_i |-> (clear_chan_i < channel_t'(NumChannels)),
               clk_i, rst_ni)
-  `HWK_ASSERT(ram_port_free_a, !(accept && ram_write), clk_i, rst_ni)
-  `HWK_ASSERT(one_result_per_dump_a, accept |-> ##Depth out_valid_o, clk_i, rst_ni)
+  `HWK_ASSERT(ram_port_free_a, !(issue && ram_write), clk_i, rst_ni)
+  `HWK_ASSERT(one_result_per_dump_a, issue |-> ##Depth out_valid_o, clk_i, rst_ni)
   `HWK_ASSERT(engine_done_alive_a, engine_done |-> !(clear_valid_i && clear_chan_i == engine_chan),
               clk_i, rst_ni)
   `HWK_ASSERT(moment_square_range_a, valid_q[9] |-> moment_sq[2*MomentW+1:43] == '0, clk_i, rst_ni)
   `HWK_ASSERT(pli_limit_range_a, valid_q[10] |-> pli_limit[PowerW+9:PowerW+8] == '0, clk_i, rst_ni)
   `HWK_ASSERT(sum4_no_overflow_a, valid_q[10] |-> !sum4_high[Sum4W-32], clk_i, rst_ni)
-  `HWK_COVER(clear_with_dump_c, accept && clear_hit, clk_i, rst_ni)
+  `HWK_COVER(clear_with_dump_c, issue && clear_hit, clk_i, rst_ni)
+  `HWK_COVER(clear_while_held_c, held_valid_q && !issue && clear_hit, clk_i, rst_ni)
   `HWK_COVER(clear_in_flight_c, valid_q[Depth] && !alive_q[Depth], clk_i, rst_ni)
   `HWK_COVER(window_close_c, engine_start, clk_i, rst_ni)
   `HWK_COVER(align_c, out_valid_o && out_o.align_valid, clk_i, rst_ni)

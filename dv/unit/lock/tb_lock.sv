@@ -77,6 +77,14 @@ module tb_lock;
   int                 clears_in_flight;
   longint             accept_cycle       [64];
 
+  // dumps taken by the input register, modelled when they enter the pipeline
+  typedef struct {
+    lock_in_t dump;
+    cfg_t     cfg;
+  } held_dump_t;
+
+  held_dump_t held[$];
+
   function automatic lock_in_t random_bits();
     logic [$bits(lock_in_t)-1:0] bits;
     for (int k = 0; k < $bits(lock_in_t); k += 32) begin
@@ -290,7 +298,7 @@ module tb_lock;
 
       // events of the coming bit_edge, clear first
       if (clear_valid) begin
-        if (in_valid && in_ready && in_data.chan == clear_chan) begin
+        if (u_dut.issue && held.size() != 0 && held[0].dump.chan == clear_chan) begin
           clears_with_dump++;
         end else if (cycle - accept_cycle[clear_chan] < 52) begin
           clears_in_flight++;
@@ -300,10 +308,21 @@ module tb_lock;
           $display("%0d clear %0d", cycle, clear_chan);
         end
       end
-      if (in_valid && in_ready) begin
-        expected.push_back(model.dump(in_data, cfg));
+      if (u_dut.issue) begin
+        held_dump_t next;
+        if (held.size() == 0) begin
+          fail("dump entered the pipeline without one taken");
+        end
+        next = held.pop_front();
+        expected.push_back(model.dump(next.dump, next.cfg));
         if (verbose) begin
-          $display("%0d accept %0d: %s", cycle, in_data.chan, show(expected[$]));
+          $display("%0d issue %0d: %s", cycle, next.dump.chan, show(expected[$]));
+        end
+      end
+      if (in_valid && in_ready) begin
+        held.push_back('{dump: in_data, cfg: cfg});
+        if (verbose) begin
+          $display("%0d accept %0d", cycle, in_data.chan);
         end
         void'(pending.pop_front());
         driving = 1'b0;
@@ -348,7 +367,7 @@ module tb_lock;
       @(negedge clk);
       #2;
       if (pending.size() == 0 && !driving && reg_ops.size() == 0 && !reg_outstanding &&
-          expected.size() == 0) begin
+          expected.size() == 0 && held.size() == 0) begin
         quiet++;
       end else begin
         quiet = 0;
@@ -364,6 +383,7 @@ module tb_lock;
     reg_req = '0;
     reg_outstanding = 1'b0;
     expected.delete();
+    held.delete();
     model.reset();
     cfg = cfg_reset();
     repeat (length) @(negedge clk);
