@@ -28,10 +28,6 @@ module hwk_be_chan
 );
 
   chan_cfg_t [NumChannels-1:0] cfg_q;
-  report_t   [NumChannels-1:0] report_q;
-  report_t                     done_report;
-  report_t                     token_report;
-  logic                        slip_rise;
 
   // reads of the per-channel flops; channel numbers past 39 read as zero
   function automatic chan_cfg_t cfg_of(channel_t c);
@@ -43,18 +39,7 @@ module hwk_be_chan
     return value;
   endfunction
 
-  function automatic report_t report_of(channel_t c);
-    report_t value;
-    value = '0;
-    for (int unsigned k = 0; k < NumChannels; k++) begin
-      if (32'(c) == k) value = report_q[k];
-    end
-    return value;
-  endfunction
-
   assign partner_cfg_o = cfg_of(partner_chan_i);
-  assign token_report = report_of(token_entry_i.chan);
-  assign done_report = report_of(done_ctx_i.chan);
   assign cfg_o = cfg_q;
 
   // the entry's settings are read at dispatch so the 40-way select has a stage of its own. No
@@ -108,59 +93,117 @@ module hwk_be_chan
     end
   end
 
-  // report fields and the sticky slip
-  assign slip_rise = done_pop_i && done_ctx_i.lock.flags.slip && !done_report.flags.slip;
+  // report fields
+  // Every access comes from the head of the reorder buffer or from an install, so one port is
+  // enough. A token reads the fields, which leave one cycle later with the ram output.
+  logic report_en;
+  logic report_we;
+  channel_t report_addr;
+  report_t report_wdata;
+  report_t report_rdata;
+
+  always_comb begin
+    report_en = install_take_i || done_pop_i || token_i;
+    report_we = install_take_i || done_pop_i;
+    report_addr = token_entry_i.chan;
+    report_wdata = '0;
+    if (install_take_i) begin
+      report_addr = install_i.chan;
+    end else if (done_pop_i) begin
+      report_addr = done_ctx_i.chan;
+      report_wdata = '{
+          prompt: done_ctx_i.prompt,
+          flags: done_ctx_i.lock.flags,
+          cn0: done_ctx_i.lock.cn0,
+          handover: done_ctx_i.handover
+      };
+    end
+  end
+
+  hwk_ram_sp #(
+      .Depth(NumChannels),
+      .Width($bits(report_t))
+  ) u_report (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (report_en),
+      .we_i   (report_we),
+      .addr_i (report_addr),
+      .wdata_i(report_wdata),
+      .rdata_o(report_rdata)
+  );
+
+  // sticky slip, set by dumps and cleared by the token that reports it
+  logic [NumChannels-1:0] slip_q;
+  logic slip_rise;
+  logic done_slip;
+  logic token_slip;
+
+  always_comb begin
+    done_slip  = 1'b0;
+    token_slip = 1'b0;
+    for (int unsigned k = 0; k < NumChannels; k++) begin
+      if (32'(done_ctx_i.chan) == k) done_slip = slip_q[k];
+      if (32'(token_entry_i.chan) == k) token_slip = slip_q[k];
+    end
+  end
+
+  assign slip_rise = done_pop_i && done_ctx_i.lock.flags.slip && !done_slip;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      report_q <= '0;
+      slip_q <= '0;
     end else begin
       if (install_take_i) begin
-        report_q[install_i.chan] <= '0;
+        slip_q[install_i.chan] <= 1'b0;
       end
       if (token_i) begin
-        report_q[token_entry_i.chan].flags.slip <= 1'b0;
+        slip_q[token_entry_i.chan] <= 1'b0;
       end
-      if (done_pop_i) begin
-        report_q[done_ctx_i.chan].prompt <= done_ctx_i.prompt;
-        report_q[done_ctx_i.chan].flags <= done_ctx_i.lock.flags;
-        report_q[done_ctx_i.chan].flags.slip <= done_ctx_i.lock.flags.slip
-            || done_report.flags.slip;
-        report_q[done_ctx_i.chan].cn0 <= done_ctx_i.lock.cn0;
-        report_q[done_ctx_i.chan].handover <= done_ctx_i.handover;
+      if (done_pop_i && done_ctx_i.lock.flags.slip) begin
+        slip_q[done_ctx_i.chan] <= 1'b1;
       end
     end
   end
 
-  // epoch fields and the slip pulse, through flops because the report read is a 40-way select
+  // epoch fields and the slip pulse
   logic fields_valid_q;
-  epoch_fields_t fields_q;
-  logic slip_q;
+  logic slip_pulse_q;
+  channel_t token_chan_q;
+  generation_t token_gen_q;
+  logic token_slip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fields_valid_q <= 1'b0;
-      slip_q <= 1'b0;
+      slip_pulse_q   <= 1'b0;
     end else begin
       fields_valid_q <= token_i && !token_entry_i.stale;
-      slip_q <= slip_rise;
+      slip_pulse_q   <= slip_rise;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    fields_q <= '0;
-    fields_q.chan <= token_entry_i.chan;
-    fields_q.gen <= token_entry_i.gen;
-    fields_q.prompt <= token_report.prompt;
-    fields_q.lock <= token_report.flags;
-    fields_q.cn0 <= token_report.cn0;
-    fields_q.handover <= token_report.handover;
+    token_chan_q <= token_entry_i.chan;
+    token_gen_q  <= token_entry_i.gen;
+    token_slip_q <= token_slip;
+  end
+
+  always_comb begin
+    fields_o = '0;
+    fields_o.chan = token_chan_q;
+    fields_o.gen = token_gen_q;
+    fields_o.prompt = report_rdata.prompt;
+    fields_o.lock = report_rdata.flags;
+    fields_o.lock.slip = token_slip_q;
+    fields_o.cn0 = report_rdata.cn0;
+    fields_o.handover = report_rdata.handover;
   end
 
   assign fields_valid_o = fields_valid_q;
-  assign fields_o = fields_q;
-  assign irq_slip_o = slip_q;
+  assign irq_slip_o = slip_pulse_q;
 
+  `HWK_ASSERT(report_port_free_a, $onehot0({install_take_i, done_pop_i, token_i}), clk_i, rst_ni)
   `HWK_ASSERT(install_chan_legal_a, install_take_i |-> (32'(install_i.chan) < NumChannels), clk_i,
               rst_ni)
 
