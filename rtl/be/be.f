@@ -6,4 +6,5 @@ ${HWK_ROOT}/rtl/be/hwk_be_chan.sv
 ${HWK_ROOT}/rtl/be/hwk_be_done.sv
 ${HWK_ROOT}/rtl/be/hwk_be_ctx_buf.sv
 ${HWK_ROOT}/rtl/be/hwk_be_queue.sv
+${HWK_ROOT}/rtl/be/hwk_be_track.sv
 ${HWK_ROOT}/rtl/be/hwk_be_top.sv

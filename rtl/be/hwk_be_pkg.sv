@@ -57,6 +57,7 @@ package hwk_be_pkg;
   // dumps between dispatch and completion
   localparam int unsigned RobDepth = 8;
   localparam int unsigned RobPtrW = 3;
+  localparam int unsigned RobCountW = $clog2(RobDepth + 1);
 
   typedef struct packed {
     be_entry_kind_e kind;

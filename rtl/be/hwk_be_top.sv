@@ -37,10 +37,6 @@ module hwk_be_top
     output reg_rsp_t                  reg_rsp_o
 );
 
-  localparam int unsigned RobCountW = $clog2(RobDepth + 1);
-  localparam int unsigned DiscResultW = 3 * DiscW;
-  localparam int unsigned DiscFifoW = DiscResultW + ChannelW;
-
   // the l1 if rate comes from another unit's register and is held here for a cycle, which is
   // harmless for a value that the host changes only while the channels that use it are idle
   carr_rate_t l1_if_rate_q;
@@ -214,242 +210,43 @@ module hwk_be_top
       .count_o    (rob_count)
   );
 
-  // dump contexts, with one pointer per step
-  logic lock_send;
-  logic filter_issue;
+  // dump path from the discriminators to the loop-filter results
   logic issue_pop;
   logic done_pop;
-  lock_out_t lock_head;
+  logic result_valid;
+  loop_result_t result_head;
   ho_out_t ho_head;
-  logic [DiscResultW-1:0] disc_head;
-  logic [RobCountW-1:0] disc_count;
-  logic [RobCountW-1:0] lock_count;
-  logic [RobCountW-1:0] result_count;
-  channel_t disc_head_chan;
-  dump_ctx_t lock_ctx;
-  dump_ctx_t filter_ctx;
   dump_ctx_t issue_ctx;
   dump_ctx_t done_ctx;
-
-  hwk_be_ctx_buf u_ctx_buf (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .entry_dump_i   (entry_dump),
-      .entry_ctx_i    (entry_ctx),
-      .lock_send_i    (lock_send),
-      .disc_i         (disc_head),
-      .filter_issue_i (filter_issue),
-      .lock_i         (lock_head),
-      .issue_pop_i    (issue_pop),
-      .ho_mode_valid_i(ho_head.mode_valid),
-      .ho_mode_i      (ho_head.mode),
-      .ho_report_i    (ho_report_t'(ho_head.status)),
-      .done_pop_i     (done_pop),
-      .lock_ctx_o     (lock_ctx),
-      .filter_ctx_o   (filter_ctx),
-      .issue_ctx_o    (issue_ctx),
-      .done_ctx_o     (done_ctx)
-  );
-
-  // discriminators
-  logic disc_valid;
-  disc_t disc_phase;
-  disc_t disc_code;
-  disc_t disc_freq;
-  channel_t disc_chan;
-  logic disc_fifo_ready;
-  logic disc_fifo_valid;
-
-  hwk_disc_top #(
-      .TagW(ChannelW)
-  ) u_disc (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(entry_dump),
-      .costas_i(entry_cfg.mode != ModeCl),
-      .prompt_i(entry_ctx.prompt),
-      .early_i     ((entry_cfg.mode == ModeCl) ?
-        dump_ram_rdata[ArmEarly][SlotCl] : dump_ram_rdata[ArmEarly][SlotCm]),
-      .late_i      ((entry_cfg.mode == ModeCl) ?
-        dump_ram_rdata[ArmLate][SlotCl] : dump_ram_rdata[ArmLate][SlotCm]),
-      .prev_valid_i(state_rdata.prev_valid),
-      .prev_i(state_rdata.prev),
-      .tag_i(entry_q.chan),
-      .valid_o(disc_valid),
-      .phase_err_o(disc_phase),
-      .code_err_o(disc_code),
-      .freq_err_o(disc_freq),
-      .tag_o(disc_chan)
-  );
-
-  hwk_fifo_sync #(
-      .Width(DiscFifoW),
-      .Depth(RobDepth)
-  ) u_disc_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (disc_valid),
-      .in_ready_o (disc_fifo_ready),
-      .in_data_i  ({disc_phase, disc_code, disc_freq, disc_chan}),
-      .out_valid_o(disc_fifo_valid),
-      .out_ready_i(lock_send),
-      .out_data_o ({disc_head, disc_head_chan}),
-      .count_o    (disc_count)
-  );
-
-  // lock unit
-  lock_in_t lock_in;
-  logic lock_in_ready;
-  logic lock_out_valid;
-  lock_out_t lock_out;
-  logic lock_fifo_ready;
-  logic lock_fifo_valid;
-  channel_t install_chan;
-
-  assign lock_send = disc_fifo_valid && lock_in_ready;
-
-  always_comb begin
-    lock_in = '0;
-    lock_in.chan = lock_ctx.chan;
-    lock_in.mode = lock_ctx.mode;
-    lock_in.block = lock_ctx.tag.block;
-    lock_in.offset = lock_ctx.tag.offset;
-    lock_in.period = lock_ctx.tag.period;
-    lock_in.prompt = lock_ctx.prompt;
-    lock_in.phase_err = $signed(disc_head[3*DiscW-1:2*DiscW]);
-    lock_in.code_err = $signed(disc_head[2*DiscW-1:DiscW]);
-  end
-
-  logic ho_in_ready;
-  ho_in_t ho_in;
-  logic ho_out_valid;
-  ho_out_t ho_out;
-
-  hwk_lock_top u_lock (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_valid_i   (install_take),
-      .clear_chan_i    (install_chan),
-      .clear_mode_i    (install_i.ctl.mode),
-      .clear_hold_i    (install_i.ctl.hold),
-      .clear_cl_reset_i(install_i.ctl.cl_reset),
-      .jump_row_i      (jump_row_i),
-      .in_valid_i      (disc_fifo_valid),
-      .in_ready_o      (lock_in_ready),
-      .in_i            (lock_in),
-      .out_valid_o     (lock_out_valid),
-      .out_o           (lock_out),
-      .ho_valid_i      (filter_issue),
-      .ho_ready_o      (ho_in_ready),
-      .ho_i            (ho_in),
-      .ho_valid_o      (ho_out_valid),
-      .ho_o            (ho_out),
-      .reg_req_i       (lock_req),
-      .reg_rsp_o       (lock_rsp)
-  );
-
-  hwk_fifo_sync #(
-      .Width($bits(lock_out_t)),
-      .Depth(RobDepth)
-  ) u_lock_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (lock_out_valid),
-      .in_ready_o (lock_fifo_ready),
-      .in_data_i  (lock_out),
-      .out_valid_o(lock_fifo_valid),
-      .out_ready_i(filter_issue),
-      .out_data_o (lock_head),
-      .count_o    (lock_count)
-  );
-
-  // loop filters
-  logic [CoefSetW-1:0] set_index;
-  logic filter_valid;
-  loop_result_t filter_result;
-  logic result_fifo_ready;
-  logic result_fifo_valid;
-  loop_result_t result_head;
-  logic code_held;
-
-  assign filter_issue = lock_fifo_valid && ho_in_ready;
-  assign set_index = {filter_ctx.coef_set, lock_head.flags.state == LockPll};
-  assign code_held = (filter_ctx.mode == ModeClSearch) || (filter_ctx.mode == ModeClVerify);
-
-  // the first cl dump after a takeover hides the half cycle that its own step removes
-  logic  half_cycle;
-  disc_t filter_phase_err;
-
-  assign half_cycle = filter_ctx.cl_first && filter_ctx.prompt.i[AccW-1];
-  assign filter_phase_err = half_cycle ? filter_ctx.phase_err + disc_t'(16'h8000) :
-      filter_ctx.phase_err;
-
-  always_comb begin
-    ho_in = '0;
-    ho_in.chan = filter_ctx.chan;
-    ho_in.mode = filter_ctx.mode;
-    ho_in.period = filter_ctx.tag.period;
-    ho_in.code_lock = lock_head.flags.code_lock;
-    ho_in.state = lock_head.flags.state;
-    ho_in.prompt = filter_ctx.prompt;
-    ho_in.arms = filter_ctx.cl_arms;
-  end
-
-  hwk_loop_filter u_filter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (filter_issue),
-      .coef_i     (coef[set_index]),
-      .length_i   (filter_ctx.length),
-      .phase_err_i(filter_phase_err),
-      .code_err_i (code_held ? disc_t'(0) : filter_ctx.code_err),
-      .freq_err_i (filter_ctx.cl_first ? disc_t'(0) : filter_ctx.freq_err),
-      .accel_i    (filter_ctx.state.accel),
-      .freq_i     (filter_ctx.state.freq),
-      .code_i     (filter_ctx.state.code),
-      .if_rate_i  (filter_ctx.l2 ? l2_if_rate : l1_if_rate_q),
-      .valid_o    (filter_valid),
-      .accel_o    (filter_result.accel),
-      .freq_o     (filter_result.freq),
-      .code_o     (filter_result.code),
-      .carr_rate_o(filter_result.carr_rate),
-      .code_part_o(filter_result.code_part),
-      .doppler_o  (filter_result.doppler)
-  );
-
-  hwk_fifo_sync #(
-      .Width($bits(loop_result_t)),
-      .Depth(RobDepth)
-  ) u_result_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (filter_valid),
-      .in_ready_o (result_fifo_ready),
-      .in_data_i  (filter_result),
-      .out_valid_o(result_fifo_valid),
-      .out_ready_i(issue_pop),
-      .out_data_o (result_head),
-      .count_o    (result_count)
-  );
-
-  // handover changes, one per dump in queue order
-  logic ho_fifo_ready;
-  logic ho_fifo_valid;
+  logic [RobCountW+1:0] track_count;
   logic [RobCountW-1:0] ho_count;
 
-  hwk_fifo_sync #(
-      .Width($bits(ho_out_t)),
-      .Depth(RobDepth)
-  ) u_ho_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ho_out_valid),
-      .in_ready_o (ho_fifo_ready),
-      .in_data_i  (ho_out),
-      .out_valid_o(ho_fifo_valid),
-      .out_ready_i(issue_pop),
-      .out_data_o (ho_head),
-      .count_o    (ho_count)
+  hwk_be_track u_track (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .l1_if_rate_i(l1_if_rate_q),
+      .l2_if_rate_i(l2_if_rate),
+      .coef_i(coef),
+      .jump_row_i(jump_row_i),
+      .lock_req_i(lock_req),
+      .lock_rsp_o(lock_rsp),
+      .install_take_i(install_take),
+      .install_i(install_i),
+      .entry_dump_i(entry_dump),
+      .entry_ctx_i(entry_ctx),
+      .entry_early_i  ((entry_cfg.mode == ModeCl) ?
+        dump_ram_rdata[ArmEarly][SlotCl] : dump_ram_rdata[ArmEarly][SlotCm]),
+      .entry_late_i   ((entry_cfg.mode == ModeCl) ?
+        dump_ram_rdata[ArmLate][SlotCl] : dump_ram_rdata[ArmLate][SlotCm]),
+      .issue_pop_i(issue_pop),
+      .done_pop_i(done_pop),
+      .result_valid_o(result_valid),
+      .result_o(result_head),
+      .ho_o(ho_head),
+      .issue_ctx_o(issue_ctx),
+      .done_ctx_o(done_ctx),
+      .in_flight_o(track_count),
+      .ho_count_o(ho_count)
   );
 
   // control-context engine, shared by completions and installs
@@ -530,7 +327,7 @@ module hwk_be_top
       .marker_o         (rob_marker),
       .release_o        (release_now),
       .issue_ctx_i      (issue_ctx),
-      .result_valid_i   (result_fifo_valid && ho_fifo_valid),
+      .result_valid_i   (result_valid),
       .result_i         (result_head),
       .ho_i             (ho_head),
       .issue_pop_o      (issue_pop),
@@ -594,7 +391,6 @@ module hwk_be_top
   assign idle = !queue_busy && !rob_valid && !install_busy && op_ready;
   assign install_ready_o = idle;
   assign install_take = install_valid_i && install_ready_o;
-  assign install_chan = install_i.chan;
 
   // channel settings and report fields
 
@@ -645,20 +441,10 @@ module hwk_be_top
   assign release_chan_o = rob_head.chan;
   assign be_idle_o = idle;
 
-  `HWK_ASSERT(results_bounded_a,
-              32'(disc_count) + 32'(lock_count) + 32'(result_count) <= 32'(rob_count), clk_i,
-              rst_ni)
+  `HWK_ASSERT(results_bounded_a, 32'(track_count) <= 32'(rob_count), clk_i, rst_ni)
   `HWK_ASSERT(split_owner_a, split_out_valid |-> (split_for_install == install_busy), clk_i, rst_ni)
   `HWK_ASSERT(rob_space_a, entry_valid_q |-> rob_in_ready, clk_i, rst_ni)
-  `HWK_ASSERT(disc_space_a, disc_valid |-> disc_fifo_ready, clk_i, rst_ni)
-  `HWK_ASSERT(lock_space_a, lock_out_valid |-> lock_fifo_ready, clk_i, rst_ni)
-  `HWK_ASSERT(result_space_a, filter_valid |-> result_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(ho_bounded_a, 32'(ho_count) <= 32'(rob_count), clk_i, rst_ni)
-  `HWK_ASSERT(ho_space_a, ho_out_valid |-> ho_fifo_ready, clk_i, rst_ni)
-  `HWK_ASSERT(ho_order_a, issue_pop |-> ho_fifo_valid && (ho_head.chan == issue_ctx.chan), clk_i,
-              rst_ni)
-  `HWK_ASSERT(disc_order_a, lock_send |-> (disc_head_chan == lock_ctx.chan), clk_i, rst_ni)
-  `HWK_ASSERT(lock_order_a, filter_issue |-> (lock_head.chan == filter_ctx.chan), clk_i, rst_ni)
   `HWK_ASSERT(release_order_a, done_pop |-> (rob_head.chan == done_ctx.chan), clk_i, rst_ni)
   `HWK_ASSERT(install_when_idle_a, install_take |-> !be_valid_i, clk_i, rst_ni)
   `HWK_ASSERT(no_entry_while_install_a, install_busy |-> !rob_valid, clk_i, rst_ni)

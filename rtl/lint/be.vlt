@@ -1,14 +1,14 @@
 `verilator_config
 // contexts and settings travel as whole structs, and each pipeline step reads only its own fields
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'entry_cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'lock_ctx'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'filter_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_track.sv" -match "*'lock_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_track.sv" -match "*'filter_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_track.sv" -match "*'install_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'issue_ctx_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'retire_ctx_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'partner_cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'rob_head_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'done_ctx_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'done_report'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'install_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'token_entry_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_install.sv" -match "*'peer_cfg'*"

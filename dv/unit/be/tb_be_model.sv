@@ -181,25 +181,26 @@ module tb_be_model;
 
   // the lock unit's inputs come from the back end, its outputs from the lock unit
   always @(posedge clk) begin
-    if (rst_n && u_dut.lock_send) begin
+    if (rst_n && u_dut.u_track.lock_send) begin
       lock_in_t e;
       if (exp_lock_in.size() == 0) fail("unexpected lock input");
       e = exp_lock_in.pop_front();
-      if (u_dut.lock_in != e) begin
-        $display("got  %p", u_dut.lock_in);
+      if (u_dut.u_track.lock_in != e) begin
+        $display("got  %p", u_dut.u_track.lock_in);
         $display("want %p", e);
         fail("lock input");
       end
     end
-    if (rst_n && u_dut.lock_out_valid) begin
+    if (rst_n && u_dut.u_track.lock_out_valid) begin
       lock_out_t e;
       if (exp_lock_out.size() == 0) fail("unexpected lock output");
       e = exp_lock_out.pop_front();
-      if (cn0_free) e.cn0 = u_dut.lock_out.cn0;
-      if (u_dut.lock_out != e) begin
+      if (cn0_free) e.cn0 = u_dut.u_track.lock_out.cn0;
+      if (u_dut.u_track.lock_out != e) begin
         $display("lock out chan %0d got cn0 %0d want %0d (lock in block %0d offset %0d)", e.chan,
-                 u_dut.lock_out.cn0, e.cn0, u_dut.u_lock.in_i.block, u_dut.u_lock.in_i.offset);
-        $display("got  %p", u_dut.lock_out);
+                 u_dut.u_track.lock_out.cn0, e.cn0, u_dut.u_track.u_lock.in_i.block,
+                 u_dut.u_track.u_lock.in_i.offset);
+        $display("got  %p", u_dut.u_track.lock_out);
         $display("want %p", e);
         fail("lock output");
       end

@@ -1,0 +1,280 @@
+`include "hwk_assert.svh"
+
+module hwk_be_track
+  import hwk_pkg::*;
+  import hwk_loop_pkg::*;
+  import hwk_lock_pkg::*;
+  import hwk_be_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  carr_rate_t                     l1_if_rate_i,
+    input  carr_rate_t                     l2_if_rate_i,
+    input  coef_set_t    [NumCoefSets-1:0] coef_i,
+    input  lfsr_state_t  [      LfsrW-1:0] jump_row_i,
+    input  reg_req_t                       lock_req_i,
+    output reg_rsp_t                       lock_rsp_o,
+    input  logic                           install_take_i,
+    input  install_t                       install_i,
+    input  logic                           entry_dump_i,
+    input  dump_ctx_t                      entry_ctx_i,
+    input  iq_t                            entry_early_i,
+    input  iq_t                            entry_late_i,
+    input  logic                           issue_pop_i,
+    input  logic                           done_pop_i,
+    output logic                           result_valid_o,
+    output loop_result_t                   result_o,
+    output ho_out_t                        ho_o,
+    output dump_ctx_t                      issue_ctx_o,
+    output dump_ctx_t                      done_ctx_o,
+    output logic         [  RobCountW+1:0] in_flight_o,
+    output logic         [  RobCountW-1:0] ho_count_o
+);
+
+  localparam int unsigned DiscResultW = 3 * DiscW;
+  localparam int unsigned DiscFifoW = DiscResultW + ChannelW;
+
+  // dump contexts, with one pointer per step
+  logic lock_send;
+  logic filter_issue;
+  lock_out_t lock_head;
+  logic [DiscResultW-1:0] disc_head;
+  logic [RobCountW-1:0] disc_count;
+  logic [RobCountW-1:0] lock_count;
+  logic [RobCountW-1:0] result_count;
+  channel_t disc_head_chan;
+  dump_ctx_t lock_ctx;
+  dump_ctx_t filter_ctx;
+
+  hwk_be_ctx_buf u_ctx_buf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .entry_dump_i   (entry_dump_i),
+      .entry_ctx_i    (entry_ctx_i),
+      .lock_send_i    (lock_send),
+      .disc_i         (disc_head),
+      .filter_issue_i (filter_issue),
+      .lock_i         (lock_head),
+      .issue_pop_i    (issue_pop_i),
+      .ho_mode_valid_i(ho_o.mode_valid),
+      .ho_mode_i      (ho_o.mode),
+      .ho_report_i    (ho_report_t'(ho_o.status)),
+      .done_pop_i     (done_pop_i),
+      .lock_ctx_o     (lock_ctx),
+      .filter_ctx_o   (filter_ctx),
+      .issue_ctx_o    (issue_ctx_o),
+      .done_ctx_o     (done_ctx_o)
+  );
+
+  // discriminators
+  logic disc_valid;
+  disc_t disc_phase;
+  disc_t disc_code;
+  disc_t disc_freq;
+  channel_t disc_chan;
+  logic disc_fifo_ready;
+  logic disc_fifo_valid;
+
+  hwk_disc_top #(
+      .TagW(ChannelW)
+  ) u_disc (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(entry_dump_i),
+      .costas_i(entry_ctx_i.mode != ModeCl),
+      .prompt_i(entry_ctx_i.prompt),
+      .early_i(entry_early_i),
+      .late_i(entry_late_i),
+      .prev_valid_i(entry_ctx_i.state.prev_valid),
+      .prev_i(entry_ctx_i.state.prev),
+      .tag_i(entry_ctx_i.chan),
+      .valid_o(disc_valid),
+      .phase_err_o(disc_phase),
+      .code_err_o(disc_code),
+      .freq_err_o(disc_freq),
+      .tag_o(disc_chan)
+  );
+
+  hwk_fifo_sync #(
+      .Width(DiscFifoW),
+      .Depth(RobDepth)
+  ) u_disc_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (disc_valid),
+      .in_ready_o (disc_fifo_ready),
+      .in_data_i  ({disc_phase, disc_code, disc_freq, disc_chan}),
+      .out_valid_o(disc_fifo_valid),
+      .out_ready_i(lock_send),
+      .out_data_o ({disc_head, disc_head_chan}),
+      .count_o    (disc_count)
+  );
+
+  // lock unit
+  lock_in_t lock_in;
+  logic lock_in_ready;
+  logic lock_out_valid;
+  lock_out_t lock_out;
+  logic lock_fifo_ready;
+  logic lock_fifo_valid;
+
+  assign lock_send = disc_fifo_valid && lock_in_ready;
+
+  always_comb begin
+    lock_in = '0;
+    lock_in.chan = lock_ctx.chan;
+    lock_in.mode = lock_ctx.mode;
+    lock_in.block = lock_ctx.tag.block;
+    lock_in.offset = lock_ctx.tag.offset;
+    lock_in.period = lock_ctx.tag.period;
+    lock_in.prompt = lock_ctx.prompt;
+    lock_in.phase_err = $signed(disc_head[3*DiscW-1:2*DiscW]);
+    lock_in.code_err = $signed(disc_head[2*DiscW-1:DiscW]);
+  end
+
+  logic ho_in_ready;
+  ho_in_t ho_in;
+  logic ho_out_valid;
+  ho_out_t ho_out;
+
+  hwk_lock_top u_lock (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_valid_i   (install_take_i),
+      .clear_chan_i    (install_i.chan),
+      .clear_mode_i    (install_i.ctl.mode),
+      .clear_hold_i    (install_i.ctl.hold),
+      .clear_cl_reset_i(install_i.ctl.cl_reset),
+      .jump_row_i      (jump_row_i),
+      .in_valid_i      (disc_fifo_valid),
+      .in_ready_o      (lock_in_ready),
+      .in_i            (lock_in),
+      .out_valid_o     (lock_out_valid),
+      .out_o           (lock_out),
+      .ho_valid_i      (filter_issue),
+      .ho_ready_o      (ho_in_ready),
+      .ho_i            (ho_in),
+      .ho_valid_o      (ho_out_valid),
+      .ho_o            (ho_out),
+      .reg_req_i       (lock_req_i),
+      .reg_rsp_o       (lock_rsp_o)
+  );
+
+  hwk_fifo_sync #(
+      .Width($bits(lock_out_t)),
+      .Depth(RobDepth)
+  ) u_lock_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (lock_out_valid),
+      .in_ready_o (lock_fifo_ready),
+      .in_data_i  (lock_out),
+      .out_valid_o(lock_fifo_valid),
+      .out_ready_i(filter_issue),
+      .out_data_o (lock_head),
+      .count_o    (lock_count)
+  );
+
+  // loop filters
+  logic [CoefSetW-1:0] set_index;
+  logic filter_valid;
+  loop_result_t filter_result;
+  logic result_fifo_ready;
+  logic result_fifo_valid;
+  logic code_held;
+
+  assign filter_issue = lock_fifo_valid && ho_in_ready;
+  assign set_index = {filter_ctx.coef_set, lock_head.flags.state == LockPll};
+  assign code_held = (filter_ctx.mode == ModeClSearch) || (filter_ctx.mode == ModeClVerify);
+
+  // the first cl dump after a takeover hides the half cycle that its own step removes
+  logic  half_cycle;
+  disc_t filter_phase_err;
+
+  assign half_cycle = filter_ctx.cl_first && filter_ctx.prompt.i[AccW-1];
+  assign filter_phase_err = half_cycle ? filter_ctx.phase_err + disc_t'(16'h8000) :
+      filter_ctx.phase_err;
+
+  always_comb begin
+    ho_in = '0;
+    ho_in.chan = filter_ctx.chan;
+    ho_in.mode = filter_ctx.mode;
+    ho_in.period = filter_ctx.tag.period;
+    ho_in.code_lock = lock_head.flags.code_lock;
+    ho_in.state = lock_head.flags.state;
+    ho_in.prompt = filter_ctx.prompt;
+    ho_in.arms = filter_ctx.cl_arms;
+  end
+
+  hwk_loop_filter u_filter (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (filter_issue),
+      .coef_i     (coef_i[set_index]),
+      .length_i   (filter_ctx.length),
+      .phase_err_i(filter_phase_err),
+      .code_err_i (code_held ? disc_t'(0) : filter_ctx.code_err),
+      .freq_err_i (filter_ctx.cl_first ? disc_t'(0) : filter_ctx.freq_err),
+      .accel_i    (filter_ctx.state.accel),
+      .freq_i     (filter_ctx.state.freq),
+      .code_i     (filter_ctx.state.code),
+      .if_rate_i  (filter_ctx.l2 ? l2_if_rate_i : l1_if_rate_i),
+      .valid_o    (filter_valid),
+      .accel_o    (filter_result.accel),
+      .freq_o     (filter_result.freq),
+      .code_o     (filter_result.code),
+      .carr_rate_o(filter_result.carr_rate),
+      .code_part_o(filter_result.code_part),
+      .doppler_o  (filter_result.doppler)
+  );
+
+  hwk_fifo_sync #(
+      .Width($bits(loop_result_t)),
+      .Depth(RobDepth)
+  ) u_result_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (filter_valid),
+      .in_ready_o (result_fifo_ready),
+      .in_data_i  (filter_result),
+      .out_valid_o(result_fifo_valid),
+      .out_ready_i(issue_pop_i),
+      .out_data_o (result_o),
+      .count_o    (result_count)
+  );
+
+  // handover changes, one per dump in queue order
+  logic ho_fifo_ready;
+  logic ho_fifo_valid;
+  logic [RobCountW-1:0] ho_count;
+
+  hwk_fifo_sync #(
+      .Width($bits(ho_out_t)),
+      .Depth(RobDepth)
+  ) u_ho_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ho_out_valid),
+      .in_ready_o (ho_fifo_ready),
+      .in_data_i  (ho_out),
+      .out_valid_o(ho_fifo_valid),
+      .out_ready_i(issue_pop_i),
+      .out_data_o (ho_o),
+      .count_o    (ho_count)
+  );
+
+  assign result_valid_o = result_fifo_valid && ho_fifo_valid;
+  assign in_flight_o = (RobCountW + 2)'(disc_count) + (RobCountW + 2)'(lock_count)
+      + (RobCountW + 2)'(result_count);
+  assign ho_count_o = ho_count;
+
+  `HWK_ASSERT(disc_space_a, disc_valid |-> disc_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(lock_space_a, lock_out_valid |-> lock_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(result_space_a, filter_valid |-> result_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(ho_space_a, ho_out_valid |-> ho_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(ho_order_a, issue_pop_i |-> ho_fifo_valid && (ho_o.chan == issue_ctx_o.chan), clk_i,
+              rst_ni)
+  `HWK_ASSERT(disc_order_a, lock_send |-> (disc_head_chan == lock_ctx.chan), clk_i, rst_ni)
+  `HWK_ASSERT(lock_order_a, filter_issue |-> (lock_head.chan == filter_ctx.chan), clk_i, rst_ni)
+
+endmodule
