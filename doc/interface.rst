@@ -1025,12 +1025,14 @@ at the lowest address, each little endian.
      - epoch number (``EPOCH_COUNT`` of this set)
 
 Unlisted bits are zero. The handover fields are those after the newest dump
-of the channel processed before the epoch. The mode field, like
-``CHAN_STATUS``, shows the installed mode. The mode that the CL handover has
-set in the control context follows from the handover state (CM in states 0
-and 5, CL search in 1, CL verify in 2 and 3, CL in 4). The mode and generation of a
-record are those in force when the epoch's round starts, and a latch or back-end result of
-another generation is dropped, which leaves valid clear. A record with valid
+of the channel processed before the epoch. The mode field shows the mode in
+force at the epoch's sample, which is the installed mode as changed by the CL
+handover's writes of every dump before that sample. ``CHAN_STATUS`` shows the
+mode in force for the channel's next dump, which is the installed mode until
+a handover write into the control context changes it. A record with valid
+clear shows the mode in force when the epoch's round starts. The generation
+of a record is the one in force when the epoch's round starts, and a latch or
+back-end result of another generation is dropped, which leaves valid clear. A record with valid
 clear has zero in words 1 to 5 and zero lock flags. A halted channel's record
 has valid clear, and its overrun bit shows the channel's overrun flag, which
 the host may already have cleared. The first set after a reset has epoch

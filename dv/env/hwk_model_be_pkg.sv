@@ -591,6 +591,7 @@ package hwk_model_be_pkg;
       if (entry.kind == EntryEpoch) begin
         fields.chan = channel_t'(entry.chan);
         fields.gen = entry.gen;
+        fields.mode = st.mode;
         fields.prompt = st.has_prompt ? st.prompt : '0;
         fields.lock = st.flags;
         fields.lock.slip = st.sticky_slip;
@@ -732,7 +733,7 @@ package hwk_model_be_pkg;
       words[6][33:32] = fields.lock.state;
     end
     words[6][5:0] = latch.chan;
-    words[6][10:8] = mode;
+    words[6][10:8] = visited ? fields.mode : mode;
     words[6][23:16] = latch.gen;
     words[6][24] = visited;
     words[6][29] = overrun;

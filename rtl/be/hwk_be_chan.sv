@@ -171,6 +171,7 @@ module hwk_be_chan
   logic slip_pulse_q;
   channel_t token_chan_q;
   generation_t token_gen_q;
+  chan_mode_e token_mode_q;
   logic token_slip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,6 +187,7 @@ module hwk_be_chan
   always_ff @(posedge clk_i) begin
     token_chan_q <= token_entry_i.chan;
     token_gen_q  <= token_entry_i.gen;
+    token_mode_q <= cfg_of(token_entry_i.chan).mode;
     token_slip_q <= token_slip;
   end
 
@@ -193,6 +195,7 @@ module hwk_be_chan
     fields_o = '0;
     fields_o.chan = token_chan_q;
     fields_o.gen = token_gen_q;
+    fields_o.mode = token_mode_q;
     fields_o.prompt = report_rdata.prompt;
     fields_o.lock = report_rdata.flags;
     fields_o.lock.slip = token_slip_q;

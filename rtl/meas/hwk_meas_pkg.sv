@@ -29,6 +29,7 @@ package hwk_meas_pkg;
 
   // back-end fields kept per channel
   typedef struct packed {
+    chan_mode_e      mode;
     iq_t             prompt;
     lock_flags_t     lock;
     logic [Cn0W-1:0] cn0;

@@ -208,6 +208,7 @@ module hwk_meas_top
   field_entry_t field_rdata;
 
   assign field_entry = '{
+          mode: fields_q.mode,
           prompt: fields_q.prompt,
           lock: fields_q.lock,
           cn0: fields_q.cn0,
@@ -271,7 +272,7 @@ module hwk_meas_top
     stage1_rec.w6.sample_loss = sample_loss_i;
     stage1_rec.w6.overrun = overrun_i[stage1_chan_q];
     stage1_rec.w6.gen = gen_snap_q[stage1_chan_q];
-    stage1_rec.w6.mode = mode_snap_q[stage1_chan_q];
+    stage1_rec.w6.mode = stage1_valid_rec ? field_rdata.mode : mode_snap_q[stage1_chan_q];
     stage1_rec.w6.chan = stage1_chan_q;
     stage1_rec.w7.number = asm_number_q;
   end

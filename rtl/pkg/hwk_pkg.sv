@@ -295,6 +295,7 @@ package hwk_pkg;
   typedef struct packed {
     channel_t        chan;
     generation_t     gen;
+    chan_mode_e      mode;
     iq_t             prompt;
     lock_flags_t     lock;
     logic [Cn0W-1:0] cn0;

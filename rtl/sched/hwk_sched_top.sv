@@ -546,6 +546,11 @@ module hwk_sched_top
         wb_pending_q[wb_i.chan] <= 1'b0;
       end
 
+      // the mode in force follows the handover's writes into the control context
+      if (ctl_wr_valid_i && ctl_wr_ready_o && (ctl_wr_i.gen == gen_q[ctl_wr_i.chan])) begin
+        mode_q[ctl_wr_i.chan] <= ctl_wr_i.ctl.mode;
+      end
+
       if (inst_clear) begin
         gen_q[inst_chan_q] <= inst_gen_q;
         mode_q[inst_chan_q] <= cfg_rdata.mode;

@@ -39,9 +39,14 @@ module hwk_lock_top
 
   assign in_ready_o = rst_ni && ($urandom_range(0, 3) != 0);
 
-  // the handover stand-in makes no changes, after a random wait
+  // The handover stand-in answers after a random wait. With +ho_mode it moves an L2 channel
+  // from CM to CL search at the third dump after its clear, and makes no other change.
   ho_out_t ho_pipe[$];
   int unsigned ho_due[$];
+  int unsigned ho_seen[NumChannels];
+  bit ho_mode;
+
+  initial ho_mode = $test$plusargs("ho_mode");
 
   assign ho_ready_o = rst_ni && ($urandom_range(0, 2) != 0);
 
@@ -51,11 +56,18 @@ module hwk_lock_top
       ho_o <= '0;
       ho_pipe.delete();
       ho_due.delete();
+      foreach (ho_seen[c]) ho_seen[c] = 0;
     end else begin
+      if (clear_valid_i) ho_seen[clear_chan_i] = 0;
       if (ho_valid_i && ho_ready_o) begin
         ho_out_t result;
         result = '0;
         result.chan = ho_i.chan;
+        ho_seen[ho_i.chan]++;
+        if (ho_mode && ho_i.chan >= 20 && ho_i.mode == ModeCm && ho_seen[ho_i.chan] == 3) begin
+          result.mode_valid = 1'b1;
+          result.mode = ModeClSearch;
+        end
         ho_pipe.push_back(result);
         ho_due.push_back(32'(cycle) + $urandom_range(2, 20));
       end

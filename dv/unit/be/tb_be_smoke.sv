@@ -287,6 +287,9 @@ module tb_be_smoke;
   longint aid_q[NumChannels];
   longint aid_r[NumChannels];
   int unsigned dumps_seen[NumChannels];
+  chan_mode_e mode_change[int];
+  bit ho_mode;
+  int unsigned num_search_fields;
   iq_t last_prompt[NumChannels];
   exp_write_t exp_writes[NumChannels][$];
   epoch_fields_t exp_fields[$];
@@ -372,6 +375,7 @@ module tb_be_smoke;
         want.pend.aid_q  = e.aid_q;
         want.pend.aid_r  = e.aid_r;
       end
+      if (e.own && mode_change.exists(e.src)) want.mode = mode_change[e.src];
       if (e.step) begin
         want.pend.int_len = 5'd20;
         want.step = '{valid: 1'b1, block: e.eff, carr_step: '0, period_adj: 7'd3};
@@ -409,9 +413,11 @@ module tb_be_smoke;
       num_fields++;
       if (exp_fields.size() == 0) fail("unexpected epoch fields");
       e = exp_fields.pop_front();
-      if (fields.chan != e.chan || fields.gen != e.gen || fields.prompt != e.prompt) begin
+      if (fields.chan != e.chan || fields.gen != e.gen || fields.mode != e.mode
+          || fields.prompt != e.prompt) begin
         fail($sformatf("fields of channel %0d: got %p want %p", e.chan, fields, e));
       end
+      if (fields.mode == ModeClSearch) num_search_fields++;
       if (check_loops && fields.cn0 == '0 && e.prompt != '0) fail("no c/n0 in fields");
     end
     if (rst_n && marker_valid) begin
@@ -715,6 +721,13 @@ module tb_be_smoke;
                                    keep_step: 1, src: next_dump_id});
       end
     end
+
+    // the stand-in handover's change applies from the next dump
+    if (ho_mode && c >= 20 && mode[c] == ModeCm && dumps_seen[c] == 3 && !hold[c]) begin
+      mode_change[next_dump_id] = ModeClSearch;
+      mode[c] = ModeClSearch;
+    end
+
     push_entry(
         '{
             kind: EntryDump,
@@ -729,7 +742,8 @@ module tb_be_smoke;
 
   task automatic push_token(channel_t c, block_t b);
     num_tokens++;
-    exp_fields.push_back('{chan: c, gen: gen[c], prompt: last_prompt[c], lock: '0, cn0: '0,
+    exp_fields.push_back('{chan: c, gen: gen[c], mode: mode[c], prompt: last_prompt[c], lock: '0,
+                           cn0: '0,
                             handover: '0});
     push_entry(
         '{
@@ -805,6 +819,8 @@ module tb_be_smoke;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     check_loops = !$test$plusargs("no_loops");
+    ho_mode = $test$plusargs("ho_mode");
+    num_search_fields = 0;
     random_coefs = $test$plusargs("coefs");
     fast_ctl = $test$plusargs("fast_ctl");
     cycle = 0;
@@ -925,6 +941,10 @@ module tb_be_smoke;
     for (int c = 0; c < NumChannels; c++) begin
       if (count[c] != 0) fail($sformatf("channel %0d not released", c));
       if (check_loops && exp_writes[c].size() != 0) fail($sformatf("writes missing on %0d", c));
+    end
+    if (ho_mode) begin
+      $display("fields in the mode set by the handover %0d", num_search_fields);
+      if (num_search_fields == 0) fail("no fields after a handover mode change");
     end
     $display("TEST PASSED writes %0d releases %0d fields %0d", num_writes, num_releases,
              num_fields);

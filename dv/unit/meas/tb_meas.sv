@@ -199,6 +199,7 @@ module tb_meas;
         fields_valid <= 1'b1;
         fields.chan <= 6'(c);
         fields.gen <= e.field_ok ? e.gen : e.gen + 8'(rng.range(1, 255));
+        fields.mode <= e.mode;
         fields.prompt <= e.prompt;
         fields.lock <= e.lock;
         fields.cn0 <= e.cn0;
