@@ -80,7 +80,10 @@ Benches
    * - ``tb_be_smoke``, ``tb_be_lock``
      - ``hwk_be_top``
      - Loop arithmetic, installs with aiding on and off, hold, stale entries,
-       dump bursts against a fast and a slow scheduler port, and reset
+       dump bursts against a fast and a slow scheduler port, and reset. With
+       ``+ho_mode`` the stand-in lock unit moves L2 channels from CM to CL
+       search at their third dump, and every control write and epoch field
+       is checked for the mode in force
    * - ``tb_disc_cordic``, ``tb_disc_quot``, ``tb_loop_aid``
      - CORDIC, divider, 60/77 split
      - Bit-exact against the document's arithmetic and error bounds against

@@ -3,6 +3,7 @@
 module hwk_be_ctx_buf
   import hwk_pkg::*;
   import hwk_loop_pkg::*;
+  import hwk_lock_pkg::*;
   import hwk_be_pkg::*;
 (
     input  logic                     clk_i,
@@ -24,7 +25,47 @@ module hwk_be_ctx_buf
     output dump_ctx_t                done_ctx_o
 );
 
-  dump_ctx_t dump_ctx_q[RobDepth];
+  // Each group of fields is written by one step, so every stored bit has one write port, and
+  // each step reads only the fields it uses. The previous prompt is read at dispatch and is not
+  // kept.
+  typedef struct packed {
+    accel_t     accel;
+    wide_t      freq;
+    wide_t      code;
+    carr_rate_t rate;
+  } kept_state_t;
+
+  typedef struct packed {
+    channel_t                chan;
+    generation_t             gen;
+    chan_mode_e              mode;
+    logic                    l2;
+    logic                    hold;
+    logic [1:0]              coef_set;
+    int_len_t                length;
+    dump_tag_t               tag;
+    iq_t                     prompt;
+    iq_t [NumSearchArms-1:0] cl_arms;
+    logic                    cl_first;
+    kept_state_t             state;
+  } entry_part_t;
+
+  typedef struct packed {
+    disc_t phase_err;
+    disc_t code_err;
+    disc_t freq_err;
+  } disc_part_t;
+
+  typedef struct packed {
+    logic       mode_valid;
+    chan_mode_e mode;
+    ho_report_t report;
+  } ho_part_t;
+
+  entry_part_t entry_q[RobDepth];
+  disc_part_t disc_q[RobDepth];
+  lock_out_t lock_q[RobDepth];
+  ho_part_t ho_q[RobDepth];
   logic [RobPtrW-1:0] write_ptr_q;
   logic [RobPtrW-1:0] lock_ptr_q;
   logic [RobPtrW-1:0] filter_ptr_q;
@@ -33,19 +74,34 @@ module hwk_be_ctx_buf
 
   always_ff @(posedge clk_i) begin
     if (entry_dump_i) begin
-      dump_ctx_q[write_ptr_q] <= entry_ctx_i;
+      entry_q[write_ptr_q] <= '{
+          chan: entry_ctx_i.chan,
+          gen: entry_ctx_i.gen,
+          mode: entry_ctx_i.mode,
+          l2: entry_ctx_i.l2,
+          hold: entry_ctx_i.hold,
+          coef_set: entry_ctx_i.coef_set,
+          length: entry_ctx_i.length,
+          tag: entry_ctx_i.tag,
+          prompt: entry_ctx_i.prompt,
+          cl_arms: entry_ctx_i.cl_arms,
+          cl_first: entry_ctx_i.cl_first,
+          state: '{
+              accel: entry_ctx_i.state.accel,
+              freq: entry_ctx_i.state.freq,
+              code: entry_ctx_i.state.code,
+              rate: entry_ctx_i.state.rate
+          }
+      };
     end
     if (lock_send_i) begin
-      {dump_ctx_q[lock_ptr_q].phase_err, dump_ctx_q[lock_ptr_q].code_err,
-       dump_ctx_q[lock_ptr_q].freq_err} <= disc_i;
+      disc_q[lock_ptr_q] <= disc_i;
     end
     if (filter_issue_i) begin
-      dump_ctx_q[filter_ptr_q].lock <= lock_i;
+      lock_q[filter_ptr_q] <= lock_i;
     end
     if (issue_pop_i) begin
-      dump_ctx_q[issue_ptr_q].ho_mode_valid <= ho_mode_valid_i;
-      dump_ctx_q[issue_ptr_q].ho_mode <= ho_mode_i;
-      dump_ctx_q[issue_ptr_q].handover <= ho_report_i;
+      ho_q[issue_ptr_q] <= '{mode_valid: ho_mode_valid_i, mode: ho_mode_i, report: ho_report_i};
     end
   end
 
@@ -66,10 +122,87 @@ module hwk_be_ctx_buf
     end
   end
 
-  assign lock_ctx_o   = dump_ctx_q[lock_ptr_q];
-  assign filter_ctx_o = dump_ctx_q[filter_ptr_q];
-  assign issue_ctx_o  = dump_ctx_q[issue_ptr_q];
-  assign done_ctx_o   = dump_ctx_q[done_ptr_q];
+  // lock step
+  entry_part_t lock_entry;
+
+  assign lock_entry = entry_q[lock_ptr_q];
+
+  always_comb begin
+    lock_ctx_o = '0;
+    lock_ctx_o.chan = lock_entry.chan;
+    lock_ctx_o.mode = lock_entry.mode;
+    lock_ctx_o.tag = lock_entry.tag;
+    lock_ctx_o.prompt = lock_entry.prompt;
+  end
+
+  // loop-filter step
+  entry_part_t filter_entry;
+  disc_part_t  filter_disc;
+
+  assign filter_entry = entry_q[filter_ptr_q];
+  assign filter_disc  = disc_q[filter_ptr_q];
+
+  always_comb begin
+    filter_ctx_o = '0;
+    filter_ctx_o.chan = filter_entry.chan;
+    filter_ctx_o.mode = filter_entry.mode;
+    filter_ctx_o.l2 = filter_entry.l2;
+    filter_ctx_o.coef_set = filter_entry.coef_set;
+    filter_ctx_o.length = filter_entry.length;
+    filter_ctx_o.tag.period = filter_entry.tag.period;
+    filter_ctx_o.prompt = filter_entry.prompt;
+    filter_ctx_o.cl_arms = filter_entry.cl_arms;
+    filter_ctx_o.cl_first = filter_entry.cl_first;
+    filter_ctx_o.state.accel = filter_entry.state.accel;
+    filter_ctx_o.state.freq = filter_entry.state.freq;
+    filter_ctx_o.state.code = filter_entry.state.code;
+    filter_ctx_o.phase_err = filter_disc.phase_err;
+    filter_ctx_o.code_err = filter_disc.code_err;
+    filter_ctx_o.freq_err = filter_disc.freq_err;
+  end
+
+  // update issue
+  entry_part_t issue_entry;
+  lock_out_t   issue_lock;
+
+  assign issue_entry = entry_q[issue_ptr_q];
+  assign issue_lock  = lock_q[issue_ptr_q];
+
+  always_comb begin
+    issue_ctx_o = '0;
+    issue_ctx_o.chan = issue_entry.chan;
+    issue_ctx_o.gen = issue_entry.gen;
+    issue_ctx_o.l2 = issue_entry.l2;
+    issue_ctx_o.hold = issue_entry.hold;
+    issue_ctx_o.tag.block = issue_entry.tag.block;
+    issue_ctx_o.lock.align_valid = issue_lock.align_valid;
+    issue_ctx_o.lock.period_adj = issue_lock.period_adj;
+    issue_ctx_o.lock.int_len = issue_lock.int_len;
+  end
+
+  // retire
+  entry_part_t done_entry;
+  lock_out_t   done_lock;
+  ho_part_t    done_ho;
+
+  assign done_entry = entry_q[done_ptr_q];
+  assign done_lock  = lock_q[done_ptr_q];
+  assign done_ho    = ho_q[done_ptr_q];
+
+  always_comb begin
+    done_ctx_o = '0;
+    done_ctx_o.chan = done_entry.chan;
+    done_ctx_o.hold = done_entry.hold;
+    done_ctx_o.prompt = done_entry.prompt;
+    done_ctx_o.state.accel = done_entry.state.accel;
+    done_ctx_o.state.freq = done_entry.state.freq;
+    done_ctx_o.state.code = done_entry.state.code;
+    done_ctx_o.state.rate = done_entry.state.rate;
+    done_ctx_o.lock = done_lock;
+    done_ctx_o.ho_mode_valid = done_ho.mode_valid;
+    done_ctx_o.ho_mode = done_ho.mode;
+    done_ctx_o.handover = done_ho.report;
+  end
 
   `HWK_ASSERT_KNOWN(pointers_known_a, {write_ptr_q, lock_ptr_q, filter_ptr_q, issue_ptr_q,
                                        done_ptr_q}, clk_i, rst_ni)

@@ -20,3 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_queue.sv" -match "*'be_entry_
 // aid_q holds wrap_32(q), so the sign bit of the 33-bit quotient is dropped
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_install.sv" -match "*'split_quot_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'split_quot_i'*"
+// each step of the context buffer reads its own fields of a shared entry
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*'entry_ctx_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*'issue_lock'*"
