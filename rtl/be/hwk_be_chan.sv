@@ -5,26 +5,25 @@ module hwk_be_chan
   import hwk_loop_pkg::*;
   import hwk_be_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            install_take_i,
-    input  install_t                        install_i,
-    input  logic                            aid_on_valid_i,
-    input  channel_t                        aid_on_chan_i,
-    input  logic                            aid_on_i,
-    input  logic                            done_pop_i,
-    input  dump_ctx_t                       done_ctx_i,
-    input  logic                            token_i,
-    input  rob_entry_t                      token_entry_i,
-    input  logic                            dispatch_i,
-    input  channel_t                        dispatch_chan_i,
-    output chan_cfg_t                       entry_cfg_o,
-    input  channel_t                        partner_chan_i,
-    output chan_cfg_t                       partner_cfg_o,
-    output logic                            fields_valid_o,
-    output epoch_fields_t                   fields_o,
-    output logic                            irq_slip_o,
-    output chan_cfg_t     [NumChannels-1:0] cfg_o
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic          install_take_i,
+    input  install_t      install_i,
+    input  logic          aid_on_valid_i,
+    input  channel_t      aid_on_chan_i,
+    input  logic          aid_on_i,
+    input  logic          done_pop_i,
+    input  dump_ctx_t     done_ctx_i,
+    input  logic          token_i,
+    input  rob_entry_t    token_entry_i,
+    input  logic          dispatch_i,
+    input  channel_t      dispatch_chan_i,
+    output chan_cfg_t     entry_cfg_o,
+    input  channel_t      partner_chan_i,
+    output chan_cfg_t     partner_cfg_o,
+    output logic          fields_valid_o,
+    output epoch_fields_t fields_o,
+    output logic          irq_slip_o
 );
 
   chan_cfg_t [NumChannels-1:0] cfg_q;
@@ -40,7 +39,6 @@ module hwk_be_chan
   endfunction
 
   assign partner_cfg_o = cfg_of(partner_chan_i);
-  assign cfg_o = cfg_q;
 
   // the entry's settings are read at dispatch so the 40-way select has a stage of its own. No
   // setting can change in that cycle, because installs and retires hold dispatch.

@@ -5,33 +5,34 @@ module hwk_be_install
   import hwk_loop_pkg::*;
   import hwk_be_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          install_take_i,
-    input  install_t                      install_i,
-    input  carr_rate_t                    l1_if_rate_i,
-    input  carr_rate_t                    l2_if_rate_i,
-    input  chan_cfg_t   [NumChannels-1:0] cfg_i,
-    output logic                          busy_o,
-    output logic                          done_o,
-    output logic                          state_en_o,
-    output logic                          state_we_o,
-    output channel_t                      state_addr_o,
-    output loop_state_t                   state_wdata_o,
-    input  loop_state_t                   state_rdata_i,
-    output logic                          split_valid_o,
-    output logic signed [           32:0] split_doppler_o,
-    input  logic                          split_out_valid_i,
-    input  logic signed [           32:0] split_quot_i,
-    input  aid_rem_t                      split_rem_i,
-    output logic                          op_valid_o,
-    input  logic                          op_ready_i,
-    output ctl_op_t                       op_o,
-    input  logic                          op_done_i,
-    input  ctl_fold_t                     op_fold_i,
-    output logic                          aid_on_valid_o,
-    output channel_t                      aid_on_chan_o,
-    output logic                          aid_on_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               install_take_i,
+    input  install_t           install_i,
+    input  carr_rate_t         l1_if_rate_i,
+    input  carr_rate_t         l2_if_rate_i,
+    output channel_t           peer_chan_o,
+    input  chan_cfg_t          peer_cfg_i,
+    output logic               busy_o,
+    output logic               done_o,
+    output logic               state_en_o,
+    output logic               state_we_o,
+    output channel_t           state_addr_o,
+    output loop_state_t        state_wdata_o,
+    input  loop_state_t        state_rdata_i,
+    output logic               split_valid_o,
+    output logic signed [32:0] split_doppler_o,
+    input  logic               split_out_valid_i,
+    input  logic signed [32:0] split_quot_i,
+    input  aid_rem_t           split_rem_i,
+    output logic               op_valid_o,
+    input  logic               op_ready_i,
+    output ctl_op_t            op_o,
+    input  logic               op_done_i,
+    input  ctl_fold_t          op_fold_i,
+    output logic               aid_on_valid_o,
+    output channel_t           aid_on_chan_o,
+    output logic               aid_on_o
 );
 
   localparam int unsigned CountW = 4;
@@ -70,16 +71,6 @@ module hwk_be_install
   aid_rem_t rem_q;
   logic [CountW-1:0] count_q;
 
-  // channel numbers past 39 read as zero
-  function automatic chan_cfg_t cfg_of(channel_t c);
-    chan_cfg_t value;
-    value = '0;
-    for (int unsigned k = 0; k < NumChannels; k++) begin
-      if (32'(c) == k) value = cfg_i[k];
-    end
-    return value;
-  endfunction
-
   logic l2;
   channel_t peer;
   chan_cfg_t peer_cfg;
@@ -89,7 +80,8 @@ module hwk_be_install
   assign l2 = (32'(inst_q.chan) >= NumL1Channels);
   assign peer = l2 ? channel_t'(32'(inst_q.chan) - NumL1Channels)
                    : channel_t'(32'(inst_q.chan) + NumL1Channels);
-  assign peer_cfg = cfg_of(peer_q);
+  assign peer_chan_o = peer_q;
+  assign peer_cfg = peer_cfg_i;
   assign l1_source_ok = peer_cfg.active && (peer_cfg.mode == ModeCa);
   assign peer_ok = peer_cfg.active;
 
@@ -101,7 +93,7 @@ module hwk_be_install
     action = PeerNone;
     want_split = 1'b0;
     if (l2_q) begin
-      if (cfg_of(inst_q.chan).aid_want) begin
+      if (inst_q.ctl.cur.aid_en && (inst_q.ctl.mode != ModeOff)) begin
         action = PeerTerms;
         want_split = l1_source_ok;
       end

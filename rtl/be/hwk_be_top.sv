@@ -356,7 +356,7 @@ module hwk_be_top
   channel_t aid_on_chan;
   logic aid_on_value;
   logic idle;
-  chan_cfg_t [NumChannels-1:0] cfg;
+  channel_t inst_peer;
 
   hwk_be_install u_install (
       .clk_i            (clk_i),
@@ -365,7 +365,8 @@ module hwk_be_top
       .install_i        (install_i),
       .l1_if_rate_i     (l1_if_rate_q),
       .l2_if_rate_i     (l2_if_rate),
-      .cfg_i            (cfg),
+      .peer_chan_o      (inst_peer),
+      .peer_cfg_i       (partner_cfg),
       .busy_o           (install_busy),
       .done_o           (install_done),
       .state_en_o       (inst_state_en),
@@ -409,12 +410,11 @@ module hwk_be_top
       .dispatch_i     (dispatch),
       .dispatch_chan_i(dispatch_chan),
       .entry_cfg_o    (entry_cfg),
-      .partner_chan_i (partner),
+      .partner_chan_i (install_busy ? inst_peer : partner),
       .partner_cfg_o  (partner_cfg),
       .fields_valid_o (fields_valid_o),
       .fields_o       (fields_o),
-      .irq_slip_o     (irq_slip_o),
-      .cfg_o          (cfg)
+      .irq_slip_o     (irq_slip_o)
   );
 
   // outputs
