@@ -40,8 +40,9 @@ Units
        overrun flags, code generator settings
    * - Back end
      - ``hwk_be_top``
-     - back-end queue, dump buffer, discriminators (``hwk_disc_*``), loop
-       filters (``hwk_loop_*``), lock and sync (``hwk_lock_*``)
+     - back-end queue, dump buffer, loop state, report fields, dump path
+       (``hwk_be_track``) with the discriminators (``hwk_disc_*``), loop
+       filters (``hwk_loop_*``) and lock and sync (``hwk_lock_*``)
    * - Measurement
      - ``hwk_meas_top``
      - epoch schedule, latch buffer, record assembly, record view
@@ -232,8 +233,10 @@ for every earlier entry's write to the same context.
 Back end to measurement
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-For each epoch token the back end sends ``epoch_fields_t`` (prompt of the
-newest dump at or before the epoch, lock flags, C/N0). For each marker it
+For each epoch token the back end sends ``epoch_fields_t`` (mode in force,
+prompt of the newest dump at or before the epoch, lock flags, C/N0). The
+fields are read from the back end's report RAM when the token reaches the
+head of its reorder buffer. For each marker it
 sends ``marker_block_o``, after the fields of every token before it.
 
 Measurement to scheduler
@@ -267,6 +270,9 @@ Memories
      - ``hwk_ram_sp``
    * - Latch buffer
      - 40 entries
+     - ``hwk_ram_sp``
+   * - Back-end loop state, report fields, lock state, handover state
+     - 40 entries each (20 for the handover)
      - ``hwk_ram_sp``
 
 Arrays of 4,096 bits or less use ``hwk_ram_1r1w``. The single-port wrapper has

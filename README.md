@@ -159,8 +159,10 @@ yet built.
   bench case, and the reference model does not implement the handover. DR6
   therefore has no top-level test, and the scintillation and CL handover
   acceptance runs are not written.
-- `CHAN_STATUS` and the record's mode field show the installed mode, not the
-  mode the handover has set.
+- The mode in force in `CHAN_STATUS` and in the record is tested with a
+  stand-in handover on the back-end smoke bench (`be_smoke/smoke_ho_mode_s6`)
+  only. The scheduler bench has no case in which a control-context write
+  changes the mode, and no top-level run changes it.
 - The aided CM channel misses 0.001 cycle and 0.002 chip in the noise-free
   dual-frequency run (`loops/tec_s16`, `loops/tec_long_s16`; figures above).
   The RTL matches the model bit for bit, and the code error does not fall
@@ -168,12 +170,11 @@ yet built.
   divergence are suspected but not shown. The injected divergence changes by
   only 0.0010 chip over the run's window, less than the 0.0021 chip residual,
   so the run does not yet show that the divergence is recovered.
-- Turning L2 aiding off or on steps the L2 carrier rate by -2.60 Hz and
-  -1.79 Hz (`loops/l2_aid_switch_s13`, DR7). The model and the RTL agree. The
-  specification recomputes the L2 rate from the frequency integrator alone,
-  which leaves out the last L2 proportional correction, a term of about the
-  size of the steps. The 60/77 split and the L1 reassignment pass in the same
-  run.
+- Turning L2 aiding off or on now writes R + q or R - q from the newest L2
+  rate, so the NCO rate changes by less than one unit at the switch. The back-end
+  benches check these writes against their references, but
+  `loops/l2_aid_switch_s13` (DR7), which measured steps of -2.60 Hz and
+  -1.79 Hz under the previous rule, has not been rerun.
 - The back-end model applies L2 aiding only to channels that are not held,
   while the specification says hold plays no part in aiding. No test runs a
   held L2 channel with aiding.
@@ -231,8 +232,6 @@ yet built.
 - The lock unit's `in_ready_o` depends combinationally on the input channel
   number, and its 25-bit carry chain passed by only 6.3 ps in the first
   whole-design synthesis.
-- The back end's top file is 665 lines after the handover glue was added,
-  above the guide of about 600.
 - The back end's rate of one entry every 16 cycles holds only while the
   scheduler finishes a control-context write within 3 cycles. The handover
   sequencer handles one dump at a time (about 20 cycles for an L2 dump and
@@ -241,8 +240,10 @@ yet built.
 - Area left in flops: the sample port's histogram counts and view (3,200
   flops, 17.3k cells), the measurement field store (40 x 86 bits, 18.8k
   cells), the correlator's accumulator and write-back FIFOs, and the back
-  end's channel settings, report fields and eight dump contexts. None is over
-  the 4,096-bit rule.
+  end's channel settings (40 x 22 bits), its eight dump contexts (about 5,100
+  flops in four field groups) and the lock unit's 12 pipeline stages, each of
+  which carries the channel's whole lock state (about 7,100 flops). None is
+  over the 4,096-bit rule.
 - Between CL search loads, a search arm's generator restarts from the CL
   reset state at the CL rollover. The specification leaves those sums
   undefined and no result uses them.
