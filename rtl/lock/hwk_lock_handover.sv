@@ -162,8 +162,9 @@ module hwk_lock_handover
   end
 
   hwk_lock_mul #(
-      .AW(ScaledW),
-      .BW(ScaledW)
+      .AW    (ScaledW),
+      .BW    (ScaledW),
+      .Slices(4)
   ) u_square_i (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -173,8 +174,9 @@ module hwk_lock_handover
   );
 
   hwk_lock_mul #(
-      .AW(ScaledW),
-      .BW(ScaledW)
+      .AW    (ScaledW),
+      .BW    (ScaledW),
+      .Slices(4)
   ) u_square_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

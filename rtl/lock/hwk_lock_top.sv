@@ -270,8 +270,9 @@ module hwk_lock_top
   logic signed [2*ScaledW-1:0] cross_q;
 
   hwk_lock_mul #(
-      .AW(ScaledW),
-      .BW(ScaledW)
+      .AW    (ScaledW),
+      .BW    (ScaledW),
+      .Slices(4)
   ) u_square_i (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -281,8 +282,9 @@ module hwk_lock_top
   );
 
   hwk_lock_mul #(
-      .AW(ScaledW),
-      .BW(ScaledW)
+      .AW    (ScaledW),
+      .BW    (ScaledW),
+      .Slices(4)
   ) u_square_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -292,8 +294,9 @@ module hwk_lock_top
   );
 
   hwk_lock_mul #(
-      .AW(ScaledW),
-      .BW(ScaledW)
+      .AW    (ScaledW),
+      .BW    (ScaledW),
+      .Slices(4)
   ) u_cross_i (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -303,8 +306,9 @@ module hwk_lock_top
   );
 
   hwk_lock_mul #(
-      .AW(ScaledW),
-      .BW(ScaledW)
+      .AW    (ScaledW),
+      .BW    (ScaledW),
+      .Slices(4)
   ) u_cross_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

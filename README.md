@@ -229,9 +229,12 @@ yet built.
 - A snapshot latch taken by the scheduler just before a release can still
   reach the latch store after the release, where it is dropped because it
   does not match a capture in progress.
-- The lock unit's `in_ready_o` depends combinationally on the input channel
-  number, and its 25-bit carry chain passed by only 6.3 ps in the first
-  whole-design synthesis.
+- The lock unit's 25-bit carry chain that passed by only 6.3 ps in the first
+  whole-design synthesis is taken to be the 16 x 9 partial product of its
+  16 x 16 multipliers. Those multipliers now form four 16 x 4 partial
+  products and add them in the next stage, with the same latency. The
+  synthesis of the back end reported below was started before this change,
+  so the new paths have not been timed.
 - The back end's rate of one entry every 16 cycles holds only while the
   scheduler finishes a control-context write within 3 cycles. The handover
   sequencer handles one dump at a time (about 20 cycles for an L2 dump and
