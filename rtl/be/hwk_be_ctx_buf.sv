@@ -27,7 +27,7 @@ module hwk_be_ctx_buf
 
   // Each group of fields is written by one step, so every stored bit has one write port, and
   // each step reads only the fields it uses. The previous prompt is read at dispatch and is not
-  // kept.
+  // kept. The cl arms are a group of their own to keep every array within 4,096 bits.
   typedef struct packed {
     accel_t     accel;
     wide_t      freq;
@@ -36,18 +36,17 @@ module hwk_be_ctx_buf
   } kept_state_t;
 
   typedef struct packed {
-    channel_t                chan;
-    generation_t             gen;
-    chan_mode_e              mode;
-    logic                    l2;
-    logic                    hold;
-    logic [1:0]              coef_set;
-    int_len_t                length;
-    dump_tag_t               tag;
-    iq_t                     prompt;
-    iq_t [NumSearchArms-1:0] cl_arms;
-    logic                    cl_first;
-    kept_state_t             state;
+    channel_t    chan;
+    generation_t gen;
+    chan_mode_e  mode;
+    logic        l2;
+    logic        hold;
+    logic [1:0]  coef_set;
+    int_len_t    length;
+    dump_tag_t   tag;
+    iq_t         prompt;
+    logic        cl_first;
+    kept_state_t state;
   } entry_part_t;
 
   typedef struct packed {
@@ -63,6 +62,7 @@ module hwk_be_ctx_buf
   } ho_part_t;
 
   entry_part_t entry_q[RobDepth];
+  iq_t [NumSearchArms-1:0] arms_q[RobDepth];
   disc_part_t disc_q[RobDepth];
   lock_out_t lock_q[RobDepth];
   ho_part_t ho_q[RobDepth];
@@ -84,7 +84,6 @@ module hwk_be_ctx_buf
           length: entry_ctx_i.length,
           tag: entry_ctx_i.tag,
           prompt: entry_ctx_i.prompt,
-          cl_arms: entry_ctx_i.cl_arms,
           cl_first: entry_ctx_i.cl_first,
           state: '{
               accel: entry_ctx_i.state.accel,
@@ -93,6 +92,9 @@ module hwk_be_ctx_buf
               rate: entry_ctx_i.state.rate
           }
       };
+    end
+    if (entry_dump_i) begin
+      arms_q[write_ptr_q] <= entry_ctx_i.cl_arms;
     end
     if (lock_send_i) begin
       disc_q[lock_ptr_q] <= disc_i;
@@ -151,7 +153,7 @@ module hwk_be_ctx_buf
     filter_ctx_o.length = filter_entry.length;
     filter_ctx_o.tag.period = filter_entry.tag.period;
     filter_ctx_o.prompt = filter_entry.prompt;
-    filter_ctx_o.cl_arms = filter_entry.cl_arms;
+    filter_ctx_o.cl_arms = arms_q[filter_ptr_q];
     filter_ctx_o.cl_first = filter_entry.cl_first;
     filter_ctx_o.state.accel = filter_entry.state.accel;
     filter_ctx_o.state.freq = filter_entry.state.freq;
