@@ -15,7 +15,9 @@ the channel's state, updates it in a 12-stage pipeline and writes it back.
 The C/N0 computation runs in a second pipeline of 39 stages that is started
 when a measurement window closes. Every multiplier has registered inputs, an
 internal stage and a registered output, and the square root resolves one bit
-per stage.
+per stage. The internal stage forms partial products over slices of the
+second operand, four slices for the 16 x 16 products and two for the others,
+and the output stage adds them.
 
 Ports
 -----
