@@ -136,6 +136,7 @@ configuration outside the repository, with the same settings.
 | `hwk_sp_top` | 19,911 | 29,834 | | +585.2 ps |
 | `hwk_dma_top` | 14,590 | 8,128 | 4 | +713.0 ps |
 | `hwk_be_top` (before the CL handover was added) | 208,025 | 42,704 | 6 | +100.2 ps |
+| `hwk_be_top` (with the handover, report RAM and split dump contexts) | 224,788 | 47,785 | 8 | missed: -157.0 ps, 31 endpoints |
 | `hwk_fft_top` | 190,231 | 47,442 | 36 | +351.7 ps |
 | `hwk_snap_top` | 10,853 | 35,024 | 10 | +707 ps |
 
@@ -235,6 +236,15 @@ yet built.
   products and add them in the next stage, with the same latency. The
   synthesis of the back end reported below was started before this change,
   so the new paths have not been timed.
+- The back end misses 533 MHz at the slow corner in its own synthesis
+  (`make synth UNIT=be`): 31 endpoints fail, all in the partial-product stage
+  of `hwk_loop_mul` in the aiding code-rate multipliers of `hwk_be_install`
+  (-157.0 ps) and `hwk_be_ctl` (-59.4 ps) and the 60/77 split (-106.6 ps).
+  These multipliers need more slices and one more stage, which changes the
+  merge and split timing around them, and this was not done. The same run
+  shows -2.3 ps of hold slack at the fast corner into the lock unit's state
+  RAM macro with ideal clocks. It is still 224,788 cells, far above the
+  60,000 that one layout on these machines can route.
 - The back end's rate of one entry every 16 cycles holds only while the
   scheduler finishes a control-context write within 3 cycles. The handover
   sequencer handles one dump at a time (about 20 cycles for an L2 dump and
