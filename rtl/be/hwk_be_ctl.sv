@@ -74,7 +74,7 @@ module hwk_be_ctl
   hwk_loop_mul #(
       .AW    (DopplerW),
       .BW    (ScaleMulW),
-      .Slices(4)
+      .Slices(8)
   ) u_mul_aid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -130,7 +130,7 @@ module hwk_be_ctl
   always_comb begin
     merge_cycles = 3'd1;
     unique case (op_q.kind)
-      OpDump: merge_cycles = 3'd6;
+      OpDump: merge_cycles = 3'd7;
       OpAidOff: merge_cycles = 3'd7;
       OpAidSet: merge_cycles = op_q.set_carr ? 3'd2 : 3'd1;
       OpAidTerms: merge_cycles = 3'd1;

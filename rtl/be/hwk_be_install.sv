@@ -158,7 +158,7 @@ module hwk_be_install
   hwk_loop_mul #(
       .AW    (DopplerW),
       .BW    (ScaleMulW),
-      .Slices(4)
+      .Slices(8)
   ) u_mul_aid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -97,7 +97,7 @@ measured it. Targets are the requirements' figures.
 |---|---|---|---|
 | Correlator engine time, 40 channels, true core-to-sample clock ratio | under 70% | 61.4% | `make test`, `top/engine_load` |
 | Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round | `make test`, `top/dump_round` |
-| Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 738 to 743 cycles | `make test`, `be_smoke/smoke_burst_slow` |
+| Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 739 to 747 cycles | `make test`, `be_smoke/smoke_burst_slow` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
 | Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean | `make accept`, `loops/steady_rate5_s4` |
 | Steady-state code error, same run | 0.002 chip | 0.00067 chip rms | `make accept`, `loops/steady_rate5_s4` |
@@ -240,8 +240,9 @@ yet built.
   (`make synth UNIT=be`): 31 endpoints fail, all in the partial-product stage
   of `hwk_loop_mul` in the aiding code-rate multipliers of `hwk_be_install`
   (-157.0 ps) and `hwk_be_ctl` (-59.4 ps) and the 60/77 split (-106.6 ps).
-  These multipliers need more slices and one more stage, which changes the
-  merge and split timing around them, and this was not done. The same run
+  After that run the two aiding multipliers were given eight slices and one
+  more stage (the dump merge of `hwk_be_ctl` takes one more cycle), which
+  has not been synthesized. The split's multiplier is unchanged. The same run
   shows -2.3 ps of hold slack at the fast corner into the lock unit's state
   RAM macro with ideal clocks. It is still 224,788 cells, far above the
   60,000 that one layout on these machines can route.
