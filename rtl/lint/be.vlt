@@ -1,14 +1,14 @@
 `verilator_config
 // contexts and settings travel as whole structs, and each pipeline step reads only its own fields
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'entry_cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'lock_ctx'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'filter_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_track.sv" -match "*'lock_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_track.sv" -match "*'filter_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_track.sv" -match "*'install_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'issue_ctx_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'retire_ctx_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'partner_cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'rob_head_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'done_ctx_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'done_report'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'install_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'token_entry_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_install.sv" -match "*'peer_cfg'*"
@@ -20,3 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_queue.sv" -match "*'be_entry_
 // aid_q holds wrap_32(q), so the sign bit of the 33-bit quotient is dropped
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_install.sv" -match "*'split_quot_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'split_quot_i'*"
+// each step of the context buffer reads its own fields of a shared entry
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*'entry_ctx_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*'issue_lock'*"

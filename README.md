@@ -103,7 +103,7 @@ measured it. Targets are the requirements' figures.
 |---|---|---|---|
 | Correlator engine time, 40 channels, true core-to-sample clock ratio | under 70% | 61.4% | `make test`, `top/engine_load` |
 | Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round | `make test`, `top/dump_round` |
-| Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 741 to 745 cycles | `make test`, `be_smoke/smoke_burst_slow` |
+| Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 739 to 747 cycles | `make test`, `be_smoke/smoke_burst_slow` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
 | Visit time with fresh L2 starts on composite chips 0 to 2 on about two visits in three, no port gaps | at most 132 cycles | 130.2 cycles on average | `make test`, `corr/l2_restart_rate_s16` |
 | Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean | `make accept`, `loops_l1/steady_rate5_s4` |
@@ -153,7 +153,7 @@ the repository, with the same settings.
 | `hwk_sched_top` | 29,522 | 12,602 | | +722.6 ps |
 | `hwk_sp_top` | 19,911 | 29,834 | | +585.2 ps |
 | `hwk_dma_top` | 14,590 | 8,128 | 4 | +713.0 ps |
-| `hwk_be_top` (before the CL handover was added) | 208,025 | 42,704 | 6 | +100.2 ps |
+| `hwk_be_top` (with the handover, report RAM and split dump contexts) | 224,788 | 47,785 | 8 | missed: -157.0 ps, 31 endpoints |
 | `hwk_fft_top` | 150,388 | 46,903 | 39 | +412.9 ps |
 | `hwk_snap_top` | 10,853 | 35,024 | 10 | +707 ps |
 | `hwk_corr_top` | 118,358 | 16,244 | | +205.8 ps |
@@ -282,6 +282,10 @@ yet built.
   sequence, while the specification defines the CL chip from the period
   count. This was found by reading the RTL. No result uses these sums, and no
   test runs a period adjustment on L2.
+- The mode in force in `CHAN_STATUS` and in the record is tested with a
+  stand-in handover on the back-end smoke bench (`be_smoke/smoke_ho_mode_s6`)
+  only. The scheduler bench has no case in which a control-context write
+  changes the mode, and no top-level run changes it.
 - FFT: an off-bin tone reaches only -56.1 dB error vector magnitude with the
   best schedule (all ones), against -60 dB. Every one of the 2048 schedules
   was measured on the bit-accurate model (`fft/schedules_tone` in
@@ -343,11 +347,22 @@ yet built.
 - A snapshot latch taken by the scheduler just before a release can still
   reach the latch store after the release, where it is dropped because it
   does not match a capture in progress.
-- The lock unit's `in_ready_o` depends combinationally on the input channel
-  number, and its 25-bit carry chain passed by only 6.3 ps in the first
-  whole-design synthesis.
-- The back end's top file is 665 lines after the handover glue was added,
-  above the guide of about 600.
+- The lock unit's 25-bit carry chain that passed by only 6.3 ps in the first
+  whole-design synthesis is taken to be the 16 x 9 partial product of its
+  16 x 16 multipliers. Those multipliers now form four 16 x 4 partial
+  products and add them in the next stage, with the same latency. The
+  synthesis of the back end reported below was started before this change,
+  so the new paths have not been timed.
+- The back end misses 533 MHz at the slow corner in its own synthesis
+  (`make synth UNIT=be`): 31 endpoints fail, all in the partial-product stage
+  of `hwk_loop_mul` in the aiding code-rate multipliers of `hwk_be_install`
+  (-157.0 ps) and `hwk_be_ctl` (-59.4 ps) and the 60/77 split (-106.6 ps).
+  After that run the two aiding multipliers were given eight slices and one
+  more stage (the dump merge of `hwk_be_ctl` takes one more cycle), which
+  has not been synthesized. The split's multiplier is unchanged. The same run
+  shows -2.3 ps of hold slack at the fast corner into the lock unit's state
+  RAM macro with ideal clocks. It is still 224,788 cells, far above the
+  60,000 that one layout on these machines can route.
 - The back end's rate of one entry every 16 cycles holds only while the
   scheduler finishes a control-context write within 3 cycles. The handover
   sequencer handles one dump at a time (about 20 cycles for an L2 dump and
@@ -356,8 +371,10 @@ yet built.
 - Area left in flops: the sample port's histogram counts and view (3,200
   flops, 17.3k cells), the measurement field store (40 x 86 bits, 18.8k
   cells), the correlator's accumulator and write-back FIFOs, and the back
-  end's channel settings, report fields and eight dump contexts. None is over
-  the 4,096-bit rule.
+  end's channel settings (40 x 22 bits), its eight dump contexts (about 5,100
+  flops in four field groups) and the lock unit's 12 pipeline stages, each of
+  which carries the channel's whole lock state (about 7,100 flops). None is
+  over the 4,096-bit rule.
 - Between CL search loads, a search arm's generator restarts from the CL
   reset state at the CL rollover. The specification leaves those sums
   undefined and no result uses them.
