@@ -351,7 +351,11 @@ position behind them) that enters period ``cl_load.period`` starts that
 period from ``cl_load.state[0]`` instead of from its next state or the CL
 reset state. The handover sequencer sets ``cl_take`` in CL verify, after a
 period adjustment that makes the period count reach ``cl_load.period`` at the
-next CM epoch, and clears it one CM period after that epoch. In the CL mode
+next CM epoch, and clears it one CM period after that epoch. A period
+adjustment moves the period count only, so from the adjustment until the
+takeover load the CL generators of the prompt and of the arms that are not
+loaded keep their old sequence, and their CL-slot sums in that span are not
+defined and must not be used. In the CL mode
 the CL chip counter (10230 code_period + floor(code_chip / 2)) restarts the
 generator from the CL reset state after 767,250 CL chips.
 

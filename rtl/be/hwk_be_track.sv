@@ -45,6 +45,10 @@ module hwk_be_track
   channel_t disc_head_chan;
   dump_ctx_t lock_ctx;
   dump_ctx_t filter_ctx;
+  ho_report_t ho_report;
+
+  // record fields in the specified order
+  assign ho_report = '{hyp: ho_o.status.hyp, pass: ho_o.status.pass, state: ho_o.status.phase};
 
   hwk_be_ctx_buf u_ctx_buf (
       .clk_i          (clk_i),
@@ -58,7 +62,7 @@ module hwk_be_track
       .issue_pop_i    (issue_pop_i),
       .ho_mode_valid_i(ho_o.mode_valid),
       .ho_mode_i      (ho_o.mode),
-      .ho_report_i    (ho_report_t'(ho_o.status)),
+      .ho_report_i    (ho_report),
       .done_pop_i     (done_pop_i),
       .lock_ctx_o     (lock_ctx),
       .filter_ctx_o   (filter_ctx),

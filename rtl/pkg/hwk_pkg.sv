@@ -287,9 +287,9 @@ package hwk_pkg;
   } lock_flags_t;
 
   typedef struct packed {
-    logic [2:0] state;
-    logic       pass;
     logic [6:0] hyp;
+    logic       pass;
+    logic [2:0] state;
   } ho_report_t;
 
   typedef struct packed {

@@ -142,37 +142,37 @@ are tabulated in the FFT specification (section "Reset schedules").
 
 ### Synthesis
 
-Each unit was synthesized alone with the settings of `make synth UNIT=name`
-(ASAP7, the flow's speed ABC script, slow corner, before placement, ideal
-clocks, unit ports given 20% of the period as io delay). The back end and
-the snapshot decimator were run from copies of that configuration outside
-the repository, with the same settings.
+Every unit was synthesized alone with `make synth UNIT=name` (ASAP7, the
+flow's stock speed ABC script as set in `syn/config.mk`, slow corner, before
+placement, ideal clocks, unit ports given 20% of the period as io delay), and
+the whole block with `make synth`. Each row names the RTL it was run on.
 
-| Unit | Cells | Area (um2) | RAM macros | Worst setup slack at 533 MHz |
-|---|---|---|---|---|
-| `hwk_sched_top` | 29,522 | 12,602 | | +722.6 ps |
-| `hwk_sp_top` | 19,911 | 29,834 | | +585.2 ps |
-| `hwk_dma_top` | 14,590 | 8,128 | 4 | +713.0 ps |
-| `hwk_be_top` (with the handover, report RAM and split dump contexts) | 224,788 | 47,785 | 8 | missed: -157.0 ps, 31 endpoints |
-| `hwk_fft_top` | 150,388 | 46,903 | 39 | +412.9 ps |
-| `hwk_snap_top` | 10,853 | 35,024 | 10 | +707 ps |
-| `hwk_corr_top` | 118,358 | 16,244 | | +205.8 ps |
-| `hwk_acq_top` (with the CM search) | 93,319 | 34,722 | 22 | +305.5 ps |
+| Unit | RTL | Cells | Area (um2) | RAM macros | Worst setup slack at 533 MHz |
+|---|---|---|---|---|---|
+| `hwk_sched_top` | before the mode in force | 29,522 | 12,602 | | +722.6 ps |
+| `hwk_sp_top` | before the sample-loss change | 19,911 | 29,834 | | +585.2 ps |
+| `hwk_dma_top` | this release | 14,590 | 8,128 | 4 | +713.0 ps |
+| `hwk_corr_top` | this release | 118,358 | 16,244 | | +205.8 ps |
+| `hwk_be_top` (with `hwk_lock_top`) | before the last aiding multiplier change | 224,788 | 47,785 | 8 | missed: -157.0 ps, 31 endpoints |
+| `hwk_meas_top` | before the mode in force | 34,656 | 11,930 | 3 | +803.7 ps |
+| `hwk_regs_top` | this release | 1,878 | 246 | | +1,173.5 ps |
+| `hwk_snap_top` | this release | 10,853 | 35,024 | 10 | +707 ps |
+| `hwk_fft_top` | this release | 150,388 | 46,903 | 39 | +412.9 ps |
+| `hwk_acq_top` | this release | 93,319 | 34,722 | 22 | +305.5 ps |
+| `hwk_top`, whole block | before this release's CM search, FFT multiplier sharing, back-end and correlator changes | 713,796 | 240,813 | 94 | missed: -66.0 ps, 911 endpoints (909 in the correlator, 2 in the back end) |
 
-The acquisition controller was run with `make synth UNIT=acq` in its own
-worktree. Its worst path is the L1 IF rate input into the CM Doppler
-subtraction, and the worst internal paths (about +420 ps) are the
-accumulation RAM read into the noncoherent sum and the multipliers. A first
-run failed by 7.7 ns because a non-reset register of the CM setup sat in
-a reset block, which put the reset net on its enable. That register was
-moved out, and the figures above are from the run after the fix. At the
-fast corner with ideal clocks, 10 paths into the snapshot latch store's
-RAM macro show -2.3 ps of hold slack.
-
-The whole design has not been synthesized since these changes. A
-hierarchical synthesis of the design
-as it was before them (without timing) gave 515,512 cells, which located the
-largest flop arrays. Place and route (`make pnr`) has not been run.
+The back end's failing paths are the partial-product stages of its aiding
+multipliers (install -157.0 ps, 60/77 split -106.6 ps, control engine
+-59.4 ps). The two aiding multipliers were then given eight slices and one
+more stage, which has not been synthesized, and the split's multiplier is
+unchanged. In the whole block the correlator's failing paths start at the
+replicated first-beat flag that selects every NCO and arm recurrence
+(-57.8 ps), although the correlator alone passes with +205.8 ps. The
+acquisition controller's worst path is the L1 IF rate input into the CM
+Doppler subtraction. At the fast corner with ideal clocks, paths into RAM
+macro pins show -2.0 to -2.3 ps of hold slack in the FFT engine, the back
+end's lock state RAM and the snapshot latch store. Place and route
+(`make pnr`) has not been run.
 
 ### CI time
 
@@ -215,20 +215,20 @@ yet built.
   Doppler bin first, so the product shift of 16 is used there.
 - CL handover at the top level (`l2_handover/handover_*`): CM pull-in, the
   search, verification, takeover, the half-cycle step and CL tracking match
-  the model in every dump, latch and `HO_STATUS` read, apart from the
-  prompt's CL-slot sums below. The runs fail on four deviations and are
-  listed in `dv/tests/known_issues.list` (cases in the test plan, section
-  "Handover failures"). `CHAN_STATUS` and the record's mode field show the
-  installed mode, not the mode in force, and the interface specification
-  contradicts itself on both. The record packs the handover state, pass and
-  H into [46:36] in the reverse order of the specification's fields. From T
-  to the first CL dump, one CL chip of the prompt has the opposite sign to
-  the model's S_t (seen at class 74). From the takeover's period
-  adjustment to T the prompt's CL-slot sums do not follow `code_period` as
-  the replica definition says, because the prompt's CL generator keeps its
-  old sequence until the takeover load. No result uses those sums, and the
-  takeover section does not define them, so the specification has to
-  decide which side changes.
+  the model in every dump, latch and `HO_STATUS` read. The runs failed on
+  four deviations and stay listed in `dv/tests/known_issues.list` (cases in
+  the test plan, section "Handover failures"). Three were then changed and
+  none of the runs has been repeated since, because each takes 20 to 30
+  CPU-minutes: `CHAN_STATUS` and the record's mode field now show the mode in
+  force, the record's handover fields are now packed in the specified order
+  (H in [46:40], pass in [39], state in [38:36]), and the interface
+  specification now leaves the CL-slot sums of the prompt undefined between
+  the takeover's period adjustment and the takeover load, where the prompt's
+  CL generator keeps its old sequence. The fourth is open: from T to the
+  first CL dump one CL chip of the prompt has the opposite sign to the
+  model's S_t (seen at class 74), which was not analysed. The reference
+  model's takeover load now also follows the correlator bench's rule for any
+  loaded state.
 - `l2_handover/handover_planted_s3` was run only to its 30th dump, past the
   failed verification of the wrong class and the start of pass 1. The
   top-level runs take 20 to 30 CPU-minutes each and are not in CI.
@@ -276,12 +276,6 @@ yet built.
   loaded. Only the correlator bench starts channels there
   (`corr/l2_restart_s12`), and the top-level harness does not load
   `JUMP_ROW`.
-- An L2 period adjustment (the takeover's `period_adj`) moves the period count
-  but not the CL generators, so until the takeover load the CL-slot sums of
-  the prompt and the arms that are not search arms follow the old CL
-  sequence, while the specification defines the CL chip from the period
-  count. This was found by reading the RTL. No result uses these sums, and no
-  test runs a period adjustment on L2.
 - The mode in force in `CHAN_STATUS` and in the record is tested with a
   stand-in handover on the back-end smoke bench (`be_smoke/smoke_ho_mode_s6`)
   only. The scheduler bench has no case in which a control-context write
@@ -322,8 +316,9 @@ yet built.
   these machines (in about 18 GB) are out of reach at the specified rate and
   arithmetic. The area fell only from 47,442 to 46,903 um2, because the new
   stage 2 and stage 4 lane delays and the stage 5 commutator take three more
-  macros. The back end at 208,025 cells is also above that size. Both need
-  a layout at reduced size, or for the FFT a lower rate or a different
+  macros. The back end (224,788 cells), the correlator (118,358) and the
+  acquisition controller (93,319) are also above that size. All four need a
+  layout at reduced size, or for the FFT a lower rate or a different
   arithmetic.
 - Acquisition mutation rows: M37 and M38 are killed by `acq_smoke/search`,
   and M39 (an out-of-range write in a shift loop) is proved equivalent with
@@ -353,6 +348,12 @@ yet built.
   products and add them in the next stage, with the same latency. The
   synthesis of the back end reported below was started before this change,
   so the new paths have not been timed.
+- The whole block misses 533 MHz by 66.0 ps in its second synthesis
+  (`make synth`, run on the RTL from before this release's back-end,
+  correlator, FFT and CM search changes; table above), against 375.5 ps in
+  the first. Two attempts at the clock have been made, so the miss is
+  listed here with that best figure. The back end's and correlator's paths
+  are described under "Synthesis".
 - The back end misses 533 MHz at the slow corner in its own synthesis
   (`make synth UNIT=be`): 31 endpoints fail, all in the partial-product stage
   of `hwk_loop_mul` in the aiding code-rate multipliers of `hwk_be_install`
@@ -378,9 +379,6 @@ yet built.
 - Between CL search loads, a search arm's generator restarts from the CL
   reset state at the CL rollover. The specification leaves those sums
   undefined and no result uses them.
-- Mutation rows whose lines moved in this round (sched M05, M07, M09, sp
-  M26, corr M10, M22, M30, dma M06, M08, M14) were re-pointed by their text
-  and rerun only in the final CI run.
 - Place and route, hold after placement and the gate-level simulation of the
   netlist have not been run. Coverage and formal targets are not in CI until
   the block is feature complete.
