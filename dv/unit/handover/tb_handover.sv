@@ -57,10 +57,16 @@ module tb_handover;
     $display("ERROR %0t %s", $time, msg);
   endtask
 
+  // The model functions are kept out of line (no_inline_task), because every call is otherwise
+  // copied into the test coroutine and gcc then takes many minutes on it. They touch only bench
+  // variables, so the IMPURE warning is waived.
+  /* verilator lint_off IMPURE */
+
   // gf(2) arithmetic of the bench, independent of the jump unit
   bit [26:0] rows[27];
 
   function automatic bit [26:0] mat_vec(bit [26:0] state);
+    /*verilator no_inline_task*/
     bit [26:0] result;
     for (int r = 0; r < 27; r++) begin
       result[r] = ^(rows[r] & state);
@@ -69,6 +75,7 @@ module tb_handover;
   endfunction
 
   function automatic bit [26:0] lfsr_step(bit [26:0] state);
+    /*verilator no_inline_task*/
     return (state >> 1) ^ (state[0] ? Poly : 27'd0);
   endfunction
 
@@ -104,6 +111,7 @@ module tb_handover;
   endfunction
 
   function automatic void model_clear(int c, chan_mode_e mode, bit hold, bit [26:0] reset_state);
+    /*verilator no_inline_task*/
     model[c].phase = HoIdle;
     model[c].pass = 0;
     model[c].allowed = (mode == ModeCm) && !hold;
@@ -119,6 +127,7 @@ module tb_handover;
   endfunction
 
   function automatic void model_start(int c, bit pass, int e, ref ho_out_t out);
+    /*verilator no_inline_task*/
     model[c].phase = HoSearch;
     model[c].pass = pass;
     model[c].count = 0;
@@ -136,6 +145,7 @@ module tb_handover;
   endfunction
 
   function automatic ho_out_t model_dump(ho_in_t d);
+    /*verilator no_inline_task*/
     ho_out_t out;
     int c;
     int e;
@@ -299,6 +309,7 @@ module tb_handover;
   signal_t sig[NumChannels];
 
   function automatic int index_of(int c, bit [26:0] state);
+    /*verilator no_inline_task*/
     for (int j = 0; j < Periods; j++) begin
       if (model[c].table_s[j] == state) return j;
     end
@@ -312,6 +323,7 @@ module tb_handover;
   // the received cl phase at the epoch that starts the current period is (true_h + n) mod 75 for
   // n periods after e0, so an arm whose loaded index matches it sees the signal
   function automatic ho_in_t make_dump(int c);
+    /*verilator no_inline_task*/
     ho_in_t d;
     int n;
     int level;
