@@ -58,10 +58,11 @@ What is built and tested:
   CL handover sequencer (75 hypotheses over 19 CM periods on the four
   non-prompt arms, verification against the CM prompt power and the
   runner-up, takeover, the half-cycle step, a second pass and the
-  handover-failed state). The handover runs at the top level through the
-  correlator and the back end against the reference model's own sequencer
-  (`tb_l2_handover`), and the correlator's CL takeover load has its own
-  correlator bench cases.
+  handover-failed state). The sequencer and the correlator's CL takeover
+  load pass their own bench cases. Through the top level
+  (`tb_l2_handover`) the handover verifies the true class and tracks CL,
+  but those runs failed on record and status deviations (see the known
+  issues).
 - Measurement epochs from 1 to 100 Hz latched on one sample index for every
   channel, per-channel epoch tokens through the back end, 64-byte records in
   a double-buffered register view and through the DMA writer.
@@ -176,28 +177,16 @@ end's lock state RAM and the snapshot latch store. Place and route
 
 ### CI time
 
-Bench builds were timed cold with `/usr/bin/time make tb TB=name` (the
-bench's own `-j 2`, ccache off or empty). The machine ran far more jobs than
-its 8 cores throughout (load average 20 to 36), so CPU seconds (user and
-system) are the figures to compare, and wall times are given only as
-measured. A second cold build of `tb_loops` took 480 CPU-s, which shows the
-spread under that load. The unsplit closed-loop bench was stopped after its
-largest C++ file alone had used 1,038 CPU-s.
-
-| Item | Before | After |
-|---|---|---|
-| `tb_loops` build | more than 1,038 CPU-s | 400 CPU-s (612 s wall) |
-| `tb_loops_l1` build | part of `tb_loops` | 443 CPU-s (447 s wall) |
-| `tb_loops_l2` build, before the later L2 runs were merged | part of `tb_loops` | 407 CPU-s (450 s wall) |
-| `tb_top` build | not measured | 514 CPU-s (1,301 s wall) |
-| Largest test coroutine of `tb_loops` | 120,810 lines of C++ | 1,095 lines |
-| Largest test coroutine of `tb_top` | 48,999 lines | 10,039 lines |
-| Build of sched mutant M01, ccache filled by the unmutated bench | 486 CPU-s (cold `tb_sched` build) | 19 CPU-s, one C++ file recompiled |
-| Dma mutant M06 through `dv/mutants/run.sh` after `make tb TB=dma`, build and run | 293 CPU-s (cold `tb_dma` build) and the run | 13 CPU-s, one of 34 C++ files recompiled |
-| Sched mutants M01 and M03 through `dv/mutants/run.sh` (JOBS=1, before file grouping was turned off), build and run | | 60 CPU-s together (334 s wall) |
-| `loops/closed_loop_s1`, `loops/slip_s2`, `loops/epoch_before_dump_s11` runs | | all pass, 124, 142 and 98 CPU-s |
-| Same runs and `tb_loops` build after main was merged, `dv/run_tests.sh` on `dv/tests/ci/loops.list`, JOBS=2 | | build 415 CPU-s (296 s wall), runs pass in 160, 188 and 120 CPU-s |
-| The 24 `top/*` CI runs on the out-of-line harness | | 23 pass and `top/acq_resets` fails as listed, 541 CPU-s together, engine load and round figures unchanged |
+`.ci/run` was run in a fresh clone with an empty HOME on 8 cores (JOBS=8),
+while two other simulations used two of the cores. It passed in 29.7
+minutes: lint and elab 40 s, bench builds 18 minutes (4,857 CPU-s), the 160
+CI runs 5.3 minutes (1,470 CPU-s) and the mutants 5.7 minutes. The handover
+unit bench alone took 922 s (672 CPU-s) to build in that run. Its model
+functions have since been kept out of line, and it now builds in 197 s
+(161 CPU-s, `make tb TB=handover` alone). Bench builds go through ccache
+with the cache in the build folder, and the benches are verilated with
+tree-relative paths and without file grouping, so a mutant recompiles only
+the C++ files its fault changes.
 
 ## Known issues
 
@@ -382,23 +371,14 @@ yet built.
 - Place and route, hold after placement and the gate-level simulation of the
   netlist have not been run. Coverage and formal targets are not in CI until
   the block is feature complete.
-- CI time has not been measured again as a whole. Before the changes in
-  "CI time" above, `.ci/run` in a fresh clone on 8 cores took 31 minutes
-  through lint, elab and tests (108 CPU-minutes), and `make mutants` took
-  21 minutes (114 CPU-minutes), about 225 CPU-minutes against the guide of
-  200 and the aim of 25 minutes. Neither `make test` nor `make mutants` has
-  been run in full since. From the figures above, `make test` is expected
-  to fall by at least 15 CPU-minutes (the closed-loop build), and a mutant
-  to build in under 20 CPU-s instead of the 290 to 490 CPU-s of a cold bench
-  build (measured on one sched and one dma row), but these totals are
-  estimates.
-- The unit benches still inline their tests. `tb_sched` has a test
-  coroutine of 97,860 lines of C++ and takes 486 CPU-s to build, 406 of
-  them for that one function, and `tb_dma` has one of 64,123 lines. Marking
-  their helpers `no_inline_task` as in the top-level harness would shorten
-  both builds.
-- The closed-loop CI runs take 98 to 188 CPU-s each, above the 60 s guide,
-  and cannot be shortened without dropping a check. Their lengths are set by
+- The unit benches other than the handover bench still inline their tests.
+  `tb_sched` (439 CPU-s), `tb_dma` (324 CPU-s) and the top-level
+  `tb_acq_track` (596 CPU-s) are the longest builds left. The mutant stage's
+  CPU time was not measured.
+- The closed-loop CI runs take 110 to 173 CPU-s each and the acquisition
+  runs of `tb_top` and `tb_acq_track` 65 to 82 CPU-s, above the 60 s guide.
+  The closed-loop runs cannot be shortened without dropping a check. Their
+  lengths are set by
   what they check (pull-in and bit sync over 20 ms data bits, an epoch after
   the phase step, two epochs 16 ms apart). At two core cycles per sample
   they passed in 42 to 59 CPU-s, but four is the fastest ratio the sample
