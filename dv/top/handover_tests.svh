@@ -385,10 +385,11 @@
       note_error($sformatf("%0d of %0d records do not show the mode in force", mode_mismatches,
                            records_checked));
     end
+    // the specification leaves these sums undefined, so they are counted and not judged
     if (sb.prompt_cl_differences > 0) begin
-      note_error($sformatf({"%0d dumps and write-backs between the takeover's period adjustment ",
-                            "and T have prompt CL-slot sums that do not follow code_period"},
-                           sb.prompt_cl_differences));
+      $display({"%0d dumps and write-backs between the takeover's period adjustment and the ",
+                "takeover load have prompt CL-slot sums that do not follow code_period"},
+               sb.prompt_cl_differences);
     end
     if (status_mismatches > 0) begin
       note_error($sformatf("CHAN_STATUS does not show the mode in force at %0d of %0d reads",

@@ -204,20 +204,17 @@ yet built.
   Doppler bin first, so the product shift of 16 is used there.
 - CL handover at the top level (`l2_handover/handover_*`): CM pull-in, the
   search, verification, takeover, the half-cycle step and CL tracking match
-  the model in every dump, latch and `HO_STATUS` read. The runs failed on
-  four deviations and stay listed in `dv/tests/known_issues.list` (cases in
-  the test plan, section "Handover failures"). Three were then changed and
-  none of the runs has been repeated since, because each takes 20 to 30
-  CPU-minutes: `CHAN_STATUS` and the record's mode field now show the mode in
-  force, the record's handover fields are now packed in the specified order
-  (H in [46:40], pass in [39], state in [38:36]), and the interface
-  specification now leaves the CL-slot sums of the prompt undefined between
-  the takeover's period adjustment and the takeover load, where the prompt's
-  CL generator keeps its old sequence. The fourth is open: from T to the
-  first CL dump one CL chip of the prompt has the opposite sign to the
-  model's S_t (seen at class 74), which was not analysed. The reference
-  model's takeover load now also follows the correlator bench's rule for any
-  loaded state.
+  the model in every dump, latch and `HO_STATUS` read. The first runs failed
+  on the mode shown in `CHAN_STATUS` and the record, the packing of the
+  record's handover fields, and the prompt's CL-slot sums between the
+  takeover's period adjustment and the takeover load. The first two were
+  fixed in the RTL, and the specification now leaves those sums undefined,
+  so the bench counts them without judging them. Repeated on the current
+  RTL before that bench change, `handover_s1` failed only on that count, and
+  `handover_class74_s2` also on two epoch records whose prompt (word 4)
+  differs from the model after the takeover, where one CL chip of the
+  prompt has the opposite sign to the model's S_t. That case was not
+  analysed. The runs stay listed in `dv/tests/known_issues.list`.
 - `l2_handover/handover_planted_s3` was run only to its 30th dump, past the
   failed verification of the wrong class and the start of pass 1. The
   top-level runs take 20 to 30 CPU-minutes each and are not in CI.
