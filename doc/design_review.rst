@@ -105,9 +105,9 @@ First review
        the handover through the top against the reference model at true
        classes 7 and 74 (``handover_s1``, ``handover_class74_s2``), and the
        model-only trials cover random classes. Both runs
-       verify the true class and failed on record and status deviations that
-       are listed as known issues, and they have not been repeated since the
-       deviations were changed.
+       verify the true class. Repeated after the record and status fixes,
+       ``handover_class74_s2`` still fails on the prompt of two records after
+       the takeover, a known issue.
    * - DR7
      - Reassigning an L1 channel left its L2 channel aided by the old rate
        for at least 1 ms.
