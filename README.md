@@ -154,7 +154,7 @@ the whole block with `make synth`. Each row names the RTL it was run on.
 | `hwk_sp_top` | before the sample-loss change | 19,911 | 29,834 | | +585.2 ps |
 | `hwk_dma_top` | this release | 14,590 | 8,128 | 4 | +713.0 ps |
 | `hwk_corr_top` | this release | 118,358 | 16,244 | | +205.8 ps |
-| `hwk_be_top` (with `hwk_lock_top`) | before the last aiding multiplier change | 224,788 | 47,785 | 8 | missed: -157.0 ps, 31 endpoints |
+| `hwk_be_top` (with `hwk_lock_top`) | this release, before the CL handover and lock changes below | 225,768 | 48,056 | 8 | +61.3 ps |
 | `hwk_meas_top` | before the mode in force | 34,656 | 11,930 | 3 | +803.7 ps |
 | `hwk_regs_top` | this release | 1,878 | 246 | | +1,173.5 ps |
 | `hwk_snap_top` | this release | 10,853 | 35,024 | 10 | +707 ps |
@@ -162,11 +162,12 @@ the whole block with `make synth`. Each row names the RTL it was run on.
 | `hwk_acq_top` | this release | 93,319 | 34,722 | 22 | +305.5 ps |
 | `hwk_top`, whole block | before this release's CM search, FFT multiplier sharing, back-end and correlator changes | 713,796 | 240,813 | 94 | missed: -66.0 ps, 911 endpoints (909 in the correlator, 2 in the back end) |
 
-The back end's failing paths are the partial-product stages of its aiding
-multipliers (install -157.0 ps, 60/77 split -106.6 ps, control engine
--59.4 ps). The two aiding multipliers were then given eight slices and one
-more stage, which has not been synthesized, and the split's multiplier is
-unchanged. In the whole block the correlator's failing paths start at the
+The back end's worst path runs from the dump context buffer's `issue_ptr_q`
+into the 60/77 split's scaling register (+61.3 ps), followed by the split
+multiplier's first partial-product level and the install path's aiding
+multiplier. An earlier synthesis of the back end missed by 157.0 ps in the
+aiding multipliers' partial-product stages, which now have eight slices and
+one more stage. In the whole block the correlator's failing paths start at the
 replicated first-beat flag that selects every NCO and arm recurrence
 (-57.8 ps), although the correlator alone passes with +205.8 ps. The
 acquisition controller's worst path is the L1 IF rate input into the CM
@@ -328,28 +329,16 @@ yet built.
 - A snapshot latch taken by the scheduler just before a release can still
   reach the latch store after the release, where it is dropped because it
   does not match a capture in progress.
-- The lock unit's 25-bit carry chain that passed by only 6.3 ps in the first
-  whole-design synthesis is taken to be the 16 x 9 partial product of its
-  16 x 16 multipliers. Those multipliers now form four 16 x 4 partial
-  products and add them in the next stage, with the same latency. The
-  synthesis of the back end reported below was started before this change,
-  so the new paths have not been timed.
 - The whole block misses 533 MHz by 66.0 ps in its second synthesis
   (`make synth`, run on the RTL from before this release's back-end,
   correlator, FFT and CM search changes; table above), against 375.5 ps in
   the first. Two attempts at the clock have been made, so the miss is
   listed here with that best figure. The back end's and correlator's paths
   are described under "Synthesis".
-- The back end misses 533 MHz at the slow corner in its own synthesis
-  (`make synth UNIT=be`): 31 endpoints fail, all in the partial-product stage
-  of `hwk_loop_mul` in the aiding code-rate multipliers of `hwk_be_install`
-  (-157.0 ps) and `hwk_be_ctl` (-59.4 ps) and the 60/77 split (-106.6 ps).
-  After that run the two aiding multipliers were given eight slices and one
-  more stage (the dump merge of `hwk_be_ctl` takes one more cycle), which
-  has not been synthesized. The split's multiplier is unchanged. The same run
-  shows -2.3 ps of hold slack at the fast corner into the lock unit's state
-  RAM macro with ideal clocks. It is still 224,788 cells, far above the
-  60,000 that one layout on these machines can route.
+- The back end alone (`make synth UNIT=be`) has 225,768 cells, far above
+  the 60,000 that one layout on these machines can route, and shows -2.3 ps
+  of hold slack at the fast corner into the lock unit's state RAM macro with
+  ideal clocks.
 - The back end's rate of one entry every 16 cycles holds only while the
   scheduler finishes a control-context write within 3 cycles. The handover
   sequencer handles one dump at a time (about 20 cycles for an L2 dump and
