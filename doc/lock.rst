@@ -131,7 +131,16 @@ the range of their inputs, so they never overflow. With the fraction f from
     pl = (256 Df > f Pf)                  (compared exactly, in 41 bits)
 
 using the updated Df and Pf. pl asserted means that the filtered cos(2 phi)
-exceeds f/256.
+exceeds f/256. The same test serves the Costas modes and CL mode. In CL mode it
+also passes near half a cycle, but the four-quadrant loop does not rest there.
+
+The indicator holds only while the scaled prompt stays inside 16 bits. When I'
+saturates by a factor g, pl at the reset fraction needs a phase error below
+about 1/(3g) radian, and a prompt saturated in I and Q gives d = 0. One shift
+serves every channel, so sh must keep the prompt of the strongest signal at
+the longest integration in range. A 20 ms CM or CL prompt is ten times the
+1 ms C/A prompt of a signal of equal power, because each slot holds half the
+samples.
 
 Lock state
 ~~~~~~~~~~

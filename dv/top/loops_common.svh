@@ -4,6 +4,7 @@
 
   localparam logic [15:0] RegCoefBase = 16'h0800;
   localparam logic [15:0] RegL2IfRate = 16'h0900;
+  localparam logic [15:0] RegLockIqShift = 16'h0A00;
   localparam logic [15:0] RegLockPllCount = 16'h0A08;
   localparam logic [15:0] RegLockCn0Win = 16'h0A0C;
   localparam logic [15:0] RegLockBsMin = 16'h0A18;
@@ -409,14 +410,12 @@
   // The L2 sets are the same second-order PLL and carrier-aided DLL in both lock states, scaled
   // for 20 ms dumps (K1 0.3 and K2 0.03 per dump for the carrier, 0.25 and 0.016 for the code).
   // A run can replace the gains with +l2_c1, +l2_c2, +l2_d1 and +l2_d2 (shifts 13, 20, 13, 20).
-  task automatic program_l2_loops(int code_gain = 410);
+  task automatic program_l2_loops(int code_gain = 410, int code_k2 = 168);
     /*verilator no_inline_task*/
     int carrier_k1;
     int carrier_k2;
-    int code_k2;
     carrier_k1 = 492;
     carrier_k2 = 315;
-    code_k2 = 168;
     void'($value$plusargs("l2_c1=%d", carrier_k1));
     void'($value$plusargs("l2_c2=%d", carrier_k2));
     void'($value$plusargs("l2_d1=%d", code_gain));

@@ -134,13 +134,19 @@
     int     steps;
     int     window_dumps;
     int     settle_dumps;
+    int     step_dumps;
+    int     early;
+    int     iq_shift;
     real    worst;
     int     chan;
     chan_mode_e mode;
     record_words_t words;
     if (!$value$plusargs("steps=%d", steps)) steps = 4;
     if (!$value$plusargs("window_dumps=%d", window_dumps)) window_dumps = 3;
-    if (!$value$plusargs("settle_dumps=%d", settle_dumps)) settle_dumps = 6;
+    if (!$value$plusargs("settle_dumps=%d", settle_dumps)) settle_dumps = 12;
+    if (!$value$plusargs("step_dumps=%d", step_dumps)) step_dumps = 5;
+    if (!$value$plusargs("l2_early=%d", early)) early = 512;
+    if (!$value$plusargs("iq_shift=%d", iq_shift)) iq_shift = 13;
     mode = $test$plusargs("cl") ? ModeCl : ModeCm;
     u_rf.set_ratio(4.0);
     sat = new_sat(85.0);
@@ -151,8 +157,18 @@
     gen.add(sat_l2);
     reset_all();
     program_loops(2, 4, 255, 1, 20);
-    // a code loop gain of 0.6 per dump settles each quarter-sample step in 3 dumps
-    program_l2_loops(983);
+
+    // The 20 ms L2 prompt of this signal is about 2^27. At the reset shift of 8 the lock unit's
+    // 16-bit prompt saturates in I and Q, and the phase-lock indicator then needs a phase error
+    // below about 1 degree, so the shift is raised to keep the prompt in range.
+    expect_write(RegLockIqShift, 32'(iq_shift), RespOkay, "LOCK_IQ_SHIFT");
+    be_cfg.iq_shift = iq_shift;
+
+    // The code loop is first order at 0.6 per dump for the early spacing in use, so a
+    // quarter-sample step settles to 1 % in 5 dumps. With carrier aiding at zero Doppler a code
+    // integrator has nothing to track, and the charge it takes from the install and from each
+    // step decays over about 37 dumps and reads as a bias.
+    program_l2_loops(int'(983.0 * 2.0 * (1.0 - real'(early) / 1024.0)), 0);
     start_tracking(0.0, 0.0);
     begin
       longint round;
@@ -172,7 +188,7 @@
       wait_cycles(1);
       change = longint'(gen.hist_l2.size()) - sample_offset;
       if (step > 0) sat_l2.code_phase_chips -= 1.0 / 64.0;
-      first_block = change / 256 + 64 * 20 * 3;
+      first_block = change / 256 + 64 * 20 * step_dumps;
       last_block = first_block + 64 * 20 * window_dumps;
       run_until(last_block + 2);
       collect();
@@ -195,9 +211,20 @@
     end
     settle(longint'(dut.round) - 2);
     check_records(words);
+    for (int k = 0; k < dump_infos[chan].size(); k++) begin
+      $display("L2 dump %0d: prompt %0d %0d e_p %0d e_c %0d state %0d pl %0d cl %0d", k,
+               dump_infos[chan][k].lock_in.prompt.i, dump_infos[chan][k].lock_in.prompt.q,
+               dump_infos[chan][k].phase_err, dump_infos[chan][k].code_err,
+               dump_infos[chan][k].lock_out.flags.state,
+               dump_infos[chan][k].lock_out.flags.phase_lock,
+               dump_infos[chan][k].lock_out.flags.code_lock);
+    end
     $display("FIGURE l2_code_bias_%s %0.6f chip target 0.002", mode == ModeCl ? "cl" : "cm",
              worst);
     if (worst > 0.002) note_error($sformatf("L2 code bias %0.6f chip", worst));
+    if (dump_infos[chan].size() == 0 || dump_infos[chan][$].lock_out.flags.state != LockPll) begin
+      note_error("the L2 channel is not in PLL at the end");
+    end
   endtask
 
   // Dual-frequency run with noise off: L1 and aided CM from one satellite with delay, Doppler,
