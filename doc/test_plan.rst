@@ -139,7 +139,9 @@ Benches
    * - ``tb_lock``
      - ``hwk_lock_top``
      - Lock indicators, C/N0 against an independent computation, bit sync
-       bins, slips
+       bins, slips, and a dataless CL prompt 2 degrees off that must never
+       show phase lock when it saturates the scaled prompt and must reach PLL
+       when it is in range (``lock/cl_range_s1``)
    * - ``tb_handover``
      - ``hwk_lock_handover``
      - Every control-context change and status of the CL handover against a

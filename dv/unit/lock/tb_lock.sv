@@ -758,6 +758,66 @@ module tb_lock;
     return item;
   endfunction
 
+  // A dataless CL prompt of 2^27 held 2 degrees off. At shift 8 it is 16 times the 16-bit range,
+  // so I' saturates, Q'/I' is about 0.55 and the channel must never show phase lock. At shift 13
+  // it is in range and cos 2 phi is 0.998, so the channel must reach PLL once code lock is set.
+  task automatic test_cl_range();
+    cfg_t       want;
+    lock_source src          [2];
+    int         shift        [2] = '{8, 13};
+    int         phase_locks  [2];
+    int         code_locks   [2];
+    int         pll_at       [2];
+    int         index        [2];
+    int         dumps;
+
+    dumps = 24;
+    want  = cfg_reset();
+    want.cn0_win = 2;
+    want.pll_on = 4;
+    for (int c = 0; c < 2; c++) begin
+      want.iq_shift = shift[c];
+      set_cfg(want);
+      src[c] = new(c, longint'(seed) * 11 + c);
+      src[c].mode = ModeCl;
+      src[c].data_on = 0;
+      src[c].periods = 20;
+      src[c].amplitude = 134217728.0;
+      src[c].phase = 2.0 / 360.0;
+      for (int n = 0; n < dumps; n++) begin
+        pending.push_back(src[c].next());
+      end
+      wait_idle();
+    end
+
+    foreach (index[c]) begin
+      index[c] = 0;
+      phase_locks[c] = 0;
+      code_locks[c] = 0;
+      pll_at[c] = -1;
+    end
+    foreach (seen[k]) begin
+      int c;
+      c = int'(seen[k].chan);
+      phase_locks[c] += int'(seen[k].flags.phase_lock);
+      code_locks[c] += int'(seen[k].flags.code_lock);
+      if (seen[k].flags.state == LockPll && pll_at[c] < 0) pll_at[c] = index[c];
+      index[c]++;
+    end
+    for (int c = 0; c < 2; c++) begin
+      $display("shift %0d: %0d dumps, %0d with phase lock, %0d with code lock, PLL at dump %0d",
+               shift[c], index[c], phase_locks[c], code_locks[c], pll_at[c]);
+      if (index[c] != dumps) fail($sformatf("channel %0d gave %0d results", c, index[c]));
+      if (code_locks[c] == 0) fail($sformatf("channel %0d never set code lock", c));
+    end
+    if (phase_locks[0] != 0 || pll_at[0] >= 0) begin
+      fail("the saturated CL prompt showed phase lock");
+    end
+    if (phase_locks[1] != dumps || pll_at[1] < 0 || pll_at[1] > 12) begin
+      fail("the CL prompt in range did not reach PLL within 12 dumps");
+    end
+  endtask
+
   // full-scale prompts with no shift and no filter smoothing put the filtered powers at their limits
   task automatic test_extreme();
     cfg_t want;
@@ -928,6 +988,7 @@ module tb_lock;
       "bitsync": test_bitsync();
       "random": test_random();
       "extreme": test_extreme();
+      "cl_range": test_cl_range();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_idle();
