@@ -1,4 +1,4 @@
-  // CM pull-in and lock with aiding, every dump, latch and record against the model
+  // CM pull-in and lock with aiding, or CL with +cl, every dump, latch and record against the model
   task automatic test_l2_lock();
     int            dumps;
     bit            aided;
@@ -8,7 +8,7 @@
     if (!$value$plusargs("dumps=%d", dumps)) dumps = 16;
     aided = !$test$plusargs("unaided");
     u_rf.set_ratio(4.0);
-    start_pair(50.0, aided ? 1.0 : 0.5, 0.2, aided);
+    start_pair(50.0, aided ? 1.0 : 0.5, 0.2, aided, $test$plusargs("cl") ? ModeCl : ModeCm);
     if (l2_cfg == null) return;
     chan = int'(l2_cfg.chan);
     end_block = longint'(l2_cfg.start_block) + 64 * 20 * dumps + 64;
@@ -30,7 +30,7 @@
     check_l2_track(2.0, 0.05);
     if (!$test$plusargs("no_lock") && dump_infos[chan].size() > 0
         && dump_infos[chan][$].lock_out.flags.state != LockPll) begin
-      note_error("the CM channel is not in PLL at the end");
+      note_error("the L2 channel is not in PLL at the end");
     end
     $display("aiding invariant checked at %0d epochs, %0d records compared", aid_checked,
              records_checked);
