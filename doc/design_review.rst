@@ -162,9 +162,8 @@ Second review
      - Bit-exact L2 replica checks in ``tb_corr``. The bias on CM and CL
        with arms at plus and minus 0.2 chip (3.2 samples) is measured by
        ``loops_l2/l2_code_bias_cm_frac_s17`` and
-       ``loops_l2/l2_code_bias_cl_frac_s18`` in ``make accept``. The CL run
-       misses the target (0.00241 chip) and is a known issue, and the CM run
-       has not been run to completion.
+       ``loops_l2/l2_code_bias_cl_frac_s18`` in ``make accept``. Both pass,
+       at 0.00119 chip worst on CM and 0.00066 chip worst on CL.
    * - SR2
      - A commit for a future block on a tracking channel blocked every
        visit of that channel until the install, which stalled the rounds

@@ -572,6 +572,47 @@ by, for example::
     python3 dv/env/hwk_loop_float.py --settle-dumps 20 --measure-dumps 10 \
         --gains C1:900:13,C2:1500:20,C3:0:0,D1:900:13,D2:1500:20
 
+L2 code bias runs
+-----------------
+
+``test_l2_code_bias`` in ``tb_loops_l2`` installs an aided L2 channel in CM
+mode, or in CL mode with ``+cl``, on a noise-free 85 dB-Hz signal at zero
+Doppler, beside a tracking L1 channel. The channel starts with a random
+carrier phase and 0.05 chip of code error. After 12 dumps the signal's code is
+moved by a quarter sample at each step after the first, and the code error of
+every write-back is averaged over 3 dumps that begin 5 dumps after the step.
+The worst mean is the figure, against 0.002 chip, and the L2 channel must be
+in PLL at the end.
+
+Two settings keep the figure on the discriminator and the replica:
+
+- ``LOCK_IQ_SHIFT`` is 13. The 20 ms prompt of this signal is about 2^27, so
+  at the reset shift of 8 the lock unit's scaled prompt saturates about
+  16-fold and the phase-lock indicator needs a phase error below about 1
+  degree ("Phase-lock indicator" in the lock specification). With the reset
+  shift a CL channel stayed in the FLL state for the whole of an earlier run.
+- The code loop is first order, with D2 = 0 and D1 = 983 x 2 (1 - e1) for an
+  early spacing of e1 chip, which is about 0.6 per dump. With carrier aiding
+  at zero Doppler a code integrator has nothing to track. With D2 = 168 the
+  charge it took from the install error and from each step decayed over about
+  37 dumps and was read as a bias of up to -0.0024 chip in that earlier run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Run
+     - Stimulus
+     - Result
+   * - ``loops_l2/l2_code_bias_cm_frac_s17``
+     - CM, arms at 0.2 chip, four delays
+     - passes, -0.000010, -0.000118, 0.000718 and -0.001188 chip, PLL from
+       dump 17 of 45 (46 minutes of CPU)
+   * - ``loops_l2/l2_code_bias_cl_frac_s18``
+     - CL, arms at 0.2 chip, two delays
+     - passes, -0.000091 and 0.000663 chip, PLL from dump 19 of 29 (31
+       minutes of CPU)
+
 Scintillation run
 -----------------
 
@@ -618,12 +659,3 @@ in ``dv/tests/known_issues.list``.
        bit. The double-precision loop model shows that the test's L2 gains
        are still settling at both windows (see "Dual-frequency settling"),
        so these runs fail on the test's gains and not on the design.
-   * - ``loops_l2/l2_code_bias_cl_frac_s18``
-     - A CL channel installed in CL mode with aiding at 85 dB-Hz, zero
-       Doppler, arms at plus and minus 0.2 chip and the code bias gains
-       (C1 492, C2 315, D1 983, D2 168) must settle within 0.002 chip of the
-       truth at each of two quarter-sample delays. The mean code error is
-       -0.00241 chip at the first delay and -0.00153 chip at the second.
-       The CL channel reports no phase lock and stays in the FLL state in
-       all 37 of its records, while the L1 channel holds PLL. Every dump,
-       latch and record matches the model bit for bit.

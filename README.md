@@ -119,8 +119,9 @@ measured it. Targets are the requirements' figures.
 | L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0034 Hz off, +0.0014 Hz on | `make accept`, `loops_l2/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | 0.000075 cycle rms (0.000139 worst), 0.00085 chip rms (0.0015 worst) | `make accept`, `loops_l2/tec_s16` |
 | Same run, aided CM | 0.001 cycle, 0.002 chip | missed: 0.00118 cycle rms (0.00183 worst), 0.0062 chip rms (0.0069 worst) after 20 dumps | `make accept`, `loops_l2/tec_long_s16` |
-| L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
-| L2 code bias on CL, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | missed: 0.00241 chip worst (0.00153 at the second delay) | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
+| L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst, with the earlier code integrator and timing (not repeated) | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
+| L2 code bias on CM, zero code Doppler, four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | 0.00119 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_frac_s17` |
+| L2 code bias on CL after a direct CL install, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (SR1) | 0.002 chip | 0.00066 chip worst, PLL from the 20th dump | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
 | FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -67.8 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, correlation products (inverse) | -60 dB | -64.2 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -62.5 dB worst | `make test`, `fft/evm_tone_on` |
@@ -237,19 +238,20 @@ yet built.
   (`loops_l2/tec_gains_s16`) is listed in `make accept` and was not run to
   completion, so the RTL figures and the recovered divergence are not yet
   measured.
-- SR1 (arm spacings that are not whole samples) has runs on CM and CL with
-  arms at plus and minus 0.2 chip (`loops_l2/l2_code_bias_cm_frac_s17`,
-  `loops_l2/l2_code_bias_cl_frac_s18`), listed in `make accept`. The CL run
-  misses 0.002 chip (figures above) and is listed in
-  `dv/tests/known_issues.list`. Its CL channel, installed directly in CL
-  mode, never reports phase lock and stays in the FLL state, while the L1
-  channel holds PLL, so the bias may come from a CL carrier that is not
-  locked. This was not examined further. CL tracking at the top level has
-  been run only after a handover (`l2_handover/handover_*`), where the CL
-  prompt is in phase after the half-cycle step. The CM run was not run to
-  completion. The older CM run uses whole-sample spacings and two of the
-  four delays, and the CL run with whole-sample spacings
-  (`loops_l2/l2_code_bias_cl_s15`) has not been run.
+- SR1 (arm spacings that are not whole samples) is measured on CM and CL
+  with arms at plus and minus 0.2 chip (`loops_l2/l2_code_bias_cm_frac_s17`,
+  `loops_l2/l2_code_bias_cl_frac_s18`), and both pass. The CL run installs
+  its channel directly in CL mode. Its earlier failure (-0.0024 chip, no
+  phase lock) came from the test. At the reset `LOCK_IQ_SHIFT` the 20 ms
+  prompt of the 85 dB-Hz signal saturated the lock unit's 16-bit prompt
+  about 16-fold, so the phase-lock indicator needed a phase error below
+  about 1 degree, and the code integrator's charge from the install error
+  read as a bias. The runs now set the shift to 13 and use a first-order
+  carrier-aided DLL (test plan, "L2 code bias runs"). No rule of the
+  specification changed. `lock/cl_range_s1` checks the saturated and the
+  in-range CL prompt in the lock bench. The CM run with whole-sample
+  spacings (`loops_l2/l2_code_bias_cm_s14`) was measured with the earlier
+  settings and not repeated.
 - The scintillation run (`loops_l2/scint_s19`) measures CM, because it was
   written before CL tracking ran at the top level. It is listed in `make accept` and
   was not run to completion, so its phase jitter, fade and slip figures
