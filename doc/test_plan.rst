@@ -79,7 +79,8 @@ Benches
    * - ``tb_loops_l2``
      - ``hwk_top``
      - Aided CM pull-in and lock with the 60/77 split checked at every epoch,
-       aiding turned off and on and the L1 channel reassigned under a
+       the same pull-in to PLL for a channel installed in CL mode, aiding
+       turned off and on and the L1 channel reassigned under a
        running L2 channel (DR7), the L2 code bias on CM and CL with whole and
        fractional-sample arm spacings (SR1), a noise-free dual-frequency run
        with an ionospheric term, and the scintillation run
