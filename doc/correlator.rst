@@ -242,6 +242,14 @@ the base, in every arm and in the chain that setup builds from the base, so
 a position that enters the period in the visit after the epoch is loaded as
 well.
 
+A period adjustment changes only the period of the base and of the prompt at
+the start of the block. The CL states are kept, so the generators continue
+the sequence they were on. When the prompt is on composite chips 0 to 2, the
+base is still in the period before, and the chain that setup builds from it
+crosses into the prompt's period with the restart rule of the adjusted
+count. The interface specification states the resulting prompt sequence
+("Accumulation").
+
 Output queues
 -------------
 

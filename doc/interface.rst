@@ -351,13 +351,28 @@ position behind them) that enters period ``cl_load.period`` starts that
 period from ``cl_load.state[0]`` instead of from its next state or the CL
 reset state. The handover sequencer sets ``cl_take`` in CL verify, after a
 period adjustment that makes the period count reach ``cl_load.period`` at the
-next CM epoch, and clears it one CM period after that epoch. A period
-adjustment moves the period count only, so from the adjustment until the
-takeover load the CL generators of the prompt and of the arms that are not
-loaded keep their old sequence, and their CL-slot sums in that span are not
-defined and must not be used. In the CL mode
+next CM epoch, and clears it one CM period after that epoch. In the CL mode
 the CL chip counter (10230 code_period + floor(code_chip / 2)) restarts the
 generator from the CL reset state after 767,250 CL chips.
+
+Prompt sequence after a period adjustment. A period adjustment in an L2 mode
+moves the period count only, and the prompt's CL generator steps on from its
+state. Let the adjustment take effect at sample 256E, where the prompt has
+code_chip c and code_period q before the adjustment and p after it. Counting
+the CL sequence from the CL reset state, without restarts, the prompt's CL
+chip i of period p is then chip 10230 q + i of that sequence, and a CL-slot
+sample that still falls on the last chip of period p - 1 takes chip
+10230 ((q - 1) mod 75) + 10229. The correlator keeps a generator position
+three composite chips behind the prompt. When c is below 3 that position is
+still in period p - 1, and its move into period p follows the adjusted count,
+so the prompt's CL chip i of period p is instead chip i of the sequence when
+p is 0, and chip 767,250 + i when q is 0 and p is not. This sequence holds
+until the takeover load, and the CL-slot samples of the prompt that fall on
+the last composite chip of period ``cl_load.period`` - 1 after the CM epoch,
+because the prompt's dithered edge lags the epoch, keep their value from it.
+Those samples belong to the first dump after the takeover. The CL-slot sums
+of the search arms that are not loaded in that span are not defined and must
+not be used.
 
 Dumps
 ~~~~~

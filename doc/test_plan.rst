@@ -105,7 +105,12 @@ Benches
        in the CM and CL modes, some into period 0 (``l2_take_s13``). A
        takeover from CL verify, with all four search arms loaded in the
        period before, switches to CL at the block after the takeover epoch
-       as the handover does (``l2_take_verify_s17``). The CL rollover is
+       as the handover does (``l2_take_verify_s17``). The same takeover
+       follows a period adjustment in the block after the epoch before it,
+       so the prompt's CL sums between the adjustment and the first CL dump
+       come from the sequence that the adjustment leaves behind
+       (``l2_take_adjust_s18``, with adjustments into and out of period 0
+       and with the prompt on composite chips 0 to 2). The CL rollover is
        crossed after a start late in period 74 (``l2_rollover_start_s14``)
        and one CM period after a takeover into period 74
        (``l2_rollover_take_s15``). The states of each CL period in these two

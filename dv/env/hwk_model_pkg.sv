@@ -288,6 +288,16 @@ package hwk_model_pkg;
     bit                     arm_taken     [NumArms];
     int                     arm_period    [NumArms];
 
+    // The prompt's CL generator after an L2 period adjustment steps on from where it was, so its
+    // chips are read at a sequence index instead of from code_period (interface specification,
+    // "Accumulation"). held_start is the index of CL chip 0 of the adjusted period and
+    // held_prev that of the period before, where a lagging edge can still sit.
+    bit                     held_on;
+    int unsigned            held_period;
+    int unsigned            held_start;
+    int unsigned            held_prev;
+    hwk_lfsr_table          held_tail;
+
     bit                     ca_code       [           ];
     hwk_lfsr_table          cm_table;
     hwk_lfsr_table          cl_table;
@@ -335,6 +345,8 @@ package hwk_model_pkg;
       // generators enter periods from the stored position three chips behind the prompt
       take_on = 0;
       take_table = null;
+      held_on = 0;
+      held_tail = null;
       foreach (arm_taken[k]) begin
         arm_taken[k]  = 0;
         arm_period[k] = (code_chip < 3) ? (code_period + period_modulus(mode) - 1) %
@@ -474,6 +486,32 @@ package hwk_model_pkg;
       return int'(first - 1);
     endfunction
 
+    // The adjustment is made at the block start, where the correlator's generator position three
+    // composite chips behind the prompt may still be in the period before. Crossing into the
+    // prompt's period from there, that position restarts from the CL reset state when the
+    // adjusted period is 0 and otherwise steps on, past the end of the CL code when the old
+    // period was 0.
+    function void hold_prompt_sequence(int unsigned adjusted);
+      int unsigned modulus;
+      modulus = period_modulus(mode);
+      held_on = 1;
+      held_period = adjusted;
+      held_prev = CmLength * ((code_period + modulus - 1) % modulus);
+      held_start = CmLength * code_period;
+      if (code_chip < 3 && adjusted == 0) held_start = 0;
+      else if (code_chip < 3 && code_period == 0) held_start = ClLength;
+    endfunction
+
+    function bit held_chip(int unsigned period, int unsigned cl_index);
+      int unsigned index;
+      index = ((period == held_period) ? held_start : held_prev) + cl_index;
+      if (index < ClLength) return cl_table.states[index][0];
+      if (held_tail == null)
+        held_tail = hwk_lfsr_table::run(lfsr_next(cl_table.states[ClLength-1], cfg.poly), cfg.poly,
+                                        CmLength);
+      return held_tail.states[index-ClLength][0];
+    endfunction
+
     // a load lands on the nco epoch, but the dithered prompt can still sit on the last CL chip
     // of the old period for a few samples. That chip keeps the value of the generator as it was
     // before the load.
@@ -559,8 +597,11 @@ package hwk_model_pkg;
       // one-time step
       if (step_valid && step_block == block) begin
         phase = phase + {{32{step_carr[31]}}, step_carr};
+        if (mode != ModeCa && step_period != 0) begin
+          prompt_cl_free = 1;
+          hold_prompt_sequence((code_period + step_period) % modulus);
+        end
         code_period = (code_period + step_period) % modulus;
-        if (mode != ModeCa && step_period != 0) prompt_cl_free = 1;
         step_valid = 0;
       end
 
@@ -656,6 +697,7 @@ package hwk_model_pkg;
             if (chip_period != arm_period[arm]) begin
               if (take_on && chip_period == int'(cl_load.period)) begin
                 arm_taken[arm] = 1;
+                if (arm == ArmPrompt) held_on = 0;
                 if (take_table == null || take_table.states[0] != cl_load.state[0] ||
                     take_period != chip_period) begin
                   take_table = hwk_lfsr_table::run(cl_load.state[0], cfg.poly,
@@ -681,6 +723,10 @@ package hwk_model_pkg;
             end else if (arm_taken[arm]) begin
               chip_bit = take_table.states[CmLength*((chip_period+modulus-take_period)%modulus)+
                                            (chip_index>>1)][0];
+            end else if (arm == ArmPrompt && held_on &&
+                         (chip_period == held_period ||
+                          chip_period == (held_period + modulus - 1) % modulus)) begin
+              chip_bit = held_chip(chip_period, chip_index >> 1);
             end else begin
               chip_bit = cl_table.states[CmLength*chip_period+(chip_index>>1)][0];
             end

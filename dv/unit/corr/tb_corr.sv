@@ -265,6 +265,8 @@ module tb_corr;
   int unsigned            cover_rollover_take;
   int unsigned            cover_rollover_after_take;
   int unsigned            cover_take_verify;
+  int unsigned            cover_adjust;
+  int unsigned            cover_adjust_behind                [          3];
   bit              [26:0] jumped                           [bit [33:0]];
 
   function automatic void fail(string reason);
@@ -468,7 +470,7 @@ module tb_corr;
     ch.take_checked_period = -1;
     if (ch.band == BandL2 && (near_wrap != 0 || take != 0 || rollover != 0)) begin
       if (l2_mode == 0) cfg.mode = rng.chance(50) ? ModeCm : ModeCl;
-      if (take == 2) cfg.mode = ModeClVerify;
+      if (take >= 2) cfg.mode = ModeClVerify;
       if (near_wrap != 0) begin
         cfg.code_chip = directed_starts % 3;
         cfg.code_period = ((directed_starts / 3) % 2 == 0) ? 0 : 1 + rng.below(74);
@@ -485,18 +487,20 @@ module tb_corr;
         // an epoch one or two blocks after the start, so every arm starts in the period before
         ahead = 1 + rng.below(2);
         offset = rng.below(256);
+        // often late in the block, so that the block after the epoch starts on chips 0 to 2
+        if (take == 3 && rng.chance(50)) offset = 232 + rng.below(24);
         distance = longint'(ahead) * BlockSamples + offset;
         if (rollover != 0) begin
           // 1: start in period 74, 2: takeover into period 74, 3: both in turn
           take_now = (rollover == 2) || (rollover == 3 && (directed_starts % 2) == 1);
           period = take_now ? CmPeriodsPerCl - 1 : 0;
           staged_jump = 1;
-        end else if (take == 2) begin
+        end else if (take >= 2) begin
           // the handover's order: all search arms loaded for one period, the takeover load at
           // the next epoch, mode CL from the block after it
           take_now = 0;
           ch.take_verify = 1;
-          period = rng.below(CmPeriodsPerCl);
+          period = (take == 3 && rng.chance(25)) ? 0 : rng.below(CmPeriodsPerCl);
         end else begin
           take_now = 1;
           period = rng.chance(20) ? 0 : rng.below(CmPeriodsPerCl);
@@ -944,8 +948,33 @@ module tb_corr;
           ch.ctl.cl_load.period != period_count_t'((result.nco.code_period + 1) % 75)) begin
         if (ch.take_verify) begin
           cl_load_t load;
+          int unsigned adjust;
           load = '0;
-          load.period = period_count_t'((result.nco.code_period + 1) % CmPeriodsPerCl);
+          adjust = 0;
+          if (take == 3) begin
+            // the handover's period adjustment in the block after the epoch, so that the count
+            // reaches the load's period at the next epoch; often into period 0
+            adjust = 1 + rng.below(CmPeriodsPerCl - 1);
+            if (result.nco.code_period != 0 && rng.chance(25))
+              adjust = CmPeriodsPerCl - result.nco.code_period;
+            ch.model.apply_step(block + 1, 32'd0, adjust);
+            ch.ctl.step.valid = 1'b1;
+            ch.ctl.step.block = block_tag_t'(block + 1);
+            ch.ctl.step.carr_step = 32'd0;
+            ch.ctl.step.period_adj = period_count_t'(adjust);
+            ch.step_block = block + 1;
+            ch.step_open = 1;
+            cover_adjust++;
+            if (result.nco.code_chip < 3) begin
+              if ((result.nco.code_period + adjust) % CmPeriodsPerCl == 0) cover_adjust_behind[0]++;
+              else if (result.nco.code_period == 0) cover_adjust_behind[1]++;
+              else cover_adjust_behind[2]++;
+            end
+            if (trace)
+              $display("[%0d] chan %0d period adjustment %0d at block %0d, chip %0d", cycle,
+                       ch.number, adjust, block + 1, result.nco.code_chip);
+          end
+          load.period = period_count_t'((result.nco.code_period + adjust + 1) % CmPeriodsPerCl);
           load.state[0] = lfsr_state_t'(1 + rng.below((1 << 27) - 1));
           ch.ctl.cl_take = 1'b1;
           ch.ctl.cl_load = load;
@@ -1350,6 +1379,10 @@ module tb_corr;
           "cover takeover loads %0d (into period 0 %0d), dumps checked after a takeover from CL verify %0d, rollover starts %0d, rollover takeovers %0d with %0d rollovers after them",
           cover_takes, cover_take_into_zero, cover_take_verify, cover_rollover_fresh,
           cover_rollover_take, cover_rollover_after_take);
+    if (take == 3)
+      $display(
+          "cover period adjustments before a takeover %0d, with the prompt on chips 0 to 2 into period 0 %0d, from period 0 %0d, others %0d",
+          cover_adjust, cover_adjust_behind[0], cover_adjust_behind[1], cover_adjust_behind[2]);
   endfunction
 
   // coverage goals of a run, by bit: 1 basic, 2 events on a block start, 4 search loads,
@@ -1381,8 +1414,11 @@ module tb_corr;
     end
     if (take == 1 && (cover_takes < 10 || cover_take_into_zero == 0))
       fail("coverage: fewer than 10 takeover loads or none into period 0");
-    if (take == 2 && cover_take_verify == 0)
+    if (take >= 2 && cover_take_verify == 0)
       fail("coverage: no dump checked after a takeover from CL verify");
+    if (take == 3 && (cover_adjust_behind[0] == 0 || cover_adjust_behind[1] == 0 ||
+                      cover_adjust_behind[2] == 0))
+      fail("coverage: a kind of period adjustment with the prompt on chips 0 to 2 is missing");
     if (rollover[0] && cover_rollover_fresh == 0) fail("coverage: no start in period 74");
     if (rollover[1] && cover_rollover_after_take == 0)
       fail("coverage: no rollover after a takeover into period 74");
