@@ -104,10 +104,10 @@ First review
        74, and the schedule covers every phase class. ``tb_l2_handover`` runs
        the handover through the top against the reference model at true
        classes 7 and 74 (``handover_s1``, ``handover_class74_s2``), and the
-       model-only trials cover random classes. Both runs
-       verify the true class. Repeated after the record and status fixes,
-       ``handover_class74_s2`` still fails on the prompt of two records after
-       the takeover, a known issue.
+       model-only trials cover random classes. Both runs verify the true
+       class and pass bit exact against the model, after the model was
+       brought to the specified prompt sequence between the takeover's
+       period adjustment and its load.
    * - DR7
      - Reassigning an L1 channel left its L2 channel aided by the old rate
        for at least 1 ms.

@@ -296,13 +296,13 @@ acceptance figure without simulating the design.
    * - ``handover_s1``
      - accept
      - 50 dB-Hz, V = 2, true class 7
-     - class 7 in pass 0, CL code within 0.035 chip, fails on the
-       deviations below (30 minutes of CPU)
+     - passes, class 7 in pass 0, CL code within 0.035 chip (31 minutes
+       of CPU)
    * - ``handover_class74_s2``
      - accept
      - 50 dB-Hz, V = 2, true class 74, two core cycles per sample
-     - class 74 in pass 0, takeover into period 22, CL code within 0.056
-       chip, fails on the deviations below (about 20 minutes of CPU)
+     - passes, class 74 in pass 0, takeover into period 22, CL code within
+       0.056 chip (18 minutes of CPU)
    * - ``handover_planted_s3``
      - accept
      - 50 dB-Hz, V = 2, CL code blanked over the true class's search
@@ -315,52 +315,25 @@ acceptance figure without simulating the design.
      - 38 dB-Hz, V = 4
      - not run
 
-Handover failures
------------------
+Handover runs
+-------------
 
-The top-level handover runs are listed in ``dv/tests/known_issues.list``
-because of the deviations below. Every other dump, write-back, latch,
-record field and ``HO_STATUS`` read matches the model. A run at 1.5 core
-cycles per sample stopped receiving dumps of its L2 channel early, most
-likely by overrun, which was not examined, so the runs use two or three.
+The first top-level runs differed from the model in three places. The
+record and ``CHAN_STATUS`` showed the installed mode instead of the mode in
+force, the record packed its handover fields out of order, and the prompt's
+CL-slot sums after the takeover's period adjustment followed the prompt's
+own generator instead of the period count. The first two were RTL faults
+and were fixed. The third is the specified behaviour (interface
+specification, "Accumulation"), and the model now follows it. In
+``handover_class74_s2`` one sample of the prompt's dithered lag after T
+fell on the last chip of period 21 and entered the first CL dump, whose
+prompt then differed by that sample in the dump and in the two records
+that carry it. ``corr/l2_take_adjust_s18`` reproduces that sequence in the
+correlator bench.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 33 33
-
-   * - Stimulus
-     - Expected
-     - Seen
-   * - ``CHAN_STATUS`` read and records during CL search, CL verify and CL
-       tracking (``handover_s1``)
-     - the mode in force (3, 4, then 5), as the register table of
-       ``CHAN_STATUS`` says
-     - the installed mode (2). The records section of the interface
-       specification says the record shows the installed mode and also calls
-       that the behaviour of ``CHAN_STATUS``, so the specification
-       contradicts itself.
-   * - Prompt CL-slot sums of the write-backs and of the dump at T, from the
-       effective block of the takeover's period adjustment (period 29 in
-       ``handover_s1``) to T
-     - CL chips of period ``code_period``, by the replica definition
-     - sums of the prompt's CL generator continuing its old sequence until
-       the takeover load at T. No result uses these sums, and the handover
-       section describes only the load at T.
-   * - Records during the handover (``handover_class74_s2``,
-       ``handover_planted_s3``)
-     - word 6 with the state in [38:36], the pass in [39] and H in [46:40]
-     - the same 11 bits packed as state in [46:44], pass in [43] and H in
-       [42:36]. ``HO_STATUS`` shows the fields in the right places.
-   * - Prompt CL-slot sums from T to the first CL dump, true class 74
-       (``handover_class74_s2``, write-backs of blocks 43187 to the dump at
-       T + 1)
-     - CL chips of period t = 22 from S_t, as the takeover load defines
-     - the sums differ from the model by a constant -1700 and -560 in I and
-       Q from the block of T on, the size of one CL chip of the opposite
-       sign, and the later chips agree. The dump at T + 1 differs by the same amount, and its
-       phase error and the loops still match. Whether the same happens at
-       class 7 is not known, because ``handover_s1`` ran before these sums
-       were counted apart.
+A run at 1.5 core cycles per sample stopped receiving dumps of its L2
+channel early, most likely by overrun, which was not examined, so the runs
+use two or three.
 
 Acquisition runs
 ----------------

@@ -60,9 +60,8 @@ What is built and tested:
   runner-up, takeover, the half-cycle step, a second pass and the
   handover-failed state). The sequencer and the correlator's CL takeover
   load pass their own bench cases. Through the top level
-  (`tb_l2_handover`) the handover verifies the true class and tracks CL,
-  but those runs failed on record and status deviations (see the known
-  issues).
+  (`tb_l2_handover`) the handover verifies the true class and tracks CL
+  bit exact against the model at true classes 7 and 74.
 - Measurement epochs from 1 to 100 Hz latched on one sample index for every
   channel, per-channel epoch tokens through the back end, 64-byte records in
   a double-buffered register view and through the DMA writer.
@@ -129,8 +128,8 @@ measured it. Targets are the requirements' figures.
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles | `make accept`, `top/acq_full` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified | `make accept`, `l2_handover/trials_38db_s200` |
-| CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip, fails on the deviations in the known issues | `make accept`, `l2_handover/handover_s1` |
-| Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | class 74 in pass 0, takeover into period 22, CL code within 0.056 chip, fails on the same deviations | `make accept`, `l2_handover/handover_class74_s2` |
+| CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes: class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip, 43 dumps, 85 records and 42 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
+| Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes: class 74 in pass 0, takeover into period 22, CL code within 0.056 chip, 36 dumps, 72 records and 35 status reads bit exact | `make accept`, `l2_handover/handover_class74_s2` |
 | Same, CL code blanked over the true class's search period | wrong class fails verification | wrong class 30 (true 40) failed its first verification period and pass 1 started, bit exact; run stopped at 30 dumps, pass 1 not finished | `make accept`, `l2_handover/handover_planted_s3` with `+dumps=30` |
 | CM search, 64-lag window from the registers, 3 bins, 4 segments, records bit exact against the bench model, with the bench FFT model and with the engine | true cell wins | passes | `make test`, `acq_smoke/cm_host`, `acq_engine/cm_host` |
 | CM search with the window and Doppler from an L1 latch after an L1 search, and the three source statuses | | passes | `make test`, `acq_smoke/cm_l1` |
@@ -202,19 +201,16 @@ yet built.
   reset schedules, and which frame clips was not analysed. With a product
   shift of 12 the same search clipped its products and ranked the wrong
   Doppler bin first, so the product shift of 16 is used there.
-- CL handover at the top level (`l2_handover/handover_*`): CM pull-in, the
-  search, verification, takeover, the half-cycle step and CL tracking match
-  the model in every dump, latch and `HO_STATUS` read. The first runs failed
-  on the mode shown in `CHAN_STATUS` and the record, the packing of the
-  record's handover fields, and the prompt's CL-slot sums between the
-  takeover's period adjustment and the takeover load. The first two were
-  fixed in the RTL, and the specification now leaves those sums undefined,
-  so the bench counts them without judging them. Repeated on the current
-  RTL before that bench change, `handover_s1` failed only on that count, and
-  `handover_class74_s2` also on two epoch records whose prompt (word 4)
-  differs from the model after the takeover, where one CL chip of the
-  prompt has the opposite sign to the model's S_t. That case was not
-  analysed. The runs stay listed in `dv/tests/known_issues.list`.
+- CL handover at the top level (`l2_handover/handover_*`): the prompt's CL
+  generator keeps its own sequence from the takeover's period adjustment to
+  the takeover load, and a sample of the prompt's dithered lag after T
+  falls in the first CL dump. The model read those chips from the period
+  count, so the class 74 run differed from it by one sample in that dump
+  and in the records that carry it. The interface specification now states
+  the prompt's sequence after a period adjustment ("Accumulation"), the
+  model follows it, and the bench compares the prompt's CL sums over the
+  whole span again. `corr/l2_take_adjust_s18` checks the same sequence in
+  the correlator bench and fails with the earlier model.
 - `l2_handover/handover_planted_s3` was run only to its 30th dump, past the
   failed verification of the wrong class and the start of pass 1. The
   top-level runs take 20 to 30 CPU-minutes each and are not in CI.
