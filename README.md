@@ -130,7 +130,7 @@ measured it. Targets are the requirements' figures.
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified | `make accept`, `l2_handover/trials_38db_s200` |
 | CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes: class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip, 43 dumps, 85 records and 42 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
 | Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes: class 74 in pass 0, takeover into period 22, CL code within 0.056 chip, 36 dumps, 72 records and 35 status reads bit exact | `make accept`, `l2_handover/handover_class74_s2` |
-| Same, CL code blanked over the true class's search period | wrong class fails verification | wrong class 30 (true 40) failed its first verification period and pass 1 started, bit exact; run stopped at 30 dumps, pass 1 not finished | `make accept`, `l2_handover/handover_planted_s3` with `+dumps=30` |
+| Same, CL code blanked over the true class's search period | wrong class fails verification | passes: wrong class 30 (true 40) failed verification, pass 1 verified class 62 (the true class at its E0), CL code within 0.096 chip, 57 dumps, 114 records and 56 status reads bit exact | `make accept`, `l2_handover/handover_planted_s3` |
 | CM search, 64-lag window from the registers, 3 bins, 4 segments, records bit exact against the bench model, with the bench FFT model and with the engine | true cell wins | passes | `make test`, `acq_smoke/cm_host`, `acq_engine/cm_host` |
 | CM search with the window and Doppler from an L1 latch after an L1 search, and the three source statuses | | passes | `make test`, `acq_smoke/cm_l1` |
 | Searched cell staged on an L1 channel, 9 bins of 250 Hz, 4 ms, 50 dB-Hz | lock and bit sync | passes, staged 17 Hz and 0.058 chip off, 1.2 Hz and 0.019 chip at the end | `make accept`, `acq_track/acq_track_s21` |
@@ -211,9 +211,8 @@ yet built.
   model follows it, and the bench compares the prompt's CL sums over the
   whole span again. `corr/l2_take_adjust_s18` checks the same sequence in
   the correlator bench and fails with the earlier model.
-- `l2_handover/handover_planted_s3` was run only to its 30th dump, past the
-  failed verification of the wrong class and the start of pass 1. The
-  top-level runs take 20 to 30 CPU-minutes each and are not in CI.
+- The top-level handover runs take 18 to 31 CPU-minutes each and are not
+  in CI.
 - The CL handover acceptance figure (20 trials at 38 dB-Hz) is measured on
   the reference model alone (`l2_handover/trials_38db_s200`), because a
   handover through the design takes 20 to 30 CPU-minutes. The top-level run
