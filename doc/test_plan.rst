@@ -106,7 +106,12 @@ Benches
        in the CM and CL modes, some into period 0 (``l2_take_s13``). A
        takeover from CL verify, with all four search arms loaded in the
        period before, switches to CL at the block after the takeover epoch
-       as the handover does (``l2_take_verify_s17``). The CL rollover is
+       as the handover does (``l2_take_verify_s17``). The same takeover
+       follows a period adjustment in the block after the epoch before it,
+       so the prompt's CL sums between the adjustment and the first CL dump
+       come from the sequence that the adjustment leaves behind
+       (``l2_take_adjust_s18``, with adjustments into and out of period 0
+       and with the prompt on composite chips 0 to 2). The CL rollover is
        crossed after a start late in period 74 (``l2_rollover_start_s14``)
        and one CM period after a takeover into period 74
        (``l2_rollover_take_s15``). The states of each CL period in these two
@@ -294,71 +299,44 @@ acceptance figure without simulating the design.
    * - ``handover_s1``
      - accept
      - 50 dB-Hz, V = 2, true class 7
-     - class 7 in pass 0, CL code within 0.035 chip, fails on the
-       deviations below (30 minutes of CPU)
+     - passes, class 7 in pass 0, CL code within 0.035 chip (31 minutes
+       of CPU)
    * - ``handover_class74_s2``
      - accept
      - 50 dB-Hz, V = 2, true class 74, two core cycles per sample
-     - class 74 in pass 0, takeover into period 22, CL code within 0.056
-       chip, fails on the deviations below (about 20 minutes of CPU)
+     - passes, class 74 in pass 0, takeover into period 22, CL code within
+       0.056 chip (18 minutes of CPU)
    * - ``handover_planted_s3``
      - accept
      - 50 dB-Hz, V = 2, CL code blanked over the true class's search
        period, two core cycles per sample
-     - run only to 30 dumps (``+dumps=30``): wrong class 30 won pass 0
-       (true class 40), failed its first verification period, and pass 1
-       started, with no scoreboard difference. Pass 1 was not run to the end.
+     - passes, wrong class 30 won pass 0 (true class 40) and failed its
+       first verification period, pass 1 verified class 62, the true class
+       at its E0, CL code within 0.096 chip (29 minutes of CPU)
    * - ``handover_38db_s4``
      - accept
      - 38 dB-Hz, V = 4
      - not run
 
-Handover failures
------------------
+Handover runs
+-------------
 
-The top-level handover runs are listed in ``dv/tests/known_issues.list``
-because of the deviations below. Every other dump, write-back, latch,
-record field and ``HO_STATUS`` read matches the model. A run at 1.5 core
-cycles per sample stopped receiving dumps of its L2 channel early, most
-likely by overrun, which was not examined, so the runs use two or three.
+The first top-level runs differed from the model in three places. The
+record and ``CHAN_STATUS`` showed the installed mode instead of the mode in
+force, the record packed its handover fields out of order, and the prompt's
+CL-slot sums after the takeover's period adjustment followed the prompt's
+own generator instead of the period count. The first two were RTL faults
+and were fixed. The third is the specified behaviour (interface
+specification, "Accumulation"), and the model now follows it. In
+``handover_class74_s2`` one sample of the prompt's dithered lag after T
+fell on the last chip of period 21 and entered the first CL dump, whose
+prompt then differed by that sample in the dump and in the two records
+that carry it. ``corr/l2_take_adjust_s18`` reproduces that sequence in the
+correlator bench.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 33 33
-
-   * - Stimulus
-     - Expected
-     - Seen
-   * - ``CHAN_STATUS`` read and records during CL search, CL verify and CL
-       tracking (``handover_s1``)
-     - the mode in force (3, 4, then 5), as the register table of
-       ``CHAN_STATUS`` says
-     - the installed mode (2). The records section of the interface
-       specification says the record shows the installed mode and also calls
-       that the behaviour of ``CHAN_STATUS``, so the specification
-       contradicts itself.
-   * - Prompt CL-slot sums of the write-backs and of the dump at T, from the
-       effective block of the takeover's period adjustment (period 29 in
-       ``handover_s1``) to T
-     - CL chips of period ``code_period``, by the replica definition
-     - sums of the prompt's CL generator continuing its old sequence until
-       the takeover load at T. No result uses these sums, and the handover
-       section describes only the load at T.
-   * - Records during the handover (``handover_class74_s2``,
-       ``handover_planted_s3``)
-     - word 6 with the state in [38:36], the pass in [39] and H in [46:40]
-     - the same 11 bits packed as state in [46:44], pass in [43] and H in
-       [42:36]. ``HO_STATUS`` shows the fields in the right places.
-   * - Prompt CL-slot sums from T to the first CL dump, true class 74
-       (``handover_class74_s2``, write-backs of blocks 43187 to the dump at
-       T + 1)
-     - CL chips of period t = 22 from S_t, as the takeover load defines
-     - the sums differ from the model by a constant -1700 and -560 in I and
-       Q from the block of T on, the size of one CL chip of the opposite
-       sign, and the later chips agree. The dump at T + 1 differs by the same amount, and its
-       phase error and the loops still match. Whether the same happens at
-       class 7 is not known, because ``handover_s1`` ran before these sums
-       were counted apart.
+A run at 1.5 core cycles per sample stopped receiving dumps of its L2
+channel early, most likely by overrun, which was not examined, so the runs
+use two or three.
 
 Acquisition runs
 ----------------
