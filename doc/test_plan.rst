@@ -291,7 +291,7 @@ acceptance figure without simulating the design.
    * - ``trials_38db_s200``
      - accept
      - 20 model-only trials at 38 dB-Hz, V = 4
-     - 20 of 20 found, 2 of them in pass 1, no wrong class verified (14
+     - 20 of 20 found, 2 of them in pass 1, no wrong class verified (12.5
        minutes of CPU)
    * - ``handover_s1``
      - accept
@@ -312,8 +312,11 @@ acceptance figure without simulating the design.
        at its E0, CL code within 0.096 chip (29 minutes of CPU)
    * - ``handover_38db_s4``
      - accept
-     - 38 dB-Hz, V = 4
-     - not run
+     - 38 dB-Hz, V = 4, two core cycles per sample
+     - true class 9 won pass 0 and failed verification, pass 1 verified
+       the true class 34, CL code within 0.0002 chip, bit exact. Fails
+       only the bench's check that a run without a planted class ends in
+       pass 0 (36 minutes of CPU)
 
 Handover runs
 -------------
