@@ -235,6 +235,7 @@
     real    iono_rate;
     int     settle_dumps;
     int     measure_dumps;
+    int     iq_shift;
     longint first;
     longint last;
     real    carrier_rms[2];
@@ -256,6 +257,7 @@
     if (!$value$plusargs("iono_rate=%f", iono_rate)) iono_rate = 0.01;
     if (!$value$plusargs("settle_dumps=%d", settle_dumps)) settle_dumps = 15;
     if (!$value$plusargs("measure_dumps=%d", measure_dumps)) measure_dumps = 10;
+    if (!$value$plusargs("iq_shift=%d", iq_shift)) iq_shift = 13;
     u_rf.set_ratio(4.0);
     gen.noise_off = 1'b1;
     sat = new_sat(85.0);
@@ -270,7 +272,20 @@
     reset_all();
     program_loops(4, 8, 255, 1, 20);
     program_l2_loops();
+
+    // The noise-free 20 ms CM prompt is about 2^27 and the 1 ms C/A prompt a tenth of it. At the
+    // reset shift of 8 both saturate the lock unit's 16 bits, the C/N0 of a saturated prompt
+    // reads 256 or below the code lock threshold, and the CM channel never leaves LockNone.
+    expect_write(RegLockIqShift, 32'(iq_shift), RespOkay, "LOCK_IQ_SHIFT");
+    be_cfg.iq_shift = iq_shift;
+
     start_tracking(5.0, 0.05);
+    $display("truth: doppler %0.6f Hz, rate %0.3f Hz/s, L1 code %0.6f chip, L1 carrier %0.6f",
+             sat.doppler_hz, sat.doppler_rate_hz_s, sat.code_phase_chips,
+             sat.carrier_phase_cycles);
+    $display("truth: L2 code %0.6f chip, L2 carrier %0.6f, sample offset %0d, cm %h cl %h",
+             sat_l2.code_phase_chips, sat_l2.carrier_phase_cycles, sample_offset,
+             sat_l2.cm_reset, sat_l2.cl_reset);
     begin
       longint lock_block;
       longint round;
@@ -289,6 +304,7 @@
     check_records(words);
     check_aiding(int'(track_cfg.chan));
 
+    tec_trace(first, last, iq_shift);
     latch_errors(int'(track_cfg.chan), 1'b0, first, last, carrier_rms[0], carrier_worst[0],
                  code_rms[0], code_worst[0], count[0]);
     latch_errors(int'(l2_cfg.chan), 1'b1, first, last, carrier_rms[1], carrier_worst[1],
@@ -357,6 +373,70 @@
                $sqrt(residual_sum / residual_count), residual_worst);
     end
   endtask
+
+  // per-epoch errors of both bands and the L2 dumps from the L2 start, the lock states in the
+  // window and the prompt range of the lock unit
+  function automatic void tec_trace(longint first, longint last, int iq_shift);
+    int     states[2][3];
+    longint largest[2];
+    int     chans[2];
+    chans[0] = int'(track_cfg.chan);
+    chans[1] = int'(l2_cfg.chan);
+    foreach (latch_log[k]) begin
+      longint sample;
+      bit     l2;
+      real    carrier;
+      real    code;
+      if (latch_log[k].kind != LatchEpoch) continue;
+      if (int'(latch_log[k].chan) == chans[0]) l2 = 1'b0;
+      else if (int'(latch_log[k].chan) == chans[1]) l2 = 1'b1;
+      else continue;
+      sample = longint'(latch_log[k].sample);
+      if (sample < 256 * longint'(l2_cfg.start_block) || sample >= last) continue;
+      carrier = wrap_real(replica_carrier(latch_log[k].nco)
+                          - (l2 ? true_carrier_l2(sample) : true_carrier(sample)), 1.0);
+      code = l2 ? wrap_real(replica_code_l2(latch_log[k].nco) - true_code_l2(sample),
+                            2.0 * ClLength)
+          : wrap_real(replica_code(latch_log[k].nco) - true_code(sample), real'(CaLength));
+      $display("epoch %0d band %0d: carrier %0.6f cycle, code %0.6f chip%s", sample, l2 ? 2 : 1,
+               carrier, code, (sample >= first) ? " (window)" : "");
+    end
+    for (int band = 0; band < 2; band++) begin
+      largest[band] = 0;
+      for (int state = 0; state < 3; state++) states[band][state] = 0;
+      for (int k = 0; k < dump_infos[chans[band]].size(); k++) begin
+        hwk_model_be_pkg::dump_info_t info;
+        longint sample;
+        longint value;
+        info = dump_infos[chans[band]][k];
+        sample = 256 * longint'(info.lock_in.block) + longint'(info.lock_in.offset);
+        if (band == 1) begin
+          $display("%s prompt %0d %0d", $sformatf(
+                   "L2 dump block %0d: e_p %0d e_c %0d state %0d pl %0d cl %0d cn0 %0.2f",
+                   info.effective_block, info.phase_err, info.code_err,
+                   info.lock_out.flags.state, info.lock_out.flags.phase_lock,
+                   info.lock_out.flags.code_lock, real'(info.lock_out.cn0) / 256.0),
+                   info.lock_in.prompt.i, info.lock_in.prompt.q);
+        end
+        if (sample < first || sample >= last) continue;
+        states[band][int'(info.lock_out.flags.state)]++;
+        value = longint'(info.lock_in.prompt.i);
+        if (value < 0) value = -value;
+        if (value > largest[band]) largest[band] = value;
+        value = longint'(info.lock_in.prompt.q);
+        if (value < 0) value = -value;
+        if (value > largest[band]) largest[band] = value;
+      end
+      $display("%s, largest prompt %0d (%0d after the shift)", $sformatf(
+               "band %0d window dumps: %0d in LockNone, %0d in LockFll, %0d in LockPll",
+               band + 1, states[band][0], states[band][1], states[band][2]), largest[band],
+               largest[band] >>> iq_shift);
+      if ((largest[band] >>> iq_shift) > 32767) begin
+        note_error($sformatf("band %0d prompt %0d saturates the lock unit at LOCK_IQ_SHIFT %0d",
+                             band + 1, largest[band], iq_shift));
+      end
+    end
+  endfunction
 
   // loop gain of one coefficient in rate units per unit of error
   function automatic real float_gain(int set, hwk_model_be_pkg::gain_e which);
