@@ -1,231 +1,453 @@
 #!/usr/bin/env python3
-"""Double-precision model of the L1 and aided CM loops of the dual-frequency runs."""
+"""Double-precision model of the L1 and aided CM loops of the dual-frequency runs.
+
+The loops follow the tracking specification in floating point: the FLL-assisted
+PLL and carrier-aided DLL of each lock state, dumps at the replica's code
+epochs, updates from the block after the dump, the exact 60/77 aiding and the
+truth of the testbench generator, ionospheric term included. The correlator is
+ideal apart from the CM slot's early and late arms, which also take the CL
+chips beside each CM chip.
+"""
 
 import argparse
 import math
+import re
 
 import numpy as np
 
 SAMPLE_RATE = 16.368e6
+CHIP_RATE = 1.023e6
 BLOCK = 256
+EPOCH_SAMPLES = 163680
 L1_CYCLES_PER_CHIP = 1540.0
 L2_CYCLES_PER_CHIP = 1200.0
-BLOCKS_PER_MS = 64
-EPOCH_SAMPLES = 163680
+CA_LENGTH = 1023
+CM_LENGTH = 10230
+CL_LENGTH = 75 * CM_LENGTH
+COMPOSITE_LENGTH = 2 * CM_LENGTH
+LFSR_POLY = 0o0445112474
+
+# coefficient sets as the testbench programs them (value, shift)
+L1_SETS = (
+    {"C1": (614, 10), "C2": (199, 10), "C3": (0, 20), "F2": (1024, 10), "D1": (512, 10),
+     "D2": (256, 14)},
+    {"C1": (492, 10), "C2": (315, 14), "C3": (268, 20), "F2": (0, 10), "D1": (512, 10),
+     "D2": (256, 14)},
+)
+L2_DEFAULT = "C1:492:13,C2:315:20,C3:0:0,D1:410:13,D2:168:20"
 
 
 def gain(register):
-    """Per-dump gain of one coefficient in rate units per unit of error."""
+    """Rate in cycles (or chips) per sample for one cycle (or chip) of error."""
     value, shift = register
     return value * 2.0 ** (-16 - shift)
 
 
 class Loop:
-    def __init__(self, gains, dump_ms, early, cycles_per_chip):
-        self.c1 = gain(gains["C1"])
-        self.c2 = gain(gains["C2"])
-        self.c3 = gain(gains["C3"])
-        # the code error register counts 2^-15 of the normalized ratio, not 2^-16 cycle
-        self.d1 = gain(gains["D1"]) * 0.5 / (1.0 - early)
-        self.d2 = gain(gains["D2"]) * 0.5 / (1.0 - early)
+    """Carrier and code loop filter of one channel, per the specification's equations."""
+
+    def __init__(self, sets, dump_ms, early, cycles_per_chip):
+        self.sets = sets
         self.dump_ms = dump_ms
+        # e_c counts 2^-15 of the normalized ratio, which is the error over (1 - e1)
+        self.code_scale = 0.5 / (1.0 - early)
         self.cycles_per_chip = cycles_per_chip
         self.accel = 0.0
         self.freq = 0.0
         self.code_int = 0.0
 
-    def update(self, phase_error, code_error, aid_doppler):
+    def update(self, pll, phase_error, freq_error, code_error, aid):
+        gains = self.sets[1 if pll else 0]
         n = self.dump_ms
-        self.accel += self.c3 * n * phase_error
-        self.freq += self.c2 * n * phase_error + n * self.accel
-        carrier = self.freq + self.c1 * phase_error
-        self.code_int += self.d2 * n * code_error
-        code = (carrier + aid_doppler) / self.cycles_per_chip + self.code_int \
-            + self.d1 * code_error
-        return carrier, code
+        self.accel += gain(gains.get("C3", (0, 0))) * n * phase_error
+        self.freq += gain(gains["C2"]) * n * phase_error \
+            + gain(gains.get("F2", (0, 0))) * freq_error + n * self.accel
+        rate = self.freq + gain(gains["C1"]) * phase_error
+        self.code_int += gain(gains["D2"]) * self.code_scale * n * code_error
+        code_rate = (rate + aid) / self.cycles_per_chip + self.code_int \
+            + gain(gains["D1"]) * self.code_scale * code_error
+        return rate, code_rate
 
 
-def costas(error):
-    return error - 0.5 * math.floor(error / 0.5 + 0.5)
+def costas(cycles):
+    return cycles - 0.5 * math.floor(cycles / 0.5 + 0.5)
 
 
-def run(args, l2_gains):
-    rng = np.random.default_rng(args.seed)
-    doppler = rng.uniform(-3000.0, 3000.0)
-    rate = args.rate if rng.uniform() < 0.5 else -args.rate
-    iono1 = args.iono
-    iono1_rate = args.iono_rate
-    iono2 = iono1 * (77.0 / 60.0) ** 2
-    iono2_rate = iono1_rate * (77.0 / 60.0) ** 2
+def wrap(value, span):
+    folded = value - span * math.floor(value / span)
+    return folded - span if folded >= span / 2.0 else folded
 
-    # truth in cycles and chips at sample s, nominal IF and chip rate removed
-    def truth(sample, band):
-        t = sample / SAMPLE_RATE
+
+def lfsr_chips(state, length):
+    chips = np.empty(length, dtype=np.int8)
+    for k in range(length):
+        chips[k] = -1 if state & 1 else 1
+        state = (state >> 1) ^ (LFSR_POLY if state & 1 else 0)
+    return chips
+
+
+def cl_cross_sums(cm_reset, cl_reset):
+    """Per CM period p of the CL code, sum of CM_j CL_(j-1) and of CM_j CL_j."""
+    cm = lfsr_chips(cm_reset, CM_LENGTH).astype(np.int64)
+    cl = lfsr_chips(cl_reset, CL_LENGTH).astype(np.int64)
+    tiled = np.tile(cm, 75)
+    before = (tiled * np.roll(cl, 1)).reshape(75, CM_LENGTH).sum(axis=1)
+    after = (tiled * cl).reshape(75, CM_LENGTH).sum(axis=1)
+    return before, after
+
+
+class Truth:
+    """The generator's signal of one band, nominal IF taken out."""
+
+    def __init__(self, params, band):
         scale = 1.0 if band == 1 else 60.0 / 77.0
-        cycles = L1_CYCLES_PER_CHIP if band == 1 else L2_CYCLES_PER_CHIP
-        iono = (iono1 + iono1_rate * t) if band == 1 else (iono2 + iono2_rate * t)
-        motion = scale * (doppler * t + 0.5 * rate * t * t)
-        return motion + iono * cycles, motion / cycles - iono
+        self.doppler = params["doppler"] * scale
+        self.rate = params["rate"] * scale
+        self.cycles = L1_CYCLES_PER_CHIP if band == 1 else L2_CYCLES_PER_CHIP
+        iono_scale = 1.0 if band == 1 else (77.0 / 60.0) ** 2
+        self.iono = params["iono"] * iono_scale
+        self.iono_rate = params["iono_rate"] * iono_scale
+        self.code0 = params["l1_code" if band == 1 else "l2_code"]
+        self.offset = params["offset"]
 
-    def true_frequency(sample, band):
-        t = sample / SAMPLE_RATE
-        scale = 1.0 if band == 1 else 60.0 / 77.0
-        cycles = L1_CYCLES_PER_CHIP if band == 1 else L2_CYCLES_PER_CHIP
-        iono_rate = iono1_rate if band == 1 else iono2_rate
-        return (scale * (doppler + rate * t) + iono_rate * cycles) / SAMPLE_RATE
+    def time(self, sample):
+        return (sample + self.offset) / SAMPLE_RATE
 
-    # l1 starts settled in its tracking set with small errors
-    l1 = Loop(L1_GAINS, 1, args.early, L1_CYCLES_PER_CHIP)
-    start1 = 0
-    carrier1, code1 = truth(start1, 1)
-    carrier1 += args.l1_phase
-    code1 += args.l1_code
-    l1.freq = true_frequency(start1, 1)
-    carrier_rate1 = l1.freq
-    code_rate1 = carrier_rate1 / L1_CYCLES_PER_CHIP
+    def carrier(self, sample):
+        t = self.time(sample)
+        return self.doppler * t + 0.5 * self.rate * t * t \
+            + (self.iono + self.iono_rate * t) * self.cycles
 
-    start2 = args.l2_start_ms * BLOCKS_PER_MS * BLOCK
-    l2 = Loop(l2_gains, 20, args.early, L2_CYCLES_PER_CHIP)
-    carrier2 = code2 = carrier_rate2 = code_rate2 = 0.0
-    l2_on = False
+    def code(self, sample):
+        t = self.time(sample)
+        return self.code0 + CHIP_RATE * t \
+            + (self.doppler * t + 0.5 * self.rate * t * t) / self.cycles \
+            - (self.iono + self.iono_rate * t)
 
-    dump_blocks1 = BLOCKS_PER_MS
-    dump_blocks2 = 20 * BLOCKS_PER_MS
-    sum1 = np.zeros(2)
-    sum2 = np.zeros(2)
-    count1 = count2 = 0
-    pending1 = pending2 = None
-    first = start2 + args.settle_dumps * dump_blocks2 * BLOCK
-    last = first + args.measure_dumps * dump_blocks2 * BLOCK
-    carrier_dev = [[], []]
-    code_dev = [[], []]
-    divergence = []
-    injected = []
-    total_blocks = last // BLOCK + 2
-    next_epoch = first + (-first) % EPOCH_SAMPLES
+    def doppler_at(self, sample):
+        """The testbench's true Doppler, with the ionospheric carrier rate."""
+        return self.doppler + self.rate * self.time(sample) + self.iono_rate * self.cycles
 
-    for block in range(total_blocks):
+
+class Channel:
+    """Replica, integration and loop state of one channel."""
+
+    def __init__(self, truth, loop, period):
+        self.truth = truth
+        self.loop = loop
+        self.period = period
+        self.carrier = 0.0
+        self.own = 0.0
+        self.code = 0.0
+        self.code_rate = 0.0
+        self.phasor = 0j
+        self.code_sum = 0.0
+        self.weight = 0.0
+        self.prev_angle = None
+        self.dumps = 0
+        self.pending = []
+        self.block_start = 0
+
+    def accumulate(self, start, stop, aid):
+        """Errors over samples [start, stop) of the current block, truth minus replica."""
+        if stop <= start:
+            return
+        middle = 0.5 * (start + stop - 1)
+        ahead = middle - self.block_start
+        carrier = self.carrier + (self.own + aid) * ahead
+        code = self.code + self.code_rate * ahead
+        length = stop - start
+        self.phasor += length * np.exp(2j * math.pi * (self.truth.carrier(middle) - carrier))
+        self.code_sum += length * (self.truth.code(middle) - code)
+        self.weight += length
+
+    def take_dump(self):
+        angle = math.atan2(self.phasor.imag, self.phasor.real) / (2.0 * math.pi)
+        code_error = self.code_sum / self.weight
+        self.phasor = 0j
+        self.code_sum = 0.0
+        self.weight = 0.0
+        return angle, code_error
+
+
+def dump_state(channel, cn0_window, pll_on):
+    """Whether the dump just taken runs in PLL, with phase lock on every dump (no noise).
+
+    The first dump only stores its sample, the next 2^k fill the C/N0 window, the dump after
+    sets code lock (LockFll) and the one after that reaches LockPll once pll_on dumps had
+    phase lock.
+    """
+    return channel.dumps >= 2 ** cn0_window + 3 and channel.dumps >= pll_on
+
+
+def cm_slot_error(tau, early, period_index, before, after):
+    """Normalized early-minus-late of the CM slot times (1 - e1), in chips."""
+    if before is None:
+        return tau
+    e_arm = CM_LENGTH * (1.0 - early + tau) + (early - tau) * before[period_index]
+    l_arm = CM_LENGTH * (1.0 - early - tau) + (early + tau) * after[period_index]
+    return (abs(e_arm) - abs(l_arm)) / (abs(e_arm) + abs(l_arm)) * (1.0 - early)
+
+
+def parse_log(path):
+    params = {}
+    with open(path, encoding="utf-8") as log:
+        text = log.read()
+    match = re.search(r"truth: doppler (\S+) Hz, rate (\S+) Hz/s, L1 code (\S+) chip", text)
+    if match:
+        params.update(doppler=float(match[1]), rate=float(match[2]), l1_code=float(match[3]))
+    match = re.search(r"truth: L2 code (\S+) chip, L2 carrier \S+, sample offset (\d+), "
+                      r"cm (\S+) cl (\S+)", text)
+    if match:
+        params.update(l2_code=float(match[1]), offset=int(match[2]), cm_reset=int(match[3], 16),
+                      cl_reset=int(match[4], 16))
+    for chan, block, carrier_error, code_error in re.findall(
+            r"start ch(\d+) mode \d+ .*? B (\d+) .*?carrier error (\S+) Hz, "
+            r"code error (\S+) chip", text):
+        key = "l1" if int(chan) < 20 else "l2"
+        if key + "_block" not in params:
+            params[key + "_block"] = int(block)
+            params[key + "_carrier_hz"] = float(carrier_error)
+            params[key + "_code_error"] = float(code_error)
+    match = re.search(r"record ch\d+ epoch (\d+)", text)
+    if match:
+        params["first_epoch"] = int(match[1])
+    return params
+
+
+def run(params, l2_sets, args):
+    truth1 = Truth(params, 1)
+    truth2 = Truth(params, 2)
+    l1 = Channel(truth1, Loop(L1_SETS, 1, args.early, L1_CYCLES_PER_CHIP), CA_LENGTH)
+    l2 = Channel(truth2, Loop((l2_sets, l2_sets), 20, args.early, L2_CYCLES_PER_CHIP),
+                 COMPOSITE_LENGTH)
+    before = after = None
+    if args.cross:
+        before, after = cl_cross_sums(params["cm_reset"], params["cl_reset"])
+
+    start1 = BLOCK * params["l1_block"]
+    start2 = BLOCK * params["l2_block"]
+    first = start2 + BLOCK * 64 * 20 * args.settle_dumps
+    last = first + BLOCK * 64 * 20 * args.measure_dumps
+    next_epoch = params["first_epoch"]
+    aid_pending = []
+    aid = 0.0
+    newest_l1_rate = 0.0
+    installed = [False, False]
+    epochs = []
+    l2_dumps = []
+
+    for block in range(params["l1_block"], last // BLOCK + 2):
         sample = block * BLOCK
-        if pending1 is not None and pending1[0] == block:
-            carrier_rate1, code_rate1 = pending1[1], pending1[2]
-            pending1 = None
-        if pending2 is not None and pending2[0] == block:
-            carrier_rate2, code_rate2 = pending2[1], pending2[2]
-            pending2 = None
-        if not l2_on and sample == start2:
-            l2_on = True
-            carrier2, code2 = truth(sample, 2)
-            carrier2 += args.l2_phase
-            code2 += args.l2_code
-            l2.freq = true_frequency(sample, 2) - 60.0 / 77.0 * carrier_rate1
-            carrier_rate2 = l2.freq
-            code_rate2 = (carrier_rate2 + 60.0 / 77.0 * carrier_rate1) / L2_CYCLES_PER_CHIP
 
-        # epoch latches at the first sample of the block that holds them
-        while next_epoch < sample + BLOCK and next_epoch < last:
-            offset = next_epoch - sample
-            values = []
-            for band in (1, 2):
-                if band == 1:
-                    rep_carrier = carrier1 + carrier_rate1 * offset
-                    rep_code = code1 + code_rate1 * offset
-                else:
-                    aid = 60.0 / 77.0 * carrier_rate1
-                    rep_carrier = carrier2 + (carrier_rate2 + aid) * offset
-                    rep_code = code2 + code_rate2 * offset
-                true_carrier, true_code = truth(next_epoch, band)
-                carrier_dev[band - 1].append(rep_carrier - true_carrier)
-                code_dev[band - 1].append(rep_code - true_code)
-                cycles = L1_CYCLES_PER_CHIP if band == 1 else L2_CYCLES_PER_CHIP
-                values.append(rep_code - rep_carrier / cycles)
-            t = next_epoch / SAMPLE_RATE
-            divergence.append(values[0] - values[1])
-            injected.append(2.0 * ((iono2 + iono2_rate * t) - (iono1 + iono1_rate * t)))
+        # updates and aiding in force from this block
+        for channel in (l1, l2):
+            while channel.pending and channel.pending[0][0] <= block:
+                _, channel.own, channel.code_rate = channel.pending.pop(0)
+        while aid_pending and aid_pending[0][0] <= block:
+            aid = aid_pending.pop(0)[1]
+
+        # installs with the testbench's staged values
+        if sample == start1:
+            installed[0] = True
+            doppler = truth1.doppler_at(sample) + params["l1_carrier_hz"]
+            l1.own = doppler / SAMPLE_RATE
+            l1.carrier = truth1.carrier(sample) - args.l1_phase
+            l1.code = truth1.code(sample) + params["l1_code_error"]
+            l1.code_rate = (CHIP_RATE + doppler / L1_CYCLES_PER_CHIP) / SAMPLE_RATE
+            l1.loop.freq = l1.own
+            l1.loop.code_int = l1.code_rate - 1.0 / 16.0 - l1.own / L1_CYCLES_PER_CHIP
+            newest_l1_rate = l1.own
+        if sample == start2:
+            installed[1] = True
+            aid = 60.0 / 77.0 * newest_l1_rate
+            l2.own = (truth2.doppler_at(sample) - 60.0 / 77.0 * truth1.doppler_at(sample)
+                      + params["l2_carrier_hz"]) / SAMPLE_RATE
+            l2.carrier = truth2.carrier(sample) - args.l2_phase
+            l2.code = truth2.code(sample) + params["l2_code_error"]
+            l2.code_rate = (CHIP_RATE + truth2.doppler_at(sample) / L2_CYCLES_PER_CHIP) \
+                / SAMPLE_RATE
+            l2.loop.freq = l2.own
+            l2.loop.code_int = l2.code_rate - 1.0 / 16.0 - (l2.own + aid) / L2_CYCLES_PER_CHIP
+
+        # epoch latches inside this block, replica minus truth
+        while next_epoch < sample + BLOCK:
+            if installed[1] and next_epoch < last:
+                ahead = next_epoch - sample
+                row = [next_epoch]
+                for channel, channel_aid in ((l1, 0.0), (l2, aid)):
+                    carrier = channel.carrier + (channel.own + channel_aid) * ahead
+                    code = channel.code + channel.code_rate * ahead
+                    row += [carrier - channel.truth.carrier(next_epoch),
+                            code - channel.truth.code(next_epoch),
+                            code - carrier / channel.truth.cycles]
+                epochs.append(row)
             next_epoch += EPOCH_SAMPLES
 
-        # block errors at the block centre, then advance the replicas
-        centre = sample + BLOCK / 2
-        true_carrier, true_code = truth(centre, 1)
-        sum1 += (true_carrier - (carrier1 + carrier_rate1 * BLOCK / 2),
-                 true_code - (code1 + code_rate1 * BLOCK / 2))
-        count1 += 1
-        carrier1 += carrier_rate1 * BLOCK
-        code1 += code_rate1 * BLOCK
-        if l2_on:
-            aid = 60.0 / 77.0 * carrier_rate1
-            true_carrier, true_code = truth(centre, 2)
-            sum2 += (true_carrier - (carrier2 + (carrier_rate2 + aid) * BLOCK / 2),
-                     true_code - (code2 + code_rate2 * BLOCK / 2))
-            count2 += 1
-            carrier2 += (carrier_rate2 + aid) * BLOCK
-            code2 += code_rate2 * BLOCK
+        # integrate, and dump where the prompt replica enters a new code period
+        for index, channel in enumerate((l1, l2)):
+            if not installed[index]:
+                continue
+            channel.block_start = sample
+            channel_aid = aid if index == 1 else 0.0
+            boundary = (math.floor(channel.code / channel.period) + 1) * channel.period
+            steps = math.ceil((boundary - channel.code) / channel.code_rate)
+            if steps >= BLOCK:
+                channel.accumulate(sample, sample + BLOCK, channel_aid)
+                continue
+            dump = sample + steps
+            channel.accumulate(sample, dump, channel_aid)
+            angle, tau = channel.take_dump()
+            channel.dumps += 1
+            pll = dump_state(channel, args.cn0_window, args.pll_on)
+            freq_error = 0.0
+            if channel.prev_angle is not None:
+                freq_error = costas(angle - channel.prev_angle)
+            channel.prev_angle = angle
+            if index == 0:
+                code_error = tau
+                rate, code_rate = channel.loop.update(pll, costas(angle), freq_error, code_error,
+                                                      0.0)
+                newest_l1_rate = rate
+                if installed[1]:
+                    aid_pending.append((block + 1, 60.0 / 77.0 * rate))
+            else:
+                period_index = int(math.floor(truth2.code(dump - 0.5 * 327360)
+                                              / COMPOSITE_LENGTH)) % 75
+                code_error = cm_slot_error(tau, args.early, period_index, before, after)
+                rate, code_rate = channel.loop.update(pll, costas(angle), 0.0, code_error,
+                                                      60.0 / 77.0 * newest_l1_rate)
+                l2_dumps.append((block + 1, costas(angle), tau, code_error, period_index))
+            channel.pending.append((block + 1, rate, code_rate + 1.0 / 16.0))
+            channel.accumulate(dump, sample + BLOCK, channel_aid)
 
-        # dumps at the end of the block, effective one block later
-        if count1 == dump_blocks1:
-            phase = costas(sum1[0] / count1)
-            code_error = sum1[1] / count1
-            rate, code = l1.update(phase, code_error, 0.0)
-            pending1 = (block + 2, rate, code)
-            sum1[:] = 0.0
-            count1 = 0
-        if l2_on and count2 == dump_blocks2:
-            phase = costas(sum2[0] / count2)
-            code_error = sum2[1] / count2
-            aid = 60.0 / 77.0 * (pending1[1] if pending1 else carrier_rate1)
-            rate, code = l2.update(phase, code_error, aid)
-            pending2 = (block + 2, rate, code)
-            sum2[:] = 0.0
-            count2 = 0
+        # advance the replicas
+        for index, channel in enumerate((l1, l2)):
+            if installed[index]:
+                channel.carrier += (channel.own + (aid if index == 1 else 0.0)) * BLOCK
+                channel.code += channel.code_rate * BLOCK
 
-    results = {}
+    return epochs, l2_dumps, first, last
+
+
+def judge(epochs, first, last, params):
+    """The testbench's figures over the window."""
+    rows = [row for row in epochs if first <= row[0] < last]
+    results = []
     for band in (0, 1):
-        deviation = np.array(carrier_dev[band])
-        deviation = deviation - np.mean(deviation)
-        code = np.array(code_dev[band])
-        results[band] = (np.sqrt(np.mean(deviation ** 2)), np.max(np.abs(deviation)),
-                         np.sqrt(np.mean(code ** 2)), np.max(np.abs(code)))
-    residual = np.array(divergence) - np.array(injected)
-    residual -= residual[0]
-    change = injected[-1] - injected[0]
+        carrier = np.array([row[1 + 3 * band] for row in rows])
+        angle = np.angle(np.mean(np.exp(4j * np.pi * carrier))) / (4.0 * np.pi)
+        deviation = np.array([wrap(value - angle, 0.5) for value in carrier])
+        code = np.array([row[2 + 3 * band] for row in rows])
+        results.append((np.sqrt(np.mean(deviation ** 2)), np.max(np.abs(deviation)),
+                        np.sqrt(np.mean(code ** 2)), np.max(np.abs(code))))
+    iono1 = params["iono_rate"]
+    iono2 = iono1 * (77.0 / 60.0) ** 2
+    divergence = np.array([row[3] - row[6] for row in rows])
+    injected = np.array([2.0 * (iono2 - iono1) * (row[0] + params["offset"]) / SAMPLE_RATE
+                         for row in rows])
+    residual = (divergence - divergence[0]) - (injected - injected[0])
+    change = 2.0 * (iono2 - iono1) * (last - first) / SAMPLE_RATE
     return results, change, np.sqrt(np.mean(residual ** 2)), np.max(np.abs(residual))
 
 
-L1_GAINS = {"C1": (492, 10), "C2": (315, 14), "C3": (268, 20), "D1": (512, 10), "D2": (256, 14)}
+def loop_matrix(k1, k2):
+    """Per-dump state matrix of a code loop on [error at the dump, integrator, rate]."""
+    error = np.array([1.0, 0.0, -0.5])
+    integrator = np.array([0.0, 1.0, 0.0]) + k2 * error
+    return np.array([[1.0, 0.0, -1.0], integrator, integrator + k1 * error])
 
 
-def parse_gains(text):
-    gains = {}
-    for item in text.split(","):
-        name, value, shift = item.split(":")
-        gains[name] = (int(value), int(shift))
-    return gains
+def steady_state(params, l2_sets, args, before, after):
+    """Code error of each band from the loop equations, as a check on the simulation."""
+    lines = []
+    for name, sets, dump_ms, cycles, iono_scale in (
+            ("L1", L1_SETS[1], 1, L1_CYCLES_PER_CHIP, 1.0),
+            ("L2", l2_sets, 20, L2_CYCLES_PER_CHIP, (77.0 / 60.0) ** 2)):
+        samples = dump_ms * SAMPLE_RATE / 1000.0
+        scale = 0.5 / (1.0 - args.early)
+        k1 = gain(sets["D1"]) * scale * samples
+        k2 = gain(sets["D2"]) * scale * dump_ms * samples
+        # carrier aiding gives the code the carrier's ionospheric advance, the code sees a delay
+        divergence = 2.0 * params["iono_rate"] * iono_scale
+        per_dump = divergence * dump_ms / 1000.0
+        poles = np.abs(np.linalg.eigvals(loop_matrix(k1, k2)))
+        first_order = per_dump / k1
+        line = (f"{name} code loop: K1 {k1:.4f}, K2 {k2:.5f} per dump, slowest pole "
+                f"{poles.max():.4f}, code-carrier divergence {divergence:.5f} chip/s, ramp error "
+                f"{first_order:.6f} chip first order, 0 second order")
+        if name == "L2" and before is not None:
+            bias = args.early * 0.5 * (before - after) / CM_LENGTH
+            matrix = loop_matrix(k1, k2)
+            response = np.array([0.0, k2, k2 + k1])
+            state = response.copy()
+            power = 0.0
+            for _ in range(400):
+                power += state[0] ** 2
+                state = matrix @ state
+            lines.append(line)
+            line = (f"L2 CM slot: CL chips beside the CM chips move early-minus-late by "
+                    f"{np.std(bias):.5f} chip rms ({np.max(np.abs(bias)):.5f} worst) from one "
+                    f"CM period to the next, {np.sqrt(power) * np.std(bias):.5f} chip rms at the "
+                    f"dumps after the loop")
+        lines.append(line)
+    return lines
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--gains", default="C1:492:13,C2:315:20,C3:0:0,D1:410:13,D2:168:20",
-                        help="L2 gains as name:value:shift")
-    parser.add_argument("--seed", type=int, default=16)
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--log", help="run log to take the truth and the starts from")
+    parser.add_argument("--gains", default=L2_DEFAULT, help="L2 gains as name:value:shift")
+    parser.add_argument("--doppler", type=float, default=0.0)
     parser.add_argument("--rate", type=float, default=5.0)
     parser.add_argument("--iono", type=float, default=0.2)
     parser.add_argument("--iono-rate", type=float, default=0.01)
     parser.add_argument("--early", type=float, default=0.5)
     parser.add_argument("--l1-phase", type=float, default=0.0)
-    parser.add_argument("--l1-code", type=float, default=0.0)
-    parser.add_argument("--l2-start-ms", type=int, default=300)
     parser.add_argument("--l2-phase", type=float, default=0.25)
-    parser.add_argument("--l2-code", type=float, default=0.05)
     parser.add_argument("--settle-dumps", type=int, default=20)
-    parser.add_argument("--measure-dumps", type=int, default=4)
+    parser.add_argument("--measure-dumps", type=int, default=10)
+    parser.add_argument("--cn0-window", type=int, default=4)
+    parser.add_argument("--pll-on", type=int, default=8)
+    parser.add_argument("--no-cross", dest="cross", action="store_false",
+                        help="ideal triangle on the CM slot, no CL chips beside the CM chips")
+    parser.add_argument("--trace", action="store_true", help="print every epoch and L2 dump")
     args = parser.parse_args()
 
-    results, change, residual_rms, residual_worst = run(args, parse_gains(args.gains))
-    for band, name in ((0, "L1"), (1, "L2")):
+    params = {"doppler": args.doppler, "rate": args.rate, "l1_code": 0.0, "l2_code": 0.0,
+              "offset": 0, "cm_reset": 1, "cl_reset": 2, "l1_block": 8, "l1_carrier_hz": 5.0,
+              "l1_code_error": 0.05, "l2_block": 8 + 64 * 300, "l2_carrier_hz": 0.0,
+              "l2_code_error": 0.05, "first_epoch": 3143}
+    if args.log:
+        params.update(parse_log(args.log))
+    params.update(iono=args.iono, iono_rate=args.iono_rate)
+    l2_sets = {}
+    for item in args.gains.split(","):
+        name, value, shift = item.split(":")
+        l2_sets[name] = (int(value), int(shift))
+
+    epochs, l2_dumps, first, last = run(params, l2_sets, args)
+    if args.trace:
+        for row in epochs:
+            for band in (0, 1):
+                print(f"epoch {row[0]} band {band + 1}: carrier {row[1 + 3 * band]:.6f} cycle, "
+                      f"code {row[2 + 3 * band]:.6f} chip" + (" (window)" if row[0] >= first
+                                                              else ""))
+        for block, phase, tau, code_error, period_index in l2_dumps:
+            print(f"L2 dump block {block}: phase {phase:.6f} cycle, code {tau:.6f} chip, "
+                  f"discriminator {code_error:.6f} chip, CL period {period_index}")
+    before = after = None
+    if args.cross:
+        before, after = cl_cross_sums(params["cm_reset"], params["cl_reset"])
+    for line in steady_state(params, l2_sets, args, before, after):
+        print(line)
+    results, change, residual_rms, residual_worst = judge(epochs, first, last, params)
+    for band, name in ((0, "l1"), (1, "l2")):
         carrier_rms, carrier_worst, code_rms, code_worst = results[band]
-        print(f"{name} carrier {carrier_rms:.6f} cycle rms {carrier_worst:.6f} worst, "
-              f"code {code_rms:.6f} chip rms {code_worst:.6f} worst")
-    print(f"divergence change {change:.6f} chip, residual {residual_rms:.6f} chip rms "
-          f"{residual_worst:.6f} worst")
+        print(f"MODEL tec_{name}_carrier_rms {carrier_rms:.6f} cycle worst {carrier_worst:.6f}")
+        print(f"MODEL tec_{name}_code_rms {code_rms:.6f} chip worst {code_worst:.6f}")
+    print(f"MODEL divergence change {change:.5f} chip, residual {residual_rms:.6f} chip rms "
+          f"worst {residual_worst:.6f}")
 
 
 if __name__ == "__main__":
