@@ -218,8 +218,8 @@ def parse_log(path):
 def run(params, l2_sets, args):
     truth1 = Truth(params, 1)
     truth2 = Truth(params, 2)
-    l1 = Channel(truth1, Loop(L1_SETS, 1, args.early, L1_CYCLES_PER_CHIP), CA_LENGTH)
-    l2 = Channel(truth2, Loop((l2_sets, l2_sets), 20, args.early, L2_CYCLES_PER_CHIP),
+    l1 = Channel(truth1, Loop(L1_SETS, 1, args.l1_early, L1_CYCLES_PER_CHIP), CA_LENGTH)
+    l2 = Channel(truth2, Loop((l2_sets, l2_sets), 20, args.l2_early, L2_CYCLES_PER_CHIP),
                  COMPOSITE_LENGTH)
     before = after = None
     if args.cross:
@@ -314,7 +314,7 @@ def run(params, l2_sets, args):
             else:
                 period_index = int(math.floor(truth2.code(dump - 0.5 * 327360)
                                               / COMPOSITE_LENGTH)) % 75
-                code_error = cm_slot_error(tau, args.early, period_index, before, after)
+                code_error = cm_slot_error(tau, args.l2_early, period_index, before, after)
                 rate, code_rate = channel.loop.update(pll, costas(angle), 0.0, code_error,
                                                       60.0 / 77.0 * newest_l1_rate)
                 l2_dumps.append((block + 1, costas(angle), tau, code_error, period_index))
@@ -361,11 +361,11 @@ def loop_matrix(k1, k2):
 def steady_state(params, l2_sets, args, before, after):
     """Code error of each band from the loop equations, as a check on the simulation."""
     lines = []
-    for name, sets, dump_ms, cycles, iono_scale in (
-            ("L1", L1_SETS[1], 1, L1_CYCLES_PER_CHIP, 1.0),
-            ("L2", l2_sets, 20, L2_CYCLES_PER_CHIP, (77.0 / 60.0) ** 2)):
+    for name, sets, dump_ms, early, iono_scale in (
+            ("L1", L1_SETS[1], 1, args.l1_early, 1.0),
+            ("L2", l2_sets, 20, args.l2_early, (77.0 / 60.0) ** 2)):
         samples = dump_ms * SAMPLE_RATE / 1000.0
-        scale = 0.5 / (1.0 - args.early)
+        scale = 0.5 / (1.0 - early)
         k1 = gain(sets["D1"]) * scale * samples
         k2 = gain(sets["D2"]) * scale * dump_ms * samples
         # carrier aiding gives the code the carrier's ionospheric advance, the code sees a delay
@@ -377,7 +377,7 @@ def steady_state(params, l2_sets, args, before, after):
                 f"{poles.max():.4f}, code-carrier divergence {divergence:.5f} chip/s, ramp error "
                 f"{first_order:.6f} chip first order, 0 second order")
         if name == "L2" and before is not None:
-            bias = args.early * 0.5 * (before - after) / CM_LENGTH
+            bias = args.l2_early * 0.5 * (before - after) / CM_LENGTH
             matrix = loop_matrix(k1, k2)
             response = np.array([0.0, k2, k2 + k1])
             state = response.copy()
@@ -402,7 +402,8 @@ def main():
     parser.add_argument("--rate", type=float, default=5.0)
     parser.add_argument("--iono", type=float, default=0.2)
     parser.add_argument("--iono-rate", type=float, default=0.01)
-    parser.add_argument("--early", type=float, default=0.5)
+    parser.add_argument("--l1-early", type=float, default=0.5, help="L1 arm spacing e1 in chip")
+    parser.add_argument("--l2-early", type=float, default=0.5, help="CM arm spacing e1 in chip")
     parser.add_argument("--l1-phase", type=float, default=0.0)
     parser.add_argument("--l2-phase", type=float, default=0.25)
     parser.add_argument("--settle-dumps", type=int, default=20)
