@@ -505,72 +505,75 @@ the same sample.
 Every run above passed on the branch with the CM search merged. The CPU
 times were measured on a shared, heavily loaded machine.
 
-Dual-frequency settling
------------------------
+Dual-frequency loops
+--------------------
 
-``dv/env/hwk_loop_float.py`` is a double-precision model of the L1 loop and
-the aided CM loop of the ``tec`` runs. It runs the loop equations and gain
-registers of the tracking specification with ideal noise-free discriminators
-(Costas phase, and early-minus-late over a triangular correlation), applies
-each update from the block after its dump, and follows the signal
-generator's truth on both bands (Doppler, Doppler rate and the ionospheric
-term). It leaves out the carrier table, the replica dither and the sample
-quantization. The CM channel starts with a quarter-cycle phase error and
-0.05 chip of code error, and each figure is the worst 100 Hz epoch of the
-measurement window (four dumps, ten for the last row).
+In the ``tec`` runs the L1 channel integrates 1 ms for the whole run,
+because the signal carries no data bits and bit sync is never declared. It
+reaches ``LockPll`` within its first 20 dumps and holds it, so in the
+measurement window its dumps use coefficient set 1. That is the third-order
+PLL (C1 492, C2 315 and C3 268 with shifts 10, 14 and 20) and the
+carrier-aided DLL with D1 512 (shift 10) and D2 256 (shift 14), which at
+the 0.5 chip arm spacing are K1 0.125 and K2 0.0039 per dump. The aided CM
+channel integrates 20 ms. Its sets 2 (``LockNone`` and ``LockFll``) and 3
+(``LockPll``) hold the same gains, so its lock state does not change its
+loops. It runs a second-order PLL on top of the 60/77 aiding and a
+second-order carrier-aided DLL. Both runs write ``LOCK_IQ_SHIFT`` = 13, the
+smallest shift that keeps the noise-free 20 ms CM prompt (about 2^27) inside
+16 bits. At the reset shift of 8 the CM channel never gained code lock and
+stayed in ``LockNone``, and the L1 C/N0 read 256 dB-Hz at times.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 18 18 18
+Carrier aiding gives each code loop the carrier's Doppler, in which the
+ionospheric term is an advance, while the code is delayed by the same term.
+Each DLL therefore follows a code-carrier divergence rate of twice the
+ionospheric rate, 0.02 chip/s on L1 and 0.033 chip/s on L2 in these runs. A
+first-order loop would keep a ramp error of that rate times the dump length
+over K1, which is 0.00016 chip on L1 and 0.0012 chip on L2 with the gains of
+``tec_gains_s16``. Both DLLs have an integrator, so neither keeps a
+steady-state error from the ramp.
 
-   * - L2 gains C1, C2, D1, D2
-     - Settle dumps
-     - Carrier (cycle)
-     - Code (chip)
-     - Divergence residual (chip)
-   * - 492, 315, 410, 168 (the test's)
-     - 8
-     - 0.0039
-     - 0.0065
-     - 0.0035
-   * - 492, 315, 410, 168
-     - 20
-     - 0.0038
-     - 0.0049
-     - 0.0012
-   * - 492, 315, 410, 168
-     - 40
-     - 0.00013
-     - 0.00089
-     - 0.00024
-   * - 900, 1500, 900, 1500
-     - 8
-     - 0.0042
-     - 0.00075
-     - 0.0015
-   * - 900, 1500, 900, 1500
-     - 20
-     - 0.000037
-     - 0.000010
-     - 0.000009
+``dv/env/hwk_loop_float.py`` is a double-precision model of both channels.
+It runs the loop equations and coefficient sets of the tracking
+specification with the lock states above, dumps where the replica enters a
+new code period, applies each update from the block after the dump, takes
+the L2 code aiding from the newest L1 update and follows the generator's
+truth, ionospheric delay and advance included. With ``--log`` it takes the
+truth, the install blocks and the staged errors from a run's log. Its
+discriminators are ideal (Costas phase, the FLL's phase change and
+early-minus-late over a triangular correlation), except that the CM slot's
+early and late arms also take the CL chips beside each CM chip. The model
+leaves out the carrier table, the replica dither and the sample
+quantization, so it predicts no L1 code or carrier error at all.
 
-C1 and D1 use shift 13, and C2 and D2 shift 20. The misses of ``tec_s16``
-and ``tec_long_s16`` are the settling of the test's loops and not their
-order. The carrier-aided DLL with its integrator follows the constant
-divergence rate (0.033 chip/s on L2) with no steady-state error, but with
-the test's gains its slowest pole lies at 0.91 per dump, so the start error
-needs about 40 dumps. No second-order gain set settles within 8 dumps,
-because each update acts only from the next 20 ms dump. A grid of C1 = D1
-from 700 to 1400 and C2 = D2 from 600 to 2700 reached 0.0015 cycle at best.
-The set C1 = D1 = 900 and C2 = D2 = 1500 (K1 0.55 and K2 0.143 per dump)
-meets both targets after 20 dumps, and ``loops_l2/tec_gains_s16`` runs it
-through the RTL with a window of ten dumps, over which the injected
-divergence changes by 0.0025 chip. That run has not been run to completion,
-so the RTL figures with these gains are not measured. A row is reproduced
-by, for example::
+The CM slot's early arm spends e1 of each CM chip on the CL chip before it,
+and the late arm spends e1 on the CL chip after it. Summed over a CM period
+these products are cross-correlations of the CM code with one of the 75
+periods of the CL code, so they change from dump to dump. For the codes of
+seed 16 they move the zero of the early-minus-late discriminator by 0.0039
+chip rms (0.010 chip worst) at e1 = 0.5, and the L2 DLL with K1 0.55 passes
+nearly all of it into the code phase. This comes from the L2C signal and
+the specified CM-slot discriminator at that spacing, not from the RTL. The
+disturbance falls in proportion to e1, and over five other random CM and CL
+codes the model's worst L2 code error was 0.0040 to 0.0082 chip at e1 = 0.5
+and 0.00055 to 0.0014 chip with the settings of ``tec_narrow_s16`` (e1 =
+0.125, K1 0.4 and K2 0.08 per dump). A lower code gain at e1 = 0.5 passes
+less of the disturbance, but it does not absorb the start error and the
+divergence rate within 20 dumps.
 
-    python3 dv/env/hwk_loop_float.py --settle-dumps 20 --measure-dumps 10 \
-        --gains C1:900:13,C2:1500:20,C3:0:0,D1:900:13,D2:1500:20
+The table gives the worst 100 Hz epoch of the measurement window (ten dumps
+after 20 dumps of settling) in the model and in the RTL. Every RTL run
+matched the model bit for bit in every dump, latch and record.
+
+RTL_TABLE
+
+C1 and D1 use shift 13, and C2 and D2 shift 20. A model row is reproduced
+from the run's log, for example::
+
+    python3 dv/env/hwk_loop_float.py --log build/tests/loops_l2/tec_narrow_s16.log \
+        --gains C1:900:13,C2:1500:20,C3:0:0,D1:1148:13,D2:1469:20 --l2-early 0.125
+
+``--no-cross`` gives the ideal triangle on the CM slot, and ``--trace``
+prints every epoch and L2 dump in the format of the run's own trace.
 
 Scintillation run
 -----------------
@@ -616,7 +619,7 @@ in ``dv/tests/known_issues.list``.
        noise-free dual-frequency run (worst 0.0018 cycle and 0.0069 chip
        after 20 L2 dumps of settling). The RTL matches the model bit for
        bit. The double-precision loop model shows that the test's L2 gains
-       are still settling at both windows (see "Dual-frequency settling"),
+       are still settling at both windows (see "Dual-frequency loops"),
        so these runs fail on the test's gains and not on the design.
    * - ``loops_l2/l2_code_bias_cl_frac_s18``
      - A CL channel installed in CL mode with aiding at 85 dB-Hz, zero

@@ -129,13 +129,92 @@ class Truth:
         return self.doppler + self.rate * self.time(sample) + self.iono_rate * self.cycles
 
 
+def ca_chips(prn):
+    """C/A code of one PRN as the testbench's generator makes it, +1 for a 0 bit."""
+    tap1 = (0, 2, 3, 4, 5, 1, 2, 1, 2, 3, 2, 3, 5, 6, 7, 8, 9, 1, 2, 3, 4, 5, 6, 1, 4, 5, 6, 7,
+            8, 1, 2, 3, 4, 5, 4, 1, 2, 4)
+    tap2 = (0, 6, 7, 8, 9, 9, 10, 8, 9, 10, 3, 4, 6, 7, 8, 9, 10, 4, 5, 6, 7, 8, 9, 3, 6, 7, 8,
+            9, 10, 6, 7, 8, 9, 10, 10, 7, 8, 10)
+    g1 = [1] * 10
+    g2 = [1] * 10
+    chips = np.empty(CA_LENGTH, dtype=np.int8)
+    for k in range(CA_LENGTH):
+        bit = g1[9] ^ g2[tap1[prn] - 1] ^ g2[tap2[prn] - 1]
+        chips[k] = -1 if bit else 1
+        g1 = [g1[2] ^ g1[9]] + g1[:9]
+        g2 = [g2[1] ^ g2[2] ^ g2[5] ^ g2[7] ^ g2[8] ^ g2[9]] + g2[:9]
+    return chips
+
+
+BITREV8 = np.array([int(f"{value:08b}"[::-1], 2) for value in range(256)])
+RAMP_CHIPS = 0.125
+
+
+class SampledArms:
+    """Early and late sums over the samples, with the specified code dither on each arm.
+
+    The received chips have the generator's linear ramp across each edge. The carrier is
+    taken as wiped off exactly and the samples are not quantized.
+    """
+
+    def __init__(self, chips, period, early, composite):
+        self.chips = chips
+        self.period = period
+        self.early = early
+        self.composite = composite
+        self.sums = np.zeros(2)
+
+    def value(self, chip):
+        if not self.composite:
+            return self.chips[0][np.mod(chip, CA_LENGTH).astype(np.int64)]
+        index = np.mod(chip, 2 * CL_LENGTH).astype(np.int64)
+        cm = self.chips[0][np.mod(index // 2, CM_LENGTH)]
+        cl = self.chips[1][np.mod(index // 2, CL_LENGTH)]
+        return np.where(index % 2 == 0, cm, cl)
+
+    def dither(self, chip):
+        count = np.mod(chip, self.period).astype(np.int64)
+        if self.composite:
+            count >>= 1
+        return (2.0 * BITREV8[count % 256] - 255.0) * 2.0 ** -13
+
+    def add(self, replica, truth):
+        frac = truth - np.floor(truth)
+        here = self.value(np.floor(truth)).astype(float)
+        before = self.value(np.floor(truth) - 1)
+        after = self.value(np.floor(truth) + 1)
+        received = np.where(frac < RAMP_CHIPS,
+                            here * (0.5 + 0.5 * frac / RAMP_CHIPS)
+                            + before * (0.5 - 0.5 * frac / RAMP_CHIPS), here)
+        received = np.where(frac > 1.0 - RAMP_CHIPS,
+                            here * (0.5 + 0.5 * (1.0 - frac) / RAMP_CHIPS)
+                            + after * (0.5 - 0.5 * (1.0 - frac) / RAMP_CHIPS), received)
+        for arm, offset in enumerate((self.early, -self.early)):
+            phase = replica + offset
+            chip = np.floor(phase)
+            chip = chip + (phase >= chip + 1.0 - self.dither(chip + 1.0)) \
+                - (phase < chip - self.dither(chip))
+            weight = self.value(chip)
+            if self.composite:
+                weight = np.where(np.mod(chip, 2) == 0, weight, 0)
+            self.sums[arm] += np.sum(weight * received)
+
+    def take(self):
+        early, late = np.abs(self.sums)
+        self.sums[:] = 0.0
+        if early + late == 0.0:
+            return 0.0
+        return (early - late) / (early + late) * (1.0 - self.early)
+
+
 class Channel:
     """Replica, integration and loop state of one channel."""
 
-    def __init__(self, truth, loop, period):
+    def __init__(self, truth, loop, period, arms=None):
         self.truth = truth
         self.loop = loop
         self.period = period
+        self.arms = arms
         self.carrier = 0.0
         self.own = 0.0
         self.code = 0.0
@@ -160,10 +239,16 @@ class Channel:
         self.phasor += length * np.exp(2j * math.pi * (self.truth.carrier(middle) - carrier))
         self.code_sum += length * (self.truth.code(middle) - code)
         self.weight += length
+        if self.arms is not None:
+            samples = np.arange(start, stop, dtype=float)
+            self.arms.add(self.code + self.code_rate * (samples - self.block_start),
+                          self.truth.code(samples))
 
     def take_dump(self):
         angle = math.atan2(self.phasor.imag, self.phasor.real) / (2.0 * math.pi)
         code_error = self.code_sum / self.weight
+        if self.arms is not None:
+            code_error = self.arms.take()
         self.phasor = 0j
         self.code_sum = 0.0
         self.weight = 0.0
@@ -201,6 +286,9 @@ def parse_log(path):
     if match:
         params.update(l2_code=float(match[1]), offset=int(match[2]), cm_reset=int(match[3], 16),
                       cl_reset=int(match[4], 16))
+    match = re.search(r"start ch\d+ mode 1 prn (\d+)", text)
+    if match:
+        params["prn"] = int(match[1])
     for chan, block, carrier_error, code_error in re.findall(
             r"start ch(\d+) mode \d+ .*? B (\d+) .*?carrier error (\S+) Hz, "
             r"code error (\S+) chip", text):
@@ -218,12 +306,19 @@ def parse_log(path):
 def run(params, l2_sets, args):
     truth1 = Truth(params, 1)
     truth2 = Truth(params, 2)
-    l1 = Channel(truth1, Loop(L1_SETS, 1, args.l1_early, L1_CYCLES_PER_CHIP), CA_LENGTH)
-    l2 = Channel(truth2, Loop((l2_sets, l2_sets), 20, args.l2_early, L2_CYCLES_PER_CHIP),
-                 COMPOSITE_LENGTH)
+    arms = [None, None]
     before = after = None
-    if args.cross:
+    if args.sampled:
+        arms[0] = SampledArms((ca_chips(params["prn"]),), CA_LENGTH, args.l1_early, False)
+        arms[1] = SampledArms((lfsr_chips(params["cm_reset"], CM_LENGTH),
+                               lfsr_chips(params["cl_reset"], CL_LENGTH)), COMPOSITE_LENGTH,
+                              args.l2_early, True)
+    elif args.cross:
         before, after = cl_cross_sums(params["cm_reset"], params["cl_reset"])
+    l1 = Channel(truth1, Loop(L1_SETS, 1, args.l1_early, L1_CYCLES_PER_CHIP), CA_LENGTH,
+                 arms[0])
+    l2 = Channel(truth2, Loop((l2_sets, l2_sets), 20, args.l2_early, L2_CYCLES_PER_CHIP),
+                 COMPOSITE_LENGTH, arms[1])
 
     start1 = BLOCK * params["l1_block"]
     start2 = BLOCK * params["l2_block"]
@@ -314,7 +409,8 @@ def run(params, l2_sets, args):
             else:
                 period_index = int(math.floor(truth2.code(dump - 0.5 * 327360)
                                               / COMPOSITE_LENGTH)) % 75
-                code_error = cm_slot_error(tau, args.l2_early, period_index, before, after)
+                code_error = tau if args.sampled \
+                    else cm_slot_error(tau, args.l2_early, period_index, before, after)
                 rate, code_rate = channel.loop.update(pll, costas(angle), 0.0, code_error,
                                                       60.0 / 77.0 * newest_l1_rate)
                 l2_dumps.append((block + 1, costas(angle), tau, code_error, period_index))
@@ -412,13 +508,15 @@ def main():
     parser.add_argument("--pll-on", type=int, default=8)
     parser.add_argument("--no-cross", dest="cross", action="store_false",
                         help="ideal triangle on the CM slot, no CL chips beside the CM chips")
+    parser.add_argument("--sampled", action="store_true",
+                        help="early and late arms summed over the samples with the code dither")
     parser.add_argument("--trace", action="store_true", help="print every epoch and L2 dump")
     args = parser.parse_args()
 
     params = {"doppler": args.doppler, "rate": args.rate, "l1_code": 0.0, "l2_code": 0.0,
               "offset": 0, "cm_reset": 1, "cl_reset": 2, "l1_block": 8, "l1_carrier_hz": 5.0,
               "l1_code_error": 0.05, "l2_block": 8 + 64 * 300, "l2_carrier_hz": 0.0,
-              "l2_code_error": 0.05, "first_epoch": 3143}
+              "l2_code_error": 0.05, "first_epoch": 3143, "prn": 1}
     if args.log:
         params.update(parse_log(args.log))
     params.update(iono=args.iono, iono_rate=args.iono_rate)
