@@ -518,10 +518,12 @@ the 0.5 chip arm spacing are K1 0.125 and K2 0.0039 per dump. The aided CM
 channel integrates 20 ms. Its sets 2 (``LockNone`` and ``LockFll``) and 3
 (``LockPll``) hold the same gains, so its lock state does not change its
 loops. It runs a second-order PLL on top of the 60/77 aiding and a
-second-order carrier-aided DLL. Both runs write ``LOCK_IQ_SHIFT`` = 13, the
-smallest shift that keeps the noise-free 20 ms CM prompt (about 2^27) inside
-16 bits. At the reset shift of 8 the CM channel never gained code lock and
-stayed in ``LockNone``, and the L1 C/N0 read 256 dB-Hz at times.
+second-order carrier-aided DLL. The runs write ``LOCK_IQ_SHIFT`` = 13,
+which keeps the noise-free 20 ms CM prompt (largest 1.09 x 10^8, 13,335
+after the shift) inside 16 bits with a factor of two to spare. At the reset
+shift of 8 the CM channel never gained code lock and stayed in
+``LockNone``, and the L1 C/N0 read 256 dB-Hz at times. With the shift of 13
+every L1 and CM dump of the window is in ``LockPll``.
 
 Carrier aiding gives each code loop the carrier's Doppler, in which the
 ionospheric term is an advance, while the code is delayed by the same term.
@@ -564,7 +566,69 @@ The table gives the worst 100 Hz epoch of the measurement window (ten dumps
 after 20 dumps of settling) in the model and in the RTL. Every RTL run
 matched the model bit for bit in every dump, latch and record.
 
-RTL_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 15 15 15 15
+
+   * - Figure (worst epoch, rms in parentheses)
+     - Target
+     - ``tec_gains_s16`` model
+     - ``tec_gains_s16`` RTL
+     - ``tec_narrow_s16`` model
+     - ``tec_narrow_s16`` RTL
+   * - L1 carrier (cycle)
+     - 0.001
+     - 0
+     - 0.00016
+     - 0
+     - 0.00016
+   * - L1 code (chip)
+     - 0.002
+     - 0.00057 (0.00029)
+     - 0.0027 (0.0012)
+     - 0.00057 (0.00029)
+     - 0.0027 (0.0012)
+   * - CM carrier (cycle)
+     - 0.001
+     - 0.000035
+     - 0.00011
+     - 0.000035
+     - 0.00014
+   * - CM code (chip)
+     - 0.002
+     - 0.0078 (0.0036)
+     - 0.0078 (0.0037)
+     - 0.0014 (0.00080)
+     - 0.0019 (0.00084)
+   * - Divergence residual (chip)
+     -
+     - 0.0080 (0.0052)
+     - 0.0080 (0.0054)
+     - 0.0011 (0.00069)
+     - 0.0037 (0.0015)
+
+Both runs install the CM channel with the L2 carrier gains C1 900 and C2 1500.
+``tec_gains_s16`` keeps the arms at 0.5 chip with D1 900 and D2 1500 (K1
+0.55 and K2 0.143 per dump). ``tec_narrow_s16`` places them at 0.125 chip
+(``+l2_early=128``, two samples) with D1 1148 and D2 1469, which at that
+spacing are K1 0.4 and K2 0.08 per dump. The model column is the model with
+``--sampled``, which sums the early and late arms over the samples with the
+specified code dither, and the injected divergence changes by 0.0026 chip
+over each window. With the ideal triangle (``--no-cross``) the model gives
+0.000012 chip for the CM code of ``tec_gains_s16``, so its miss comes from
+the CL chips alone. The model matches the RTL's CM code to within 0.0005
+chip in both runs.
+
+The L1 code error is not explained. The RTL's L1 code error changes by up
+to 0.0025 chip between 100 Hz epochs, both inside the window and before it,
+while the model with sampled and dithered arms stays within 0.00057 chip.
+The model leaves out the carrier table, the 4-bit quantization of the
+samples and the integer widths of the loop filters, and which of these
+moves the L1 discriminator from dump to dump was not examined. The L1
+channel passes its own acceptance run ``loops_l1/steady_rate5_s4`` (0.00067
+chip rms) with another PRN and Doppler, and the earlier ``tec_s16`` window
+of four dumps showed 0.0015 chip worst. The divergence residual of
+``tec_narrow_s16`` is mostly this L1 error.
 
 C1 and D1 use shift 13, and C2 and D2 shift 20. A model row is reproduced
 from the run's log, for example::
@@ -618,9 +682,20 @@ in ``dv/tests/known_issues.list``.
      - The aided CM channel misses 0.001 cycle and 0.002 chip in the
        noise-free dual-frequency run (worst 0.0018 cycle and 0.0069 chip
        after 20 L2 dumps of settling). The RTL matches the model bit for
-       bit. The double-precision loop model shows that the test's L2 gains
-       are still settling at both windows (see "Dual-frequency loops"),
-       so these runs fail on the test's gains and not on the design.
+       bit. The test's L2 gains are still settling at both windows, and the
+       CL chips in the CM slot's arms at 0.5 chip move the CM code from
+       dump to dump (see "Dual-frequency loops"), so these runs fail on the
+       test's settings and not on the design.
+   * - ``loops_l2/tec_gains_s16``
+     - The L1 code error reaches 0.0027 chip (0.0012 rms), which the loop
+       model does not explain, and the CM code error 0.0078 chip from the CL
+       chips in the CM slot's arms at 0.5 chip, which the model reproduces.
+       Every dump, latch and record matches the model bit for bit.
+   * - ``loops_l2/tec_narrow_s16``
+     - The L1 code error reaches 0.0027 chip (0.0012 rms), which the loop
+       model does not explain. The CM channel with its arms at 0.125 chip
+       meets both targets. Every dump, latch and record matches the model
+       bit for bit.
    * - ``loops_l2/l2_code_bias_cl_frac_s18``
      - A CL channel installed in CL mode with aiding at 85 dB-Hz, zero
        Doppler, arms at plus and minus 0.2 chip and the code bias gains
