@@ -117,8 +117,10 @@ measured it. Targets are the requirements' figures.
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
 | Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes, 16 dumps, 33 epochs | `make accept`, `loops_l2/l2_lock_s12` |
 | L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0034 Hz off, +0.0014 Hz on | `make accept`, `loops_l2/l2_aid_switch_s13` |
-| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | 0.000075 cycle rms (0.000139 worst), 0.00085 chip rms (0.0015 worst) | `make accept`, `loops_l2/tec_s16` |
-| Same run, aided CM | 0.001 cycle, 0.002 chip | missed: 0.00118 cycle rms (0.00183 worst), 0.0062 chip rms (0.0069 worst) after 20 dumps | `make accept`, `loops_l2/tec_long_s16` |
+| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | missed: 0.000077 cycle rms (0.00016 worst), 0.0012 chip rms (0.0027 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
+| Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00014 worst), 0.00084 chip rms (0.0019 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
+| Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0015 chip rms (0.0037 worst), injected change 0.0026 chip over the window | `make accept`, `loops_l2/tec_narrow_s16` |
+| Same run, aided CM with arms at 0.5 chip | 0.001 cycle, 0.002 chip | missed: 0.000060 cycle rms (0.00011 worst), 0.0037 chip rms (0.0078 worst), divergence residual 0.0054 chip rms | `make accept`, `loops_l2/tec_gains_s16` |
 | L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
 | L2 code bias on CL, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | missed: 0.00241 chip worst (0.00153 at the second delay) | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
 | FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -67.8 dB worst | `make test`, `fft/evm_*` |
@@ -224,20 +226,24 @@ yet built.
   handover through the design takes 20 to 30 CPU-minutes. The top-level run
   at 38 dB-Hz (`l2_handover/handover_38db_s4`) is listed and has not been
   run.
-- The aided CM channel misses 0.001 cycle and 0.002 chip in the noise-free
-  dual-frequency run (`loops_l2/tec_s16`, `loops_l2/tec_long_s16`; figures
-  above), with the RTL bit exact against the model. A double-precision model
-  of the same loops (`dv/env/hwk_loop_float.py`) shows that the test's L2
-  gains are still settling after 8 and 20 dumps and need about 40. The loop
-  order is not the cause. The model leaves out the carrier table, the
-  replica dither and the sample quantization, so a design limit is ruled
-  out only once the RTL has run with new gains. The gains
-  C1 = D1 = 900 (shift 13) and C2 = D2 = 1500 (shift 20) meet both targets
-  after 20 dumps in that model, with a divergence residual of 0.000009 chip
-  against an injected change of 0.0025 chip. Their top-level run
-  (`loops_l2/tec_gains_s16`) is listed in `make accept` and was not run to
-  completion, so the RTL figures and the recovered divergence are not yet
-  measured.
+- The noise-free dual-frequency runs (`loops_l2/tec_*`) fail. Their L1
+  code error reaches 0.0027 chip (0.0012 rms) in `tec_gains_s16` and
+  `tec_narrow_s16`, with jumps of up to 0.0025 chip between 100 Hz epochs.
+  The double-precision loop model (`dv/env/hwk_loop_float.py --sampled`),
+  which sums the arms over the samples with the specified code dither,
+  gives 0.00057 chip, and it leaves out the carrier table, the sample
+  quantization and the loop filters' integer widths. Which of these moves
+  the L1 discriminator was not examined, so the miss is not explained.
+  With the CM arms at 0.5 chip, the CL chips that the CM slot's early and
+  late arms take beside each CM chip move the CM code by 0.0039 chip rms
+  from dump to dump, because each CM period meets another part of the CL
+  code. The model reproduces the RTL's CM code error of `tec_gains_s16`
+  (0.0078 chip worst against 0.0078). With the arms at 0.125 chip and
+  gains from the model (`tec_narrow_s16`) the CM channel meets both
+  targets. `tec_s16` and `tec_long_s16` keep the older L2 gains, which are
+  still settling in their windows. Every run is bit exact against the
+  model, and all four are listed in `dv/tests/known_issues.list`. Each
+  runs for about 33 CPU-minutes.
 - SR1 (arm spacings that are not whole samples) has runs on CM and CL with
   arms at plus and minus 0.2 chip (`loops_l2/l2_code_bias_cm_frac_s17`,
   `loops_l2/l2_code_bias_cl_frac_s18`), listed in `make accept`. The CL run
