@@ -148,6 +148,8 @@ def ca_chips(prn):
 
 BITREV8 = np.array([int(f"{value:08b}"[::-1], 2) for value in range(256)])
 RAMP_CHIPS = 0.125
+CLEAN_AMPLITUDE = 6.0
+IF_HZ = 4.112e6
 
 
 class SampledArms:
@@ -162,7 +164,7 @@ class SampledArms:
         self.period = period
         self.early = early
         self.composite = composite
-        self.sums = np.zeros(2)
+        self.sums = np.zeros(2, dtype=complex)
 
     def value(self, chip):
         if not self.composite:
@@ -178,7 +180,7 @@ class SampledArms:
             count >>= 1
         return (2.0 * BITREV8[count % 256] - 255.0) * 2.0 ** -13
 
-    def add(self, replica, truth):
+    def add(self, replica, truth, carrier=None):
         frac = truth - np.floor(truth)
         here = self.value(np.floor(truth)).astype(float)
         before = self.value(np.floor(truth) - 1)
@@ -189,6 +191,14 @@ class SampledArms:
         received = np.where(frac > 1.0 - RAMP_CHIPS,
                             here * (0.5 + 0.5 * (1.0 - frac) / RAMP_CHIPS)
                             + after * (0.5 - 0.5 * (1.0 - frac) / RAMP_CHIPS), received)
+        if carrier is not None:
+            # the generator's clean amplitude and 4-bit odd levels, wiped by an exact replica
+            signal, replica_carrier = carrier
+            level_i = 2.0 * np.clip(np.floor(CLEAN_AMPLITUDE * received
+                                             * np.cos(2.0 * np.pi * signal) / 2.0), -8, 7) + 1.0
+            level_q = 2.0 * np.clip(np.floor(CLEAN_AMPLITUDE * received
+                                             * np.sin(2.0 * np.pi * signal) / 2.0), -8, 7) + 1.0
+            received = (level_i + 1j * level_q) * np.exp(-2j * np.pi * replica_carrier)
         for arm, offset in enumerate((self.early, -self.early)):
             phase = replica + offset
             chip = np.floor(phase)
@@ -215,6 +225,7 @@ class Channel:
         self.loop = loop
         self.period = period
         self.arms = arms
+        self.quantized = False
         self.carrier = 0.0
         self.own = 0.0
         self.code = 0.0
@@ -241,8 +252,14 @@ class Channel:
         self.weight += length
         if self.arms is not None:
             samples = np.arange(start, stop, dtype=float)
+            carrier = None
+            if self.quantized:
+                ahead = samples - self.block_start
+                if_phase = IF_HZ * self.truth.time(samples)
+                carrier = (if_phase + self.truth.carrier(samples),
+                           if_phase + self.carrier + (self.own + aid) * ahead)
             self.arms.add(self.code + self.code_rate * (samples - self.block_start),
-                          self.truth.code(samples))
+                          self.truth.code(samples), carrier)
 
     def take_dump(self):
         angle = math.atan2(self.phasor.imag, self.phasor.real) / (2.0 * math.pi)
@@ -272,6 +289,14 @@ def cm_slot_error(tau, early, period_index, before, after):
     e_arm = CM_LENGTH * (1.0 - early + tau) + (early - tau) * before[period_index]
     l_arm = CM_LENGTH * (1.0 - early - tau) + (early + tau) * after[period_index]
     return (abs(e_arm) - abs(l_arm)) / (abs(e_arm) + abs(l_arm)) * (1.0 - early)
+
+
+def parse_gains(text):
+    gains = {}
+    for item in text.split(","):
+        name, value, shift = item.split(":")
+        gains[name] = (int(value), int(shift))
+    return gains
 
 
 def parse_log(path):
@@ -315,8 +340,10 @@ def run(params, l2_sets, args):
                               args.l2_early, True)
     elif args.cross:
         before, after = cl_cross_sums(params["cm_reset"], params["cl_reset"])
-    l1 = Channel(truth1, Loop(L1_SETS, 1, args.l1_early, L1_CYCLES_PER_CHIP), CA_LENGTH,
+    l1_sets = tuple(dict(gains, **parse_gains(args.l1_code)) for gains in L1_SETS)
+    l1 = Channel(truth1, Loop(l1_sets, 1, args.l1_early, L1_CYCLES_PER_CHIP), CA_LENGTH,
                  arms[0])
+    l1.quantized = args.quantized
     l2 = Channel(truth2, Loop((l2_sets, l2_sets), 20, args.l2_early, L2_CYCLES_PER_CHIP),
                  COMPOSITE_LENGTH, arms[1])
 
@@ -458,7 +485,7 @@ def steady_state(params, l2_sets, args, before, after):
     """Code error of each band from the loop equations, as a check on the simulation."""
     lines = []
     for name, sets, dump_ms, early, iono_scale in (
-            ("L1", L1_SETS[1], 1, args.l1_early, 1.0),
+            ("L1", dict(L1_SETS[1], **parse_gains(args.l1_code)), 1, args.l1_early, 1.0),
             ("L2", l2_sets, 20, args.l2_early, (77.0 / 60.0) ** 2)):
         samples = dump_ms * SAMPLE_RATE / 1000.0
         scale = 0.5 / (1.0 - early)
@@ -494,6 +521,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--log", help="run log to take the truth and the starts from")
     parser.add_argument("--gains", default=L2_DEFAULT, help="L2 gains as name:value:shift")
+    parser.add_argument("--l1-code", default="D1:512:10,D2:256:14",
+                        help="L1 code gains of both sets as name:value:shift")
     parser.add_argument("--doppler", type=float, default=0.0)
     parser.add_argument("--rate", type=float, default=5.0)
     parser.add_argument("--iono", type=float, default=0.2)
@@ -510,6 +539,8 @@ def main():
                         help="ideal triangle on the CM slot, no CL chips beside the CM chips")
     parser.add_argument("--sampled", action="store_true",
                         help="early and late arms summed over the samples with the code dither")
+    parser.add_argument("--quantized", action="store_true",
+                        help="with --sampled, L1 samples at the generator's 4-bit levels")
     parser.add_argument("--trace", action="store_true", help="print every epoch and L2 dump")
     args = parser.parse_args()
 
@@ -520,10 +551,7 @@ def main():
     if args.log:
         params.update(parse_log(args.log))
     params.update(iono=args.iono, iono_rate=args.iono_rate)
-    l2_sets = {}
-    for item in args.gains.split(","):
-        name, value, shift = item.split(":")
-        l2_sets[name] = (int(value), int(shift))
+    l2_sets = parse_gains(args.gains)
 
     epochs, l2_dumps, first, last = run(params, l2_sets, args)
     if args.trace:
