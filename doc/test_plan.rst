@@ -543,9 +543,11 @@ truth, ionospheric delay and advance included. With ``--log`` it takes the
 truth, the install blocks and the staged errors from a run's log. Its
 discriminators are ideal (Costas phase, the FLL's phase change and
 early-minus-late over a triangular correlation), except that the CM slot's
-early and late arms also take the CL chips beside each CM chip. The model
-leaves out the carrier table, the replica dither and the sample
-quantization, so it predicts no L1 code or carrier error at all.
+early and late arms also take the CL chips beside each CM chip. With
+``--sampled`` it sums the early and late arms over the samples with the
+specified code dither, and with ``--quantized`` the L1 arms take the
+generator's 4-bit samples. It always leaves out the carrier table and the
+integer widths of the loop filters.
 
 The CM slot's early arm spends e1 of each CM chip on the CL chip before it,
 and the late arm spends e1 on the CL chip after it. Summed over a CM period
@@ -584,9 +586,9 @@ matched the model bit for bit in every dump, latch and record.
      - 0.00016
    * - L1 code (chip)
      - 0.002
-     - 0.00057 (0.00029)
+     - 0.0023 (0.0011)
      - 0.0027 (0.0012)
-     - 0.00057 (0.00029)
+     - 0.0023 (0.0011)
      - 0.0027 (0.0012)
    * - CM carrier (cycle)
      - 0.001
@@ -602,9 +604,9 @@ matched the model bit for bit in every dump, latch and record.
      - 0.0019 (0.00084)
    * - Divergence residual (chip)
      -
-     - 0.0080 (0.0052)
+     - 0.0071 (0.0044)
      - 0.0080 (0.0054)
-     - 0.0011 (0.00069)
+     - 0.0023 (0.0011)
      - 0.0037 (0.0015)
 
 Both runs install the CM channel with the L2 carrier gains C1 900 and C2 1500.
@@ -612,32 +614,40 @@ Both runs install the CM channel with the L2 carrier gains C1 900 and C2 1500.
 0.55 and K2 0.143 per dump). ``tec_narrow_s16`` places them at 0.125 chip
 (``+l2_early=128``, two samples) with D1 1148 and D2 1469, which at that
 spacing are K1 0.4 and K2 0.08 per dump. The model column is the model with
-``--sampled``, which sums the early and late arms over the samples with the
-specified code dither, and the injected divergence changes by 0.0026 chip
-over each window. With the ideal triangle (``--no-cross``) the model gives
+``--sampled --quantized``, which sums the early and late arms over the
+samples with the specified code dither and, on L1, over the generator's
+4-bit samples. The injected divergence changes by 0.0026 chip over each
+window. With the ideal triangle (``--no-cross``) the model gives
 0.000012 chip for the CM code of ``tec_gains_s16``, so its miss comes from
 the CL chips alone. The model matches the RTL's CM code to within 0.0005
 chip in both runs.
 
-The L1 code error is not explained. The RTL's L1 code error changes by up
-to 0.0025 chip between 100 Hz epochs, both inside the window and before it,
-while the model with sampled and dithered arms stays within 0.00057 chip.
-The model leaves out the carrier table, the 4-bit quantization of the
-samples and the integer widths of the loop filters, and which of these
-moves the L1 discriminator from dump to dump was not examined. The L1
-channel passes its own acceptance run ``loops_l1/steady_rate5_s4`` (0.00067
-chip rms) with another PRN and Doppler, and the earlier ``tec_s16`` window
-of four dumps showed 0.0015 chip worst. The divergence residual of
-``tec_narrow_s16`` is mostly this L1 error.
+The L1 code error comes from the input. With the generator's noise off,
+the 4-bit samples of the clean signal (amplitude 6, odd levels) carry a
+quantization error that no noise dithers, and it changes the early and late
+sums from one 1 ms dump to the next with the carrier's phase pattern on the
+samples. The L1 DLL at K1 0.125 per dump passes it, and the RTL's L1 code
+error changes by up to 0.0025 chip between 100 Hz epochs. The model with
+``--quantized`` adds these samples to its L1 arms and gives 0.0023 chip
+worst (0.0011 rms), against 0.00057 chip with unquantized samples. In the
+same model an L1 code loop of D1 256 and D2 64 (K1 0.062 and K2 0.00098 per
+dump) gives 0.0015 chip worst, and D1 128 and D2 16 give 0.0011 chip, but
+the L1 gains are shared by every L1 run and no RTL run with lower L1 code
+gains has been made. The L1 channel passes its own acceptance run
+``loops_l1/steady_rate5_s4`` (0.00067 chip rms) with another PRN and
+Doppler. The divergence residual of ``tec_narrow_s16`` is mostly this L1
+error.
 
 C1 and D1 use shift 13, and C2 and D2 shift 20. A model row is reproduced
 from the run's log, for example::
 
     python3 dv/env/hwk_loop_float.py --log build/tests/loops_l2/tec_narrow_s16.log \
-        --gains C1:900:13,C2:1500:20,C3:0:0,D1:1148:13,D2:1469:20 --l2-early 0.125
+        --gains C1:900:13,C2:1500:20,C3:0:0,D1:1148:13,D2:1469:20 --l2-early 0.125 \
+        --sampled --quantized
 
-``--no-cross`` gives the ideal triangle on the CM slot, and ``--trace``
-prints every epoch and L2 dump in the format of the run's own trace.
+It takes about two CPU-minutes with ``--sampled`` and seconds without.
+``--no-cross`` gives the ideal triangle on the CM slot, ``--l1-code``
+replaces the L1 code gains, and ``--trace`` prints every epoch and L2 dump.
 
 Scintillation run
 -----------------
@@ -687,13 +697,15 @@ in ``dv/tests/known_issues.list``.
        dump to dump (see "Dual-frequency loops"), so these runs fail on the
        test's settings and not on the design.
    * - ``loops_l2/tec_gains_s16``
-     - The L1 code error reaches 0.0027 chip (0.0012 rms), which the loop
-       model does not explain, and the CM code error 0.0078 chip from the CL
-       chips in the CM slot's arms at 0.5 chip, which the model reproduces.
+     - The L1 code error reaches 0.0027 chip (0.0012 rms) from the 4-bit
+       quantization of the noise-free input, and the CM code error 0.0078
+       chip from the CL chips in the CM slot's arms at 0.5 chip. The loop
+       model reproduces both.
        Every dump, latch and record matches the model bit for bit.
    * - ``loops_l2/tec_narrow_s16``
-     - The L1 code error reaches 0.0027 chip (0.0012 rms), which the loop
-       model does not explain. The CM channel with its arms at 0.125 chip
+     - The L1 code error reaches 0.0027 chip (0.0012 rms) from the 4-bit
+       quantization of the noise-free input, which the loop model
+       reproduces. The CM channel with its arms at 0.125 chip
        meets both targets. Every dump, latch and record matches the model
        bit for bit.
    * - ``loops_l2/l2_code_bias_cl_frac_s18``

@@ -229,21 +229,23 @@ yet built.
 - The noise-free dual-frequency runs (`loops_l2/tec_*`) fail. Their L1
   code error reaches 0.0027 chip (0.0012 rms) in `tec_gains_s16` and
   `tec_narrow_s16`, with jumps of up to 0.0025 chip between 100 Hz epochs.
-  The double-precision loop model (`dv/env/hwk_loop_float.py --sampled`),
-  which sums the arms over the samples with the specified code dither,
-  gives 0.00057 chip, and it leaves out the carrier table, the sample
-  quantization and the loop filters' integer widths. Which of these moves
-  the L1 discriminator was not examined, so the miss is not explained.
-  With the CM arms at 0.5 chip, the CL chips that the CM slot's early and
-  late arms take beside each CM chip move the CM code by 0.0039 chip rms
-  from dump to dump, because each CM period meets another part of the CL
-  code. The model reproduces the RTL's CM code error of `tec_gains_s16`
-  (0.0078 chip worst against 0.0078). With the arms at 0.125 chip and
-  gains from the model (`tec_narrow_s16`) the CM channel meets both
-  targets. `tec_s16` and `tec_long_s16` keep the older L2 gains, which are
-  still settling in their windows. Every run is bit exact against the
-  model, and all four are listed in `dv/tests/known_issues.list`. Each
-  runs for about 33 CPU-minutes.
+  It comes from the input. Without noise the generator's 4-bit samples of
+  the clean signal carry a quantization error that changes the early and
+  late sums from dump to dump, and the L1 DLL (K1 0.125 per 1 ms dump)
+  passes it. The double-precision loop model
+  (`dv/env/hwk_loop_float.py --sampled --quantized`) reproduces it (0.0023
+  chip worst) and gives 0.0015 chip with half the L1 code gain, but the L1
+  gains are shared by every L1 run and no RTL run with lower L1 code gains
+  has been made. With the CM arms at 0.5 chip, the CL chips that the CM
+  slot's early and late arms take beside each CM chip move the CM code by
+  0.0039 chip rms from dump to dump, because each CM period meets another
+  part of the CL code. The model reproduces the RTL's CM code error of
+  `tec_gains_s16` (0.0078 chip worst against 0.0078). With the arms at
+  0.125 chip and gains from the model (`tec_narrow_s16`) the CM channel
+  meets both targets. `tec_s16` and `tec_long_s16` keep the older L2
+  gains, which are still settling in their windows. Every run is bit exact
+  against the model, and all four are listed in
+  `dv/tests/known_issues.list`. Each runs for about 33 CPU-minutes.
 - SR1 (arm spacings that are not whole samples) has runs on CM and CL with
   arms at plus and minus 0.2 chip (`loops_l2/l2_code_bias_cm_frac_s17`,
   `loops_l2/l2_code_bias_cl_frac_s18`), listed in `make accept`. The CL run
