@@ -6,7 +6,9 @@ PLL and carrier-aided DLL of each lock state, dumps at the replica's code
 epochs, updates from the block after the dump, the exact 60/77 aiding and the
 truth of the testbench generator, ionospheric term included. The correlator is
 ideal apart from the CM slot's early and late arms, which also take the CL
-chips beside each CM chip.
+chips beside each CM chip. --sampled sums the early and late arms over the
+samples with the specified code dither, and --quantized gives the L1 arms the
+generator's 4-bit samples.
 """
 
 import argparse
