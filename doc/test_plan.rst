@@ -573,29 +573,68 @@ by, for example::
 Scintillation run
 -----------------
 
-``loops_l2/scint_s19`` tracks one satellite at 45 dB-Hz on L1 and on the
-aided CM channel with the L2 gains chosen above. CL tracking is not built at the
-top level, so the run measures CM. After 12 dumps of settling it checks:
+``loops_l2/scint_cl_s19`` tracks one satellite at 45 dB-Hz on L1 and on an
+L2 channel installed directly in CL mode with aiding from L1, with the L2
+gains chosen above. The CL channel runs the pure PLL on the four-quadrant
+discriminator, whose capture is half a cycle. ``loops_l2/scint_cm_s19``
+(``+cm``) runs the same signal on an aided CM channel with the Costas
+discriminator, whose capture is a quarter cycle. Both runs use C/N0 windows
+of 16 dumps and set these registers once the L1 channel holds PLL:
 
-- The standard deviation of the CM carrier phase error at the 100 Hz epochs
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - CL run
+     - CM run
+     - Reason
+   * - L1 pull-in set (set 0)
+     - tracking gains of set 1
+     - tracking gains of set 1
+     - In the fade the 1 ms C/A dumps have an SNR near one, and the pull-in
+       FLL would follow noise into the L2 aiding.
+   * - ``LOCK_CODE_THR``
+     - on 24, off 21 dB-Hz
+     - on 24, off 21 dB-Hz
+     - A CM or CL prompt holds half the L2 power and reads 27 dB-Hz in the
+       fade.
+   * - ``LOCK_SLIP_THR``
+     - 1/4 cycle
+     - 1/8 cycle (reset value)
+     - half the capture of the discriminator
+
+After 12 dumps of settling the runs check:
+
+- The standard deviation of the L2 carrier phase error at the 100 Hz epochs
   of the next 10 dumps is within 15% of that of a double-precision twin of
-  the same loop (``float_cm_track`` in the bench). The twin correlates the
-  same recorded L2 samples with an exact replica, runs the same loop
-  equations, gains and update timing, and takes its aiding from the
-  model's L1 updates. Both errors are taken against the generator's truth
-  with the Costas half-cycle removed.
+  the same loop (``float_l2_track`` in the bench). The twin correlates the
+  same recorded L2 samples with an exact replica in the slot of the mode
+  (CL slot for CL, CM slot for CM), forms the same discriminator
+  (four-quadrant atan2 for CL, Costas for CM) and the normalized
+  early-minus-late, runs the same second-order carrier loop and
+  carrier-aided code loop with the same gains and updates from the block
+  after each dump, and takes its aiding from the model's L1 updates. Both
+  errors are taken against the generator's truth, about their circular mean
+  on the discriminator's span (one cycle for CL, half a cycle for CM).
 - A 15 dB fade of 200 ms on both bands, one dump after that window, leaves
-  the carrier within a quarter cycle of the window's lock point at every
-  epoch up to the step, and no record in that span has the slip flag.
-- A carrier step of 0.3 cycle, past the Costas capture and 2000 samples
-  after the start of an L2 dump, sets the slip flag in the record of the
-  first epoch at or after the end of that dump.
-- Every epoch from the window on has an L2 record with a prompt, 163,680
-  samples after the one before, and every record matches the model bit for
-  bit.
+  the carrier within a quarter cycle of the window's mean error at every
+  epoch until the step. The error is taken in whole cycles from the
+  integer and fractional carrier phase, so a slip of one cycle is seen. No
+  L2 record from the window up to the step has the slip flag.
+- A carrier step past the capture (0.65 cycle for CL, 0.3 cycle for CM),
+  2000 samples after the start of an L2 dump and 5 dumps after the fade,
+  raises the slip flag by the discriminator step rule. The flag must be in
+  the record of the first epoch at or after the end of that dump, which is
+  the epoch that the lock specification names for it ("Slip events"). Eight
+  dumps after the step the carrier must sit a whole cycle (CL) or half a
+  cycle (CM) away from the stepped signal, within 0.1 cycle, which shows
+  that the step was past capture.
+- Every epoch from the window on has an L2 record in the installed mode
+  with a prompt, 163,680 samples after the one before, and every record
+  matches the model bit for bit.
 
-The run has not been run to completion, so none of these checks has a
-result yet.
+The run is shortened for development with ``+settle_dumps``,
+``+window_dumps``, ``+fade_ms``, ``+recover_dumps`` and ``+after_dumps``.
 
 Open failures
 -------------

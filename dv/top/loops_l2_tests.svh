@@ -340,13 +340,16 @@
     return real'(value) * $pow(2.0, real'(-16 - shift));
   endfunction
 
-  // A double-precision twin of the CM channel. It correlates the recorded L2 samples with an
-  // exact replica and runs the same loop equations, dump timing and L1 aiding, and it returns
-  // its carrier phase at every epoch sample up to the last sample.
-  function automatic void float_cm_track(longint last, ref real phase_at[longint]);
+  // A double-precision twin of the L2 channel. It correlates the recorded L2 samples with an
+  // exact replica in the slot of the channel's mode and runs the same discriminator, loop
+  // equations, dump timing and L1 aiding, and it returns its carrier phase at every epoch sample
+  // up to the last sample. The CM twin uses the Costas discriminator on the CM slot, the CL twin
+  // the four-quadrant discriminator on the CL slot.
+  function automatic void float_l2_track(longint last, bit cl, ref real phase_at[longint]);
     int     l1_chan;
     int     set;
     int     next_aid;
+    int     slot;
     longint sample;
     longint first;
     longint epoch;
@@ -383,6 +386,7 @@
     d2 = float_gain(set, hwk_model_be_pkg::GainD2) / 2.0;
     early = real'(l2_cfg.early_spacing) / 1024.0;
     if_rate = real'(l2_if) / 4294967296.0;
+    slot = cl ? 1 : 0;
 
     // start from the staged configuration
     first = 256 * longint'(l2_cfg.start_block);
@@ -447,7 +451,7 @@
         epoch += period;
       end
 
-      // correlate in the cm slot
+      // correlate in the slot of the mode
       value = history(BandL2, sample + sample_offset);
       x_i = real'(2 * int'(signed'(value[7:4])) + 1);
       x_q = real'(2 * int'(signed'(value[3:0])) + 1);
@@ -457,17 +461,17 @@
       prompt_chip = longint'($floor(code));
       early_chip = longint'($floor(code + early));
       late_chip = longint'($floor(code - early));
-      if (prompt_chip % 2 == 0) begin
+      if (prompt_chip % 2 == slot) begin
         chip = gen.code_value(sat_l2, prompt_chip);
         prompt_i += chip * y_i;
         prompt_q += chip * y_q;
       end
-      if (early_chip % 2 == 0) begin
+      if (early_chip % 2 == slot) begin
         chip = gen.code_value(sat_l2, early_chip);
         early_i += chip * y_i;
         early_q += chip * y_q;
       end
-      if (late_chip % 2 == 0) begin
+      if (late_chip % 2 == slot) begin
         chip = gen.code_value(sat_l2, late_chip);
         late_i += chip * y_i;
         late_q += chip * y_q;
@@ -484,7 +488,10 @@
         real magnitude_early;
         real magnitude_late;
         code -= 2.0 * ClLength * $floor(code / (2.0 * ClLength));
-        phase_err = (prompt_i == 0.0) ? 0.0 : $atan(prompt_q / prompt_i) / TwoPi;
+        if (prompt_i == 0.0 && prompt_q == 0.0) phase_err = 0.0;
+        else if (cl) phase_err = $atan2(prompt_q, prompt_i) / TwoPi;
+        else if (prompt_i == 0.0) phase_err = 0.0;
+        else phase_err = $atan(prompt_q / prompt_i) / TwoPi;
         magnitude_early = $sqrt(early_i * early_i + early_q * early_q);
         magnitude_late = $sqrt(late_i * late_i + late_q * late_q);
         code_err = (magnitude_early + magnitude_late == 0.0) ? 0.0
@@ -506,13 +513,10 @@
     end
   endfunction
 
-  // replica minus truth at every epoch of the L2 channel in a window, and the sign of the truth
-  // that the replica follows
-  function automatic void l2_phase_errors(longint first, longint last, ref real phase_at[longint],
-                                          ref real errors[longint]);
+  // sign of the truth that a replica follows, +1 or -1, from the epochs in a window
+  function automatic real l2_truth_sign(longint first, longint last, ref real phase_at[longint]);
     real sum_cos[2];
     real sum_sin[2];
-    int  sign;
     foreach (sum_cos[k]) begin
       sum_cos[k] = 0.0;
       sum_sin[k] = 0.0;
@@ -526,18 +530,26 @@
         sum_sin[s] += $sin(2.0 * TwoPi * difference);
       end
     end
-    sign = ($sqrt(sum_cos[0] ** 2 + sum_sin[0] ** 2) >= $sqrt(sum_cos[1] ** 2 + sum_sin[1] ** 2))
-        ? 0 : 1;
+    return ($sqrt(sum_cos[0] ** 2 + sum_sin[0] ** 2) >= $sqrt(sum_cos[1] ** 2 + sum_sin[1] ** 2))
+        ? 1.0 : -1.0;
+  endfunction
+
+  // replica minus the truth it follows at every epoch of the L2 channel in a window
+  function automatic void l2_phase_errors(longint first, longint last, ref real phase_at[longint],
+                                          ref real errors[longint]);
+    real sign;
+    sign = l2_truth_sign(first, last, phase_at);
     errors.delete();
     foreach (phase_at[sample]) begin
       if (sample < first || sample >= last) continue;
-      errors[sample] = wrap_real(phase_at[sample] - (sign == 0 ? 1.0 : -1.0)
-                                 * true_carrier_l2(sample), 1.0);
+      errors[sample] = wrap_real(phase_at[sample] - sign * true_carrier_l2(sample), 1.0);
     end
   endfunction
 
-  // standard deviation about the circular mean, folded to half a cycle for the costas ambiguity
-  function automatic real costas_spread(ref real errors[longint], output real centre);
+  // standard deviation about the circular mean, with errors folded to the discriminator's span
+  // (half a cycle for costas, a whole cycle for the pure pll)
+  function automatic real phase_spread(ref real errors[longint], input real span,
+                                       output real centre);
     real sum_cos;
     real sum_sin;
     real total;
@@ -545,30 +557,55 @@
     sum_cos = 0.0;
     sum_sin = 0.0;
     foreach (errors[sample]) begin
-      sum_cos += $cos(2.0 * TwoPi * errors[sample]);
-      sum_sin += $sin(2.0 * TwoPi * errors[sample]);
+      sum_cos += $cos(TwoPi / span * errors[sample]);
+      sum_sin += $sin(TwoPi / span * errors[sample]);
     end
-    centre = $atan2(sum_sin, sum_cos) / (2.0 * TwoPi);
+    centre = $atan2(sum_sin, sum_cos) * span / TwoPi;
     total = 0.0;
     count = 0;
     foreach (errors[sample]) begin
-      total += wrap_real(errors[sample] - centre, 0.5) ** 2;
+      total += wrap_real(errors[sample] - centre, span) ** 2;
       count++;
     end
     return (count == 0) ? 0.0 : $sqrt(total / count);
   endfunction
 
-  // mean phase error on the whole cycle, so that the lock point keeps its half-cycle side
-  function automatic real lock_point(ref real errors[longint]);
-    real sum_cos;
-    real sum_sin;
-    sum_cos = 0.0;
-    sum_sin = 0.0;
-    foreach (errors[sample]) begin
-      sum_cos += $cos(TwoPi * errors[sample]);
-      sum_sin += $sin(TwoPi * errors[sample]);
+  // Replica minus the truth in whole cycles, the carrier step included, so that a slip of half
+  // or one cycle stays visible. carr_int wraps at 2^32, so differences of these values must be
+  // wrapped to 2^32 before use.
+  function automatic void l2_unwrapped_errors(real sign, ref latch_t latches[longint],
+                                              ref real errors[longint]);
+    errors.delete();
+    foreach (latches[sample]) begin
+      real truth;
+      truth = true_carrier_l2(sample);
+      foreach (sat_l2.step_sample[k]) begin
+        if (sample + sample_offset >= sat_l2.step_sample[k]) truth += sat_l2.step_cycles[k];
+      end
+      errors[sample] = replica_carrier(latches[sample].nco) - sign * truth;
     end
-    return $atan2(sum_sin, sum_cos) / TwoPi;
+  endfunction
+
+  // mean of unwrapped errors over a window, about the first of them
+  function automatic real unwrapped_mean(ref real errors[longint], input longint first,
+                                         input longint last, output int count);
+    real base;
+    real total;
+    bit  have_base;
+    have_base = 1'b0;
+    base = 0.0;
+    total = 0.0;
+    count = 0;
+    foreach (errors[sample]) begin
+      if (sample < first || sample >= last) continue;
+      if (!have_base) begin
+        base = errors[sample];
+        have_base = 1'b1;
+      end
+      total += wrap_real(errors[sample] - base, 4294967296.0);
+      count++;
+    end
+    return (count == 0) ? 0.0 : base + total / count;
   endfunction
 
   // sample at which the truth's l2 code enters the cm period after a sample
@@ -585,17 +622,50 @@
     return sample + 1;
   endfunction
 
-  // Scintillation run at 45 dB-Hz on the aided CM channel: phase jitter against the double-
-  // precision twin fed the same samples, a 15 dB fade of 200 ms on both bands with no slip, a
-  // phase step past the costas capture flagged in the record of its dump, and every 100 Hz record.
+  localparam logic [15:0] RegLockCodeThr = 16'h0A10;
+  localparam logic [15:0] RegLockSlipThr = 16'h0A14;
+
+  // Lock and loop settings of the scintillation run, written once the L1 channel holds PLL. The
+  // L1 pull-in set takes the tracking gains, because in the fade the 1 ms C/A dumps have an SNR
+  // near one, and the pull-in FLL would then follow noise and pass it to L2 through the aiding.
+  // Code lock is lost below 21 dB-Hz, because a CM or CL prompt holds half the L2 power and
+  // reads 27 dB-Hz in the fade. The discriminator step threshold is half the capture of the
+  // channel's discriminator.
+  task automatic program_scint(bit cl, int slip_threshold);
+    logic [31:0] word;
+    for (int which = 0; which < 7; which++) begin
+      word = be_cfg.coef[1][which];
+      expect_write(RegCoefBase + 16'(4 * which), word, RespOkay,
+                   $sformatf("COEF set 0 gain %0d", which));
+      be_cfg.coef[0][which] = word;
+    end
+    expect_write(RegLockCodeThr, (32'h1500 << 16) | 32'h1800, RespOkay, "LOCK_CODE_THR");
+    be_cfg.code_on  = 'h1800;
+    be_cfg.code_off = 'h1500;
+    expect_write(RegLockSlipThr, 32'(slip_threshold), RespOkay, "LOCK_SLIP_THR");
+    be_cfg.slip_threshold = slip_threshold;
+    $display("scintillation run on %s, slip threshold %0.4f cycle", cl ? "CL" : "CM",
+             real'(slip_threshold) / 65536.0);
+  endtask
+
+  // Scintillation run at 45 dB-Hz on the aided L2 channel, installed in CL mode or with +cm in CM
+  // mode: phase jitter against the double-precision twin fed the same samples, a 15 dB fade of
+  // 200 ms on both bands with no slip, a phase step past the discriminator's capture flagged in
+  // the record of the epoch after its dump, and every 100 Hz record.
   task automatic test_scint();
     real           cn0;
     real           fade_db;
     real           step_cycles;
+    real           span;
+    int            slip_threshold;
     int            settle_dumps;
     int            window_dumps;
+    int            recover_dumps;
+    int            after_dumps;
     int            fade_ms;
     int            chan;
+    bit            cl;
+    chan_mode_e    mode;
     longint        window_first;
     longint        window_last;
     longint        fade_first;
@@ -605,30 +675,49 @@
     longint        end_sample;
     longint        slip_epoch;
     longint        previous;
+    latch_t        rtl_latches[longint];
     real           rtl_phase[longint];
     real           float_phase[longint];
     real           rtl_errors[longint];
     real           float_errors[longint];
+    real           unwrapped[longint];
     real           rtl_spread;
     real           float_spread;
     real           centre;
     real           unused;
+    real           sign;
     real           worst_fade;
+    real           before_step;
+    real           after_step;
+    real           jump;
+    int            before_count;
+    int            after_count;
+    int            fade_count;
     bit            record_slip[longint];
     logic [63:0]   record_prompt[longint];
     int            gaps;
     int            empty;
+    int            wrong_mode;
     record_words_t words;
 
+    cl = !$test$plusargs("cm");
+    mode = cl ? ModeCl : ModeCm;
+    // capture is half a cycle for the four-quadrant pll and a quarter for costas
+    span = cl ? 1.0 : 0.5;
+    slip_threshold = cl ? 'h4000 : 'h2000;
     if (!$value$plusargs("cn0=%f", cn0)) cn0 = 45.0;
     if (!$value$plusargs("fade_db=%f", fade_db)) fade_db = 15.0;
     if (!$value$plusargs("fade_ms=%d", fade_ms)) fade_ms = 200;
-    if (!$value$plusargs("step=%f", step_cycles)) step_cycles = 0.3;
+    if (!$value$plusargs("step=%f", step_cycles)) step_cycles = cl ? 0.65 : 0.3;
     if (!$value$plusargs("settle_dumps=%d", settle_dumps)) settle_dumps = 15;
     if (!$value$plusargs("window_dumps=%d", window_dumps)) window_dumps = 30;
+    if (!$value$plusargs("recover_dumps=%d", recover_dumps)) recover_dumps = 5;
+    if (!$value$plusargs("after_dumps=%d", after_dumps)) after_dumps = 8;
+    void'($value$plusargs("slip_threshold=%d", slip_threshold));
     u_rf.set_ratio(4.0);
-    start_pair(cn0, 0.0, 0.05, 1'b1);
+    start_pair(cn0, 0.0, 0.05, 1'b1, mode);
     if (l2_cfg == null) return;
+    program_scint(cl, slip_threshold);
     chan = int'(l2_cfg.chan);
 
     // schedule the fade and the step behind the jitter window
@@ -638,11 +727,11 @@
     fade_last = fade_first + longint'(fade_ms) * 16368;
     sat.add_fade(fade_first + sample_offset, fade_last + sample_offset, fade_db);
     sat_l2.add_fade(fade_first + sample_offset, fade_last + sample_offset, fade_db);
-    step_dump = next_cm_epoch(fade_last + 256 * 64 * 20 * 5);
+    step_dump = next_cm_epoch(fade_last + 256 * 64 * 20 * longint'(recover_dumps));
     // 2000 samples into the dump, so that the dump that holds the step sees nearly all of it
     step_sample = step_dump + 2000;
     sat_l2.add_phase_step(step_sample + sample_offset, step_cycles);
-    end_sample = step_sample + 256 * 64 * 20 * 3;
+    end_sample = step_sample + 256 * 64 * 20 * after_dumps;
     $display("jitter window %0d to %0d, fade %0d to %0d, step of %0.2f cycle at %0d",
              window_first, window_last, fade_first, fade_last, step_cycles, step_sample);
     run_until(end_sample / 256 + 2);
@@ -652,16 +741,17 @@
     // phase jitter against the double-precision twin
     foreach (latch_log[k]) begin
       if (latch_log[k].kind != LatchEpoch || int'(latch_log[k].chan) != chan) continue;
+      rtl_latches[longint'(latch_log[k].sample)] = latch_log[k];
       rtl_phase[longint'(latch_log[k].sample)] = replica_carrier(latch_log[k].nco);
     end
-    float_cm_track(window_last, float_phase);
+    float_l2_track(window_last, cl, float_phase);
     l2_phase_errors(window_first, window_last, rtl_phase, rtl_errors);
     l2_phase_errors(window_first, window_last, float_phase, float_errors);
-    rtl_spread = costas_spread(rtl_errors, unused);
-    float_spread = costas_spread(float_errors, unused);
-    centre = lock_point(rtl_errors);
-    $display("FIGURE scint_phase_std %0.6f cycle, double-precision twin %0.6f cycle, ratio %0.4f over %0d epochs, target within 15%%",
-             rtl_spread, float_spread, rtl_spread / float_spread, rtl_errors.size());
+    rtl_spread = phase_spread(rtl_errors, span, unused);
+    float_spread = phase_spread(float_errors, span, unused);
+    $display("FIGURE scint_%s_phase_std %0.6f cycle, double-precision twin %0.6f cycle, ratio %0.4f over %0d epochs, target within 15%%",
+             cl ? "cl" : "cm", rtl_spread, float_spread, rtl_spread / float_spread,
+             rtl_errors.size());
     if (rtl_errors.size() < window_dumps || float_errors.size() != rtl_errors.size()) begin
       note_error($sformatf("%0d and %0d epochs in the jitter window", rtl_errors.size(),
                            float_errors.size()));
@@ -670,21 +760,42 @@
                            float_spread));
     end
 
-    // the fade leaves the carrier on the lock point of the jitter window
-    l2_phase_errors(window_last, step_sample, rtl_phase, rtl_errors);
+    // the fade leaves the carrier on the lock point of the jitter window, in whole cycles
+    sign = l2_truth_sign(window_first, window_last, rtl_phase);
+    l2_unwrapped_errors(sign, rtl_latches, unwrapped);
+    centre = unwrapped_mean(unwrapped, window_first, window_last, before_count);
     worst_fade = 0.0;
-    foreach (rtl_errors[sample]) begin
-      if (magnitude(wrap_real(rtl_errors[sample] - centre, 1.0)) > worst_fade) begin
-        worst_fade = magnitude(wrap_real(rtl_errors[sample] - centre, 1.0));
-      end
+    fade_count = 0;
+    foreach (unwrapped[sample]) begin
+      real deviation;
+      if (sample < window_last || sample >= step_sample) continue;
+      deviation = magnitude(wrap_real(unwrapped[sample] - centre, 4294967296.0));
+      if (deviation > worst_fade) worst_fade = deviation;
+      fade_count++;
     end
-    $display("FIGURE scint_fade_phase_worst %0.6f cycle over %0d epochs", worst_fade,
-             rtl_errors.size());
-    if (rtl_errors.size() == 0) note_error("no epochs around the fade");
+    $display("FIGURE scint_%s_fade_phase_worst %0.6f cycle over %0d epochs", cl ? "cl" : "cm",
+             worst_fade, fade_count);
+    if (fade_count == 0) note_error("no epochs around the fade");
     else if (worst_fade > 0.25) note_error($sformatf("fade moved the carrier by %0.4f cycle",
                                                      worst_fade));
 
+    // past capture the loop settles a whole ambiguity away from the stepped signal
+    before_step = unwrapped_mean(unwrapped, step_sample - 256 * 64 * 20 * 2, step_sample,
+                                 before_count);
+    after_step = unwrapped_mean(unwrapped, end_sample - 256 * 64 * 20 * 2, end_sample,
+                                after_count);
+    jump = wrap_real(after_step - before_step, 4294967296.0);
+    $display("FIGURE scint_%s_step_jump %0.4f cycle after %0d dumps, %0.4f cycle from the nearest multiple of %0.1f",
+             cl ? "cl" : "cm", jump, after_dumps, jump - span * $floor(jump / span + 0.5), span);
+    if (before_count == 0 || after_count == 0) note_error("no epochs either side of the step");
+    else if (magnitude(jump) < span / 2.0
+             || magnitude(jump - span * $floor(jump / span + 0.5)) > 0.1) begin
+      note_error($sformatf("carrier moved %0.4f cycle against the stepped signal, not a slip of %0.1f",
+                           jump, span));
+    end
+
     // records of the L2 channel
+    wrong_mode = 0;
     foreach (u_mem.completed[k]) begin
       record_words_t record;
       if (u_mem.completed[k].resp != RespOkay) continue;
@@ -692,13 +803,18 @@
       if (int'(record[6][5:0]) != chan) continue;
       record_slip[longint'(record[0])] = record[6][28];
       record_prompt[longint'(record[0])] = record[4];
+      if (record[6][10:8] != 3'(mode)) wrong_mode++;
     end
+    if (wrong_mode != 0) note_error($sformatf("%0d L2 records not in mode %0d", wrong_mode, mode));
     slip_epoch = -1;
     foreach (dump_infos[chan][k]) begin
       longint dump_sample;
       dump_sample = 256 * longint'(dump_infos[chan][k].lock_in.block)
           + longint'(dump_infos[chan][k].lock_in.offset);
       if (dump_sample > step_sample) begin
+        $display("dump at %0d after the step: e_p %0.4f cycle, state %0d, slip %0d", dump_sample,
+                 real'(dump_infos[chan][k].phase_err) / 65536.0,
+                 dump_infos[chan][k].lock_out.flags.state, dump_infos[chan][k].lock_out.flags.slip);
         foreach (record_slip[sample]) begin
           if (sample >= dump_sample) begin
             slip_epoch = sample;
@@ -716,7 +832,10 @@
     if (slip_epoch < 0 || !record_slip.exists(slip_epoch)) note_error("no record after the step");
     else if (!record_slip[slip_epoch]) begin
       note_error($sformatf("no slip flag in the record of epoch %0d after the step", slip_epoch));
-    end else $display("FIGURE scint_step_slip flagged in the record of epoch %0d", slip_epoch);
+    end else begin
+      $display("FIGURE scint_%s_step_slip flagged in the record of epoch %0d", cl ? "cl" : "cm",
+               slip_epoch);
+    end
 
     // a record with a prompt at every 100 Hz epoch
     gaps = 0;
@@ -728,8 +847,8 @@
       if (record_prompt[sample] == '0) empty++;
       previous = sample;
     end
-    $display("FIGURE scint_records %0d L2 records at 100 Hz, %0d gaps, %0d without a prompt",
-             record_prompt.size(), gaps, empty);
+    $display("FIGURE scint_%s_records %0d L2 records at 100 Hz, %0d gaps, %0d without a prompt",
+             cl ? "cl" : "cm", record_prompt.size(), gaps, empty);
     if (gaps != 0 || empty != 0) note_error("L2 records missing or without a prompt");
     $display("%0d records compared", records_checked);
   endtask
