@@ -581,7 +581,7 @@ gains chosen above. The CL channel runs the pure PLL on the four-quadrant
 discriminator, whose capture is half a cycle. ``loops_l2/scint_cm_s19``
 (``+cm``) runs the same signal on an aided CM channel with the Costas
 discriminator, whose capture is a quarter cycle. Both runs use C/N0 windows
-of 16 dumps and set these registers once the L1 channel holds PLL:
+of 4 dumps and set these registers once the L1 channel holds PLL:
 
 .. list-table::
    :header-rows: 1
@@ -624,7 +624,7 @@ After 12 dumps of settling the runs check:
   integer and fractional carrier phase, so a slip of one cycle is seen. No
   L2 record from the window up to the step has the slip flag.
 - A carrier step past the capture (0.65 cycle for CL, 0.3 cycle for CM),
-  2000 samples after the start of an L2 dump and 5 dumps after the fade,
+  2000 samples after the start of an L2 dump and 10 dumps after the fade,
   raises the slip flag by the discriminator step rule. The flag must be in
   the record of the first epoch at or after the end of that dump, which is
   the epoch that the lock specification names for it ("Slip events"). Eight

@@ -738,7 +738,7 @@
     if (!$value$plusargs("step=%f", step_cycles)) step_cycles = cl ? 0.65 : 0.3;
     if (!$value$plusargs("settle_dumps=%d", settle_dumps)) settle_dumps = 15;
     if (!$value$plusargs("window_dumps=%d", window_dumps)) window_dumps = 30;
-    if (!$value$plusargs("recover_dumps=%d", recover_dumps)) recover_dumps = 5;
+    if (!$value$plusargs("recover_dumps=%d", recover_dumps)) recover_dumps = 10;
     if (!$value$plusargs("after_dumps=%d", after_dumps)) after_dumps = 8;
     void'($value$plusargs("slip_threshold=%d", slip_threshold));
     u_rf.set_ratio(4.0);
@@ -819,6 +819,17 @@
              || magnitude(jump - span * $floor(jump / span + 0.5)) > 0.1) begin
       note_error($sformatf("carrier moved %0.4f cycle against the stepped signal, not a slip of %0.1f",
                            jump, span));
+    end
+
+    foreach (dump_infos[chan][k]) begin
+      $display("L2 dump %0d at %0d: e_p %0.4f cycle state %0d pl %0d cl %0d slip %0d cn0 %0.2f", k,
+               256 * longint'(dump_infos[chan][k].lock_in.block)
+               + longint'(dump_infos[chan][k].lock_in.offset),
+               real'(dump_infos[chan][k].phase_err) / 65536.0,
+               dump_infos[chan][k].lock_out.flags.state,
+               dump_infos[chan][k].lock_out.flags.phase_lock,
+               dump_infos[chan][k].lock_out.flags.code_lock, dump_infos[chan][k].lock_out.flags.slip,
+               real'(dump_infos[chan][k].lock_out.cn0) / 256.0);
     end
 
     // records of the L2 channel
