@@ -119,6 +119,11 @@ measured it. Targets are the requirements' figures.
 | L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0034 Hz off, +0.0014 Hz on | `make accept`, `loops_l2/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | 0.000075 cycle rms (0.000139 worst), 0.00085 chip rms (0.0015 worst) | `make accept`, `loops_l2/tec_s16` |
 | Same run, aided CM | 0.001 cycle, 0.002 chip | missed: 0.00118 cycle rms (0.00183 worst), 0.0062 chip rms (0.0069 worst) after 20 dumps | `make accept`, `loops_l2/tec_long_s16` |
+| CL phase-error standard deviation at 45 dB-Hz, CL channel installed in CL mode with aiding, against a double-precision twin of the same loop fed the same samples | within 15% | 0.00842 cycle against 0.00785 cycle (ratio 1.073, 20 epochs) | `make accept`, `loops_l2/scint_cl_s19` |
+| Same run, 15 dB fade of 200 ms on both bands | no slip | missed: the carrier stays within 0.157 cycle of its lock point, but the slip flag is set by loss of lock (see the known issues) | `make accept`, `loops_l2/scint_cl_s19` |
+| Same run, carrier step of 0.65 cycle, past the four-quadrant capture | slip flag in the same epoch | flagged in the record of the first epoch after the dump that holds the step, loop settled 1.040 cycle away | `make accept`, `loops_l2/scint_cl_s19` |
+| Same run, prompt I/Q at 100 Hz | every epoch | 104 L2 records, no gap, every one with a prompt and bit exact | `make accept`, `loops_l2/scint_cl_s19` |
+| Same checks on aided CM (Costas, step of 0.3 cycle) | as above | jitter 0.00681 against 0.00625 cycle (ratio 1.089), carrier within 0.151 cycle in the fade with the same loss-of-lock slip flag, step flagged in the same record | `make accept`, `loops_l2/scint_cm_s19` |
 | L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
 | L2 code bias on CL, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | missed: 0.00241 chip worst (0.00153 at the second delay) | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
 | FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -67.8 dB worst | `make test`, `fft/evm_*` |
@@ -250,10 +255,19 @@ yet built.
   completion. The older CM run uses whole-sample spacings and two of the
   four delays, and the CL run with whole-sample spacings
   (`loops_l2/l2_code_bias_cl_s15`) has not been run.
-- The scintillation run (`loops_l2/scint_s19`) measures CM, because it was
-  written before CL tracking ran at the top level. It is listed in `make accept` and
-  was not run to completion, so its phase jitter, fade and slip figures
-  are not measured.
+- The scintillation runs (`loops_l2/scint_cl_s19` on CL,
+  `loops_l2/scint_cm_s19` on aided CM) fail on the 15 dB fade of 200 ms.
+  The carrier does not slip, but the 4-dump C/N0 window that holds the
+  first two faded dumps reads 20.5 dB-Hz (19.7 on CM). The moment method of
+  the lock specification takes the power change inside the window for
+  noise (a window with two of four dumps 15 dB down gives 14 dB-Hz even with
+  no noise), so code lock clears, the lock state falls from PLL to none, and
+  the loss-of-lock rule sets the slip flag in the next record. Windows of
+  16 dumps do not avoid it, because the same formula then gives 22 dB-Hz
+  with 5 faded dumps, 14 dB-Hz with 8 and zero with 10 (computed without
+  noise). The RTL matches the model bit for bit, so this is a property of
+  the specified lock logic. Every other check of both runs passes. Each run
+  took 56 CPU-minutes.
 - A top-level L2 run needs about 3 s of CPU per millisecond of signal (the
   aiding switch run took 217 s for 68 ms), so the L2 acceptance runs take
   20 to 50 minutes of CPU each, and none is in CI.
