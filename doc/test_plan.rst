@@ -635,8 +635,48 @@ After 12 dumps of settling the runs check:
   with a prompt, 163,680 samples after the one before, and every record
   matches the model bit for bit.
 
-The run is shortened for development with ``+settle_dumps``,
-``+window_dumps``, ``+fade_ms``, ``+recover_dumps`` and ``+after_dumps``.
+The 10 dumps between the fade and the step let the lock state return to
+PLL after the C/N0 windows that hold the fade. The run is shortened for
+development with ``+settle_dumps``, ``+window_dumps``, ``+fade_ms``,
+``+recover_dumps`` and ``+after_dumps``.
+
+Both runs were run to completion on seed 19 (56 CPU-minutes each):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - ``scint_cl_s19``
+     - ``scint_cm_s19``
+   * - Phase error standard deviation, design against twin
+     - 0.00842 and 0.00785 cycle, ratio 1.073
+     - 0.00681 and 0.00625 cycle, ratio 1.089
+   * - Worst carrier error in the fade and up to the step
+     - 0.157 cycle
+     - 0.151 cycle
+   * - Slip flag from the window up to the step
+     - failed: set in the record of epoch 8678306
+     - failed: set in the record of epoch 8678306
+   * - Carrier after the step, against the stepped signal
+     - 1.040 cycle away
+     - 0.538 cycle away
+   * - Slip flag of the step
+     - in the record of epoch 14898146, the first after the dump at
+       14742445
+     - in the same record
+   * - L2 records from the window on
+     - 104, no gap, all with a prompt, all bit exact
+     - 104, no gap, all with a prompt, all bit exact
+
+The slip flag in the fade does not come from the carrier. The C/N0 window of
+dumps 22 to 25 holds the start of the fade (most of dump 23 and all of
+dumps 24 and 25) and reads 20.5 dB-Hz on CL (19.7 dB-Hz on CM), below the
+code-lock loss threshold of 21 dB-Hz. Code lock clears, the lock state
+falls from PLL to none, and the rule "Loss of phase lock" raises the slip
+event. The moment estimator takes the power change inside its window for
+noise. Without noise, its formula gives 14 dB-Hz for a window with two of
+four dumps 15 dB down and zero for three, so no loss threshold above zero
+avoids the flag once a fade fills more than half of a window.
 
 Open failures
 -------------
@@ -657,6 +697,12 @@ in ``dv/tests/known_issues.list``.
        bit. The double-precision loop model shows that the test's L2 gains
        are still settling at both windows (see "Dual-frequency settling"),
        so these runs fail on the test's gains and not on the design.
+   * - ``loops_l2/scint_cl_s19``, ``loops_l2/scint_cm_s19``
+     - A 15 dB fade of 200 ms at 45 dB-Hz must not slip the loop. The
+       carrier stays within 0.16 cycle of its lock point, but the C/N0
+       window over the start of the fade reads about 20 dB-Hz, code lock
+       clears, and the loss of PLL sets the slip flag (see "Scintillation
+       run"). Every record matches the model bit for bit.
    * - ``loops_l2/l2_code_bias_cl_frac_s18``
      - A CL channel installed in CL mode with aiding at 85 dB-Hz, zero
        Doppler, arms at plus and minus 0.2 chip and the code bias gains
