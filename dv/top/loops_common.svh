@@ -102,13 +102,18 @@
   // frequency error per dump. The FLL also sees the proportional PLL step, so C2 carries 0.0485
   // to leave 0.011 net. Both sets use a critically damped carrier-aided DLL (K1 0.125 and K2
   // 0.0039 per ms), because a weaker code integrator holds its pull-in charge as a code bias.
+  // A run can replace the code gains with +l1_d1 and +l1_d2 (shifts 10 and 14).
   task automatic program_loops(int cn0_window, int pll_on, int bs_min, int bs_margin,
                                int bs_length);
     /*verilator no_inline_task*/
+    int code_k1 = 512;
+    int code_k2 = 256;
     void'($value$plusargs("cn0_window=%d", cn0_window));
     void'($value$plusargs("pll_on=%d", pll_on));
     void'($value$plusargs("bs_min=%d", bs_min));
     void'($value$plusargs("bs_length=%d", bs_length));
+    void'($value$plusargs("l1_d1=%d", code_k1));
+    void'($value$plusargs("l1_d2=%d", code_k2));
     l1_if = int'(longint'(IfL1Hz / SampleRateHz * 4294967296.0));
     expect_write(RegL1IfRate, l1_if, RespOkay, "L1_IF_RATE");
     be_cfg.l1_if_rate = l1_if;
@@ -119,8 +124,8 @@
       write_gain(set, hwk_model_be_pkg::GainC3, set == 1 ? 268 : 0, 20);
       write_gain(set, hwk_model_be_pkg::GainF2, set == 0 ? 1024 : 0, 10);
       write_gain(set, hwk_model_be_pkg::GainF3, 0, 0);
-      write_gain(set, hwk_model_be_pkg::GainD1, 512, 10);
-      write_gain(set, hwk_model_be_pkg::GainD2, 256, 14);
+      write_gain(set, hwk_model_be_pkg::GainD1, code_k1, 10);
+      write_gain(set, hwk_model_be_pkg::GainD2, code_k2, 14);
     end
 
     expect_write(RegLockPllCount, (32'd10 << 8) | 32'(pll_on), RespOkay, "LOCK_PLL_COUNT");
