@@ -164,6 +164,8 @@ Second review
        ``loops_l2/l2_code_bias_cm_frac_s17`` and
        ``loops_l2/l2_code_bias_cl_frac_s18`` in ``make accept``. Both pass,
        at 0.00119 chip worst on CM and 0.00066 chip worst on CL.
+       ``loops_l2/l2_code_bias_cl_s15`` (CL, arms at 0.5 chip) misses the
+       target at 0.00239 chip and is a known issue.
    * - SR2
      - A commit for a future block on a tracking channel blocked every
        visit of that channel until the install, which stalled the rounds

@@ -605,6 +605,10 @@ Two settings keep the figure on the discriminator and the replica:
    * - Run
      - Stimulus
      - Result
+   * - ``loops_l2/l2_code_bias_cl_s15``
+     - CL, arms at 0.5 chip, four delays
+     - fails, -0.002393, -0.001800, -0.000069 and 0.000503 chip, PLL from
+       dump 7 of 44 (see "Open failures")
    * - ``loops_l2/l2_code_bias_cm_frac_s17``
      - CM, arms at 0.2 chip, four delays
      - passes, -0.000010, -0.000118, 0.000718 and -0.001188 chip, PLL from
@@ -660,3 +664,11 @@ in ``dv/tests/known_issues.list``.
        bit. The double-precision loop model shows that the test's L2 gains
        are still settling at both windows (see "Dual-frequency settling"),
        so these runs fail on the test's gains and not on the design.
+   * - ``loops_l2/l2_code_bias_cl_s15``
+     - The CL channel with arms at 0.5 chip misses 0.002 chip at the first
+       two of four delays (-0.00239 and -0.00180 chip) and matches the model
+       bit for bit. On the noise-free signal its code discriminator moves by
+       several thousandths of a chip from dump to dump. Arms at 0.5 chip take
+       half of their CL-slot sums from the neighbouring CM chips, whose
+       cross-correlation with the CL code changes with each CM period, so a
+       3-dump window may not average it out. This cause was not examined.

@@ -121,6 +121,7 @@ measured it. Targets are the requirements' figures.
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | 0.000075 cycle rms (0.000139 worst), 0.00085 chip rms (0.0015 worst) | `make accept`, `loops_l2/tec_s16` |
 | Same run, aided CM | 0.001 cycle, 0.002 chip | missed: 0.00118 cycle rms (0.00183 worst), 0.0062 chip rms (0.0069 worst) after 20 dumps | `make accept`, `loops_l2/tec_long_s16` |
 | L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst, with the earlier code integrator and timing (not repeated) | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
+| L2 code bias on CL after a direct CL install, zero code Doppler, four quarter-sample delays, arms at 0.5 chip (8 samples) | 0.002 chip | missed: 0.00239 chip worst (0.00180 at the second delay) | `make accept`, `loops_l2/l2_code_bias_cl_s15` |
 | L2 code bias on CM, zero code Doppler, four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | 0.00119 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_frac_s17` |
 | L2 code bias on CL after a direct CL install, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (SR1) | 0.002 chip | 0.00066 chip worst, PLL from the 20th dump | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
 | FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -67.8 dB worst | `make test`, `fft/evm_*` |
@@ -250,9 +251,13 @@ yet built.
   read as a bias. The runs now set the shift to 13 and use a first-order
   carrier-aided DLL (test plan, "L2 code bias runs"). No rule of the
   specification changed. `lock/cl_range_s1` checks the saturated and the
-  in-range CL prompt in the lock bench. The CM run with whole-sample
-  spacings (`loops_l2/l2_code_bias_cm_s14`) was measured with the earlier
-  settings and not repeated.
+  in-range CL prompt in the lock bench. The CL run with arms at 0.5 chip
+  (`loops_l2/l2_code_bias_cl_s15`) misses 0.002 chip at two of its four
+  delays and is listed in `dv/tests/known_issues.list`. Its code
+  discriminator varies from dump to dump on the noise-free signal, and the
+  cause was not examined. The CM run with whole-sample spacings
+  (`loops_l2/l2_code_bias_cm_s14`) was measured with the earlier settings
+  and not repeated.
 - The scintillation run (`loops_l2/scint_s19`) measures CM, because it was
   written before CL tracking ran at the top level. It is listed in `make accept` and
   was not run to completion, so its phase jitter, fade and slip figures
