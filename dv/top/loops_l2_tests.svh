@@ -159,8 +159,8 @@
     program_loops(2, 4, 255, 1, 20);
 
     // The 20 ms L2 prompt of this signal is about 2^27. At the reset shift of 8 the lock unit's
-    // 16-bit prompt saturates in I and Q, and the phase-lock indicator then needs a phase error
-    // below about 1 degree, so the shift is raised to keep the prompt in range.
+    // 16-bit prompt saturates about 16-fold, and the phase-lock indicator then needs a phase
+    // error below about 1 degree, so the shift is raised to keep the prompt in range.
     expect_write(RegLockIqShift, 32'(iq_shift), RespOkay, "LOCK_IQ_SHIFT");
     be_cfg.iq_shift = iq_shift;
 
