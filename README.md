@@ -115,6 +115,7 @@ measured it. Targets are the requirements' figures.
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
 | Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes, 16 dumps, 33 epochs | `make accept`, `loops_l2/l2_lock_s12` |
+| Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, every dump, latch, write-back and record bit exact | | passes, PLL from the 16th of 24 dumps, 148 records | `make accept`, `loops_l2/l2_lock_cl_s20` |
 | L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0034 Hz off, +0.0014 Hz on | `make accept`, `loops_l2/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | missed: 0.000077 cycle rms (0.00016 worst), 0.0012 chip rms (0.0027 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00014 worst), 0.00084 chip rms (0.0019 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
@@ -126,6 +127,7 @@ measured it. Targets are the requirements' figures.
 | Same run, prompt I/Q at 100 Hz | every epoch | 104 L2 records, no gap, every one with a prompt and bit exact | `make accept`, `loops_l2/scint_cl_s19` |
 | Same checks on aided CM (Costas, step of 0.3 cycle) | as above | jitter 0.00681 against 0.00625 cycle (ratio 1.089), carrier within 0.151 cycle in the fade with the same loss-of-lock slip flag, step flagged in the same record | `make accept`, `loops_l2/scint_cm_s19` |
 | L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst, with the earlier code integrator and timing (not repeated) | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
+| L2 code bias on CL after a direct CL install, zero code Doppler, four quarter-sample delays, arms at 0.5 chip (8 samples) | 0.002 chip | missed: 0.00239 chip worst (0.00180 at the second delay) | `make accept`, `loops_l2/l2_code_bias_cl_s15` |
 | L2 code bias on CM, zero code Doppler, four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | 0.00119 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_frac_s17` |
 | L2 code bias on CL after a direct CL install, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (SR1) | 0.002 chip | 0.00066 chip worst, PLL from the 20th dump | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
 | FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -67.8 dB worst | `make test`, `fft/evm_*` |
@@ -262,9 +264,15 @@ yet built.
   read as a bias. The runs now set the shift to 13 and use a first-order
   carrier-aided DLL (test plan, "L2 code bias runs"). No rule of the
   specification changed. `lock/cl_range_s1` checks the saturated and the
-  in-range CL prompt in the lock bench. The CM run with whole-sample
-  spacings (`loops_l2/l2_code_bias_cm_s14`) was measured with the earlier
-  settings and not repeated.
+  in-range CL prompt in the lock bench. The CL run with arms at 0.5 chip
+  (`loops_l2/l2_code_bias_cl_s15`) misses 0.002 chip at two of its four
+  delays and is listed in `dv/tests/known_issues.list`. Its code
+  discriminator varies from dump to dump on the noise-free signal. The
+  dual-frequency runs below trace the same kind of variation on CM to the
+  neighbouring chips of the other slot inside arms at 0.5 chip, but the CL
+  case was not modelled. The CM run with whole-sample spacings
+  (`loops_l2/l2_code_bias_cm_s14`) was measured with the earlier settings
+  and not repeated.
 - The scintillation runs (`loops_l2/scint_cl_s19` on CL,
   `loops_l2/scint_cm_s19` on aided CM) fail on the 15 dB fade of 200 ms.
   The carrier does not slip, but the 4-dump C/N0 window that holds the
