@@ -268,7 +268,7 @@ yet built.
   (`loops_l2/l2_code_bias_cl_s15`) misses 0.002 chip at two of its four
   delays and is listed in `dv/tests/known_issues.list`. Its code
   discriminator varies from dump to dump on the noise-free signal. The
-  dual-frequency runs below trace the same kind of variation on CM to the
+  dual-frequency runs above trace the same kind of variation on CM to the
   neighbouring chips of the other slot inside arms at 0.5 chip, but the CL
   case was not modelled. The CM run with whole-sample spacings
   (`loops_l2/l2_code_bias_cm_s14`) was measured with the earlier settings
