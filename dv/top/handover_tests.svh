@@ -576,6 +576,7 @@
     case (test_name)
       "handover": test_handover();
       "trials": test_trials();
+      "design_trials": test_design_trials();
       default: fail_now($sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -445,9 +445,10 @@
         samples_l1[k] = history(BandL1, sample_offset + 256 * model_block + k);
         samples_l2[k] = history(BandL2, sample_offset + 256 * model_block + k);
       end
+
+      // Every install of a block comes before the block's first visit, so an aided L2 channel
+      // takes its terms from the L1 rate in force, not from an L1 dump of the same block.
       for (int chan = 0; chan < NumChannels; chan++) begin
-        block_result_t result;
-        writeback_t    wb;
         if (installs[chan].size() > 0 && longint'(installs[chan][0].start_block) == model_block)
         begin
           hwk_env_chan_cfg cfg;
@@ -459,6 +460,11 @@
             models[chan].install(to_model(cfg, cfg.gen));
           end
         end
+      end
+
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        block_result_t result;
+        writeback_t    wb;
         if (running_cfg[chan].size() == 0 || running_cfg[chan][$].mode == ModeOff) continue;
         if (!use_model || model_skip[chan]) continue;
         if (chan < NumL1Channels) result = run_model(chan, model_block, samples_l1);
