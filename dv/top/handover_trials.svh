@@ -374,9 +374,9 @@
                            records_checked));
     end
     if (sb.prompt_cl_differences > 0) begin
-      $display({"%0d dumps and write-backs between the takeover's period adjustment and the ",
-                "takeover load have prompt CL-slot sums that do not follow code_period"},
-               sb.prompt_cl_differences);
+      note_error($sformatf({"%0d dumps and write-backs between the takeover's period adjustment ",
+                            "and the takeover load have prompt CL-slot sums that differ from the ",
+                            "prompt's CL sequence"}, sb.prompt_cl_differences));
     end
     if (status_mismatches > 0) begin
       note_error($sformatf("CHAN_STATUS does not show the mode in force at %0d of %0d reads",
