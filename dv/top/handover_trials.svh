@@ -165,11 +165,14 @@
     return dump_infos[chan].size() >= limit_dumps;
   endfunction
 
-  // Pass p starts with its reference epoch E0, which is the first dump in CL search mode after a
-  // dump in another mode. The class is judged at that dump's sample.
-  function automatic longint pass_reference(int chan, int pass);
+  // A pass starts at its reference epoch E0, the first dump in CL search mode after a dump in
+  // another mode. A loss of lock starts the same pass again, so the verified pass is the last
+  // search run, and run counts every run from the first.
+  function automatic longint search_start(int chan, int run);
     int found;
+    longint start;
     found = -1;
+    start = -1;
     for (int k = 0; k < dump_infos[chan].size(); k++) begin
       bit search;
       bit previous;
@@ -177,10 +180,11 @@
       previous = k > 0 && dump_infos[chan][k-1].lock_in.mode == ModeClSearch;
       if (search && !previous) begin
         found++;
-        if (found == pass) return dump_sample(chan, k);
+        start = dump_sample(chan, k);
+        if (found == run) return start;
       end
     end
-    return -1;
+    return (run < 0) ? start : -1;
   endfunction
 
   // result: 1 true class verified, 2 a wrong class verified, 0 nothing verified
@@ -194,17 +198,15 @@
     pass = int'(ho.pass);
     verified = -1;
     truth = -1;
-    for (int p = 0; p < 2; p++) begin
-      reference = pass_reference(chan, p);
-      if (reference >= 0) begin
-        $display("pair %0d pass %0d: E0 at %0d, true class %0d", pair, p, reference,
-                 true_class(trial_l2[pair], reference + sample_offset));
-      end
+    for (int run = 0; search_start(chan, run) >= 0; run++) begin
+      reference = search_start(chan, run);
+      $display("pair %0d search run %0d: E0 at %0d, true class %0d", pair, run, reference,
+               true_class(trial_l2[pair], reference + sample_offset));
     end
     if (ho.state != hwk_model_be_pkg::HoTakeover && ho.state != hwk_model_be_pkg::HoTrack) begin
       return 0;
     end
-    reference = pass_reference(chan, pass);
+    reference = search_start(chan, -1);
     if (reference < 0) return 0;
     verified = ho.hyp;
     truth = true_class(trial_l2[pair], reference + sample_offset);
