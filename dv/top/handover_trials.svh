@@ -275,7 +275,7 @@
     if (!$value$plusargs("cn0=%f", cn0)) cn0 = 38.0;
     if (!$value$plusargs("periods=%d", ho_periods)) ho_periods = 4;
     if (!$value$plusargs("cl_dumps=%d", cl_dumps)) cl_dumps = 2;
-    if (!$value$plusargs("dumps=%d", limit_dumps)) limit_dumps = 60;
+    if (!$value$plusargs("dumps=%d", limit_dumps)) limit_dumps = 100;
     if (!$value$plusargs("min_found=%d", min_found)) min_found = (9 * pairs + 9) / 10;
     if (pairs < 1 || pairs > NumL1Channels - 1) fail_now($sformatf("%0d pairs", pairs));
 
