@@ -335,6 +335,164 @@ A run at 1.5 core cycles per sample stopped receiving dumps of its L2
 channel early, most likely by overrun, which was not examined, so the runs
 use two or three.
 
+Design trials
+-------------
+
+The ``design_trials`` runs of ``tb_l2_handover`` hand over several
+satellites at once through the top, so that one simulation holds several
+trials of the acceptance figure. Each satellite has a C/A signal and an L2C
+signal of the same PRN at the same C/N0, with the L2 Doppler exactly 60/77 of
+the L1 Doppler and the CL code moved by a whole number of CM periods drawn
+from the seed, which sets the satellite's true class. For pair i, L1 channel
+i + 1 is staged on the C/A signal with a carrier error of up to 2 Hz and a
+code error of up to 0.05 chip. Channel 21 + i is staged in CM mode with
+aiding from it, a carrier error of up to 2 Hz, a code error of up to 0.1 chip
+and a random period count, as in the single handover. The held channel 0
+finds sample index 0. The L1 channels use the coefficient sets 0 and 1 of
+``tb_loops``, and the L2 sets, lock settings, ``HO_THR`` and ``JUMP_ROW`` are
+those of the single handover, with V = 4.
+
+A visit takes 128 core cycles, so n pairs run at 0.55 (2n + 1) core cycles
+per sample, but at two or more. That leaves every channel and the guide 10%
+spare. A trial ends when its L2 channel has made two CL dumps, has failed
+both passes, or has made 100 dumps (``+dumps``), the bound of the
+model-only trials, and the run ends when every trial has ended. Every dump, write-back and latch of every channel, every
+record of the L1 and L2 channels, and ``HO_STATUS`` and ``CHAN_STATUS`` of
+every L2 channel half a CM period after each of its dumps are compared with
+the model as in the single handover, and the prompt CL sums up to the
+takeover load are judged.
+
+Each trial is judged against the generator. A search starts at its
+reference epoch, the first dump in CL search mode after a dump in another
+mode, and a loss of lock starts the same pass again, so the verified pass is
+judged from the last search start. The true class is the signal's CL period
+count there. A trial is found when its
+channel reaches the takeover or CL tracking with that class, and it then
+passes the CL checks of the single handover. A wrong class that reaches the
+takeover is an error. A run fails when fewer than 90% of its trials are
+found (``+min_found`` sets the count).
+
+The harness installs every channel whose start block is b in the model
+before any channel's visit of block b, as the design installs them between
+rounds. An aided L2 channel installed in the block of its L1 channel's first
+dump therefore takes its aiding terms from the staged L1 rate, not from the
+rate that dump writes for the next block.
+
+Simulation cost
+~~~~~~~~~~~~~~~
+
+Most of the CPU time goes into core cycles, and the clock ratio must grow
+with the number of channels, so a trial costs less CPU in a larger run only
+until the per-cycle cost dominates. Three short runs at 38 dB-Hz, stopped
+after the first dump of every L2 channel (``+dumps=1 +min_found=0``,
+seed 300), gave the figures below on a loaded machine. The samples are those
+at the last trial's end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pairs
+     - Channels with the guide
+     - Core cycles per sample
+     - Signal
+     - CPU
+     - CPU per ms of signal
+     - CPU per ms and trial
+   * - 1
+     - 3
+     - 2.00
+     - 11.7 ms
+     - 22 s
+     - 1.9 s
+     - 1.9 s
+   * - 5
+     - 11
+     - 6.05
+     - 17.9 ms
+     - 98 s
+     - 5.5 s
+     - 1.1 s
+   * - 10
+     - 21
+     - 11.55
+     - 19.4 ms
+     - 171 s
+     - 8.8 s
+     - 0.9 s
+
+A run lasts until its slowest trial ends. A trial that verifies in pass 0
+needs 20 search dumps, one untested dump, V verification dumps, the
+takeover and two CL dumps after its pull-in, and a trial that needs pass 1
+needs about 26 more. In the two runs made so far the first trial ended after
+about 0.91 s of signal (45 dumps) and the other eight had not ended after
+about 1.05 s, so the pull-in to PLL and code lock at 38 dB-Hz, and in one
+trial a loss of lock during the search, take more than the ten dumps
+assumed when the runs were planned. The split of the 20 trials into four runs of five pairs
+(``design_trials_38db_s410`` to ``s413``) was chosen with that assumption,
+because a larger run costs less CPU per trial and millisecond but waits
+longer for its slowest trial. With longer pull-in a run of five pairs takes
+about 5.5 s of CPU per ms of signal for 1 to 2 s, so up to 11,000 CPU-s,
+which is above the 7,200 s that ``make accept`` allows a run. The split has
+not been measured again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 34 30
+
+   * - Run
+     - List
+     - Stimulus
+     - Result
+   * - ``design_trials_start_s300``
+     - CI
+     - two pairs at 50 dB-Hz, stopped at the first dump of every L2 channel
+       (``+dumps=1 +min_found=0``)
+     - passes (40 s of CPU), no handover reached
+   * - ``design_trials_38db_s410``
+     - accept
+     - five pairs at 38 dB-Hz
+     - stopped after 5,840 CPU-s with one trial ended: class 34 verified in
+       pass 0 (true class 34) after about 0.91 s of signal, and no difference
+       from the model
+   * - ``design_trials_38db_s411``
+     - accept
+     - five pairs at 38 dB-Hz
+     - stopped after 5,760 CPU-s with one trial ended (pair 3): pass 0 was
+       started again after a loss of lock, and class 42 was verified (true
+       class 42 at the second search start). From the dump at T (block
+       67378) on, the write-backs of its L2 channel differ from the model in
+       the prompt's CL-slot sum (see below). Listed in the known issues.
+   * - ``design_trials_38db_s412``, ``s413``
+     - accept
+     - five pairs at 38 dB-Hz
+     - not run
+
+A CI run that reaches the first search result needs about 0.5 s of signal,
+which is over 1,000 CPU-s with two pairs, so the CI run stops at the first
+dump. It covers the staging of several pairs, the aiding, and the comparison
+of every channel with the model, and no part of the handover. The runs
+``s410`` and ``s411`` were made with the bench as it was before a trial was
+judged from its last search start and bounded at 100 dumps. The first
+change turns the judgement of pair 3 in ``s411`` from class 42 against
+22 (the true class at the first search start) into class 42 against 42.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Stimulus
+     - Expected
+     - Seen
+   * - ``design_trials_38db_s411``, pair 3 (channel 24), class 42 verified
+       in pass 0, takeover into period t = 67 at T (sample 17,248,896,
+       block 67378)
+     - write-back of block 67378 with the prompt's CL-slot sum
+       (-4179, -8319), the VE arm's sum, as the takeover load from S_t
+       gives it
+     - (-5003, -7319), the sum of the three unloaded arms. Every other field
+       matches, and the write-backs of blocks 67379 to 67389 differ in the
+       same sum. Not analysed.
+
 Acquisition runs
 ----------------
 

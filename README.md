@@ -128,6 +128,7 @@ measured it. Targets are the requirements' figures.
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles | `make accept`, `top/acq_full` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified | `make accept`, `l2_handover/trials_38db_s200` |
+| CL handover at 38 dB-Hz through `hwk_top`, five satellites per run, each with an L1 and an aided L2 channel, every result compared with the model | 18 of 20, no wrong class verified | partial: two of the four runs stopped after about 5,800 CPU-s each, with two of ten trials ended, both verifying the true class in pass 0, and no wrong class; one run deviates from the model in the prompt's CL sum after the takeover | `make accept`, `l2_handover/design_trials_38db_s410`, `s411` (stopped) |
 | CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes: class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip, 43 dumps, 85 records and 42 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
 | Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes: class 74 in pass 0, takeover into period 22, CL code within 0.056 chip, 36 dumps, 72 records and 35 status reads bit exact | `make accept`, `l2_handover/handover_class74_s2` |
 | Same, CL code blanked over the true class's search period | wrong class fails verification | wrong class 30 (true 40) failed its first verification period and pass 1 started, bit exact; run stopped at 30 dumps, pass 1 not finished | `make accept`, `l2_handover/handover_planted_s3` with `+dumps=30` |
@@ -215,10 +216,19 @@ yet built.
   failed verification of the wrong class and the start of pass 1. The
   top-level runs take 20 to 30 CPU-minutes each and are not in CI.
 - The CL handover acceptance figure (20 trials at 38 dB-Hz) is measured on
-  the reference model alone (`l2_handover/trials_38db_s200`), because a
-  handover through the design takes 20 to 30 CPU-minutes. The top-level run
-  at 38 dB-Hz (`l2_handover/handover_38db_s4`) is listed and has not been
-  run.
+  the reference model alone (`l2_handover/trials_38db_s200`). The design
+  trials (`l2_handover/design_trials_38db_s410` to `s413`) hand over five
+  satellites at once through `hwk_top`, each with an L1 and an aided L2
+  channel, and compare every result with the model. Two of the four runs
+  were started and stopped after about 5,800 CPU-s each (about 1.05 s of
+  signal), when two of their ten trials had ended, both with the true class
+  in pass 0. The pull-in at 38 dB-Hz takes longer than planned, so a run of
+  five pairs needs more than the 7,200 s that `make accept` allows, and the
+  other two runs were not started. In `design_trials_38db_s411` the L2
+  channel of pair 3 differs from the model from the takeover on in the
+  prompt's CL-slot sums, which was not analysed.
+  The top-level run at 38 dB-Hz (`l2_handover/handover_38db_s4`) is listed
+  and has not been run.
 - The aided CM channel misses 0.001 cycle and 0.002 chip in the noise-free
   dual-frequency run (`loops_l2/tec_s16`, `loops_l2/tec_long_s16`; figures
   above), with the RTL bit exact against the model. A double-precision model
