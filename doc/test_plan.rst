@@ -291,7 +291,7 @@ acceptance figure without simulating the design.
    * - ``trials_38db_s200``
      - accept
      - 20 model-only trials at 38 dB-Hz, V = 4
-     - 20 of 20 found, 2 of them in pass 1, no wrong class verified (14
+     - 20 of 20 found, 2 of them in pass 1, no wrong class verified (12.5
        minutes of CPU)
    * - ``handover_s1``
      - accept
@@ -307,13 +307,16 @@ acceptance figure without simulating the design.
      - accept
      - 50 dB-Hz, V = 2, CL code blanked over the true class's search
        period, two core cycles per sample
-     - run only to 30 dumps (``+dumps=30``): wrong class 30 won pass 0
-       (true class 40), failed its first verification period, and pass 1
-       started, with no scoreboard difference. Pass 1 was not run to the end.
+     - passes, wrong class 30 won pass 0 (true class 40) and failed its
+       first verification period, pass 1 verified class 62, the true class
+       at its E0, CL code within 0.096 chip (29 minutes of CPU)
    * - ``handover_38db_s4``
      - accept
-     - 38 dB-Hz, V = 4
-     - not run
+     - 38 dB-Hz, V = 4, two core cycles per sample
+     - true class 9 won pass 0 and failed verification, pass 1 verified
+       the true class 34, CL code within 0.0002 chip, bit exact. Fails
+       only the bench's check that a run without a planted class ends in
+       pass 0 (36 minutes of CPU)
 
 Handover runs
 -------------
