@@ -305,10 +305,11 @@ yet built.
   loaded. Only the correlator bench starts channels there
   (`corr/l2_restart_s12`), and the top-level harness does not load
   `JUMP_ROW`.
-- The mode in force in `CHAN_STATUS` and in the record is tested with a
-  stand-in handover on the back-end smoke bench (`be_smoke/smoke_ho_mode_s6`)
-  only. The scheduler bench has no case in which a control-context write
-  changes the mode, and no top-level run changes it.
+- The mode in force in `CHAN_STATUS` and in the record is checked in CI
+  only with a stand-in handover on the back-end smoke bench
+  (`be_smoke/smoke_ho_mode_s6`). The top-level handover runs, which check
+  it at every status read and record, are in `make accept`. The scheduler
+  bench has no case in which a control-context write changes the mode.
 - FFT: an off-bin tone reaches only -56.1 dB error vector magnitude with the
   best schedule (all ones), against -60 dB. Every one of the 2048 schedules
   was measured on the bit-accurate model (`fft/schedules_tone` in
