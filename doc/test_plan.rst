@@ -771,12 +771,15 @@ error changes by up to 0.0025 chip between 100 Hz epochs. The model with
 ``--quantized`` adds these samples to its L1 arms and gives 0.0023 chip
 worst (0.0011 rms), against 0.00057 chip with unquantized samples. In the
 same model an L1 code loop of D1 256 and D2 64 (K1 0.062 and K2 0.00098 per
-dump) gives 0.0015 chip worst, and D1 128 and D2 16 give 0.0011 chip, but
-the L1 gains are shared by every L1 run and no RTL run with lower L1 code
-gains has been made. The L1 channel passes its own acceptance run
-``loops_l1/steady_rate5_s4`` (0.00067 chip rms) with another PRN and
-Doppler. The divergence residual of ``tec_narrow_s16`` is mostly this L1
-error.
+dump) gives 0.0015 chip worst, and D1 128 and D2 32 (K1 0.031 and K2
+0.00049 per dump) give 0.00086 chip. ``tec_l1_code_s16`` is
+``tec_narrow_s16`` with that L1 code loop (``+l1_d1=128 +l1_d2=32``) and
+meets every target in the RTL: L1 carrier 0.00017 cycle and code 0.0010
+chip (0.00056 rms), CM carrier 0.00019 cycle and code 0.0019 chip (0.00084
+rms), worst epochs. Its divergence residual is 0.0017 chip worst (0.0011
+rms) against the injected change of 0.0026 chip, and it took 30
+CPU-minutes. The divergence residual of ``tec_narrow_s16`` is mostly the
+L1 code error.
 
 C1 and D1 use shift 13, and C2 and D2 shift 20. A model row is reproduced
 from the run's log, for example::

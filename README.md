@@ -117,7 +117,10 @@ measured it. Targets are the requirements' figures.
 | Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes, 16 dumps, 33 epochs | `make accept`, `loops_l2/l2_lock_s12` |
 | Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, every dump, latch, write-back and record bit exact | | passes, PLL from the 16th of 24 dumps, 148 records | `make accept`, `loops_l2/l2_lock_cl_s20` |
 | L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0034 Hz off, +0.0014 Hz on | `make accept`, `loops_l2/l2_aid_switch_s13` |
-| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 | 0.001 cycle, 0.002 chip | missed: 0.000077 cycle rms (0.00016 worst), 0.0012 chip rms (0.0027 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
+| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000077 cycle rms (0.00017 worst), 0.00056 chip rms (0.0010 worst) | `make accept`, `loops_l2/tec_l1_code_s16` |
+| Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.00010 cycle rms (0.00019 worst), 0.00084 chip rms (0.0019 worst) | `make accept`, `loops_l2/tec_l1_code_s16` |
+| Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0011 chip rms (0.0017 worst), injected change 0.0026 chip over the window, all records bit exact | `make accept`, `loops_l2/tec_l1_code_s16` |
+| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 with the default L1 code loop (K1 0.125 per ms) | 0.001 cycle, 0.002 chip | missed: 0.000077 cycle rms (0.00016 worst), 0.0012 chip rms (0.0027 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00014 worst), 0.00084 chip rms (0.0019 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0015 chip rms (0.0037 worst), injected change 0.0026 chip over the window | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, aided CM with arms at 0.5 chip | 0.001 cycle, 0.002 chip | missed: 0.000060 cycle rms (0.00011 worst), 0.0037 chip rms (0.0078 worst), divergence residual 0.0054 chip rms | `make accept`, `loops_l2/tec_gains_s16` |
@@ -244,26 +247,28 @@ yet built.
   allows, and the other two runs were not started. In
   `design_trials_38db_s411` the L2 channel of pair 3 differs from the model
   from the takeover on in the prompt's CL-slot sums, which was not analysed.
-- The noise-free dual-frequency runs (`loops_l2/tec_*`) fail. Their L1
-  code error reaches 0.0027 chip (0.0012 rms) in `tec_gains_s16` and
-  `tec_narrow_s16`, with jumps of up to 0.0025 chip between 100 Hz epochs.
-  It comes from the input. Without noise the generator's 4-bit samples of
-  the clean signal carry a quantization error that changes the early and
-  late sums from dump to dump, and the L1 DLL (K1 0.125 per 1 ms dump)
-  passes it. The double-precision loop model
-  (`dv/env/hwk_loop_float.py --sampled --quantized`) reproduces it (0.0023
-  chip worst) and gives 0.0015 chip with half the L1 code gain, but the L1
-  gains are shared by every L1 run and no RTL run with lower L1 code gains
-  has been made. With the CM arms at 0.5 chip, the CL chips that the CM
-  slot's early and late arms take beside each CM chip move the CM code by
-  0.0039 chip rms from dump to dump, because each CM period meets another
-  part of the CL code. The model reproduces the RTL's CM code error of
-  `tec_gains_s16` (0.0078 chip worst against 0.0078). With the arms at
-  0.125 chip and gains from the model (`tec_narrow_s16`) the CM channel
-  meets both targets. `tec_s16` and `tec_long_s16` keep the older L2
-  gains, which are still settling in their windows. Every run is bit exact
-  against the model, and all four are listed in
-  `dv/tests/known_issues.list`. Each runs for about 33 CPU-minutes.
+- The noise-free dual-frequency run meets every target only with a slower
+  L1 code loop than the other L1 runs use (`loops_l2/tec_l1_code_s16`, K1
+  0.031 and K2 0.00049 per 1 ms dump, with the CM arms at 0.125 chip). The
+  runs with other settings fail and are listed in
+  `dv/tests/known_issues.list`. With the default L1 code loop (K1 0.125) the
+  L1 code error reaches 0.0027 chip (0.0012 rms) in `tec_gains_s16` and
+  `tec_narrow_s16`. Without noise the generator's 4-bit samples of the
+  clean signal carry a quantization error that changes the early and late
+  sums from dump to dump, and the faster loop passes it. The
+  double-precision loop model (`dv/env/hwk_loop_float.py --sampled
+  --quantized`) reproduces it (0.0023 chip worst) and chose the slower
+  loop. With the CM arms at 0.5 chip, the CL chips that the CM slot's early
+  and late arms take beside each CM chip move the CM code by 0.0039 chip
+  rms from dump to dump, because each CM period meets another part of the
+  CL code (0.0078 chip worst in `tec_gains_s16`, reproduced by the model).
+  Arms at 0.125 chip reduce it below the target. `tec_s16` and
+  `tec_long_s16` keep the older L2 gains, which are still settling in their
+  windows. Every run is bit exact against the model, and each takes about
+  30 CPU-minutes. The recovered divergence follows the injected term with
+  a residual of 0.0017 chip at the worst epoch, which is most of the
+  injected change of 0.0026 chip over the short window, so the window is
+  too short to show the divergence itself with margin.
 - SR1 (arm spacings that are not whole samples) is measured on CM and CL
   with arms at plus and minus 0.2 chip (`loops_l2/l2_code_bias_cm_frac_s17`,
   `loops_l2/l2_code_bias_cl_frac_s18`), and both pass. The CL run installs
