@@ -149,6 +149,7 @@ package hwk_model_be_pkg;
     int                cn0_window            = 8;
     int                code_on               = 'h1e00;
     int                code_off              = 'h1b00;
+    int                code_count            = 1;
     int                slip_threshold        = 'h2000;
     int                bs_min                = 40;
     int                bs_margin             = 8;
@@ -186,6 +187,7 @@ package hwk_model_be_pkg;
     int              loss;
     lock_state_e     state;
     bit              code_lock;
+    int              low_count;
     int              cn0;
     bit              cn0_new;
     int              cn0_next;
@@ -213,6 +215,7 @@ package hwk_model_be_pkg;
       loss = 0;
       state = LockNone;
       code_lock = 0;
+      low_count = 0;
       cn0 = 0;
       cn0_new = 0;
       cn0_next = 0;
@@ -284,8 +287,10 @@ package hwk_model_be_pkg;
     if (st.cn0_new) begin
       st.cn0 = st.cn0_next;
       st.cn0_new = 0;
+      if (st.cn0 < cfg.code_off) st.low_count = (st.low_count < 15) ? st.low_count + 1 : 15;
+      else st.low_count = 0;
       if (st.cn0 >= cfg.code_on) st.code_lock = 1;
-      else if (st.cn0 < cfg.code_off) st.code_lock = 0;
+      else if (st.low_count >= cfg.code_count) st.code_lock = 0;
     end
     out.cn0 = Cn0W'(st.cn0);
 

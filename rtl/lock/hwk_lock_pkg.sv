@@ -18,11 +18,13 @@ package hwk_lock_pkg;
   localparam int unsigned TotalW = 16;
   localparam int unsigned RunW = 8;
   localparam int unsigned LogW = 15;
+  localparam int unsigned LowCountW = 4;
 
   typedef logic signed [ScaledW-1:0] scaled_t;
   typedef logic [BinW-1:0] bin_t;
   typedef logic [BinIndexW-1:0] bin_index_t;
   typedef logic [Cn0W-1:0] cn0_t;
+  typedef logic [LowCountW-1:0] low_count_t;
 
   // per-channel state held in the ram
   typedef struct packed {
@@ -61,6 +63,7 @@ package hwk_lock_pkg;
     logic [WinW-1:0]   cn0_win;
     cn0_t              code_on;
     cn0_t              code_off;
+    low_count_t        code_count;
     logic [15:0]       slip_thr;
     logic [TotalW-1:0] bs_min;
     bin_t              bs_margin;

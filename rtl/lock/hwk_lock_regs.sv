@@ -23,6 +23,7 @@ module hwk_lock_regs
   localparam logic [RegAddrW-1:0] AddrBsCtrl = 16'h0A1C;
   localparam logic [RegAddrW-1:0] AddrHoCtrl = 16'h0A20;
   localparam logic [RegAddrW-1:0] AddrHoThr = 16'h0A24;
+  localparam logic [RegAddrW-1:0] AddrCodeCount = 16'h0A28;
   localparam logic [RegAddrW-1:0] AddrHoStatus = 16'h0A80;
 
   localparam lock_cfg_t CfgReset = '{
@@ -34,6 +35,7 @@ module hwk_lock_regs
       cn0_win: 4'd8,
       code_on: 16'd7680,
       code_off: 16'd6912,
+      code_count: 4'd1,
       slip_thr: 16'h2000,
       bs_min: 16'd40,
       bs_margin: 8'd8,
@@ -95,6 +97,10 @@ module hwk_lock_regs
       AddrSlipThr: begin
         rdata[15:0] = cfg_q.slip_thr;
       end
+      AddrCodeCount: begin
+        rdata[LowCountW-1:0] = cfg_q.code_count;
+        legal = (wdata[LowCountW-1:0] != '0);
+      end
       AddrBsMin: begin
         rdata[15:0] = cfg_q.bs_min;
       end
@@ -145,6 +151,7 @@ module hwk_lock_regs
           cfg_d.code_off = wdata[31:16];
         end
         AddrSlipThr: cfg_d.slip_thr = wdata[15:0];
+        AddrCodeCount: cfg_d.code_count = wdata[LowCountW-1:0];
         AddrBsMin: cfg_d.bs_min = wdata[15:0];
         AddrBsCtrl: begin
           cfg_d.bs_margin  = wdata[7:0];

@@ -187,12 +187,14 @@ module hwk_lock_top
       .rdata_o(ram_rdata)
   );
 
-  // c/n0 and code lock per channel
+  // c/n0, code lock and low windows per channel
   cn0_t [NumChannels-1:0] cn0_q;
   logic [NumChannels-1:0] code_lock_q;
+  low_count_t [NumChannels-1:0] low_count_q;
   logic [NumChannels-1:0] fresh_q;
   cn0_t read_cn0;
   logic read_code_lock;
+  low_count_t read_low_count;
   logic engine_start;
   logic engine_done;
   channel_t engine_chan;
@@ -202,18 +204,21 @@ module hwk_lock_top
     if (!rst_ni) begin
       cn0_q       <= '0;
       code_lock_q <= '0;
+      low_count_q <= '0;
       fresh_q     <= '0;
     end else begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
         if (clear_valid_i && clear_chan_i == channel_t'(c)) begin
           cn0_q[c]       <= '0;
           code_lock_q[c] <= 1'b0;
+          low_count_q[c] <= '0;
           fresh_q[c]     <= 1'b0;
         end else if (engine_done && engine_chan == channel_t'(c)) begin
           cn0_q[c]   <= engine_cn0;
           fresh_q[c] <= 1'b1;
         end else if (valid_q[1] && pipe_q[1].in.chan == channel_t'(c)) begin
           code_lock_q[c] <= read_code_lock;
+          low_count_q[c] <= read_low_count;
           fresh_q[c]     <= 1'b0;
         end
       end
@@ -222,22 +227,29 @@ module hwk_lock_top
 
   // a new estimate moves the code lock at the channel's next dump, with that dump's thresholds
   logic read_fresh;
+  logic read_low;
+  low_count_t low_count_next;
 
   always_comb begin
     read_cn0 = '0;
     read_code_lock = 1'b0;
+    read_low_count = '0;
     read_fresh = 1'b0;
     for (int unsigned c = 0; c < NumChannels; c++) begin
       if (pipe_q[1].in.chan == channel_t'(c)) begin
         read_cn0 = cn0_q[c];
         read_code_lock = code_lock_q[c];
+        read_low_count = low_count_q[c];
         read_fresh = fresh_q[c];
       end
     end
+    read_low = read_cn0 < pipe_q[1].cfg.code_off;
+    low_count_next = (read_low_count == '1) ? read_low_count : read_low_count + 1'b1;
     if (read_fresh) begin
+      read_low_count = read_low ? low_count_next : '0;
       if (read_cn0 >= pipe_q[1].cfg.code_on) begin
         read_code_lock = 1'b1;
-      end else if (read_cn0 < pipe_q[1].cfg.code_off) begin
+      end else if (read_low && low_count_next >= pipe_q[1].cfg.code_count) begin
         read_code_lock = 1'b0;
       end
     end

@@ -16,26 +16,26 @@ module tb_lock;
   reg_rsp_t reg_rsp;
 
   hwk_lock_top u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .clear_valid_i(clear_valid),
-      .clear_chan_i (clear_chan),
-      .clear_mode_i (ModeCm),
-      .clear_hold_i (1'b0),
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .clear_valid_i   (clear_valid),
+      .clear_chan_i    (clear_chan),
+      .clear_mode_i    (ModeCm),
+      .clear_hold_i    (1'b0),
       .clear_cl_reset_i('0),
-      .jump_row_i   ('0),
-      .in_valid_i   (in_valid),
-      .in_ready_o   (in_ready),
-      .in_i         (in_data),
-      .out_valid_o  (out_valid),
-      .out_o        (out_data),
-      .ho_valid_i   (1'b0),
-      .ho_ready_o   (),
-      .ho_i         ('0),
-      .ho_valid_o   (),
-      .ho_o         (),
-      .reg_req_i    (reg_req),
-      .reg_rsp_o    (reg_rsp)
+      .jump_row_i      ('0),
+      .in_valid_i      (in_valid),
+      .in_ready_o      (in_ready),
+      .in_i            (in_data),
+      .out_valid_o     (out_valid),
+      .out_o           (out_data),
+      .ho_valid_i      (1'b0),
+      .ho_ready_o      (),
+      .ho_i            ('0),
+      .ho_valid_o      (),
+      .ho_o            (),
+      .reg_req_i       (reg_req),
+      .reg_rsp_o       (reg_rsp)
   );
 
   initial begin
@@ -147,6 +147,10 @@ module tb_lock;
       end
       16'h0A14: rsp.rdata = 32'(cfg.slip_thr);
       16'h0A18: rsp.rdata = 32'(cfg.bs_min);
+      16'h0A28: begin
+        rsp.rdata = 32'(cfg.code_count);
+        legal = op.wdata[3:0] != 0;
+      end
       16'h0A1C: begin
         rsp.rdata = 32'(cfg.bs_margin) | (32'(cfg.bs_int_len) << 8);
         legal = op.wdata[7:0] != 0 && op.wdata[12:8] inside {1, 2, 4, 5, 10, 20};
@@ -182,6 +186,7 @@ module tb_lock;
           end
           16'h0A14: cfg.slip_thr = int'(op.wdata[15:0]);
           16'h0A18: cfg.bs_min = int'(op.wdata[15:0]);
+          16'h0A28: cfg.code_count = int'(op.wdata[3:0]);
           16'h0A1C: begin
             cfg.bs_margin  = int'(op.wdata[7:0]);
             cfg.bs_int_len = int'(op.wdata[12:8]);
@@ -400,7 +405,7 @@ module tb_lock;
 
   // registers
   task automatic test_regs();
-    logic [15:0] addrs[8] = '{
+    logic [15:0] addrs[9] = '{
         16'h0A00,
         16'h0A04,
         16'h0A08,
@@ -408,14 +413,15 @@ module tb_lock;
         16'h0A10,
         16'h0A14,
         16'h0A18,
-        16'h0A1C
+        16'h0A1C,
+        16'h0A28
     };
     foreach (addrs[k]) begin
       reg_read(addrs[k]);
     end
     reg_read(16'h0A20);
     reg_read(16'h0A24);
-    reg_read(16'h0A28);
+    reg_read(16'h0A2C);
     reg_read(16'h0A80);
     reg_read(16'h0ACC);
     reg_read(16'h0AD0);
@@ -446,12 +452,17 @@ module tb_lock;
     reg_write(16'h0A1C, 32'h0000_0305);
     reg_write(16'h0A1C, 32'h0000_0A05);
     reg_write(16'h0A24, 32'h1);
+    reg_write(16'h0A28, 32'h0);
+    reg_write(16'h0A28, 32'h10);
+    reg_write(16'h0A28, 32'hFFFF_FFF3);
+    reg_read(16'h0A28);
+    reg_write(16'h0A28, 32'h2, 4'h1);
     for (int k = 0; k < 200; k++) begin
       if ($urandom_range(1)) begin
-        reg_write(16'h0A00 + 16'(4 * $urandom_range(9)), $urandom(), ($urandom_range(7
+        reg_write(16'h0A00 + 16'(4 * $urandom_range(10)), $urandom(), ($urandom_range(7
                   ) == 0) ? 4'($urandom()) : 4'hF);
       end else begin
-        reg_read(16'h0A00 + 16'(4 * $urandom_range(9)));
+        reg_read(16'h0A00 + 16'(4 * $urandom_range(10)));
       end
     end
     foreach (addrs[k]) begin
@@ -469,6 +480,7 @@ module tb_lock;
     reg_write(16'h0A14, 32'(cfg.slip_thr));
     reg_write(16'h0A18, 32'(cfg.bs_min));
     reg_write(16'h0A1C, 32'(cfg.bs_margin) | (32'(cfg.bs_int_len) << 8));
+    reg_write(16'h0A28, 32'(cfg.code_count));
   endtask
 
   // the model's copy follows the bus, so a wanted setting goes through the register queue
@@ -763,16 +775,16 @@ module tb_lock;
   // it is in range and cos 2 phi is 0.998, so the channel must reach PLL once code lock is set.
   task automatic test_cl_range();
     cfg_t       want;
-    lock_source src          [2];
-    int         shift        [2] = '{8, 13};
-    int         phase_locks  [2];
-    int         code_locks   [2];
-    int         pll_at       [2];
-    int         index        [2];
+    lock_source src        [2];
+    int         shift      [2] = '{8, 13};
+    int         phase_locks[2];
+    int         code_locks [2];
+    int         pll_at     [2];
+    int         index      [2];
     int         dumps;
 
     dumps = 24;
-    want  = cfg_reset();
+    want = cfg_reset();
     want.cn0_win = 2;
     want.pll_on = 4;
     for (int c = 0; c < 2; c++) begin
@@ -815,6 +827,93 @@ module tb_lock;
     end
     if (phase_locks[1] != dumps || pll_at[1] < 0 || pll_at[1] > 12) begin
       fail("the CL prompt in range did not reach PLL within 12 dumps");
+    end
+  endtask
+
+  // Noise-free windows of 4 dumps at three levels. A steady prompt reads 65535, above "on". A
+  // prompt alternating with one 20 dB down reads about 24 dB-Hz, below "off", and one alternating
+  // with a prompt 6 dB down reads about 36 dB-Hz, between the thresholds. The code lock expected
+  // after each window follows the count rule and is checked on the first dump after the window.
+  task automatic test_code_count();
+    cfg_t       want;
+    lock_source src;
+    string      plans   [4] = '{"SSLSLMLSLLS", "SSLLMLLS", "SLMS", "SLLMLLLS"};
+    int         counts  [4] = '{2, 2, 1, 3};
+    string      expects [4] = '{"11111111101", "11100001", "1001", "11111101"};
+    int         index   [4];
+    int         checks;
+    int         windows;
+
+    want = cfg_reset();
+    want.cn0_win = 2;
+    want.code_on = 40 * 256;
+    want.code_off = 30 * 256;
+    want.bs_min = 65535;
+    foreach (plans[c]) begin
+      want.code_count = counts[c];
+      set_cfg(want);
+      src = new(c, longint'(seed) * 19 + c);
+      src.data_on = 0;
+      pending.push_back(src.next());
+      for (int w = 0; w < plans[c].len(); w++) begin
+        for (int j = 0; j < 4; j++) begin
+          lock_in_t item;
+          real      gain;
+          case (plans[c][w])
+            "L": gain = (j % 2 == 1) ? 0.1 : 1.0;
+            "M": gain = (j % 2 == 1) ? 0.5 : 1.0;
+            default: gain = 1.0;
+          endcase
+          src.amplitude = 1048576.0 * gain;
+          item = src.next();
+          pending.push_back(item);
+        end
+      end
+      src.amplitude = 1048576.0;
+      pending.push_back(src.next());
+      wait_idle();
+    end
+
+    // result 4w + 5 is the first after window w
+    foreach (index[c]) begin
+      index[c] = 0;
+    end
+    checks = 0;
+    foreach (seen[k]) begin
+      int c;
+      int w;
+      c = int'(seen[k].chan);
+      if (index[c] >= 5 && (index[c] - 5) % 4 == 0) begin
+        w = (index[c] - 5) / 4;
+        if (w < expects[c].len()) begin
+          if (int'(seen[k].flags.code_lock) != int'(expects[c][w] == "1")) begin
+            fail($sformatf(
+                 "count %0d, windows %s: code lock %0d after window %0d, want %s",
+                 counts[c],
+                 plans[c],
+                 seen[k].flags.code_lock,
+                 w,
+                 expects[c].substr(
+                     w, w
+                 )
+                 ));
+          end
+          checks++;
+        end
+      end
+      index[c]++;
+    end
+    foreach (model.windows[k]) begin
+      $display("channel %0d window c/n0 %0.2f dB-Hz", model.windows[k].chan,
+               real'(model.windows[k].cn0) / 256.0);
+    end
+    windows = 0;
+    foreach (plans[c]) begin
+      windows += plans[c].len();
+    end
+    $display("%0d code lock flags checked", checks);
+    if (checks != windows) begin
+      fail($sformatf("%0d code lock flags checked, want %0d", checks, windows));
     end
   endtask
 
@@ -869,6 +968,7 @@ module tb_lock;
       want.bs_min = $urandom_range(1, 30);
       want.bs_margin = $urandom_range(1, 5);
       want.bs_int_len = 20;
+      want.code_count = $urandom_range(1, 3);
       set_cfg(want);
       idle_percent = $urandom_range(0, 80);
       for (int c = 0; c < NumChannels; c++) begin
@@ -989,6 +1089,7 @@ module tb_lock;
       "random": test_random();
       "extreme": test_extreme();
       "cl_range": test_cl_range();
+      "code_count": test_code_count();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_idle();

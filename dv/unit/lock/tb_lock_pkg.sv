@@ -46,6 +46,7 @@ package tb_lock_pkg;
     int cn0_win;
     int code_on;
     int code_off;
+    int code_count;
     int slip_thr;
     int bs_min;
     int bs_margin;
@@ -62,6 +63,7 @@ package tb_lock_pkg;
     cfg.cn0_win    = 8;
     cfg.code_on    = 7680;
     cfg.code_off   = 6912;
+    cfg.code_count = 1;
     cfg.slip_thr   = 'h2000;
     cfg.bs_min     = 40;
     cfg.bs_margin  = 8;
@@ -103,6 +105,7 @@ package tb_lock_pkg;
       int     period_prev;
       int     cn0;
       bit     code_lock;
+      int     low_count;
       bit     fresh;
       real    m2;
       real    m4;
@@ -148,6 +151,7 @@ package tb_lock_pkg;
       blank.period_prev = 0;
       blank.cn0 = 0;
       blank.code_lock = 0;
+      blank.low_count = 0;
       blank.fresh = 0;
       blank.m2 = 0.0;
       blank.m4 = 0.0;
@@ -282,9 +286,14 @@ package tb_lock_pkg;
 
       // code lock from a fresh estimate
       if (chans[c].fresh) begin
+        if (chans[c].cn0 < cfg.code_off) begin
+          chans[c].low_count = (chans[c].low_count < 15) ? chans[c].low_count + 1 : 15;
+        end else begin
+          chans[c].low_count = 0;
+        end
         if (chans[c].cn0 >= cfg.code_on) begin
           chans[c].code_lock = 1;
-        end else if (chans[c].cn0 < cfg.code_off) begin
+        end else if (chans[c].low_count >= cfg.code_count) begin
           chans[c].code_lock = 0;
         end
         chans[c].fresh = 0;
