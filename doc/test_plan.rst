@@ -700,6 +700,11 @@ of 4 dumps and set these registers once the L1 channel holds PLL:
      - on 24, off 21 dB-Hz
      - A CM or CL prompt holds half the L2 power and reads 27 dB-Hz in the
        fade.
+   * - ``LOCK_CODE_COUNT``
+     - 2
+     - 2
+     - A window over an edge of the fade reads far below either side, and
+       the whole windows inside the fade restart the count.
    * - ``LOCK_SLIP_THR``
      - 1/4 cycle
      - 1/8 cycle (reset value)

@@ -731,13 +731,15 @@
 
   localparam logic [15:0] RegLockCodeThr = 16'h0A10;
   localparam logic [15:0] RegLockSlipThr = 16'h0A14;
+  localparam logic [15:0] RegLockCodeCount = 16'h0A28;
 
   // Lock and loop settings of the scintillation run, written once the L1 channel holds PLL. The
   // L1 pull-in set takes the tracking gains, because in the fade the 1 ms C/A dumps have an SNR
   // near one, and the pull-in FLL would then follow noise and pass it to L2 through the aiding.
   // Code lock is lost below 21 dB-Hz, because a CM or CL prompt holds half the L2 power and
-  // reads 27 dB-Hz in the fade. The discriminator step threshold is half the capture of the
-  // channel's discriminator.
+  // reads 27 dB-Hz in the fade. It takes two windows in a row below that, because a window over
+  // an edge of the fade reads far below either side. The discriminator step threshold is half the
+  // capture of the channel's discriminator.
   task automatic program_scint(bit cl, int slip_threshold);
     logic [31:0] word;
     for (int which = 0; which < 7; which++) begin
@@ -749,6 +751,8 @@
     expect_write(RegLockCodeThr, (32'h1500 << 16) | 32'h1800, RespOkay, "LOCK_CODE_THR");
     be_cfg.code_on  = 'h1800;
     be_cfg.code_off = 'h1500;
+    expect_write(RegLockCodeCount, 32'd2, RespOkay, "LOCK_CODE_COUNT");
+    be_cfg.code_count = 2;
     expect_write(RegLockSlipThr, 32'(slip_threshold), RespOkay, "LOCK_SLIP_THR");
     be_cfg.slip_threshold = slip_threshold;
     $display("scintillation run on %s, slip threshold %0.4f cycle", cl ? "CL" : "CM",
