@@ -147,7 +147,11 @@ Benches
      - Lock indicators, C/N0 against an independent computation, bit sync
        bins, slips, and a dataless CL prompt 2 degrees off that must never
        show phase lock when it saturates the scaled prompt and must reach PLL
-       when it is in range (``lock/cl_range_s1``)
+       when it is in range (``lock/cl_range_s1``). Noise-free windows above,
+       between and below the code-lock thresholds check the count of low
+       windows at counts 1, 2 and 3, including low windows apart that keep
+       code lock and windows at or above ``off`` that restart the count
+       (``lock/code_count_s1``)
    * - ``tb_handover``
      - ``hwk_lock_handover``
      - Every control-context change and status of the CL handover against a

@@ -578,6 +578,8 @@ module hwk_lock_top
   `HWK_COVER(clear_while_held_c, held_valid_q && !issue && clear_hit, clk_i, rst_ni)
   `HWK_COVER(clear_in_flight_c, valid_q[Depth] && !alive_q[Depth], clk_i, rst_ni)
   `HWK_COVER(window_close_c, engine_start, clk_i, rst_ni)
+  `HWK_COVER(low_window_held_c, valid_q[1] && read_fresh && read_low && read_code_lock, clk_i,
+             rst_ni)
   `HWK_COVER(align_c, out_valid_o && out_o.align_valid, clk_i, rst_ni)
   `HWK_COVER(slip_c, out_valid_o && out_o.flags.slip, clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(out_known_a, out_valid_o ? out_o : '0, clk_i, rst_ni)
