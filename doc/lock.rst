@@ -306,8 +306,9 @@ window at or above ``off`` restarts the count. With n = 1 a single window
 below ``off`` clears it. The moment estimator reads a change of signal power
 inside a window as noise, so a window that holds the edge of a fade reads
 far below the true C/N0 of either side. A count of 2 keeps code lock through
-a fade that is long enough to hold one whole window, because that window
-reads the faded C/N0 and restarts the count between the two edge windows.
+a fade that holds one whole window and leaves the signal above ``off``,
+because that window reads the faded C/N0 and restarts the count between the
+two edge windows.
 
 C/N0, w and cl start at zero after a clear.
 
