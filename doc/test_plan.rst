@@ -147,7 +147,11 @@ Benches
      - Lock indicators, C/N0 against an independent computation, bit sync
        bins, slips, and a dataless CL prompt 2 degrees off that must never
        show phase lock when it saturates the scaled prompt and must reach PLL
-       when it is in range (``lock/cl_range_s1``)
+       when it is in range (``lock/cl_range_s1``). Noise-free windows above,
+       between and below the code-lock thresholds check the count of low
+       windows at counts 1, 2 and 3, including low windows apart that keep
+       code lock and windows at or above ``off`` that restart the count
+       (``lock/code_count_s1``)
    * - ``tb_handover``
      - ``hwk_lock_handover``
      - Every control-context change and status of the CL handover against a
@@ -865,6 +869,11 @@ of 4 dumps and set these registers once the L1 channel holds PLL:
      - on 24, off 21 dB-Hz
      - A CM or CL prompt holds half the L2 power and reads 27 dB-Hz in the
        fade.
+   * - ``LOCK_CODE_COUNT``
+     - 2
+     - 2
+     - A window over an edge of the fade reads far below either side, and
+       the whole windows inside the fade restart the count.
    * - ``LOCK_SLIP_THR``
      - 1/4 cycle
      - 1/8 cycle (reset value)
