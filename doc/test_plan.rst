@@ -749,7 +749,10 @@ PLL after the C/N0 windows that hold the fade. The run is shortened for
 development with ``+settle_dumps``, ``+window_dumps``, ``+fade_ms``,
 ``+recover_dumps`` and ``+after_dumps``.
 
-Both runs were run to completion on seed 19 (56 CPU-minutes each):
+Both runs were run to completion on seed 19 (56 CPU-minutes each). The CL
+run below is with ``LOCK_CODE_COUNT`` at 2. The CM run was last made before
+that setting, and its slip flag in the fade comes from the single-window rule
+explained below.
 
 .. list-table::
    :header-rows: 1
@@ -764,7 +767,7 @@ Both runs were run to completion on seed 19 (56 CPU-minutes each):
      - 0.157 cycle
      - 0.151 cycle
    * - Slip flag from the window up to the step
-     - failed: set in the record of epoch 8678306
+     - passes, no flag, code lock and PLL held
      - failed: set in the record of epoch 8678306
    * - Carrier after the step, against the stepped signal
      - 1.040 cycle away
@@ -785,7 +788,11 @@ falls from PLL to none, and the rule "Loss of phase lock" raises the slip
 event. The moment estimator takes the power change inside its window for
 noise. Without noise, its formula gives 14 dB-Hz for a window with two of
 four dumps 15 dB down and zero for three, so no loss threshold above zero
-avoids the flag once a fade fills more than half of a window.
+avoids the flag once a fade fills more than half of a window. With
+``LOCK_CODE_COUNT`` at 2 the CL run reads 20.5 dB-Hz for the window of dumps
+22 to 25, 32.6 dB-Hz for the window of dumps 26 to 29, which lies inside the
+fade and restarts the count, and 24.4 dB-Hz for the window over the fade's
+end. Code lock and PLL hold, and no record carries the slip flag.
 
 Open failures
 -------------
@@ -819,9 +826,10 @@ in ``dv/tests/known_issues.list``.
        reproduces. The CM channel with its arms at 0.125 chip
        meets both targets. Every dump, latch and record matches the model
        bit for bit.
-   * - ``loops_l2/scint_cl_s19``, ``loops_l2/scint_cm_s19``
-     - A 15 dB fade of 200 ms at 45 dB-Hz must not slip the loop. The
-       carrier stays within 0.16 cycle of its lock point, but the C/N0
-       window over the start of the fade reads about 20 dB-Hz, code lock
-       clears, and the loss of PLL sets the slip flag (see "Scintillation
-       run"). Every record matches the model bit for bit.
+   * - ``loops_l2/scint_cm_s19``
+     - A 15 dB fade of 200 ms at 45 dB-Hz must not slip the loop. In the
+       last run, made before the runs set ``LOCK_CODE_COUNT`` to 2, the
+       carrier stayed within 0.16 cycle of its lock point, but the C/N0
+       window over the start of the fade read 19.7 dB-Hz, code lock
+       cleared, and the loss of PLL set the slip flag (see "Scintillation
+       run"). The run has not been repeated with the count of 2.

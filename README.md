@@ -121,10 +121,10 @@ measured it. Targets are the requirements' figures.
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0015 chip rms (0.0037 worst), injected change 0.0026 chip over the window | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, aided CM with arms at 0.5 chip | 0.001 cycle, 0.002 chip | missed: 0.000060 cycle rms (0.00011 worst), 0.0037 chip rms (0.0078 worst), divergence residual 0.0054 chip rms | `make accept`, `loops_l2/tec_gains_s16` |
 | CL phase-error standard deviation at 45 dB-Hz, CL channel installed in CL mode with aiding, against a double-precision twin of the same loop fed the same samples | within 15% | 0.00842 cycle against 0.00785 cycle (ratio 1.073, 20 epochs) | `make accept`, `loops_l2/scint_cl_s19` |
-| Same run, 15 dB fade of 200 ms on both bands | no slip | missed: the carrier stays within 0.157 cycle of its lock point, but the slip flag is set by loss of lock (see the known issues) | `make accept`, `loops_l2/scint_cl_s19` |
+| Same run, 15 dB fade of 200 ms on both bands | no slip | met with `LOCK_CODE_COUNT` at 2: carrier within 0.157 cycle of its lock point, code lock and PLL held, no slip flag | `make accept`, `loops_l2/scint_cl_s19` |
 | Same run, carrier step of 0.65 cycle, past the four-quadrant capture | slip flag in the same epoch | flagged in the record of the first epoch after the dump that holds the step, loop settled 1.040 cycle away | `make accept`, `loops_l2/scint_cl_s19` |
 | Same run, prompt I/Q at 100 Hz | every epoch | 104 L2 records, no gap, every one with a prompt and bit exact | `make accept`, `loops_l2/scint_cl_s19` |
-| Same checks on aided CM (Costas, step of 0.3 cycle) | as above | jitter 0.00681 against 0.00625 cycle (ratio 1.089), carrier within 0.151 cycle in the fade with the same loss-of-lock slip flag, step flagged in the same record | `make accept`, `loops_l2/scint_cm_s19` |
+| Same checks on aided CM (Costas, step of 0.3 cycle) | as above | jitter 0.00681 against 0.00625 cycle (ratio 1.089), carrier within 0.151 cycle in the fade with the same loss-of-lock slip flag (measured before `LOCK_CODE_COUNT` was set to 2, not repeated), step flagged in the same record | `make accept`, `loops_l2/scint_cm_s19` |
 | L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst, with the earlier code integrator and timing (not repeated) | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
 | L2 code bias on CM, zero code Doppler, four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | 0.00119 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_frac_s17` |
 | L2 code bias on CL after a direct CL install, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (SR1) | 0.002 chip | 0.00066 chip worst, PLL from the 20th dump | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
@@ -266,18 +266,20 @@ yet built.
   spacings (`loops_l2/l2_code_bias_cm_s14`) was measured with the earlier
   settings and not repeated.
 - The scintillation runs (`loops_l2/scint_cl_s19` on CL,
-  `loops_l2/scint_cm_s19` on aided CM) fail on the 15 dB fade of 200 ms.
-  The carrier does not slip, but the 4-dump C/N0 window that holds the
+  `loops_l2/scint_cm_s19` on aided CM) failed on the 15 dB fade of 200 ms.
+  The carrier did not slip, but the 4-dump C/N0 window that holds the
   first two faded dumps reads 20.5 dB-Hz (19.7 on CM). The moment method of
   the lock specification takes the power change inside the window for
   noise (a window with two of four dumps 15 dB down gives 14 dB-Hz even with
-  no noise), so code lock clears, the lock state falls from PLL to none, and
-  the loss-of-lock rule sets the slip flag in the next record. Windows of
-  16 dumps do not avoid it, because the same formula then gives 22 dB-Hz
-  with 5 faded dumps, 14 dB-Hz with 8 and zero with 10 (computed without
-  noise). The RTL matches the model bit for bit, so this is a property of
-  the specified lock logic. Every other check of both runs passes. Each run
-  took 56 CPU-minutes.
+  no noise), so code lock cleared, the lock state fell from PLL to none, and
+  the loss-of-lock rule set the slip flag in the next record. The lock
+  specification now clears code lock only after `LOCK_CODE_COUNT`
+  consecutive windows below the loss threshold (reset value 1, the earlier
+  rule), and both runs set the count to 2. With it `loops_l2/scint_cl_s19`
+  passes: the window inside the fade reads 32.6 dB-Hz and restarts the
+  count, and no record carries the slip flag. `loops_l2/scint_cm_s19` has
+  not been repeated with the count and stays listed as a known issue. Each
+  run takes 56 CPU-minutes.
 - A top-level L2 run needs about 3 s of CPU per millisecond of signal (the
   aiding switch run took 217 s for 68 ms), so the L2 acceptance runs take
   20 to 50 minutes of CPU each, and none is in CI.
