@@ -286,6 +286,7 @@ package hwk_model_pkg;
     int unsigned            take_period;
     hwk_lfsr_table          take_table;
     bit                     arm_taken     [NumArms];
+    int unsigned            take_held;
     int                     arm_period    [NumArms];
 
     // The prompt's CL generator after an L2 period adjustment steps on from where it was, so its
@@ -569,6 +570,9 @@ package hwk_model_pkg;
       int chip_rel;
       bit chip_bit;
       bit clean_before[NumSearchArms];
+      bit prompt_bit;
+      bit take_span;
+      int arm_order[NumArms] = '{ArmPrompt, ArmVeryEarly, ArmEarly, ArmLate, ArmVeryLate};
       bit [32:0] code_sum;
       bit [31:0] rate_eff;
       model_entry_t entry;
@@ -577,6 +581,7 @@ package hwk_model_pkg;
       result.latches.delete();
       result.dumped = 0;
       result.ambiguous_epochs = 0;
+      take_span = 0;
       if (!active) return;
       if (block != next_block)
         $error("model: channel %0d visited at block %0d, expected %0d", chan, block, next_block);
@@ -649,8 +654,10 @@ package hwk_model_pkg;
               end
             end
           end
-          if (mode != ModeCa && cl_take && cl_load.period == period_count_t'(code_period))
+          if (mode != ModeCa && cl_take && cl_load.period == period_count_t'(code_period)) begin
             take_over(code_period, clean_before);
+            take_span = 1;
+          end
         end
 
         // measurement epoch and snapshot
@@ -681,7 +688,10 @@ package hwk_model_pkg;
         // arms
         base = longint'(code_period) * length + code_chip;
         prompt_index = 0;
-        for (int arm = 0; arm < NumArms; arm++) begin
+        prompt_bit = 0;
+        foreach (arm_order[k]) begin
+          int arm;
+          arm = arm_order[k];
           if ((mode == ModeClSearch || mode == ModeClVerify) && arm != ArmPrompt) begin
             chip_rel = arm_chip(0, base, span);
           end else begin
@@ -714,7 +724,11 @@ package hwk_model_pkg;
               chip_bit = cm_table.states[chip_index>>1][0];
             end else if ((mode == ModeClSearch || mode == ModeClVerify) && arm != ArmPrompt) begin
               arm_slot = (arm < ArmPrompt) ? arm : arm - 1;
-              if (arm_taken[arm]) begin
+              if (take_span && chip_index == length - 1 &&
+                  (chip_period + 1) % modulus == int'(cl_load.period)) begin
+                chip_bit = prompt_bit;
+                take_held++;
+              end else if (arm_taken[arm]) begin
                 chip_bit = take_table.states[CmLength*((chip_period+modulus-take_period)%modulus)+
                                              (chip_index>>1)][0];
               end else begin
@@ -731,6 +745,7 @@ package hwk_model_pkg;
               chip_bit = cl_table.states[CmLength*chip_period+(chip_index>>1)][0];
             end
           end
+          if (arm == ArmPrompt) prompt_bit = chip_bit;
           if (chip_bit) begin
             acc[arm][slot].i = acc[arm][slot].i - y_i;
             acc[arm][slot].q = acc[arm][slot].q - y_q;

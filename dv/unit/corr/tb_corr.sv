@@ -488,7 +488,7 @@ module tb_corr;
         ahead = 1 + rng.below(2);
         offset = rng.below(256);
         // often late in the block, so that the block after the epoch starts on chips 0 to 2
-        if (take == 3 && rng.chance(50)) offset = 232 + rng.below(24);
+        if (take >= 3 && rng.chance(50)) offset = 232 + rng.below(24);
         distance = longint'(ahead) * BlockSamples + offset;
         if (rollover != 0) begin
           // 1: start in period 74, 2: takeover into period 74, 3: both in turn
@@ -500,7 +500,7 @@ module tb_corr;
           // the next epoch, mode CL from the block after it
           take_now = 0;
           ch.take_verify = 1;
-          period = (take == 3 && rng.chance(25)) ? 0 : rng.below(CmPeriodsPerCl);
+          period = (take >= 3 && rng.chance(25)) ? 0 : rng.below(CmPeriodsPerCl);
         end else begin
           take_now = 1;
           period = rng.chance(20) ? 0 : rng.below(CmPeriodsPerCl);
@@ -601,7 +601,8 @@ module tb_corr;
       new_cl_load(ch, (cfg.code_period + 1) % CmPeriodsPerCl);
     if (ch.take_verify) begin
       take_load = '0;
-      take_load.valid = 4'hf;
+      // with take 4 only the VE arm is loaded before the takeover, as in the handover's verify
+      take_load.valid = (take == 4) ? 4'h1 : 4'hf;
       take_load.period = period_count_t'((cfg.code_period + 1) % CmPeriodsPerCl);
       foreach (take_load.state[k]) take_load.state[k] = lfsr_state_t'(1 + rng.below((1 << 27) - 1));
       ch.ctl.cl_load = take_load;
@@ -951,7 +952,7 @@ module tb_corr;
           int unsigned adjust;
           load = '0;
           adjust = 0;
-          if (take == 3) begin
+          if (take >= 3) begin
             // the handover's period adjustment in the block after the epoch, so that the count
             // reaches the load's period at the next epoch; often into period 0
             adjust = 1 + rng.below(CmPeriodsPerCl - 1);
@@ -1379,7 +1380,7 @@ module tb_corr;
           "cover takeover loads %0d (into period 0 %0d), dumps checked after a takeover from CL verify %0d, rollover starts %0d, rollover takeovers %0d with %0d rollovers after them",
           cover_takes, cover_take_into_zero, cover_take_verify, cover_rollover_fresh,
           cover_rollover_take, cover_rollover_after_take);
-    if (take == 3)
+    if (take >= 3)
       $display(
           "cover period adjustments before a takeover %0d, with the prompt on chips 0 to 2 into period 0 %0d, from period 0 %0d, others %0d",
           cover_adjust, cover_adjust_behind[0], cover_adjust_behind[1], cover_adjust_behind[2]);
@@ -1416,9 +1417,16 @@ module tb_corr;
       fail("coverage: fewer than 10 takeover loads or none into period 0");
     if (take >= 2 && cover_take_verify == 0)
       fail("coverage: no dump checked after a takeover from CL verify");
-    if (take == 3 && (cover_adjust_behind[0] == 0 || cover_adjust_behind[1] == 0 ||
+    if (take >= 3 && (cover_adjust_behind[0] == 0 || cover_adjust_behind[1] == 0 ||
                       cover_adjust_behind[2] == 0))
       fail("coverage: a kind of period adjustment with the prompt on chips 0 to 2 is missing");
+    if (take == 4) begin
+      int unsigned held;
+      held = 0;
+      foreach (chans[k]) if (chans[k] != null && chans[k].model != null) held += chans[k].model.take_held;
+      $display("cover search arm samples lagging the takeover epoch %0d", held);
+      if (held == 0) fail("coverage: no search arm sample lagged the takeover epoch");
+    end
     if (rollover[0] && cover_rollover_fresh == 0) fail("coverage: no start in period 74");
     if (rollover[1] && cover_rollover_after_take == 0)
       fail("coverage: no rollover after a takeover into period 74");
