@@ -240,7 +240,11 @@ the last composite chip of a period into period ``cl_load.period``. There
 the CL state is replaced by ``cl_load.state[0]``. The replacement is made in
 the base, in every arm and in the chain that setup builds from the base, so
 a position that enters the period in the visit after the epoch is loaded as
-well.
+well. In CL search and CL verify, a search arm's lane sample that lies after
+the dump and still on the last composite chip of the period before
+``cl_load.period`` is given the prompt's chip of the same lane. The arm flags
+such a sample (``take_even_o``, ``take_odd_o``) and the NCO stage selects the
+chip, so the selection adds one multiplexer ahead of the lane registers.
 
 A period adjustment changes only the period of the base and of the prompt at
 the start of the block. The CL states are kept, so the generators continue

@@ -351,7 +351,13 @@ position behind them) that enters period ``cl_load.period`` starts that
 period from ``cl_load.state[0]`` instead of from its next state or the CL
 reset state. The handover sequencer sets ``cl_take`` in CL verify, after a
 period adjustment that makes the period count reach ``cl_load.period`` at the
-next CM epoch, and clears it one CM period after that epoch. In the CL mode
+next CM epoch, and clears it one CM period after that epoch. A CL-slot
+sample of a search arm that still falls on the last composite chip of period
+``cl_load.period`` - 1 after that epoch takes the prompt's chip value instead
+of its own. The search arms run at prompt timing, so the prompt lags on the
+same sample, and the arms that the sequencer did not load in the period
+before give defined sums to the first dump after the takeover, which the code
+loop uses. In the CL mode
 the CL chip counter (10230 code_period + floor(code_chip / 2)) restarts the
 generator from the CL reset state after 767,250 CL chips.
 
@@ -370,9 +376,8 @@ p is 0, and chip 767,250 + i when q is 0 and p is not. This sequence holds
 until the takeover load, and the CL-slot samples of the prompt that fall on
 the last composite chip of period ``cl_load.period`` - 1 after the CM epoch,
 because the prompt's dithered edge lags the epoch, keep their value from it.
-Those samples belong to the first dump after the takeover. The CL-slot sums
-of the search arms that are not loaded in that span are not defined and must
-not be used.
+Those samples belong to the first dump after the takeover, and the search
+arms take the same values on them ("Takeover load").
 
 Dumps
 ~~~~~

@@ -724,6 +724,8 @@ package hwk_model_pkg;
               chip_bit = cm_table.states[chip_index>>1][0];
             end else if ((mode == ModeClSearch || mode == ModeClVerify) && arm != ArmPrompt) begin
               arm_slot = (arm < ArmPrompt) ? arm : arm - 1;
+              // a search arm lagging the takeover epoch takes the prompt's chip (interface
+              // specification, "Takeover load")
               if (take_span && chip_index == length - 1 &&
                   (chip_period + 1) % modulus == int'(cl_load.period)) begin
                 chip_bit = prompt_bit;

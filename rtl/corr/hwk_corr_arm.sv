@@ -27,6 +27,8 @@ module hwk_corr_arm
     input  cl_load_t      take_load_i,
     output replica_t      lane0_o,
     output replica_t      lane1_o,
+    output logic          take_even_o,
+    output logic          take_odd_o,
     output arm_state_t    next_o,
     output arm_state_t    state_o
 );
@@ -121,6 +123,16 @@ module hwk_corr_arm
   assign lane0_o.slot = l2_i && at_even.pos.idx[0];
   assign lane1_o.chip = value(at_odd, l2_i, taps_i);
   assign lane1_o.slot = l2_i && at_odd.pos.idx[0];
+
+  // still on the last chip of the period before the taken one
+  function automatic logic before_take(arm_state_t arm, logic take, cl_load_t take_load,
+                                       chip_count_t chip_last, period_count_t period_last);
+    return take && arm.pos.idx == chip_last &&
+        period_next(arm.pos.period, period_last) == take_load.period;
+  endfunction
+
+  assign take_even_o = before_take(at_even, take_i, take_load_i, chip_last_i, period_last_i);
+  assign take_odd_o  = before_take(at_odd, take_i, take_load_i, chip_last_i, period_last_i);
 
   // the step for the next edge is rebuilt from the chip index one cycle after it moves
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -43,6 +43,8 @@ module hwk_corr_nco
   arm_set_t                  arm_next;
   arm_replica_t              lane0;
   arm_replica_t              lane1;
+  arm_replica_t              arm_lane0;
+  arm_replica_t              arm_lane1;
 
   // carrier
   logic          [     32:0] carr_odd;
@@ -146,6 +148,8 @@ module hwk_corr_nco
     logic        load_even;
     logic        load_odd;
     lfsr_state_t load_state;
+    logic        take_even;
+    logic        take_odd;
 
     if (Slot < NumSearchArms) begin : g_search
       logic enabled;
@@ -158,6 +162,18 @@ module hwk_corr_nco
       assign load_odd   = 1'b0;
       assign load_state = '0;
     end
+
+    // A search arm that lags the takeover epoch on the last chip of the period before takes the
+    // prompt's chip there, because an arm the sequencer did not load holds no defined state.
+    // On the prompt itself the selection changes nothing.
+    logic hold_even;
+    logic hold_odd;
+    assign hold_even = param.search && after_even && take_even;
+    assign hold_odd = param.search && after_odd && take_odd;
+    assign lane0[a].chip = hold_even ? arm_lane0[ArmPrompt].chip : arm_lane0[a].chip;
+    assign lane0[a].slot = arm_lane0[a].slot;
+    assign lane1[a].chip = hold_odd ? arm_lane1[ArmPrompt].chip : arm_lane1[a].chip;
+    assign lane1[a].slot = arm_lane1[a].slot;
 
     hwk_corr_arm u_arm (
         .clk_i        (clk_i),
@@ -180,8 +196,10 @@ module hwk_corr_nco
         .load_state_i (load_state),
         .take_i       (param.cl_take),
         .take_load_i  (param.cl_load),
-        .lane0_o      (lane0[a]),
-        .lane1_o      (lane1[a]),
+        .lane0_o      (arm_lane0[a]),
+        .lane1_o      (arm_lane1[a]),
+        .take_even_o  (take_even),
+        .take_odd_o   (take_odd),
         .next_o       (arm_next[a]),
         .state_o      (arm_state[a])
     );
