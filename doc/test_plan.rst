@@ -111,7 +111,11 @@ Benches
        so the prompt's CL sums between the adjustment and the first CL dump
        come from the sequence that the adjustment leaves behind
        (``l2_take_adjust_s18``, with adjustments into and out of period 0
-       and with the prompt on composite chips 0 to 2). The CL rollover is
+       and with the prompt on composite chips 0 to 2). With only the VE arm
+       loaded in the period before, as in the handover's verification, the
+       search arms that lag the takeover epoch take the prompt's chip, and
+       the bench requires at least one such sample
+       (``l2_take_unloaded_s20``). The CL rollover is
        crossed after a start late in period 74 (``l2_rollover_start_s14``)
        and one CM period after a takeover into period 74
        (``l2_rollover_take_s15``). The states of each CL period in these two
@@ -466,8 +470,9 @@ not been measured again.
      - stopped after 5,760 CPU-s with one trial ended (pair 3): pass 0 was
        started again after a loss of lock, and class 42 was verified (true
        class 42 at the second search start). From the dump at T (block
-       67378) on, the write-backs of its L2 channel differ from the model in
-       the prompt's CL-slot sum (see below). Listed in the known issues.
+       67378) on, the write-backs of its L2 channel differed from the model
+       in the VL arm's CL-slot sum (see below). Not run again since the
+       correction. Listed in the known issues.
    * - ``design_trials_38db_s412``, ``s413``
      - accept
      - five pairs at 38 dB-Hz
@@ -492,12 +497,20 @@ change turns the judgement of pair 3 in ``s411`` from class 42 against
    * - ``design_trials_38db_s411``, pair 3 (channel 24), class 42 verified
        in pass 0, takeover into period t = 67 at T (sample 17,248,896,
        block 67378)
-     - write-back of block 67378 with the prompt's CL-slot sum
-       (-4179, -8319), the VE arm's sum, as the takeover load from S_t
-       gives it
-     - (-5003, -7319), the sum of the three unloaded arms. Every other field
-       matches, and the write-backs of blocks 67379 to 67389 differ in the
-       same sum. Not analysed.
+     - write-back of block 67378 with the VL arm's CL-slot sum
+       (-4179, -8319), the same as the VE arm's
+     - (-5003, -7319), the same as the E, prompt and L arms. Every other
+       field matches, and blocks 67379 to 67389 differ in the same sum by
+       the same amount (824, -1000)
+
+The difference lies in the samples of block 67378 after the epoch. The VL
+arm was not loaded in the last verification period, and a sample of it that
+lagged the epoch on the last CL chip of period 66 kept its own chip, which
+neither the specification nor the model defined. Such a sample now takes the
+prompt's chip (interface specification, "Takeover load"). The unit case
+``corr/l2_take_unloaded_s20`` runs takeovers with only the VE arm loaded
+before them and checks every arm's sums from the takeover on. It failed
+before the correction and passes after it.
 
 Acquisition runs
 ----------------

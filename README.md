@@ -138,7 +138,7 @@ measured it. Targets are the requirements' figures.
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles | `make accept`, `top/acq_full` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified | `make accept`, `l2_handover/trials_38db_s200` |
-| CL handover at 38 dB-Hz through `hwk_top`, five satellites per run, each with an L1 and an aided L2 channel, every result compared with the model | 18 of 20, no wrong class verified | partial: two of the four runs stopped after about 5,800 CPU-s each, with two of ten trials ended, both verifying the true class in pass 0, and no wrong class; one run deviates from the model in the prompt's CL sum after the takeover | `make accept`, `l2_handover/design_trials_38db_s410`, `s411` (stopped) |
+| CL handover at 38 dB-Hz through `hwk_top`, five satellites per run, each with an L1 and an aided L2 channel, every result compared with the model | 18 of 20, no wrong class verified | partial: two of the four runs stopped after about 5,800 CPU-s each, with two of ten trials ended, both verifying the true class in pass 0, and no wrong class; one run deviated from the model after the takeover in the VL arm's CL sum, from an undefined sample that the correlator now takes from the prompt (not run again) | `make accept`, `l2_handover/design_trials_38db_s410`, `s411` (stopped) |
 | CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes: class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip, 43 dumps, 85 records and 42 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
 | Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes: class 74 in pass 0, takeover into period 22, CL code within 0.056 chip, 36 dumps, 72 records and 35 status reads bit exact | `make accept`, `l2_handover/handover_class74_s2` |
 | Same, CL code blanked over the true class's search period | wrong class fails verification | passes: wrong class 30 (true 40) failed verification, pass 1 verified class 62 (the true class at its E0), CL code within 0.096 chip, 57 dumps, 114 records and 56 status reads bit exact | `make accept`, `l2_handover/handover_planted_s3` |
@@ -242,8 +242,14 @@ yet built.
   true class in pass 0. The pull-in at 38 dB-Hz takes longer than planned,
   so a run of five pairs needs more than the 7,200 s that `make accept`
   allows, and the other two runs were not started. In
-  `design_trials_38db_s411` the L2 channel of pair 3 differs from the model
-  from the takeover on in the prompt's CL-slot sums, which was not analysed.
+  `design_trials_38db_s411` the L2 channel of pair 3 differed from the
+  model from the takeover on in the VL arm's CL-slot sum (arm 4 of the
+  scoreboard line, not the prompt). The difference is the same in every
+  later write-back, so it lies in the samples after the epoch in block
+  67378, where that arm, which the sequencer had not loaded, can lag the
+  epoch by one sample and kept its own undefined chip. Such samples now take the prompt's chip
+  in the correlator and the model (`corr/l2_take_unloaded_s20`), but the
+  run has not been repeated.
 - The noise-free dual-frequency runs (`loops_l2/tec_*`) fail. Their L1
   code error reaches 0.0027 chip (0.0012 rms) in `tec_gains_s16` and
   `tec_narrow_s16`, with jumps of up to 0.0025 chip between 100 Hz epochs.
