@@ -50,6 +50,8 @@ module hwk_corr_arm
   dist_t      after_edge;
   logic       edge_first;
   logic       edge_any;
+  logic       take_stepped;
+  logic       take_unstepped;
 
   // a lagging arm never stays armed past its beat, so armed and held are not stored
   always_comb begin
@@ -131,8 +133,11 @@ module hwk_corr_arm
         period_next(arm.pos.period, period_last) == take_load.period;
   endfunction
 
+  // the odd sample selects between flags formed on both places of the edge
+  assign take_stepped = before_take(after_step, take_i, take_load_i, chip_last_i, period_last_i);
+  assign take_unstepped = before_take(before_edge, take_i, take_load_i, chip_last_i, period_last_i);
   assign take_even_o = before_take(at_even, take_i, take_load_i, chip_last_i, period_last_i);
-  assign take_odd_o  = before_take(at_odd, take_i, take_load_i, chip_last_i, period_last_i);
+  assign take_odd_o = edge_first ? take_stepped : take_unstepped;
 
   // the step for the next edge is rebuilt from the chip index one cycle after it moves
   always_ff @(posedge clk_i or negedge rst_ni) begin
