@@ -175,6 +175,10 @@ module hwk_corr_nco
     assign lane1[a].chip = hold_odd ? arm_lane1[ArmPrompt].chip : arm_lane1[a].chip;
     assign lane1[a].slot = arm_lane1[a].slot;
 
+    // search arms run at prompt timing, so the prompt sits on the same cl chip
+    `HWK_ASSERT(take_hold_even_a, beat_i && hold_even |-> arm_lane0[ArmPrompt].slot, clk_i, rst_ni)
+    `HWK_ASSERT(take_hold_odd_a, beat_i && hold_odd |-> arm_lane1[ArmPrompt].slot, clk_i, rst_ni)
+
     hwk_corr_arm u_arm (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
