@@ -465,6 +465,7 @@
       for (int chan = 0; chan < NumChannels; chan++) begin
         block_result_t result;
         writeback_t    wb;
+        logic          [4:0] wb_mask;
         if (running_cfg[chan].size() == 0 || running_cfg[chan][$].mode == ModeOff) continue;
         if (!use_model || model_skip[chan]) continue;
         if (chan < NumL1Channels) result = run_model(chan, model_block, samples_l1);
@@ -491,6 +492,10 @@
           end
         end
 
+        // The back end's updates act from the next block, so the write-back's mask is taken
+        // from the mode the block ran in, before a dump's update can switch it.
+        wb_mask = {models[chan].prompt_cl_free_now(), models[chan].cl_unknown_now()};
+
         // back end in queue order, so the updates land before the next block
         if (be != null) foreach (result.entries[k]) begin
           dump_info_t    info;
@@ -507,7 +512,7 @@
         wb.dumped = result.dumped;
         wb.dyn.nco = result.nco;
         wb.dyn.acc = models[chan].acc;
-        sb.add_wb(wb, {models[chan].prompt_cl_free_now(), models[chan].cl_unknown_now()});
+        sb.add_wb(wb, wb_mask);
       end
       model_block++;
     end
