@@ -351,8 +351,8 @@ position behind them) that enters period ``cl_load.period`` starts that
 period from ``cl_load.state[0]`` instead of from its next state or the CL
 reset state. The handover sequencer sets ``cl_take`` in CL verify, after a
 period adjustment that makes the period count reach ``cl_load.period`` at the
-next CM epoch, and clears it one CM period after that epoch. A CL-slot
-sample of a search arm that still falls on the last composite chip of period
+next CM epoch, and clears it one CM period after that epoch. In CL search
+and CL verify, a CL-slot sample of a search arm that still falls on the last composite chip of period
 ``cl_load.period`` - 1 after that epoch takes the prompt's chip value instead
 of its own. The search arms run at prompt timing, so the prompt lags on the
 same sample, and the arms that the sequencer did not load in the period
