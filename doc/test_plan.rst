@@ -274,7 +274,9 @@ chip of the signal's, taken modulo the whole CL code.
 CL-slot sums of a search arm that the specification leaves undefined (an arm
 not loaded at the epoch that began its sums, and the three arms not loaded in
 CL verify) are not compared. The model marks them per dump and per
-write-back.
+write-back, and a write-back's marks are taken from the mode its block ran
+in, before the update of a dump in that block changes it. From the takeover
+epoch on every arm's sums are defined and compared.
 
 The ``trials`` runs repeat the handover on the two models alone, one seed per
 trial, with ``HO_CTRL`` at its reset value (V = 4). A trial counts as found
