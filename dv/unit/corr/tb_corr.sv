@@ -1423,7 +1423,9 @@ module tb_corr;
     if (take == 4) begin
       int unsigned held;
       held = 0;
-      foreach (chans[k]) if (chans[k] != null && chans[k].model != null) held += chans[k].model.take_held;
+      foreach (chans[k]) begin
+        if (chans[k] != null && chans[k].model != null) held += chans[k].model.take_held;
+      end
       $display("cover search arm samples lagging the takeover epoch %0d", held);
       if (held == 0) fail("coverage: no search arm sample lagged the takeover epoch");
     end
