@@ -54,14 +54,17 @@ What is built and tested:
   and carrier-aided DLL, exact 60/77 L1 aiding of L2 with the remainder
   carried, and control-context updates with effective blocks.
 - Lock and sync: phase-lock indicator without division, C/N0 from prompt
-  moments, C/A bit synchronization by a 20-bin histogram, slip flags, and the
-  CL handover sequencer (75 hypotheses over 19 CM periods on the four
+  moments, code lock that clears after a programmable number of consecutive
+  low C/N0 windows (`LOCK_CODE_COUNT`, so a fade does not end the track),
+  C/A bit synchronization by a 20-bin histogram, slip flags, and the CL
+  handover sequencer (75 hypotheses over 19 CM periods on the four
   non-prompt arms, verification against the CM prompt power and the
   runner-up, takeover, the half-cycle step, a second pass and the
-  handover-failed state). The sequencer and the correlator's CL takeover
-  load pass their own bench cases. Through the top level
-  (`tb_l2_handover`) the handover verifies the true class and tracks CL
-  bit exact against the model at true classes 7 and 74.
+  handover-failed state).
+- L2C tracking through the top level: aided CM on 20 ms Costas dumps, the
+  handover to CL and CL tracking on the pure PLL, and CL channels installed
+  directly in CL mode, every dump, latch, status read and record bit exact
+  against the reference model in the runs listed below.
 - Measurement epochs from 1 to 100 Hz latched on one sample index for every
   channel, per-channel epoch tokens through the back end, 64-byte records in
   a double-buffered register view and through the DMA writer.
@@ -168,7 +171,7 @@ the whole block with `make synth`. Each row names the RTL it was run on.
 | `hwk_sp_top` | before the sample-loss change | 19,911 | 29,834 | | +585.2 ps |
 | `hwk_dma_top` | this release | 14,590 | 8,128 | 4 | +713.0 ps |
 | `hwk_corr_top` | this release | 118,358 | 16,244 | | +205.8 ps |
-| `hwk_be_top` (with `hwk_lock_top`) | this release, before the CL handover and lock changes below | 225,768 | 48,056 | 8 | +61.3 ps |
+| `hwk_be_top` (with `hwk_lock_top`) | this release, before the code lock window count | 225,768 | 48,056 | 8 | +61.3 ps |
 | `hwk_meas_top` | before the mode in force | 34,656 | 11,930 | 3 | +803.7 ps |
 | `hwk_regs_top` | this release | 1,878 | 246 | | +1,173.5 ps |
 | `hwk_snap_top` | this release | 10,853 | 35,024 | 10 | +707 ps |
@@ -217,16 +220,14 @@ yet built.
   reset schedules, and which frame clips was not analysed. With a product
   shift of 12 the same search clipped its products and ranked the wrong
   Doppler bin first, so the product shift of 16 is used there.
-- CL handover at the top level (`l2_handover/handover_*`): the prompt's CL
-  generator keeps its own sequence from the takeover's period adjustment to
-  the takeover load, and a sample of the prompt's dithered lag after T
-  falls in the first CL dump. The model read those chips from the period
-  count, so the class 74 run differed from it by one sample in that dump
-  and in the records that carry it. The interface specification now states
-  the prompt's sequence after a period adjustment ("Accumulation"), the
-  model follows it, and the bench compares the prompt's CL sums over the
-  whole span again. `corr/l2_take_adjust_s18` checks the same sequence in
-  the correlator bench and fails with the earlier model.
+- After a takeover's period adjustment the prompt's CL generator keeps its
+  own sequence until the takeover load, and a prompt sample that lags T
+  still takes a chip of that sequence into the first CL dump. The interface
+  specification states this sequence ("Accumulation"), including the case
+  of a prompt on composite chips 0 to 2, where the sequence follows the
+  correlator's stored position three chips behind. That case describes the
+  RTL as built rather than a chosen rule, and only the correlator bench
+  reaches it (`corr/l2_take_adjust_s18`).
 - The top-level handover runs take 18 to 31 CPU-minutes each and are not
   in CI.
 - The CL handover acceptance figure (20 trials at 38 dB-Hz) is measured on
