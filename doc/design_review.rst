@@ -107,7 +107,10 @@ First review
        model-only trials cover random classes. Both runs verify the true
        class and pass bit exact against the model, after the model was
        brought to the specified prompt sequence between the takeover's
-       period adjustment and its load.
+       period adjustment and its load. ``handover_planted_s3`` plants a
+       wrong class, which fails verification before pass 1 verifies the
+       true class, and ``handover_38db_s4`` verifies the true class in
+       pass 1 at 38 dB-Hz.
    * - DR7
      - Reassigning an L1 channel left its L2 channel aided by the old rate
        for at least 1 ms.
@@ -218,3 +221,26 @@ Second review
      - The signal generator's IF of 4.112 MHz, and the steady-state carrier
        error run ``loops_l1/steady_rate5_s4`` in ``make accept``. A run at
        exactly fs/4 that shows the bias is not written.
+   * - SR6
+     - A 15 dB fade of 200 ms at 45 dB-Hz cleared code lock and raised the
+       slip flag although the carrier held, because the moment C/N0 of a
+       window that holds part of the fade reads the power change as noise.
+     - missed requirement
+     - Code lock clears only after ``LOCK_CODE_COUNT`` consecutive windows
+       below the loss threshold, and a window above it restarts the count.
+     - ``lock/code_count_s1`` in the lock bench, and
+       ``loops_l2/scint_cl_s19`` in ``make accept`` with the count at 2 (no
+       slip flag in the fade, the step past capture flagged in its epoch's
+       record).
+   * - SR7
+     - At a takeover a search arm that the sequencer had not loaded could lag
+       the epoch by one sample on the last chip of the period before, and
+       took its own undefined chip into the first CL dump, whose early and
+       late sums the code loop uses.
+     - data corruption
+     - In CL search and CL verify such a sample takes the prompt's chip,
+       which lags on the same sample. The rule is in the interface
+       specification.
+     - ``corr/l2_take_unloaded_s20`` with takeovers where only the verify
+       arm was loaded. Found in the design trial
+       ``l2_handover/design_trials_38db_s411``, which has not been repeated.
