@@ -170,7 +170,7 @@ the whole block with `make synth`. Each row names the RTL it was run on.
 | `hwk_sched_top` | before the mode in force | 29,522 | 12,602 | | +722.6 ps |
 | `hwk_sp_top` | before the sample-loss change | 19,911 | 29,834 | | +585.2 ps |
 | `hwk_dma_top` | this release | 14,590 | 8,128 | 4 | +713.0 ps |
-| `hwk_corr_top` | this release | 118,358 | 16,244 | | +205.8 ps |
+| `hwk_corr_top` | this release | 118,861 | 16,256 | | +233.6 ps |
 | `hwk_be_top` (with `hwk_lock_top`) | this release, before the code lock window count | 225,768 | 48,056 | 8 | +61.3 ps |
 | `hwk_meas_top` | before the mode in force | 34,656 | 11,930 | 3 | +803.7 ps |
 | `hwk_regs_top` | this release | 1,878 | 246 | | +1,173.5 ps |
@@ -186,7 +186,7 @@ multiplier. An earlier synthesis of the back end missed by 157.0 ps in the
 aiding multipliers' partial-product stages, which now have eight slices and
 one more stage. In the whole block the correlator's failing paths start at the
 replicated first-beat flag that selects every NCO and arm recurrence
-(-57.8 ps), although the correlator alone passes with +205.8 ps. The
+(-57.8 ps), although the correlator alone passes with +233.6 ps. The
 acquisition controller's worst path is the L1 IF rate input into the CM
 Doppler subtraction. At the fast corner with ideal clocks, paths into RAM
 macro pins show -2.0 to -2.3 ps of hold slack in the FFT engine, the back
@@ -195,14 +195,14 @@ end's lock state RAM and the snapshot latch store. Place and route
 
 ### CI time
 
-`.ci/run` was run in a fresh clone with an empty HOME on 8 cores (JOBS=8),
-while two other simulations used two of the cores. It passed in 29.7
-minutes: lint and elab 40 s, bench builds 18 minutes (4,857 CPU-s), the 160
-CI runs 5.3 minutes (1,470 CPU-s) and the mutants 5.7 minutes. The handover
-unit bench alone took 922 s (672 CPU-s) to build in that run. Its model
-functions have since been kept out of line, and it now builds in 197 s
-(161 CPU-s, `make tb TB=handover` alone). Bench builds go through ccache
-with the cache in the build folder, and the benches are verilated with
+`.ci/run` was run with an empty HOME on 8 cores (JOBS=8) in a clone whose
+build folder held the ccache of an earlier run, with no other simulation
+running. It passed in 12.7 minutes (71 CPU-minutes): bench builds 2,163
+CPU-s, the 165 CI runs 1,438 CPU-s (164 passed, 1 known issue), and the
+mutants 37 of 41 rows run, 34 killed, 1 equivalent and 2 waived. A run in
+a fresh clone with an empty cache took 29.7 minutes on an earlier release,
+with bench builds of 4,857 CPU-s. Bench builds go through ccache with the
+cache in the build folder, and the benches are verilated with
 tree-relative paths and without file grouping, so a mutant recompiles only
 the C++ files its fault changes.
 
