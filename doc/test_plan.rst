@@ -948,7 +948,8 @@ explained below.
      - 0.151 cycle
    * - Slip flag from the window up to the step
      - passes, no flag, code lock and PLL held
-     - failed: set in the record of epoch 8678306
+     - failed: code lock and PLL held, but the discriminator step rule set
+       the flag in the record of epoch 9333026
    * - Carrier after the step, against the stepped signal
      - 1.040 cycle away
      - 0.538 cycle away
@@ -972,7 +973,10 @@ avoids the flag once a fade fills more than half of a window. With
 ``LOCK_CODE_COUNT`` at 2 the CL run reads 20.5 dB-Hz for the window of dumps
 22 to 25, 32.6 dB-Hz for the window of dumps 26 to 29, which lies inside the
 fade and restarts the count, and 24.4 dB-Hz for the window over the fade's
-end. Code lock and PLL hold, and no record carries the slip flag.
+end. Code lock and PLL hold, and no record carries the slip flag. The CM
+run with the count holds code lock and PLL as well, but its Costas phase
+error moves by 0.139 cycle between dumps 26 and 27, past the test's step
+threshold of 1/8 cycle, so the discriminator step rule flags that dump.
 
 Open failures
 -------------
@@ -1007,12 +1011,15 @@ in ``dv/tests/known_issues.list``.
        meets both targets. Every dump, latch and record matches the model
        bit for bit.
    * - ``loops_l2/scint_cm_s19``
-     - A 15 dB fade of 200 ms at 45 dB-Hz must not slip the loop. In the
-       last run, made before the runs set ``LOCK_CODE_COUNT`` to 2, the
-       carrier stayed within 0.16 cycle of its lock point, but the C/N0
-       window over the start of the fade read 19.7 dB-Hz, code lock
-       cleared, and the loss of PLL set the slip flag (see "Scintillation
-       run"). The run has not been repeated with the count of 2.
+     - A 15 dB fade of 200 ms at 45 dB-Hz must not slip the loop. With
+       ``LOCK_CODE_COUNT`` at 2 code lock and PLL hold through the fade and
+       the carrier stays within 0.151 cycle of its lock point, but the
+       Costas phase error of one faded dump moves by 0.139 cycle (0.025 to
+       -0.114), past the test's discriminator step threshold of 1/8 cycle,
+       so the step rule sets the slip flag in the record of epoch 9333026.
+       The 0.3-cycle step past capture moves it by about 0.2 cycle, so a
+       threshold near 3/16 cycle would separate the two. That setting has
+       not been run.
    * - ``loops_l2/l2_code_bias_cl_s15``
      - The CL channel with arms at 0.5 chip misses 0.002 chip at the first
        two of four delays (-0.00239 and -0.00180 chip) and matches the model

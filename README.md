@@ -131,7 +131,7 @@ measured it. Targets are the requirements' figures.
 | Same run, 15 dB fade of 200 ms on both bands | no slip | met with `LOCK_CODE_COUNT` at 2: carrier within 0.157 cycle of its lock point, code lock and PLL held, no slip flag | `make accept`, `loops_l2/scint_cl_s19` |
 | Same run, carrier step of 0.65 cycle, past the four-quadrant capture | slip flag in the same epoch | flagged in the record of the first epoch after the dump that holds the step, loop settled 1.040 cycle away | `make accept`, `loops_l2/scint_cl_s19` |
 | Same run, prompt I/Q at 100 Hz | every epoch | 104 L2 records, no gap, every one with a prompt and bit exact | `make accept`, `loops_l2/scint_cl_s19` |
-| Same checks on aided CM (Costas, step of 0.3 cycle) | as above | jitter 0.00681 against 0.00625 cycle (ratio 1.089), carrier within 0.151 cycle in the fade with the same loss-of-lock slip flag (measured before `LOCK_CODE_COUNT` was set to 2, not repeated), step flagged in the same record | `make accept`, `loops_l2/scint_cm_s19` |
+| Same checks on aided CM (Costas, step of 0.3 cycle) | as above | jitter 0.00681 against 0.00625 cycle (ratio 1.089), missed: with `LOCK_CODE_COUNT` at 2 code lock holds and the carrier stays within 0.151 cycle in the fade, but one faded dump's phase error step of 0.139 cycle passes the test's 1/8-cycle step threshold and sets the slip flag; step flagged in the same record | `make accept`, `loops_l2/scint_cm_s19` |
 | L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst, with the earlier code integrator and timing (not repeated) | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
 | L2 code bias on CL after a direct CL install, zero code Doppler, four quarter-sample delays, arms at 0.5 chip (8 samples) | 0.002 chip | missed: 0.00239 chip worst (0.00180 at the second delay) | `make accept`, `loops_l2/l2_code_bias_cl_s15` |
 | L2 code bias on CM, zero code Doppler, four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | 0.00119 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_frac_s17` |
@@ -308,9 +308,14 @@ yet built.
   consecutive windows below the loss threshold (reset value 1, the earlier
   rule), and both runs set the count to 2. With it `loops_l2/scint_cl_s19`
   passes: the window inside the fade reads 32.6 dB-Hz and restarts the
-  count, and no record carries the slip flag. `loops_l2/scint_cm_s19` has
-  not been repeated with the count and stays listed as a known issue. Each
-  run takes 56 CPU-minutes.
+  count, and no record carries the slip flag. In `loops_l2/scint_cm_s19`
+  the count holds code lock too, but the Costas phase error of one faded
+  dump moves by 0.139 cycle, past the 1/8-cycle discriminator step
+  threshold that the test sets for CM, so the step rule sets the slip flag
+  once in the fade. The step past capture moves it by about 0.2 cycle, so a
+  threshold near 3/16 cycle would separate the two, and that setting has
+  not been run. The run stays listed as a known issue. Each run takes 56
+  CPU-minutes.
 - A top-level L2 run needs about 3 s of CPU per millisecond of signal (the
   aiding switch run took 217 s for 68 ms), so the L2 acceptance runs take
   20 to 50 minutes of CPU each, and none is in CI.
