@@ -15,7 +15,7 @@ export HWK_VERILATOR_FLAGS
 # generated files are not grouped, so a mutant recompiles only the few files it changes.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
-export CCACHE_DIR := $(abspath $(BUILD))/ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
 .PHONY: all ci lint lint-fft test elab accept mutants clean
