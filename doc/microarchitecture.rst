@@ -40,7 +40,8 @@ Units
        overrun flags, code generator settings
    * - Back end
      - ``hwk_be_top``
-     - back-end queue, dump buffer, loop state, report fields, dump path
+     - back-end queue, dump buffer, loop state, report fields, issue slots,
+       two shared multipliers (``hwk_loop_mul_pair``), dump path
        (``hwk_be_track``) with the discriminators (``hwk_disc_*``), loop
        filters (``hwk_loop_*``) and lock and sync (``hwk_lock_*``)
    * - Measurement

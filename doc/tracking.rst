@@ -188,9 +188,11 @@ its e_f is zero.
 Order of CORDIC use
 ~~~~~~~~~~~~~~~~~~~
 
-Each dump issues four vectors into the CORDIC in consecutive cycles: the
-carrier vector, the frequency vector, E and L. Only the timing inside the
-back end depends on this order, never a result.
+Each dump issues four vectors into the CORDIC. E and L go in one and two
+cycles after the dump enters the discriminators, so that the division of the
+code discriminator overlaps the cross and dot products. The frequency vector
+follows seven cycles after the dump and the carrier vector one cycle later.
+Only the timing inside the back end depends on this order, never a result.
 
 Loop filters
 ------------
@@ -323,7 +325,9 @@ R1 is the L1 rate that the update writes and R1_IF is ``l1_if_rate_i``.
 ``aid_q`` holds wrap_32(q), which is q itself for any Doppler below about
 2.7 MHz. The
 module ``hwk_loop_aid_split`` forms q by a multiply with a constant reciprocal
-and corrects it by one step up or down, with no divider.
+and corrects it by one step up or down, with no divider. The reciprocal
+product takes both shared multipliers in one slot, the low 20 bits of the
+reciprocal on one and the upper bits on the other (see "Issue slots").
 
 Every L1 update that writes an NCO rate also writes, into channel 20+i, an
 update with the same effective block that sets ``aid_q`` and ``aid_r`` and
@@ -512,6 +516,73 @@ should change them only while the channels that use them are off or held.
 With every gain at its reset value of zero, an update rewrites the installed
 rates, so a channel runs open loop until its coefficients are set.
 
+Issue slots
+-----------
+
+The products of the loop filters, of the control-context updates and of the
+aiding arithmetic share two pipelined multipliers, A and B
+(``hwk_loop_mul_pair``). Each takes a 40-bit and a 24-bit signed operand and
+returns the exact 64-bit product five cycles later. The cycles are counted
+modulo 16 in issue slots, and every user issues only in its own slots, so the
+two multipliers never have two users in one cycle. The slot counter runs
+freely and is set to 11 when an entry is dispatched into an empty back end.
+With the lock unit's latency an entry of a burst then reaches the loop filter
+in slot 0.
+
+The loop filter of a dump starts in slot 0 or slot 8, and at least 16 cycles
+after the start of the dump before it. Its products are issued at fixed
+offsets from the start:
+
+.. list-table:: Dump, loop filter
+   :header-rows: 1
+
+   * - Offset
+     - Multiplier A
+     - Multiplier B
+   * - 1
+     - N e_p
+     - N e_c
+   * - 2
+     - C1 e_p
+     - D1 e_c
+   * - 3
+     - F2 e_f
+     - F3 e_f
+   * - 6
+     - C2 (N e_p)
+     - C3 (N e_p)
+   * - 7
+     - D2 (N e_c)
+     -
+   * - 16
+     - N A'
+     -
+
+The filter's results follow 25 cycles after its start. The updates of a dump
+and the aiding split of an aided L1 dump wait for the first of their own slots
+after they become ready:
+
+.. list-table:: Dump, updates and aiding
+   :header-rows: 1
+
+   * - Product
+     - Entry kind
+     - Multiplier
+     - Slots
+   * - D K of the code-rate aiding
+     - every dump update
+     - B
+     - 0, 5, 7, 8, 13, 15
+   * - 60 D1 times the reciprocal of 77, both passes
+     - aided L1 dump
+     - A and B
+     - 4, 12
+
+An install runs only while no entry is in the back end. Its products (the fold
+of turning aiding on, the fold of turning aiding off in its control-context
+update, and D K of the initial code loop) follow one another, so they share
+slots 5 and 13 of multiplier A. Epoch tokens and markers issue no products.
+
 Throughput
 ----------
 
@@ -521,8 +592,9 @@ The dump buffer holds one dump per channel, because a channel has at most one
 dump in the back end. The back end starts one entry every 16 cycles and keeps
 up to eight entries in flight.
 
-A dump spends about 64 cycles in the discriminators, the lock unit's latency,
-21 cycles in the loop filters and then its control-context updates. Each
+A dump spends about 55 cycles in the discriminators, the lock unit's latency,
+up to 7 cycles waiting for the loop filter's slot, 25 cycles in the loop
+filters and then its control-context updates. Each
 update is a read, a merge of 2 to 8 cycles and a write. The control-context
 engine holds two updates and reads the context of the second while the first
 merges and writes, unless both name the same context, because a read never
@@ -530,7 +602,13 @@ passes an earlier write to the same context. The updates of a dump are issued
 in queue order as soon as its loop results are ready, without waiting for the
 updates of the dump before it. When the last update of a dump has been
 written, the dump retires, which writes its loop state and report fields and
-releases the channel. Entries retire strictly in queue order.
+releases the channel. Entries retire strictly in queue order. An epoch token
+right behind its own channel's dump therefore reads the report fields and the
+slip bit that the dump's retirement wrote, and a marker retires only when no
+earlier entry is left in the back end. A channel's loop state is read once,
+when its dump is dispatched, and written once, when the dump retires. The
+next dump of the channel cannot be dispatched before that, because the
+scheduler holds the channel until the release.
 
 With the scheduler's two-beat context writes, an aided L1 dump occupies the
 engine for about 15 cycles and any other dump for about 10, so the back end

@@ -5,26 +5,29 @@ module hwk_be_ctl
   import hwk_loop_pkg::*;
   import hwk_be_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       op_valid_i,
-    output logic       op_ready_o,
-    input  ctl_op_t    op_i,
-    output logic       done_o,
-    output ctl_fold_t  fold_o,
-    output logic       ctl_rd_valid_o,
-    input  logic       ctl_rd_ready_i,
-    output channel_t   ctl_rd_chan_o,
-    input  logic       ctl_rd_rsp_valid_i,
-    input  ctl_ctx_t   ctl_rd_rsp_i,
-    output logic       ctl_wr_valid_o,
-    input  logic       ctl_wr_ready_i,
-    output ctl_write_t ctl_wr_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        op_valid_i,
+    output logic        op_ready_o,
+    input  ctl_op_t     op_i,
+    input  issue_slot_t slot_i,
+    output mul_req_t    mul_a_o,
+    output mul_req_t    mul_b_o,
+    input  mul_p_t      mul_a_i,
+    input  mul_p_t      mul_b_i,
+    output logic        done_o,
+    output ctl_fold_t   fold_o,
+    output logic        ctl_rd_valid_o,
+    input  logic        ctl_rd_ready_i,
+    output channel_t    ctl_rd_chan_o,
+    input  logic        ctl_rd_rsp_valid_i,
+    input  ctl_ctx_t    ctl_rd_rsp_i,
+    output logic        ctl_wr_valid_o,
+    input  logic        ctl_wr_ready_i,
+    output ctl_write_t  ctl_wr_o
 );
 
   localparam int unsigned CountW = 3;
-  localparam int unsigned ScaleMulW = AidScaleW + 1;
-  localparam int unsigned ProductW = DopplerW + ScaleMulW;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -41,8 +44,14 @@ module hwk_be_ctl
   logic [CountW-1:0] merge_cycles;
   logic skip_write;
 
+  function automatic doppler_t newest_aid(ctl_ctx_t ctx);
+    nco_rates_t newest;
+    newest = ctx.pend_valid ? ctx.pend : ctx.cur;
+    return newest.aid_en ? doppler_t'(newest.aid_q) : '0;
+  endfunction
+
   // newest values and the pending rule
-  ctl_ctx_t base_q;
+  ctl_ctx_t   base_q;
   nco_rates_t newest_q;
 
   always_ff @(posedge clk_i) begin
@@ -60,50 +69,79 @@ module hwk_be_ctl
     newest_q <= newest;
   end
 
-  // carrier aiding of the code rate
-  // the aided doppler goes straight into the multiplier's operand register, which pays for
-  // the extra adder level of the four-slice multiply
+  // carrier aiding of the code rate, and the aiding terms folded into the l2 frequency
+  // integrator. The aiding term of the newest values is taken as the context is loaded, so that
+  // the code-rate product can issue on the first merge cycle.
+  logic rate_start;
+  logic arith_start;
+  doppler_t aid_term_q;
   doppler_t doppler;
-  logic signed [ProductW-1:0] product;
-  logic product_valid;
+  logic rate_done;
+  mul_p_t rate_product;
+  logic rate_ready_q;
   code_rate_t code_rate_q;
 
-  assign doppler = (op_q.l2 && newest_q.aid_en) ? op_q.doppler + doppler_t'(newest_q.aid_q)
-      : op_q.doppler;
+  assign rate_start = (state_q == StMerge) && (count_q == '0) && (op_q.kind == OpDump);
+  assign arith_start = (state_q == StMerge) && (count_q == CountW'(1));
+  assign doppler = op_q.l2 ? op_q.doppler + aid_term_q : op_q.doppler;
 
-  hwk_loop_mul #(
-      .AW    (DopplerW),
-      .BW    (ScaleMulW),
-      .Slices(8)
-  ) u_mul_aid (
+  hwk_loop_mul_port #(
+      .Slots(SlotsCtlRate)
+  ) u_rate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(1'b1),
-      .a_i    (doppler),
-      .b_i    ($signed({1'b0, op_q.l2 ? AidScaleL2 : AidScaleL1})),
-      .valid_o(product_valid),
-      .p_o    (product)
+      .start_i(rate_start),
+      .slot_i (slot_i),
+      .a_i    (mul_a_t'(doppler)),
+      .b_i    (mul_b_t'($signed({1'b0, op_q.l2 ? AidScaleL2 : AidScaleL1}))),
+      .req_o  (mul_b_o),
+      .p_i    (mul_b_i),
+      .done_o (rate_done),
+      .p_o    (rate_product)
   );
 
-  always_ff @(posedge clk_i) begin
-    code_rate_q <= CodeRateNominal + code_rate_t'(product >>> 32) + code_rate_t'(op_q.code_part);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_ready_q <= 1'b0;
+    end else begin
+      rate_ready_q <= rate_done && !rate_start;
+    end
   end
 
-  // aiding terms folded into the l2 frequency integrator
+  always_ff @(posedge clk_i) begin
+    code_rate_q <= CodeRateNominal + code_rate_t'(rate_product >>> 32)
+        + code_rate_t'(op_q.code_part);
+  end
+
   logic [15:0] fold_frac;
   logic fold_valid;
+  logic [1:0] fold_age_q;
   wide_t fold_whole;
   wide_t fold_sum;
   carr_rate_t fold_rate_q;
 
-  hwk_loop_aid_fold u_fold (
+  hwk_loop_aid_fold #(
+      .Slots(SlotsCtlFold)
+  ) u_fold (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i((state_q == StMerge) && (count_q != '0) && (op_q.kind == OpAidOff)),
+      .start_i(arith_start && (op_q.kind == OpAidOff)),
       .rem_i  (newest_q.aid_r),
+      .slot_i (slot_i),
+      .mul_o  (mul_a_o),
+      .mul_i  (mul_a_i),
       .valid_o(fold_valid),
       .frac_o (fold_frac)
   );
+
+  // the sum settles two cycles after the fraction
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fold_age_q <= '0;
+    end else begin
+      fold_age_q <= (fold_valid && !arith_start) ? {fold_age_q[0], 1'b1} : '0;
+    end
+  end
 
   hwk_loop_add48 u_add_whole (
       .clk_i(clk_i),
@@ -138,6 +176,20 @@ module hwk_be_ctl
   end
 
   assign skip_write = (op_q.kind == OpAidTerms) && !newest_q.aid_en;
+
+  // the merge also waits for its product, whose slot can come a few cycles late
+  logic arith_ready;
+  logic merge_end;
+
+  always_comb begin
+    unique case (op_q.kind)
+      OpDump:   arith_ready = rate_ready_q;
+      OpAidOff: arith_ready = fold_age_q[1];
+      default:  arith_ready = 1'b1;
+    endcase
+  end
+
+  assign merge_end = (state_q == StMerge) && (count_q == merge_cycles) && arith_ready;
 
   // context written back
   ctl_ctx_t ctl_new;
@@ -219,8 +271,7 @@ module hwk_be_ctl
   assign next_read = next_valid_q && (next_phase_q == NextQueued)
       && ((state_q == StMerge) || (state_q == StWrite)) && (next_op_q.chan != op_q.chan);
 
-  assign done = ((state_q == StWrite) && ctl_wr_ready_i)
-      || ((state_q == StMerge) && (count_q == merge_cycles) && skip_write);
+  assign done = ((state_q == StWrite) && ctl_wr_ready_i) || (merge_end && skip_write);
   assign op_ready_o = (state_q == StIdle) || (!next_valid_q && !done);
   assign take = op_valid_i && op_ready_o && (state_q == StIdle);
   assign take_next = op_valid_i && op_ready_o && (state_q != StIdle);
@@ -263,8 +314,10 @@ module hwk_be_ctl
           end
         end
         StMerge: begin
-          count_q <= count_q + 1'b1;
-          if ((count_q == merge_cycles) && !skip_write) begin
+          if (count_q != merge_cycles) begin
+            count_q <= count_q + 1'b1;
+          end
+          if (merge_end && !skip_write) begin
             state_q <= StWrite;
           end
         end
@@ -304,10 +357,12 @@ module hwk_be_ctl
     next_ctx_q <= next_ctx_d;
     if ((state_q == StWait) && ctl_rd_rsp_valid_i) begin
       ctx_q <= ctl_rd_rsp_i;
+      aid_term_q <= newest_aid(ctl_rd_rsp_i);
     end
     if (done && next_valid_q) begin
-      op_q  <= next_op_q;
+      op_q <= next_op_q;
       ctx_q <= next_ctx_d;
+      aid_term_q <= newest_aid(next_ctx_d);
     end
   end
 
@@ -326,10 +381,9 @@ module hwk_be_ctl
                            (ctl_rd_chan_o), clk_i, rst_ni)
   `HWK_ASSERT(write_held_a, ctl_wr_valid_o && !ctl_wr_ready_i |=> ctl_wr_valid_o && $stable
                             (ctl_wr_o), clk_i, rst_ni)
-  `HWK_ASSERT(product_settled_a, (state_q == StWrite) |-> product_valid, clk_i, rst_ni)
-  `HWK_ASSERT(
-      fold_settled_a,
-      (state_q == StMerge) && (count_q == merge_cycles) && (op_q.kind == OpAidOff) |-> fold_valid,
-      clk_i, rst_ni)
+  `HWK_ASSERT(product_settled_a, (state_q == StWrite) && (op_q.kind == OpDump) |-> rate_ready_q,
+              clk_i, rst_ni)
+  `HWK_ASSERT(fold_settled_a, (state_q == StWrite) && (op_q.kind == OpAidOff) |-> fold_valid,
+              clk_i, rst_ni)
 
 endmodule

@@ -73,7 +73,10 @@ module hwk_be_done
       : channel_t'(32'(issue_ctx_i.chan) + NumL1Channels);
   assign partner_write = !issue_ctx_i.l2 && partner_cfg_i.active && partner_cfg_i.aid_on;
   assign op_accept = op_valid_o && op_ready_i;
-  assign split_valid_o = (issue_state_q == IssueOwn) && op_accept && partner_write;
+  // the split starts with the loop results, so that it is ready by the time the dump's own
+  // update is written
+  assign split_valid_o = (issue_state_q == IssueIdle) && result_valid_i && retire_in_ready
+      && !issue_ctx_i.hold && partner_write;
   assign op_valid_o = ((issue_state_q == IssueOwn)
       || ((issue_state_q == IssuePartner) && split_ready_q)) && !inst_op_valid_i;
 

@@ -30,15 +30,15 @@ module hwk_be_install
     output ctl_op_t            op_o,
     input  logic               op_done_i,
     input  ctl_fold_t          op_fold_i,
+    input  issue_slot_t        slot_i,
+    output mul_req_t           mul_fold_o,
+    output mul_req_t           mul_init_o,
+    input  mul_p_t             mul_a_i,
     output logic               aid_on_valid_o,
     output channel_t           aid_on_chan_o,
     output logic               aid_on_o
 );
 
-  localparam int unsigned CountW = 4;
-  localparam int unsigned CalcCycles = 8;
-  localparam int unsigned ScaleMulW = AidScaleW + 1;
-  localparam int unsigned ProductW = DopplerW + ScaleMulW;
 
   typedef enum logic [3:0] {
     InstIdle,
@@ -69,7 +69,6 @@ module hwk_be_install
   logic aid_new_q;
   carr_rate_t quot_q;
   aid_rem_t rem_q;
-  logic [CountW-1:0] count_q;
 
   logic l2;
   channel_t peer;
@@ -107,18 +106,26 @@ module hwk_be_install
     end
   end
 
+  // the fold and the initial product start on the first cycle of their states
+  logic calc_start_q;
+  logic init_start_q;
+
   // turning aiding on subtracts the terms from the l2 frequency integrator
   logic [15:0] fold_frac;
   logic fold_valid;
-  logic init_valid;
   wide_t on_whole;
   wide_t on_sum;
 
-  hwk_loop_aid_fold u_fold (
+  hwk_loop_aid_fold #(
+      .Slots(SlotsInstFold)
+  ) u_fold (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(state_q == InstCalc),
+      .start_i(calc_start_q),
       .rem_i  (rem_q),
+      .slot_i (slot_i),
+      .mul_o  (mul_fold_o),
+      .mul_i  (mul_a_i),
       .valid_o(fold_valid),
       .frac_o (fold_frac)
   );
@@ -141,7 +148,9 @@ module hwk_be_install
   carr_rate_t if_rate;
   carr_rate_t own_doppler_q;
   doppler_t init_doppler;
-  logic signed [ProductW-1:0] init_product;
+  logic init_start;
+  logic init_done;
+  mul_p_t init_product;
   code_rate_t code_offset_q;
 
   assign if_rate = l2_q ? l2_if_rate_i : l1_if_rate_i;
@@ -154,30 +163,34 @@ module hwk_be_install
     code_offset_q <= inst_q.ctl.cur.code_rate - CodeRateNominal - code_rate_t'(init_product >>> 32);
   end
 
-  // the doppler feeds the multiplier's operand register directly, as in hwk_be_ctl
-  hwk_loop_mul #(
-      .AW    (DopplerW),
-      .BW    (ScaleMulW),
-      .Slices(8)
-  ) u_mul_aid (
+  hwk_loop_mul_port #(
+      .Slots(SlotsInstInit)
+  ) u_init (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(1'b1),
-      .a_i    (init_doppler),
-      .b_i    ($signed({1'b0, l2_q ? AidScaleL2 : AidScaleL1})),
-      .valid_o(init_valid),
+      .start_i(init_start),
+      .slot_i (slot_i),
+      .a_i    (mul_a_t'(init_doppler)),
+      .b_i    (mul_b_t'($signed({1'b0, l2_q ? AidScaleL2 : AidScaleL1}))),
+      .req_o  (mul_init_o),
+      .p_i    (mul_a_i),
+      .done_o (init_done),
       .p_o    (init_product)
   );
 
   // sequence
+  assign init_start = init_start_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= InstIdle;
-      count_q   <= '0;
-      action_q  <= PeerNone;
+      state_q <= InstIdle;
+      action_q <= PeerNone;
       aid_new_q <= 1'b0;
+      calc_start_q <= 1'b0;
+      init_start_q <= 1'b0;
     end else begin
-      count_q <= count_q + 1'b1;
+      calc_start_q <= 1'b0;
+      init_start_q <= 1'b0;
       unique case (state_q)
         InstIdle: begin
           if (install_take_i) begin
@@ -193,7 +206,7 @@ module hwk_be_install
           aid_new_q <= (action != PeerNone) && want_split;
           if (action == PeerNone) begin
             state_q <= InstInit;
-            count_q <= '0;
+            init_start_q <= 1'b1;
           end else if (want_split) begin
             state_q <= InstSplit;
           end else begin
@@ -203,11 +216,11 @@ module hwk_be_install
         InstSplit: begin
           if (split_out_valid_i) begin
             state_q <= (action_q == PeerOn) ? InstCalc : InstOp;
-            count_q <= '0;
+            calc_start_q <= (action_q == PeerOn);
           end
         end
         InstCalc: begin
-          if (count_q == CountW'(CalcCycles)) begin
+          if (fold_valid && !calc_start_q) begin
             state_q <= InstOp;
           end
         end
@@ -218,16 +231,20 @@ module hwk_be_install
         end
         InstOpWait: begin
           if (op_done_i) begin
-            state_q <= ((action_q == PeerOff) || (action_q == PeerOn)) ? InstFoldWrite : InstInit;
-            count_q <= '0;
+            if ((action_q == PeerOff) || (action_q == PeerOn)) begin
+              state_q <= InstFoldWrite;
+            end else begin
+              state_q <= InstInit;
+              init_start_q <= 1'b1;
+            end
           end
         end
         InstFoldWrite: begin
           state_q <= InstInit;
-          count_q <= '0;
+          init_start_q <= 1'b1;
         end
         InstInit: begin
-          if (count_q == CountW'(CalcCycles)) begin
+          if (init_done && !init_start_q) begin
             state_q <= InstInitWrite;
           end
         end
@@ -327,10 +344,9 @@ module hwk_be_install
   assign busy_o = (state_q != InstIdle);
   assign done_o = (state_q == InstInitWrite);
 
-  `HWK_ASSERT(calc_settled_a,
-              (state_q == InstCalc) && (count_q == CountW'(CalcCycles)) |-> fold_valid, clk_i,
-              rst_ni)
-  `HWK_ASSERT(init_settled_a, (state_q == InstInitWrite) |-> init_valid, clk_i, rst_ni)
+  `HWK_ASSERT(calc_settled_a, (state_q == InstFoldWrite) && (action_q == PeerOn) |-> $past
+                              (fold_valid, 2), clk_i, rst_ni)
+  `HWK_ASSERT(init_settled_a, (state_q == InstInitWrite) |-> init_done, clk_i, rst_ni)
   `HWK_ASSERT(take_when_idle_a, install_take_i |-> (state_q == InstIdle), clk_i, rst_ni)
   `HWK_ASSERT(split_expected_a, split_out_valid_i && busy_o |-> (state_q == InstSplit), clk_i,
               rst_ni)

@@ -9,6 +9,10 @@ package hwk_be_pkg;
   localparam int unsigned MarkerDepth = 4;
   localparam int unsigned EntrySpacing = 16;
 
+  // slot of a dispatch into an empty back end, so that the entry reaches the loop filter in
+  // slot 0
+  localparam issue_slot_t DispatchSlot = 4'd11;
+
   typedef struct packed {
     be_entry_kind_e kind;
     channel_t       chan;

@@ -210,6 +210,45 @@ module hwk_be_top
       .count_o    (rob_count)
   );
 
+  // issue slots
+  // The frame restarts when an entry is dispatched into an empty back end, so that a burst
+  // meets its slots without waiting. Nothing uses the multipliers at that point.
+  issue_slot_t slot_q;
+  logic rephase;
+
+  assign rephase = dispatch && !rob_valid && !entry_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else if (rephase) begin
+      slot_q <= DispatchSlot;
+    end else begin
+      slot_q <= slot_q + 1'b1;
+    end
+  end
+
+  // shared multipliers
+  localparam int unsigned NumMulA = 5;
+  localparam int unsigned NumMulB = 3;
+
+  mul_req_t [NumMulA-1:0] mul_a_req;
+  mul_req_t [NumMulB-1:0] mul_b_req;
+  mul_p_t mul_a_p;
+  mul_p_t mul_b_p;
+
+  hwk_loop_mul_pair #(
+      .NumA(NumMulA),
+      .NumB(NumMulB)
+  ) u_mul (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_a_i(mul_a_req),
+      .req_b_i(mul_b_req),
+      .p_a_o  (mul_a_p),
+      .p_b_o  (mul_b_p)
+  );
+
   // dump path from the discriminators to the loop-filter results
   logic issue_pop;
   logic done_pop;
@@ -240,6 +279,11 @@ module hwk_be_top
         dump_ram_rdata[ArmLate][SlotCl] : dump_ram_rdata[ArmLate][SlotCm]),
       .issue_pop_i(issue_pop),
       .done_pop_i(done_pop),
+      .slot_i(slot_q),
+      .mul_a_o(mul_a_req[0]),
+      .mul_b_o(mul_b_req[0]),
+      .mul_a_i(mul_a_p),
+      .mul_b_i(mul_b_p),
       .result_valid_o(result_valid),
       .result_o(result_head),
       .ho_o(ho_head),
@@ -269,6 +313,11 @@ module hwk_be_top
       .op_valid_i        (op_valid),
       .op_ready_o        (op_ready),
       .op_i              (op),
+      .slot_i            (slot_q),
+      .mul_a_o           (mul_a_req[1]),
+      .mul_b_o           (mul_b_req[1]),
+      .mul_a_i           (mul_a_p),
+      .mul_b_i           (mul_b_p),
       .done_o            (op_done),
       .fold_o            (op_fold),
       .ctl_rd_valid_o    (ctl_rd_valid_o),
@@ -291,6 +340,7 @@ module hwk_be_top
   logic signed [32:0] split_quot;
   aid_rem_t split_rem;
   logic split_for_install;
+  logic split_ready;
 
   assign split_valid   = done_split_valid || inst_split_valid;
   assign split_doppler = inst_split_valid ? inst_split_doppler : 33'(result_head.doppler);
@@ -301,8 +351,14 @@ module hwk_be_top
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (split_valid),
+      .ready_o  (split_ready),
       .doppler_i(split_doppler),
       .tag_i    (inst_split_valid),
+      .slot_i   (slot_q),
+      .mul_a_o  (mul_a_req[2]),
+      .mul_b_o  (mul_b_req[2]),
+      .mul_a_i  (mul_a_p),
+      .mul_b_i  (mul_b_p),
       .valid_o  (split_out_valid),
       .quot_o   (split_quot),
       .rem_o    (split_rem),
@@ -384,6 +440,10 @@ module hwk_be_top
       .op_o             (inst_op),
       .op_done_i        (op_done),
       .op_fold_i        (op_fold),
+      .slot_i           (slot_q),
+      .mul_fold_o       (mul_a_req[3]),
+      .mul_init_o       (mul_a_req[4]),
+      .mul_a_i          (mul_a_p),
       .aid_on_valid_o   (aid_on_valid),
       .aid_on_chan_o    (aid_on_chan),
       .aid_on_o         (aid_on_value)
@@ -442,6 +502,7 @@ module hwk_be_top
   assign be_idle_o = idle;
 
   `HWK_ASSERT(results_bounded_a, 32'(track_count) <= 32'(rob_count), clk_i, rst_ni)
+  `HWK_ASSERT(split_free_a, split_valid |-> split_ready, clk_i, rst_ni)
   `HWK_ASSERT(split_owner_a, split_out_valid |-> (split_for_install == install_busy), clk_i, rst_ni)
   `HWK_ASSERT(rob_space_a, entry_valid_q |-> rob_in_ready, clk_i, rst_ni)
   `HWK_ASSERT(ho_bounded_a, 32'(ho_count) <= 32'(rob_count), clk_i, rst_ni)

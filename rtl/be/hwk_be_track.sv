@@ -22,6 +22,11 @@ module hwk_be_track
     input  iq_t                            entry_late_i,
     input  logic                           issue_pop_i,
     input  logic                           done_pop_i,
+    input  issue_slot_t                    slot_i,
+    output mul_req_t                       mul_a_o,
+    output mul_req_t                       mul_b_o,
+    input  mul_p_t                         mul_a_i,
+    input  mul_p_t                         mul_b_i,
     output logic                           result_valid_o,
     output loop_result_t                   result_o,
     output ho_out_t                        ho_o,
@@ -137,6 +142,7 @@ module hwk_be_track
   end
 
   logic ho_in_ready;
+  logic ho_send;
   ho_in_t ho_in;
   logic ho_out_valid;
   ho_out_t ho_out;
@@ -155,7 +161,7 @@ module hwk_be_track
       .in_i            (lock_in),
       .out_valid_o     (lock_out_valid),
       .out_o           (lock_out),
-      .ho_valid_i      (filter_issue),
+      .ho_valid_i      (ho_send),
       .ho_ready_o      (ho_in_ready),
       .ho_i            (ho_in),
       .ho_valid_o      (ho_out_valid),
@@ -187,7 +193,23 @@ module hwk_be_track
   logic result_fifo_valid;
   logic code_held;
 
-  assign filter_issue = lock_fifo_valid && ho_in_ready;
+  // The loop filter starts only in slots 0 and 8, and a frame after its previous start, so its
+  // products keep to their own slots. The dump goes to the handover sequencer as soon as it is
+  // ready, which can be before that slot.
+  logic ho_sent_q;
+  logic filter_ready;
+
+  assign ho_send = lock_fifo_valid && !ho_sent_q;
+  assign filter_issue = lock_fifo_valid && (ho_sent_q || ho_in_ready) && filter_ready
+      && SlotsFilter[slot_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ho_sent_q <= 1'b0;
+    end else begin
+      ho_sent_q <= (ho_sent_q || (ho_send && ho_in_ready)) && !filter_issue;
+    end
+  end
   assign set_index = {filter_ctx.coef_set, lock_head.flags.state == LockPll};
   assign code_held = (filter_ctx.mode == ModeClSearch) || (filter_ctx.mode == ModeClVerify);
 
@@ -214,6 +236,7 @@ module hwk_be_track
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .valid_i    (filter_issue),
+      .ready_o    (filter_ready),
       .coef_i     (coef_i[set_index]),
       .length_i   (filter_ctx.length),
       .phase_err_i(filter_phase_err),
@@ -223,6 +246,10 @@ module hwk_be_track
       .freq_i     (filter_ctx.state.freq),
       .code_i     (filter_ctx.state.code),
       .if_rate_i  (filter_ctx.l2 ? l2_if_rate_i : l1_if_rate_i),
+      .mul_a_o    (mul_a_o),
+      .mul_b_o    (mul_b_o),
+      .mul_a_i    (mul_a_i),
+      .mul_b_i    (mul_b_i),
       .valid_o    (filter_valid),
       .accel_o    (filter_result.accel),
       .freq_o     (filter_result.freq),

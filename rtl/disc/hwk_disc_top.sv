@@ -67,14 +67,14 @@ module hwk_disc_top
     return v;
   endfunction
 
-  // operands
+  // operands, the vectors and tags held until the next dump
   logic [MulLatency+5:0] valid_q;
-  logic costas_q[MulLatency+6];
-  logic prev_valid_q[MulLatency+6];
-  logic [TagW-1:0] tag_q[MulLatency+6];
-  vector_t carrier_q[MulLatency+6];
-  vector_t early_q[MulLatency+6];
-  vector_t late_q[MulLatency+6];
+  logic costas_q;
+  logic prev_valid_q;
+  logic [TagW-1:0] tag_q;
+  vector_t carrier_q;
+  vector_t early_q;
+  vector_t late_q;
   iq_t cur_q;
   iq_t prev_q;
   logic [AccW-1:0] magnitude_q[NumVectors];
@@ -88,26 +88,20 @@ module hwk_disc_top
   end
 
   always_ff @(posedge clk_i) begin
-    costas_q[0] <= costas_i;
-    prev_valid_q[0] <= prev_valid_i;
-    tag_q[0] <= tag_i;
-    carrier_q[0] <= carrier_vector(prompt_i, costas_i);
-    early_q[0] <= '{x: vec_t'(early_i.i), y: vec_t'(early_i.q)};
-    late_q[0] <= '{x: vec_t'(late_i.i), y: vec_t'(late_i.q)};
+    if (valid_i) begin
+      costas_q <= costas_i;
+      prev_valid_q <= prev_valid_i;
+      tag_q <= tag_i;
+      carrier_q <= carrier_vector(prompt_i, costas_i);
+      early_q <= '{x: vec_t'(early_i.i), y: vec_t'(early_i.q)};
+      late_q <= '{x: vec_t'(late_i.i), y: vec_t'(late_i.q)};
+    end
     cur_q <= prompt_i;
     prev_q <= prev_i;
     magnitude_q[0] <= $unsigned(AccW'(abs_vec(prompt_i.i)));
     magnitude_q[1] <= $unsigned(AccW'(abs_vec(prompt_i.q)));
     magnitude_q[2] <= $unsigned(AccW'(abs_vec(prev_i.i)));
     magnitude_q[3] <= $unsigned(AccW'(abs_vec(prev_i.q)));
-    for (int unsigned k = 1; k < MulLatency + 6; k++) begin
-      costas_q[k] <= costas_q[k-1];
-      prev_valid_q[k] <= prev_valid_q[k-1];
-      tag_q[k] <= tag_q[k-1];
-      carrier_q[k] <= carrier_q[k-1];
-      early_q[k] <= early_q[k-1];
-      late_q[k] <= late_q[k-1];
-    end
   end
 
   // common exponent of the two prompts
@@ -223,18 +217,18 @@ module hwk_disc_top
     cross_q <= vec_t'(ad) - vec_t'(bc);
   end
 
-  // frequency vector, then the four vectors go out on consecutive cycles
+  // The envelopes go into the cordic straight from the inputs, one and two cycles after the
+  // dump, so that the quotient runs while the products form. The carrier and frequency vectors
+  // follow once the products are in.
   localparam int unsigned Ready = MulLatency + 5;
 
   vector_t freq_vector;
-  vector_t issue_q[NumVectors];
-  logic [TagW-1:0] issue_tag_q;
-  logic issue_prev_valid_q;
-  logic [NumVectors-1:0] issue_pending_q;
-  logic [SlotW-1:0] issue_slot_q;
+  vector_t issue_vector;
+  logic issue_valid;
+  vec_slot_e issue_slot;
 
   always_comb begin
-    if (costas_q[Ready-1]) begin
+    if (costas_q) begin
       freq_vector.x = dot_q[VecW-1] ? -dot_q : dot_q;
       freq_vector.y = dot_q[VecW-1] ? -cross_q : cross_q;
     end else begin
@@ -243,27 +237,21 @@ module hwk_disc_top
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_pending_q <= '0;
-      issue_slot_q <= '0;
+  always_comb begin
+    issue_valid  = 1'b1;
+    issue_slot   = VecEarly;
+    issue_vector = early_q;
+    if (valid_q[1]) begin
+      issue_slot   = VecLate;
+      issue_vector = late_q;
     end else if (valid_q[Ready-1]) begin
-      issue_pending_q <= '1;
-      issue_slot_q <= '0;
-    end else if (issue_pending_q != '0) begin
-      issue_pending_q <= issue_pending_q >> 1;
-      issue_slot_q <= issue_slot_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[Ready-1]) begin
-      issue_q[VecPrompt] <= carrier_q[Ready-1];
-      issue_q[VecFreq] <= freq_vector;
-      issue_q[VecEarly] <= early_q[Ready-1];
-      issue_q[VecLate] <= late_q[Ready-1];
-      issue_tag_q <= tag_q[Ready-1];
-      issue_prev_valid_q <= prev_valid_q[Ready-1];
+      issue_slot   = VecFreq;
+      issue_vector = freq_vector;
+    end else if (valid_q[Ready]) begin
+      issue_slot   = VecPrompt;
+      issue_vector = carrier_q;
+    end else if (!valid_q[0]) begin
+      issue_valid = 1'b0;
     end
   end
 
@@ -279,10 +267,10 @@ module hwk_disc_top
   ) u_cordic (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(issue_pending_q[0]),
-      .x_i    (issue_q[issue_slot_q].x),
-      .y_i    (issue_q[issue_slot_q].y),
-      .tag_i  ({issue_slot_q, issue_prev_valid_q, issue_tag_q}),
+      .valid_i(issue_valid),
+      .x_i    (issue_vector.x),
+      .y_i    (issue_vector.y),
+      .tag_i  ({issue_slot, prev_valid_q, tag_q}),
       .valid_o(cordic_valid),
       .angle_o(cordic_angle),
       .mag_o  (cordic_mag),
@@ -291,7 +279,7 @@ module hwk_disc_top
 
   assign cordic_slot = vec_slot_e'(cordic_tag[CordicTagW-1:TagW+1]);
 
-  // collect the results, the late envelope last
+  // collect the results, which stay until the quotient of the same dump is out
   disc_t phase_q;
   disc_t freq_q;
   mag_t  early_mag_q;
@@ -313,7 +301,7 @@ module hwk_disc_top
   assign quot_valid = cordic_valid && (cordic_slot == VecLate);
 
   // code discriminator
-  localparam int unsigned QuotTagW = 2 * DiscW + TagW;
+  localparam int unsigned QuotTagW = TagW;
 
   logic [QuotTagW-1:0] quot_tag;
 
@@ -325,18 +313,17 @@ module hwk_disc_top
       .valid_i(quot_valid),
       .early_i(early_mag_q),
       .late_i (cordic_mag),
-      .tag_i  ({phase_q, freq_q, cordic_tag[TagW-1:0]}),
+      .tag_i  (cordic_tag[TagW-1:0]),
       .valid_o(valid_o),
       .ratio_o(code_err_o),
       .tag_o  (quot_tag)
   );
 
-  assign phase_err_o = $signed(quot_tag[QuotTagW-1:DiscW+TagW]);
-  assign freq_err_o = $signed(quot_tag[DiscW+TagW-1:TagW]);
-  assign tag_o = quot_tag[TagW-1:0];
+  assign phase_err_o = phase_q;
+  assign freq_err_o = freq_q;
+  assign tag_o = quot_tag;
 
-  `HWK_ASSERT(spacing_a, valid_i |-> (issue_pending_q == '0) && (valid_q[Ready-2:0] == '0), clk_i,
-              rst_ni)
+  `HWK_ASSERT(spacing_a, valid_i |-> (valid_q[Ready:0] == '0), clk_i, rst_ni)
   `HWK_ASSERT(products_aligned_a, product_valid == {NumVectors{valid_q[Ready-2]}}, clk_i, rst_ni)
 
 endmodule

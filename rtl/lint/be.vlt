@@ -13,6 +13,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'install_i'
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_chan.sv" -match "*'token_entry_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_install.sv" -match "*'peer_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctl.sv" -match "*'newest_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctl.sv" -match "*'ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctl.sv" -match "*'newest'*"
 // the very early and very late arms stay in the dump buffer for multipath and handover use
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'dump_ram_rdata'*"
 // the dump offset is only passed on to the lock unit, which reads part of it
@@ -24,3 +26,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'split_quot
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*'entry_ctx_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*_entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*'issue_lock'*"
+// shared products are 64 bits wide, and each user keeps the bits its operand ranges can reach
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/loop/hwk_loop_*.sv" -match "*'mul_*_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/loop/hwk_loop_filter.sv" -match "*'value'*"

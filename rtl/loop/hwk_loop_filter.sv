@@ -7,6 +7,7 @@ module hwk_loop_filter
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               valid_i,
+    output logic               ready_o,
     input  coef_set_t          coef_i,
     input  int_len_t           length_i,
     input  disc_t              phase_err_i,
@@ -16,6 +17,10 @@ module hwk_loop_filter
     input  wide_t              freq_i,
     input  wide_t              code_i,
     input  carr_rate_t         if_rate_i,
+    output mul_req_t           mul_a_o,
+    output mul_req_t           mul_b_o,
+    input  mul_p_t             mul_a_i,
+    input  mul_p_t             mul_b_i,
     output logic               valid_o,
     output accel_t             accel_o,
     output wide_t              freq_o,
@@ -26,26 +31,19 @@ module hwk_loop_filter
 );
 
   localparam int unsigned LengthW = 6;
+  localparam int unsigned LongW = DiscW + LengthW;
   localparam int unsigned ProductW = GainW + ErrScaledW;
   localparam int unsigned TermW = ProductW + 32'd16;
-  localparam int unsigned MulLatency = 3;
-  localparam int unsigned Latency = 21;
+  localparam int unsigned Latency = 25;
 
-  typedef logic signed [ErrScaledW-1:0] scaled_err_t;
   typedef logic signed [ProductW-1:0] product_t;
   typedef logic signed [TermW-1:0] term_t;
   typedef logic signed [LengthW-1:0] length_t;
-  typedef logic signed [31:0] word_t;
+  typedef logic signed [LongW-1:0] long_t;
+  typedef logic signed [AccelW+LengthW-1:0] accel_long_t;
 
-  typedef struct packed {
-    disc_t     phase;
-    disc_t     code;
-    disc_t     freq;
-    coef_set_t coef;
-  } error_set_t;
-
-  function automatic term_t shift_term(product_t value, logic [ShiftW-1:0] shift);
-    return (term_t'(value) <<< 16) >>> shift;
+  function automatic term_t shift_term(mul_p_t value, logic [ShiftW-1:0] shift);
+    return (term_t'(product_t'(value)) <<< 16) >>> shift;
   endfunction
 
   function automatic accel_t sat_accel(logic signed [TermW:0] value);
@@ -57,6 +55,11 @@ module hwk_loop_filter
     return accel_t'(value);
   endfunction
 
+  function automatic mul_req_t request(mul_a_t a, mul_b_t b);
+    return '{valid: 1'b1, a: a, b: b};
+  endfunction
+
+  // one bit per cycle since the start
   logic [Latency-1:0] valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -67,9 +70,7 @@ module hwk_loop_filter
     end
   end
 
-  assign valid_o = valid_q[Latency-1];
-
-  // inputs
+  // inputs, held until the next start, which is at least one frame later
   coef_set_t coef_q;
   length_t length_q;
   disc_t phase_q;
@@ -81,359 +82,222 @@ module hwk_loop_filter
   carr_rate_t if_rate_q;
 
   always_ff @(posedge clk_i) begin
-    coef_q <= coef_i;
-    length_q <= $signed(LengthW'(length_i));
-    phase_q <= phase_err_i;
-    code_q <= code_err_i;
-    freq_err_q <= freq_err_i;
-    accel_q <= accel_i;
-    freq_q <= freq_i;
-    code_state_q <= code_i;
-    if_rate_q <= if_rate_i;
+    if (valid_i) begin
+      coef_q <= coef_i;
+      length_q <= $signed(LengthW'(length_i));
+      phase_q <= phase_err_i;
+      code_q <= code_err_i;
+      freq_err_q <= freq_err_i;
+      accel_q <= accel_i;
+      freq_q <= freq_i;
+      code_state_q <= code_i;
+      if_rate_q <= if_rate_i;
+    end
   end
 
-  // errors times the dump length
-  logic signed [DiscW+LengthW-1:0] phase_long;
-  logic signed [DiscW+LengthW-1:0] code_long;
-  logic [1:0] long_valid;
+  // products, valid_q[k] issuing k + 1 cycles after the start
+  long_t  phase_long;
+  long_t  code_long_q;
+  accel_t accel_new_q;
 
-  hwk_loop_mul #(
-      .AW(DiscW),
-      .BW(LengthW)
-  ) u_mul_phase_long (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_q[0]),
-      .a_i    (phase_q),
-      .b_i    (length_q),
-      .valid_o(long_valid[0]),
-      .p_o    (phase_long)
-  );
-
-  hwk_loop_mul #(
-      .AW(DiscW),
-      .BW(LengthW)
-  ) u_mul_code_long (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_q[0]),
-      .a_i    (code_q),
-      .b_i    (length_q),
-      .valid_o(long_valid[1]),
-      .p_o    (code_long)
-  );
-
-  error_set_t errors_d0;
-  error_set_t errors_d3;
-  disc_t phase_d3;
-  disc_t code_d3;
-  disc_t freq_err_d3;
-  coef_set_t coef_d3;
-
-  assign errors_d0 = '{phase: phase_q, code: code_q, freq: freq_err_q, coef: coef_q};
-  assign phase_d3 = errors_d3.phase;
-  assign code_d3 = errors_d3.code;
-  assign freq_err_d3 = errors_d3.freq;
-  assign coef_d3 = errors_d3.coef;
-
-  hwk_loop_delay #(
-      .data_t(error_set_t),
-      .Stages(MulLatency)
-  ) u_delay_errors (
-      .clk_i (clk_i),
-      .data_i(errors_d0),
-      .data_o(errors_d3)
-  );
-
-  // gains
-  product_t product[NumGains];
-  logic [NumGains-1:0] gain_valid;
-  scaled_err_t gain_input[NumGains];
+  assign phase_long = long_t'(mul_a_i);
 
   always_comb begin
-    gain_input[GainC1] = scaled_err_t'(phase_d3);
-    gain_input[GainC2] = scaled_err_t'(phase_long);
-    gain_input[GainC3] = scaled_err_t'(phase_long);
-    gain_input[GainF2] = scaled_err_t'(freq_err_d3);
-    gain_input[GainF3] = scaled_err_t'(freq_err_d3);
-    gain_input[GainD1] = scaled_err_t'(code_d3);
-    gain_input[GainD2] = scaled_err_t'(code_long);
+    mul_a_o = '0;
+    mul_b_o = '0;
+    if (valid_q[0]) begin
+      mul_a_o = request(mul_a_t'(phase_q), mul_b_t'(length_q));
+      mul_b_o = request(mul_a_t'(code_q), mul_b_t'(length_q));
+    end
+    if (valid_q[1]) begin
+      mul_a_o = request(mul_a_t'(phase_q), mul_b_t'(coef_q[GainC1].value));
+      mul_b_o = request(mul_a_t'(code_q), mul_b_t'(coef_q[GainD1].value));
+    end
+    if (valid_q[2]) begin
+      mul_a_o = request(mul_a_t'(freq_err_q), mul_b_t'(coef_q[GainF2].value));
+      mul_b_o = request(mul_a_t'(freq_err_q), mul_b_t'(coef_q[GainF3].value));
+    end
+    if (valid_q[5]) begin
+      mul_a_o = request(mul_a_t'(phase_long), mul_b_t'(coef_q[GainC2].value));
+      mul_b_o = request(mul_a_t'(phase_long), mul_b_t'(coef_q[GainC3].value));
+    end
+    if (valid_q[6]) begin
+      mul_a_o = request(mul_a_t'(code_long_q), mul_b_t'(coef_q[GainD2].value));
+    end
+    if (valid_q[15]) begin
+      mul_a_o = request(mul_a_t'(accel_new_q), mul_b_t'(length_q));
+    end
   end
 
-  for (genvar g = 0; g < NumGains; g++) begin : g_gain
-    hwk_loop_mul #(
-        .AW(GainW),
-        .BW(ErrScaledW)
-    ) u_mul_gain (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(valid_q[MulLatency]),
-        .a_i    (coef_d3[g].value),
-        .b_i    (gain_input[g]),
-        .valid_o(gain_valid[g]),
-        .p_o    (product[g])
-    );
-  end
-
-  coef_set_t coef_d6;
-
-  hwk_loop_delay #(
-      .data_t(coef_set_t),
-      .Stages(MulLatency)
-  ) u_delay_coef (
-      .clk_i (clk_i),
-      .data_i(coef_d3),
-      .data_o(coef_d6)
-  );
-
-  // terms
-  term_t term_q[NumGains];
+  // terms as the products return
+  wide_t term_c1_q;
+  wide_t term_c2_q;
+  term_t term_c3_q;
+  wide_t term_f2_q;
+  term_t term_f3_q;
+  wide_t term_d1_q;
+  wide_t term_d2_q;
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned g = 0; g < NumGains; g++) begin
-      term_q[g] <= shift_term(product[g], coef_d6[g].shift);
+    if (valid_q[5]) begin
+      code_long_q <= long_t'(mul_b_i);
+    end
+    if (valid_q[6]) begin
+      term_c1_q <= wide_t'(shift_term(mul_a_i, coef_q[GainC1].shift));
+      term_d1_q <= wide_t'(shift_term(mul_b_i, coef_q[GainD1].shift));
+    end
+    if (valid_q[7]) begin
+      term_f2_q <= wide_t'(shift_term(mul_a_i, coef_q[GainF2].shift));
+      term_f3_q <= shift_term(mul_b_i, coef_q[GainF3].shift);
+    end
+    if (valid_q[10]) begin
+      term_c2_q <= wide_t'(shift_term(mul_a_i, coef_q[GainC2].shift));
+      term_c3_q <= shift_term(mul_b_i, coef_q[GainC3].shift);
+    end
+    if (valid_q[11]) begin
+      term_d2_q <= wide_t'(shift_term(mul_a_i, coef_q[GainD2].shift));
     end
   end
 
   // acceleration integrator
-  accel_t accel_d7;
   accel_t c3_sat_q;
   accel_t f3_sat_q;
-  accel_t accel_d8_q;
   logic signed [AccelW:0] accel_sum1_q;
-  accel_t f3_sat_d9_q;
   logic signed [AccelW+1:0] accel_sum2_q;
-  accel_t accel_new_q;
-
-  hwk_loop_delay #(
-      .data_t(accel_t),
-      .Stages(2 * MulLatency + 1)
-  ) u_delay_accel (
-      .clk_i (clk_i),
-      .data_i(accel_q),
-      .data_o(accel_d7)
-  );
 
   always_ff @(posedge clk_i) begin
-    c3_sat_q <= sat_accel((TermW + 1)'(term_q[GainC3]));
-    f3_sat_q <= sat_accel((TermW + 1)'(term_q[GainF3]));
-    accel_d8_q <= accel_d7;
-
-    accel_sum1_q <= (AccelW + 1)'(accel_d8_q) + (AccelW + 1)'(c3_sat_q);
-    f3_sat_d9_q <= f3_sat_q;
-
-    accel_sum2_q <= (AccelW + 2)'(accel_sum1_q) + (AccelW + 2)'(f3_sat_d9_q);
-
-    accel_new_q <= sat_accel((TermW + 1)'(accel_sum2_q));
+    if (valid_q[11]) begin
+      c3_sat_q <= sat_accel((TermW + 1)'(term_c3_q));
+      f3_sat_q <= sat_accel((TermW + 1)'(term_f3_q));
+    end
+    if (valid_q[12]) begin
+      accel_sum1_q <= (AccelW + 1)'(accel_q) + (AccelW + 1)'(c3_sat_q);
+    end
+    if (valid_q[13]) begin
+      accel_sum2_q <= (AccelW + 2)'(accel_sum1_q) + (AccelW + 2)'(f3_sat_q);
+    end
+    if (valid_q[14]) begin
+      accel_new_q <= sat_accel((TermW + 1)'(accel_sum2_q));
+    end
   end
 
-  // frequency integrator inputs
-  wide_t freq_d7;
+  // frequency integrator without the acceleration, and with the proportional term
   wide_t freq_terms;
   wide_t freq_partial;
-
-  hwk_loop_delay #(
-      .data_t(wide_t),
-      .Stages(2 * MulLatency + 3)
-  ) u_delay_freq (
-      .clk_i (clk_i),
-      .data_i(freq_q),
-      .data_o(freq_d7)
-  );
+  wide_t freq_partial_q;
+  wide_t rate_partial;
+  wide_t rate_partial_q;
 
   hwk_loop_add48 u_add_freq_terms (
       .clk_i(clk_i),
-      .a_i  (wide_t'(term_q[GainC2])),
-      .b_i  (wide_t'(term_q[GainF2])),
+      .a_i  (term_c2_q),
+      .b_i  (term_f2_q),
       .sum_o(freq_terms)
   );
 
   hwk_loop_add48 u_add_freq_partial (
       .clk_i(clk_i),
-      .a_i  (freq_d7),
+      .a_i  (freq_q),
       .b_i  (freq_terms),
       .sum_o(freq_partial)
   );
 
-  // acceleration times the dump length
-  logic signed [AccelW+LengthW-1:0] accel_long;
-  length_t length_d11;
-  logic accel_long_valid;
-
-  hwk_loop_delay #(
-      .data_t(length_t),
-      .Stages(11)
-  ) u_delay_length (
-      .clk_i (clk_i),
-      .data_i(length_q),
-      .data_o(length_d11)
+  hwk_loop_add48 u_add_rate_partial (
+      .clk_i(clk_i),
+      .a_i  (freq_partial_q),
+      .b_i  (term_c1_q),
+      .sum_o(rate_partial)
   );
 
-  hwk_loop_mul #(
-      .AW(AccelW),
-      .BW(LengthW)
-  ) u_mul_accel_long (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_q[11]),
-      .a_i    (accel_new_q),
-      .b_i    (length_d11),
-      .valid_o(accel_long_valid),
-      .p_o    (accel_long)
-  );
+  always_ff @(posedge clk_i) begin
+    if (valid_q[15]) begin
+      freq_partial_q <= freq_partial;
+    end
+    if (valid_q[18]) begin
+      rate_partial_q <= rate_partial;
+    end
+  end
 
-  // new frequency integrator and the rate
-  wide_t freq_partial_d14;
+  // acceleration times the dump length into both sums, which wrap at 48 bits, so adding the
+  // proportional term first gives the same rate
+  wide_t accel_long;
   wide_t freq_new;
-  wide_t c1_d16;
   wide_t rate_wide;
 
-  hwk_loop_delay #(
-      .data_t(wide_t),
-      .Stages(3)
-  ) u_delay_freq_partial (
-      .clk_i (clk_i),
-      .data_i(freq_partial),
-      .data_o(freq_partial_d14)
-  );
+  assign accel_long = wide_t'(accel_long_t'(mul_a_i));
 
   hwk_loop_add48 u_add_freq_new (
       .clk_i(clk_i),
-      .a_i  (freq_partial_d14),
-      .b_i  (wide_t'(accel_long)),
+      .a_i  (freq_partial_q),
+      .b_i  (accel_long),
       .sum_o(freq_new)
-  );
-
-  hwk_loop_delay #(
-      .data_t(wide_t),
-      .Stages(9)
-  ) u_delay_c1 (
-      .clk_i (clk_i),
-      .data_i(wide_t'(term_q[GainC1])),
-      .data_o(c1_d16)
   );
 
   hwk_loop_add48 u_add_rate (
       .clk_i(clk_i),
-      .a_i  (freq_new),
-      .b_i  (c1_d16),
+      .a_i  (rate_partial_q),
+      .b_i  (accel_long),
       .sum_o(rate_wide)
   );
 
-  // rate with the if, and the doppler it stands for
-  carr_rate_t if_d18;
-  carr_rate_t carr_rate_q;
-  carr_rate_t if_d19_q;
-  logic signed [33:0] doppler_q;
-
-  hwk_loop_delay #(
-      .data_t(word_t),
-      .Stages(18)
-  ) u_delay_if (
-      .clk_i (clk_i),
-      .data_i(if_rate_q),
-      .data_o(if_d18)
-  );
-
-  always_ff @(posedge clk_i) begin
-    carr_rate_q <= carr_rate_t'(rate_wide >>> 16) + if_d18;
-    if_d19_q <= if_d18;
-    doppler_q <= 34'(carr_rate_q) - 34'(if_d19_q);
-  end
-
   // code integrator and code part
-  wide_t code_d7;
   wide_t code_new;
-  wide_t d1_d9;
+  wide_t code_new_q;
   wide_t code_sum;
-
-  hwk_loop_delay #(
-      .data_t(wide_t),
-      .Stages(2 * MulLatency + 1)
-  ) u_delay_code (
-      .clk_i (clk_i),
-      .data_i(code_state_q),
-      .data_o(code_d7)
-  );
+  logic signed [31:0] code_part_q;
 
   hwk_loop_add48 u_add_code_new (
       .clk_i(clk_i),
-      .a_i  (code_d7),
-      .b_i  (wide_t'(term_q[GainD2])),
+      .a_i  (code_state_q),
+      .b_i  (term_d2_q),
       .sum_o(code_new)
-  );
-
-  hwk_loop_delay #(
-      .data_t(wide_t),
-      .Stages(2)
-  ) u_delay_d1 (
-      .clk_i (clk_i),
-      .data_i(wide_t'(term_q[GainD1])),
-      .data_o(d1_d9)
   );
 
   hwk_loop_add48 u_add_code_sum (
       .clk_i(clk_i),
-      .a_i  (code_new),
-      .b_i  (d1_d9),
+      .a_i  (code_new_q),
+      .b_i  (term_d1_q),
       .sum_o(code_sum)
   );
 
-  // outputs, 21 cycles after the inputs
-  accel_t accel_out;
-  wide_t freq_out;
-  wide_t code_out;
-  logic signed [31:0] code_part_out;
-
-  hwk_loop_delay #(
-      .data_t(accel_t),
-      .Stages(8)
-  ) u_delay_accel_out (
-      .clk_i (clk_i),
-      .data_i(accel_new_q),
-      .data_o(accel_out)
-  );
-
-  hwk_loop_delay #(
-      .data_t(wide_t),
-      .Stages(3)
-  ) u_delay_freq_out (
-      .clk_i (clk_i),
-      .data_i(freq_new),
-      .data_o(freq_out)
-  );
-
-  hwk_loop_delay #(
-      .data_t(wide_t),
-      .Stages(10)
-  ) u_delay_code_out (
-      .clk_i (clk_i),
-      .data_i(code_new),
-      .data_o(code_out)
-  );
-
-  hwk_loop_delay #(
-      .data_t(word_t),
-      .Stages(8)
-  ) u_delay_code_part (
-      .clk_i (clk_i),
-      .data_i(32'(code_sum >>> 16)),
-      .data_o(code_part_out)
-  );
-
   always_ff @(posedge clk_i) begin
-    accel_o <= accel_out;
-    freq_o <= freq_out;
-    code_o <= code_out;
-    code_part_o <= code_part_out;
-    carr_rate_o <= carr_rate_q;
+    if (valid_q[14]) begin
+      code_new_q <= code_new;
+    end
+    if (valid_q[17]) begin
+      code_part_q <= 32'(code_sum >>> 16);
+    end
   end
 
+  // rate with the if, and the doppler it stands for
+  carr_rate_t if_hold_q;
+  wide_t freq_new_q;
+  carr_rate_t carr_rate_q;
+  logic signed [33:0] doppler_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[15]) begin
+      if_hold_q <= if_rate_q;
+    end
+    if (valid_q[22]) begin
+      freq_new_q  <= freq_new;
+      carr_rate_q <= carr_rate_t'(rate_wide >>> 16) + if_hold_q;
+    end
+    if (valid_q[23]) begin
+      doppler_q <= 34'(carr_rate_q) - 34'(if_hold_q);
+    end
+  end
+
+  assign ready_o = (valid_q[NumIssueSlots-2:0] == '0);
+  assign valid_o = valid_q[Latency-1];
+  assign accel_o = accel_new_q;
+  assign freq_o = freq_new_q;
+  assign code_o = code_new_q;
+  assign code_part_o = code_part_q;
+  assign carr_rate_o = carr_rate_q;
   assign doppler_o = doppler_q;
 
   `HWK_ASSERT_KNOWN(valid_known_a, valid_q, clk_i, rst_ni)
-  `HWK_ASSERT(long_aligned_a, long_valid == {2{valid_q[MulLatency]}}, clk_i, rst_ni)
-  `HWK_ASSERT(gain_aligned_a, gain_valid == {NumGains{valid_q[2*MulLatency]}}, clk_i, rst_ni)
-  `HWK_ASSERT(accel_long_aligned_a, accel_long_valid == valid_q[14], clk_i, rst_ni)
+  `HWK_ASSERT(one_per_frame_a, valid_i |-> ready_o, clk_i, rst_ni)
 
 endmodule

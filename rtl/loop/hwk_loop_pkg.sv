@@ -52,4 +52,38 @@ package hwk_loop_pkg;
   localparam logic [AidScaleW-1:0] AidScaleL2 = 23'd3579139;
   localparam code_rate_t CodeRateNominal = 32'h1000_0000;
 
+  // shared multipliers
+  localparam int unsigned MulAW = 40;
+  localparam int unsigned MulBW = 24;
+  localparam int unsigned MulPW = MulAW + MulBW;
+  localparam int unsigned MulSlices = 8;
+  localparam int unsigned MulLatency = 5;
+
+  typedef logic signed [MulAW-1:0] mul_a_t;
+  typedef logic signed [MulBW-1:0] mul_b_t;
+  typedef logic signed [MulPW-1:0] mul_p_t;
+
+  typedef struct packed {
+    logic   valid;
+    mul_a_t a;
+    mul_b_t b;
+  } mul_req_t;
+
+  // issue slots, numbered so that the loop filter starts in slot 0 or 8
+  localparam int unsigned NumIssueSlots = 16;
+  localparam int unsigned IssueSlotW = 4;
+
+  typedef logic [IssueSlotW-1:0] issue_slot_t;
+  typedef logic [NumIssueSlots-1:0] issue_mask_t;
+
+  localparam issue_mask_t SlotsFilter = 16'h0101;
+  localparam issue_mask_t SlotsSplit = 16'h1010;
+  localparam issue_mask_t SlotsCtlRate = 16'hA1A1;
+  localparam issue_mask_t SlotsCtlFold = 16'h2020;
+
+  // an install runs alone, and its fold, its initial product and the fold of its
+  // control-context write follow one another, so they share slots
+  localparam issue_mask_t SlotsInstFold = SlotsCtlFold;
+  localparam issue_mask_t SlotsInstInit = SlotsCtlFold;
+
 endpackage

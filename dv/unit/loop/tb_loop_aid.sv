@@ -1,5 +1,6 @@
 module tb_loop_aid;
   import hwk_pkg::*;
+  import hwk_loop_pkg::*;
 
   localparam int unsigned TagW = 16;
   localparam longint unsigned WatchdogCycles = 4_000_000;
@@ -21,6 +22,7 @@ module tb_loop_aid;
   endtask
 
   logic in_valid;
+  logic in_ready;
   logic signed [32:0] doppler;
   logic [TagW-1:0] tag_in;
   logic out_valid;
@@ -32,28 +34,68 @@ module tb_loop_aid;
   logic fold_valid;
   logic [15:0] fold_frac;
 
+  // issue slots and the shared multipliers, as in the back end
+  issue_slot_t slot;
+  mul_req_t [1:0] req_a;
+  mul_req_t [0:0] req_b;
+  mul_p_t p_a;
+  mul_p_t p_b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot <= '0;
+    else slot <= slot + 1'b1;
+  end
+
+  hwk_loop_mul_pair #(
+      .NumA(2),
+      .NumB(1)
+  ) u_mul (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .req_a_i(req_a),
+      .req_b_i(req_b),
+      .p_a_o  (p_a),
+      .p_b_o  (p_b)
+  );
+
   hwk_loop_aid_split #(
       .TagW(TagW)
   ) u_split (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .valid_i  (in_valid),
+      .ready_o  (in_ready),
       .doppler_i(doppler),
       .tag_i    (tag_in),
+      .slot_i   (slot),
+      .mul_a_o  (req_a[0]),
+      .mul_b_o  (req_b[0]),
+      .mul_a_i  (p_a),
+      .mul_b_i  (p_b),
       .valid_o  (out_valid),
       .quot_o   (quot),
       .rem_o    (rem),
       .tag_o    (tag_out)
   );
 
-  hwk_loop_aid_fold u_fold (
+  hwk_loop_aid_fold #(
+      .Slots(SlotsCtlFold)
+  ) u_fold (
       .clk_i  (clk),
       .rst_ni (rst_n),
-      .valid_i(fold_in_valid),
+      .start_i(fold_in_valid),
       .rem_i  (fold_rem),
+      .slot_i (slot),
+      .mul_o  (req_a[1]),
+      .mul_i  (p_a),
       .valid_o(fold_valid),
       .frac_o (fold_frac)
   );
+
+  // the fold result stays valid until the next start, so it is checked on its first cycle
+  logic fold_valid_q;
+
+  always_ff @(posedge clk) fold_valid_q <= fold_valid;
 
   // floor division for either sign
   function automatic longint floor_div(longint a, longint b);
@@ -85,7 +127,7 @@ module tb_loop_aid;
       end
       checked++;
     end
-    if (rst_n && fold_valid) begin
+    if (rst_n && fold_valid && !fold_valid_q) begin
       longint r;
       if (fold_sent.size() == 0) fail("fold output without input");
       r = fold_sent.pop_front();
@@ -95,8 +137,10 @@ module tb_loop_aid;
     end
   end
 
+  // one split at a time, each waiting for its slot
   task automatic send(longint d);
     @(negedge clk);
+    while (!in_ready) @(negedge clk);
     in_valid = 1'b1;
     doppler  = 33'(d);
     tag_in   = TagW'(sent.size() + checked);
@@ -129,9 +173,10 @@ module tb_loop_aid;
       fold_in_valid = 1'b1;
       fold_rem = aid_rem_t'(r);
       fold_sent.push_back(r);
+      @(negedge clk);
+      fold_in_valid = 1'b0;
+      while (fold_sent.size() != 0) @(negedge clk);
     end
-    @(negedge clk);
-    fold_in_valid = 1'b0;
 
     // every doppler near zero, the extremes, then random ones
     for (longint d = -20000; d <= 20000; d++) send(d);
@@ -146,7 +191,7 @@ module tb_loop_aid;
       send(d >>> (31 + $urandom_range(0, 31)));
     end
 
-    repeat (40) @(negedge clk);
+    repeat (60) @(negedge clk);
     if (sent.size() != 0 || fold_sent.size() != 0) fail("outputs missing");
     $display("TEST PASSED %0d splits, %0d folds", checked, fold_checked);
     $finish;
