@@ -274,8 +274,11 @@ module tb_be_model;
     while (!be_idle) @(negedge clk);
   endtask
 
+  // entries follow one another in consecutive cycles when tight is set
+  bit tight;
+
   task automatic push_entry(be_entry_t e, acc_t a);
-    @(negedge clk);
+    if (!tight) @(negedge clk);
     be_entry = e;
     be_acc   = a;
     be_valid = 1'b1;
@@ -283,7 +286,7 @@ module tb_be_model;
     @(negedge clk);
     be_valid = 1'b0;
     be_entry = '0;
-    repeat ($urandom_range(0, 3)) @(negedge clk);
+    if (!tight) repeat ($urandom_range(0, 3)) @(negedge clk);
   endtask
 
   // the same entry goes to the model, in queue order
@@ -326,6 +329,9 @@ module tb_be_model;
         a);
   endtask
 
+  // channel whose phase steps every ten dumps, for the slip of a same-channel run
+  int step_chan = -1;
+
   // prompts that drift in phase from dump to dump, with noise, so the locks and loops move
   function automatic acc_t make_dump(channel_t c, int unsigned n);
     acc_t a;
@@ -335,6 +341,7 @@ module tb_be_model;
         0.05 + 0.001 * real'($urandom_range(0, 100));
     if (c < NumL1Channels && (n / 20) % 2 == 1) phase = phase + 3.14159265;
     if (c == 2 && n > 120) phase = phase + 0.9;
+    if (c == step_chan && n > 20) phase = phase + 0.9 * real'((n / 10) % 2);
     amp = 2.0e6 * (1.0 + 0.3 * real'($urandom_range(0, 100)) / 100.0);
     for (int arm = 0; arm < NumArms; arm++) begin
       for (int slot = 0; slot < NumSlots; slot++) begin
@@ -350,6 +357,40 @@ module tb_be_model;
   endfunction
 
   int unsigned dump_number[NumChannels];
+
+  // One channel alone, each dump followed in the next cycle by its epoch token and sent as soon
+  // as the back end releases the dump before it, so that the token meets the write-back of its
+  // own dump. With the partner, the aided L2 channel's dumps and tokens go in between.
+  int unsigned token_slips;
+
+  task automatic same_channel(channel_t c, block_t first, int unsigned dumps, bit partner);
+    channel_t p;
+    p = channel_t'(32'(c) + NumL1Channels);
+    tight = 1'b1;
+    for (int unsigned k = 0; k < dumps; k++) begin
+      block_t b;
+      int unsigned slips_before;
+      b = first + block_t'(k);
+      while (count[c] != 0) @(negedge clk);
+      dump_number[c]++;
+      slips_before = num_slips;
+      send(EntryDump, c, b, make_dump(c, dump_number[c]));
+      send(EntryEpoch, c, b, '0);
+      if (partner) begin
+        while (count[p] != 0) @(negedge clk);
+        dump_number[p]++;
+        send(EntryDump, p, b, make_dump(p, dump_number[p]));
+        send(EntryEpoch, p, b, '0);
+      end
+      if (k % 8 == 7) begin
+        push_entry('{kind: EntryMarker, chan: '0, gen: '0, block: b, offset: '0, period: '0},
+                   '0);
+      end
+      while (exp_fields.size() != 0) @(negedge clk);
+      if (num_slips != slips_before) token_slips++;
+    end
+    tight = 1'b0;
+  endtask
 
   task automatic run_rounds(block_t first, int unsigned rounds);
     for (int unsigned k = 0; k < rounds; k++) begin
@@ -374,10 +415,14 @@ module tb_be_model;
     end
   endtask
 
+  int unsigned same_chan;
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle = 0;
+    tight = 1'b0;
+    token_slips = 0;
     num_writes = 0;
     num_fields = 0;
     num_dumps = 0;
@@ -467,7 +512,14 @@ module tb_be_model;
       do_install(6'd24, ModeCm, carr_rate_t'(model_cfg.l2_if_rate + 32'sd300), 32'h1000_0000,
                  1'b1, 1'b1, 56'd100);
     end
-    run_rounds(56'd100, NumRounds / 2);
+    if ($value$plusargs("same_chan=%d", same_chan)) begin
+      step_chan = int'(same_chan);
+      same_channel(channel_t'(same_chan), 56'd100, NumRounds / 2, $test$plusargs("partner"));
+      $display("tokens right behind a slipped dump %0d", token_slips);
+      if (token_slips == 0) fail("no slip reached the token behind its dump");
+    end else begin
+      run_rounds(56'd100, NumRounds / 2);
+    end
 
     do_install(6'd0, ModeCa, carr_rate_t'(l1_if_rate - 32'sd33333), 32'h1000_0000, 1'b0, 1'b0,
                56'd100 + 56'(NumRounds));
