@@ -191,7 +191,7 @@ Order of CORDIC use
 Each dump issues four vectors into the CORDIC. E and L go in one and two
 cycles after the dump enters the discriminators, so that the division of the
 code discriminator overlaps the cross and dot products. The frequency vector
-follows seven cycles after the dump and the carrier vector one cycle later.
+follows eight cycles after the dump and the carrier vector one cycle later.
 Only the timing inside the back end depends on this order, never a result.
 
 Loop filters
