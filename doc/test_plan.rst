@@ -41,8 +41,8 @@ Benches
        sample clock, a code epoch, bit edge and measurement epoch on one
        sample at a block boundary, Doppler crossing zero, engine time with 40
        channels at the true clock ratio, a round in which all 40 channels
-       dump, with epoch tokens, a marker and aiding writes, inside the round
-       budget at the true clock ratio, overrun with too many channels, a
+       dump, with epoch tokens, a marker, aiding writes and ten L2 channels in
+       CL search, inside the round budget at the true clock ratio, overrun with too many channels, a
        commit for a future block on a tracking channel with late and double
        commits refused, records in a host ring through an AXI slave with
        backpressure and error responses, a full ring, resets of each domain
@@ -134,7 +134,12 @@ Benches
      - Every control write, lock input and output, and epoch field against
        the back-end model, and with ``+held_l2`` the aiding writes into held
        L2 channels installed before and after their L1 channel, through L1
-       reinstalls, L1 off and L1 on again
+       reinstalls, L1 off and L1 on again. With ``+same_chan`` one channel's
+       dumps go in back to back, each followed in the next cycle by its own
+       epoch token, with phase steps that raise slips on the dump, and the
+       run requires a slip in the token right behind its dump
+       (``same_chan_slip_s7``). With ``+partner`` the aided L2 channel's dumps
+       and tokens and the aiding writes go in between (``same_chan_aid_s8``)
    * - ``tb_be_smoke``, ``tb_be_lock``
      - ``hwk_be_top``
      - Loop arithmetic, installs with aiding on and off, hold, stale entries,

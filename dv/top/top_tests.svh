@@ -1104,6 +1104,7 @@
     int     markers = 0;
     int     ctl_writes = 0;
     int     l2_writes = 0;
+    int     search_dumps = 0;
     bit     watching = 1'b1;
     int     l2_channels = NumChannels - NumL1Channels;
 
@@ -1126,6 +1127,9 @@
         cfg.code_frac = 32'h4000_0000;
         cfg.set_code_state();
         cfg.aid_en = 1'b1;
+        // half the L2 channels search for the CL code, so that their dumps also run the
+        // handover metrics
+        if (chan >= NumL1Channels + l2_channels / 2) cfg.mode = ModeClSearch;
         model_skip[chan] = 1'b1;
         sb.ignore[chan] = 1'b1;
       end
@@ -1175,6 +1179,10 @@
             markers++;
           end
         end
+        if (dut.u_be.u_track.lock_send && dut.u_be.u_track.lock_in.mode == ModeClSearch
+            && longint'(dut.u_be.u_track.lock_in.block) == dump_round) begin
+          search_dumps++;
+        end
         if (dut.u_be.release_valid_o) begin
           dumps_in_back_end--;
           if (cycle - dump_push_cycle[dut.u_be.release_chan_o] > worst_dump_cycles) begin
@@ -1200,6 +1208,10 @@
              worst_span_round, 40 * 132, int'(256.0 * TrueSampleRatio));
     $display("longest dump from queue to release %0d cycles, last release %0d cycles into round %0d",
              worst_dump_cycles, last_release, dump_round);
+    $display("%0d dumps of round %0d in CL search", search_dumps, dump_round);
+    if (search_dumps != l2_channels / 2) begin
+      note_error($sformatf("%0d CL search dumps in round %0d", search_dumps, dump_round));
+    end
     if (dumps != NumChannels) note_error($sformatf("%0d dumps in round %0d", dumps, dump_round));
     if (tokens != NumChannels) note_error($sformatf("%0d epoch tokens in round %0d", tokens, dump_round));
     if (markers != 1) note_error($sformatf("%0d markers for round %0d", markers, dump_round));
