@@ -18,11 +18,11 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all ci lint lint-fft test elab accept mutants clean
+.PHONY: all ci lint lint-fft test elab accept formal mutants clean
 
 all: lint test elab
 
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 lint:
 	verilator --lint-only -Wall $(VLT) -f $(TOP_F) --top-module hwk_top
@@ -46,6 +46,9 @@ test:
 
 accept:
 	RUN_TIMEOUT=7200 JOBS=$(JOBS) BUILD=$(BUILD) dv/run_tests.sh accept
+
+formal:
+	BUILD=$(BUILD) JOBS=$(JOBS) dv/formal/run.sh
 
 mutants:
 	BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh

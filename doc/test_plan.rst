@@ -252,6 +252,103 @@ need is not built. They are also in the README's known-issues list.
      - Aiding switched on and off and the L1 channel reassigned, with the
        60/77 invariant checked on every sample.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/proofs.list``
+and fails unless every one of them passes. A proof that fails, times out or
+ends undecided fails the target. Each proof has a small wrapper in
+``dv/formal`` that drives the module from free inputs under the assumptions
+below and states its properties as immediate assertions over registered
+state, with counting and history registers in the wrapper where a property
+needs them. Every proved property is also written as a concurrent assertion
+at the end of the RTL module, so the unit benches check it in simulation.
+
+RAMs are replaced in proofs by one of two models of ``hwk_ram_sp``. The
+free model leaves the read data undriven, so the prover takes any value on
+every read. The keeping model stores the low 8 bits of each word and reads
+the rest as zero, and it is used only where the wrapper writes data that fit
+in those bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 38 24
+
+   * - Proof
+     - Module and size
+     - Properties
+     - Engine
+   * - ``fifo_async``
+     - ``hwk_fifo_async``, 4 entries, 3-bit data, both clocks free
+       (``multiclock on``)
+     - Every pair is read once and in order, the FIFO never holds more than
+       its depth, the read side offers a pair within two read clocks of the
+       last write when one is held, and the write side accepts within two
+       write clocks of the last read when there is room. The core reset may
+       assert at any time and reaches the write side through
+       ``hwk_rst_sync``, as in the sample port.
+     - abc pdr, unbounded
+   * - ``regs_top``
+     - ``hwk_regs_top``
+     - A write response only for an accepted AW and W pair, a read response
+       only for an accepted AR, at most two of each channel accepted and
+       unanswered, and a complete request answered within two cycles of the
+       block's own time (cycles in which no response waits at the port and
+       no target has been asked and not answered).
+     - abc pdr, unbounded
+   * - ``dma_ring`` (``order``)
+     - ``hwk_dma_ring``, FIFO of 4 records
+     - Records leave the FIFO in the order they were accepted, none lost or
+       repeated, and the FIFO count equals the accepted records not yet
+       popped or flushed.
+     - abc pdr, unbounded
+   * - ``dma_ring`` (``slots``)
+     - ``hwk_dma_ring``, FIFO of 4 records
+     - Each popped record takes the next ring slot after the read index at
+       enable or the write index at resume, and its burst address is the
+       base plus 64 times that slot. The base stays 64-byte aligned.
+     - smtbmc yices, k-induction of depth 4
+   * - ``dma_ring`` (``bounds``)
+     - ``hwk_dma_ring``, FIFO of 4 records
+     - While the ring is enabled, the read, write, issue and allocation
+       indices are below the ring size.
+     - smtbmc bitwuzla, k-induction of depth 4
+   * - ``sched_top``
+     - ``hwk_sched_top``, 40 channels
+     - A context is prefetched only when no write-back of the channel is
+       owed and the back end holds none of its own dumps, an install starts
+       only when no write-back is owed and the back end holds no dump of the
+       channel or its L2 partner, and every dynamic or control context write
+       from the correlator or the back end carries the generation in force
+       for that channel on every beat.
+     - smtbmc yices, k-induction of depth 3
+
+The environments are as follows. In ``fifo_async`` the data are a sequence
+number, and the FIFO does not look at its data. In ``regs_top`` a target
+answers once after the cycle in which it was asked, and the AXI inputs are
+otherwise free. In ``dma_ring`` the writer pops only when ``can_pop_o`` is
+set, each burst is answered once, and the register port is free. In
+``sched_top`` the correlator takes a visit only when it owes fewer than two
+write-backs, and writes back in visit order with the generation that
+``chan_gen_o`` showed at the visit. The back end releases and writes the
+control context only of channels whose dumps it holds, never releases a
+channel while its control write is waiting, and reports idle only when it
+holds no dump. The register block, the channel start and the block
+comparisons are cut out of the scheduler proof, so their outputs are free
+on every cycle. The wrapper also asserts the invariants that close the
+induction, such as the write-back pending mask equal to the write-backs
+owed and each in-flight count equal to the dumps held for the channel and
+its L1 partner.
+
+Note that a prefetch can be under way when the dump of the channel's L1
+partner arrives, if the correlator takes longer than the prefetch to write
+back the partner's visit. The proof therefore checks the channel's own
+dumps at the prefetch. ``prefetch_guard_a`` in the RTL checks the whole
+count, and the benches check it with the correlator's real latency.
+
+The back end's queue and the FFT engine's frame and exponent pairing have
+no proof yet.
+
 Handover runs
 -------------
 
