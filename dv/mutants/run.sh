@@ -3,7 +3,7 @@
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build}/mutants
-table=$root/dv/mutants/mutants.tsv
+table=${MUTANTS_TABLE:-$root/dv/mutants/mutants.tsv}
 units_file=$root/dv/mutants/units.txt
 waived_file=$root/dv/mutants/waived.txt
 equivalent_file=$root/dv/mutants/equivalent.txt
