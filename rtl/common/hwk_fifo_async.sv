@@ -95,4 +95,67 @@ module hwk_fifo_async #(
   `HWK_ASSERT(no_push_full_a, wr_valid_i && !wr_ready_o |=> $stable(wr_bin_q), wr_clk_i, wr_rst_ni)
   `HWK_ASSERT(rd_hold_a, rd_valid_o && !rd_ready_i |=> rd_valid_o, rd_clk_i, rd_rst_ni)
 
+  // push numbers kept beside the data
+  logic [PtrW:0] push_count_q;
+  logic [PtrW:0] pop_count_q;
+  logic [PtrW:0] slot_push_q  [Depth];
+  logic [PtrW:0] push_seen_q;
+  logic [PtrW:0] pop_seen_q;
+  logic [   1:0] rd_quiet_q;
+  logic [   1:0] wr_quiet_q;
+  logic [PtrW:0] held;
+  logic          both_up;
+
+  assign held = push_count_q - pop_count_q;
+  assign both_up = wr_rst_ni && rd_rst_ni;
+
+  always_ff @(posedge wr_clk_i) begin
+    if (push) begin
+      slot_push_q[wr_bin_q[DepthLog2-1:0]] <= push_count_q;
+    end
+  end
+
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      push_count_q <= '0;
+      pop_seen_q   <= '0;
+      wr_quiet_q   <= '0;
+    end else begin
+      push_count_q <= push_count_q + (PtrW + 1)'(push);
+      pop_seen_q   <= pop_count_q;
+      if (pop_count_q != pop_seen_q) begin
+        wr_quiet_q <= '0;
+      end else if (wr_quiet_q != 2'd3) begin
+        wr_quiet_q <= wr_quiet_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      pop_count_q <= '0;
+      push_seen_q <= '0;
+      rd_quiet_q  <= '0;
+    end else begin
+      pop_count_q <= pop_count_q + (PtrW + 1)'(pop);
+      push_seen_q <= push_count_q;
+      if (push_count_q != push_seen_q) begin
+        rd_quiet_q <= '0;
+      end else if (rd_quiet_q != 2'd3) begin
+        rd_quiet_q <= rd_quiet_q + 1'b1;
+      end
+    end
+  end
+
+  `HWK_ASSERT(held_bound_a, held <= (PtrW + 1)'(Depth), rd_clk_i, both_up)
+  `HWK_ASSERT(read_in_order_a, rd_valid_o |-> slot_push_q[rd_bin_q[DepthLog2-1:0]] == pop_count_q,
+              rd_clk_i, both_up)
+  `HWK_ASSERT(read_progress_a,
+              rd_quiet_q != '0 && push_count_q == push_seen_q && held != '0 |-> rd_valid_o,
+              rd_clk_i, both_up)
+  `HWK_ASSERT(
+      write_progress_a,
+      wr_quiet_q != '0 && pop_count_q == pop_seen_q && held != (PtrW + 1)'(Depth) |-> wr_ready_o,
+      wr_clk_i, both_up)
+
 endmodule

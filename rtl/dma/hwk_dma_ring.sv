@@ -291,4 +291,58 @@ module hwk_dma_ring
   `HWK_ASSERT(no_pop_while_stopped_a, stopped_q |-> !pop_i, clk_i, rst_ni)
   `HWK_ASSERT(stopped_drains_a, stopped_q |-> !b_okay, clk_i, rst_ni)
 
+  // record order and slots
+  logic        [FifoPtrW+1:0] accept_count_q;
+  logic        [FifoPtrW+1:0] pop_count_q;
+  logic        [FifoPtrW+1:0] entry_count_q  [FifoDepth];
+  logic                       popped_q;
+  ring_index_t                slot_q;
+  ring_index_t                pop_slot_q;
+  axi_addr_t                  pop_base_q;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      entry_count_q[fifo_wr_q] <= accept_count_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_count_q <= '0;
+      pop_count_q <= '0;
+      popped_q <= 1'b0;
+      slot_q <= '0;
+      pop_slot_q <= '0;
+      pop_base_q <= '0;
+    end else begin
+      popped_q <= pop_i;
+      accept_count_q <= accept_count_q + (FifoPtrW + 2)'(accept);
+      if (flush) begin
+        pop_count_q <= accept_count_q;
+      end else if (pop_i) begin
+        pop_count_q <= pop_count_q + 1'b1;
+        pop_slot_q  <= slot_q;
+        pop_base_q  <= base_q;
+      end
+      if (enable_rise) begin
+        slot_q <= rd_q;
+      end else if (resume) begin
+        slot_q <= wr_q;
+      end else if (pop_i) begin
+        slot_q <= next_index(slot_q, size_q);
+      end
+    end
+  end
+
+  `HWK_ASSERT(fifo_holds_accepted_a,
+              32'(FifoCountW'(accept_count_q - pop_count_q)) == 32'(fifo_count_q), clk_i, rst_ni)
+  `HWK_ASSERT(pop_in_order_a, pop_i |-> entry_count_q[fifo_rd_q] == pop_count_q, clk_i, rst_ni)
+  `HWK_ASSERT(base_aligned_a, base_q[RecordBytesLog2-1:0] == '0, clk_i, rst_ni)
+  `HWK_ASSERT(next_slot_a, issue_q == slot_q, clk_i, rst_ni)
+  `HWK_ASSERT(
+      pop_slot_address_a,
+      popped_q |-> pop_addr_o == pop_base_q + axi_addr_t'({pop_slot_q, RecordBytesLog2'(0)}),
+      clk_i, rst_ni)
+  `HWK_ASSERT(read_index_in_ring_a, enable_q |-> rd_q < size_q, clk_i, rst_ni)
+
 endmodule

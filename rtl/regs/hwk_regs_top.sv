@@ -352,4 +352,61 @@ module hwk_regs_top
   `HWK_ASSERT(aw_stable_a, aw_held_q && !issue_write |=> $stable(aw_addr_q), clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(ctrl_known_a, {busy_q, issue_q, bvalid_q, rvalid_q, irq_q}, clk_i, rst_ni)
 
+  // response accounting
+  logic       b_fire;
+  logic       r_fire;
+  logic       target_asked;
+  logic       target_answer;
+  logic       request_open;
+  logic [1:0] aw_open_q;
+  logic [1:0] w_open_q;
+  logic [1:0] ar_open_q;
+  logic       target_wait_q;
+  logic [1:0] own_wait_q;
+
+  assign b_fire = s_axil_bvalid_o && s_axil_bready_i;
+  assign r_fire = s_axil_rvalid_o && s_axil_rready_i;
+
+  always_comb begin
+    target_asked  = 1'b0;
+    target_answer = 1'b0;
+    for (int unsigned t = 0; t < NumRegTargets; t++) begin
+      target_asked  = target_asked || target_req_o[t].valid;
+      target_answer = target_answer || target_rsp_i[t].ready;
+    end
+  end
+
+  assign request_open = ((aw_open_q != '0) && (w_open_q != '0)) || (ar_open_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_open_q <= '0;
+      w_open_q <= '0;
+      ar_open_q <= '0;
+      target_wait_q <= 1'b0;
+      own_wait_q <= '0;
+    end else begin
+      aw_open_q <= aw_open_q + 2'(aw_take) - 2'(b_fire);
+      w_open_q  <= w_open_q + 2'(w_take) - 2'(b_fire);
+      ar_open_q <= ar_open_q + 2'(ar_take) - 2'(r_fire);
+      if (target_asked) begin
+        target_wait_q <= 1'b1;
+      end else if (target_answer) begin
+        target_wait_q <= 1'b0;
+      end
+      if (request_open && !s_axil_bvalid_o && !s_axil_rvalid_o && !target_wait_q) begin
+        own_wait_q <= own_wait_q + 2'(own_wait_q != 2'd3);
+      end else begin
+        own_wait_q <= '0;
+      end
+    end
+  end
+
+  `HWK_ASSERT(b_for_write_a, s_axil_bvalid_o |-> (aw_open_q != '0) && (w_open_q != '0), clk_i,
+              rst_ni)
+  `HWK_ASSERT(r_for_read_a, s_axil_rvalid_o |-> (ar_open_q != '0), clk_i, rst_ni)
+  `HWK_ASSERT(open_bound_a, (aw_open_q <= 2'd2) && (w_open_q <= 2'd2) && (ar_open_q <= 2'd2),
+              clk_i, rst_ni)
+  `HWK_ASSERT(answer_bound_a, own_wait_q <= 2'd2, clk_i, rst_ni)
+
 endmodule

@@ -332,4 +332,12 @@ module hwk_sched_ctx
   `HWK_ASSERT_KNOWN(ready_known_a, {wb_ready_o, ctl_wr_ready_o, ctl_rd_ready_o, ctl_rd_rsp_valid_o
                     }, clk_i, rst_ni)
 
+  // context writes only under the generation in force
+  `HWK_ASSERT(wb_gen_in_force_a,
+              (dyn_job_q == DynWriteBack) && dyn_en |-> wb_i.gen == chan_gen_i[dyn_chan_q], clk_i,
+              rst_ni)
+  `HWK_ASSERT(ctl_gen_in_force_a,
+              (ctl_job_q == CtlBackWrite) && ctl_en |-> ctl_wr_i.gen == chan_gen_i[ctl_chan_q],
+              clk_i, rst_ni)
+
 endmodule
