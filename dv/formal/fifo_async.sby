@@ -1,5 +1,6 @@
 [options]
 mode prove
+timeout 900
 multiclock on
 
 [engines]

@@ -1,5 +1,6 @@
 [options]
 mode prove
+timeout 900
 
 [engines]
 abc pdr
