@@ -142,6 +142,8 @@ package hwk_model_be_pkg;
     carr_rate_t        l1_if_rate;
     carr_rate_t        l2_if_rate;
     int                iq_shift              = 8;
+    int                iq_extra_l2           = 0;
+    int                iq_extra_bit          = 0;
     int                pli_fraction          = 'hcd;
     int                pli_shift             = 3;
     int                pll_on                = 'h32;
@@ -261,9 +263,19 @@ package hwk_model_be_pkg;
     return int'(value);
   endfunction
 
+  // prompt shift by dump length; bit_sync is the flag before the dump
+  function automatic int prompt_shift(hwk_be_config cfg, chan_mode_e mode, bit bit_sync);
+    if (mode inside {ModeCm, ModeClSearch, ModeClVerify, ModeCl}) begin
+      return cfg.iq_shift + cfg.iq_extra_l2;
+    end
+    if (mode == ModeCa && bit_sync) return cfg.iq_shift + cfg.iq_extra_bit;
+    return cfg.iq_shift;
+  endfunction
+
   // one dump through the lock unit
   function automatic lock_out_t lock_step(hwk_be_config cfg, hwk_lock_chan st, lock_in_t in);
     lock_out_t out;
+    int shift;
     longint scaled_i;
     longint scaled_q;
     longint power;
@@ -295,8 +307,9 @@ package hwk_model_be_pkg;
     out.cn0 = Cn0W'(st.cn0);
 
     // prompt products
-    scaled_i = sat(longint'(in.prompt.i) >>> cfg.iq_shift, 16);
-    scaled_q = sat(longint'(in.prompt.q) >>> cfg.iq_shift, 16);
+    shift = prompt_shift(cfg, in.mode, st.bit_sync);
+    scaled_i = sat(longint'(in.prompt.i) >>> shift, 16);
+    scaled_q = sat(longint'(in.prompt.q) >>> shift, 16);
     power = scaled_i * scaled_i + scaled_q * scaled_q;
     diff = scaled_i * scaled_i - scaled_q * scaled_q;
     dot = scaled_i * st.prev_i + scaled_q * st.prev_q;
@@ -480,11 +493,12 @@ package hwk_model_be_pkg;
     for (int j = 1; j < CmPeriodsPerCl; j++) ho.states[j] = jump(cfg, ho.states[j-1]);
   endfunction
 
+  // arm sums of an l2 dump, scaled as its prompt
   function automatic longint unsigned ho_power(hwk_be_config cfg, iq_t sum);
     longint i;
     longint q;
-    i = sat(longint'(sum.i) >>> cfg.iq_shift, 16);
-    q = sat(longint'(sum.q) >>> cfg.iq_shift, 16);
+    i = sat(longint'(sum.i) >>> (cfg.iq_shift + cfg.iq_extra_l2), 16);
+    q = sat(longint'(sum.q) >>> (cfg.iq_shift + cfg.iq_extra_l2), 16);
     return longint'(i * i + q * q);
   endfunction
 
