@@ -530,7 +530,9 @@ Register map
 The arithmetic of the tracking loops, the lock indicators and C/N0, and the
 registers from 0x0800 to 0x0FFF are part of this specification and are given
 in the documents "Tracking back end" and "Lock and sync"
-of this manual. The acquisition search, its records and the registers
+of this manual. The lock unit scales the prompt by a shift per dump length,
+set by ``LOCK_IQ_SHIFT`` (0x0A00) and ``LOCK_IQ_EXTRA`` (0x0A2C), and the
+reset values apply one shift to every dump. The acquisition search, its records and the registers
 from 0x1100 to 0x16FF are given in the document "Acquisition path". A CM
 search reads ``LFSR_POLY`` and ``L1_IF_RATE`` and, when an L1 channel places
 its window, the phase lock and bit sync flags of that channel's newest epoch

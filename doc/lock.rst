@@ -106,10 +106,16 @@ is accepted.
 Prompt scaling and products
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With sh from ``LOCK_IQ_SHIFT``::
+The prompt is scaled by a shift s that depends on the length of the dump.
+With sh from ``LOCK_IQ_SHIFT`` and the extra shifts x2 and xb from
+``LOCK_IQ_EXTRA``::
 
-    I' = sat16(prompt.i >>> sh)
-    Q' = sat16(prompt.q >>> sh)
+    s = sh + x2     for a dump whose mode is CM, CL search, CL verify or CL
+    s = sh + xb     for a C/A dump when the bit sync flag is set before it
+    s = sh          for every other C/A dump
+
+    I' = sat16(prompt.i >>> s)
+    Q' = sat16(prompt.q >>> s)
     P  = I'^2 + Q'^2                      (unsigned, 32 bits)
     d  = I'^2 - Q'^2                      (signed, 32 bits)
     dot = I' Ip + Q' Qp                   (signed, 33 bits)
@@ -137,11 +143,20 @@ also passes near half a cycle, but the four-quadrant loop does not rest there.
 
 The indicator holds only while the scaled prompt stays inside 16 bits. When I'
 saturates by a factor g, pl at the reset fraction needs a phase error below
-about 1/(3g) radian, and a prompt saturated in I and Q gives d = 0. One shift
-serves every channel, so sh must keep the prompt of the strongest signal at
-the longest integration in range. A 20 ms CM or CL prompt is ten times the
-1 ms C/A prompt of a signal of equal power, because each slot holds half the
-samples.
+about 1/(3g) radian, and a prompt saturated in I and Q gives d = 0. Below
+saturation the test does not depend on s, so a dump of any length reads the
+same indicator at the same C/N0 as long as its scaled prompt stays in range.
+
+Every L2 dump is 20 ms long, and its prompt is ten times the 1 ms C/A prompt
+of a signal of equal power, because each slot holds half the samples. A C/A
+channel dumps at its installed length until bit sync, and after the dump that
+declares it at the length from ``LOCK_BS_CTRL``, which is 20 ms after reset.
+With x2 = 3 and xb = 4 the scaled prompt of a 20 ms dump of either band is
+1.25 times the scaled 1 ms C/A prompt, so sh can be chosen for the 1 ms C/A
+prompt of the strongest signal. The extra shifts reset to zero, which applies
+sh to every dump. Note that xb follows the lock unit's own bit sync flag. A
+C/A channel installed at a length other than 1 ms, or held while it declares
+bit sync, dumps at a length that xb does not describe.
 
 Lock state
 ~~~~~~~~~~
@@ -418,11 +433,12 @@ an index j to (j + 1) mod 75 therefore multiplies by M, except from 74 to 0,
 which gives S_0. The sequencer computes these states with its own jump unit,
 one matrix-vector product per cycle, and never jumps across index 74.
 
-With sh from ``LOCK_IQ_SHIFT``, the metric of arm a (0 VE, 1 E, 2 L, 3 VL,
-the order of ``cl_load``) is formed from the arm's CL-slot sums of the dump::
+With the shift s = sh + x2 of an L2 dump (see "Prompt scaling and
+products"), the metric of arm a (0 VE, 1 E, 2 L, 3 VL, the order of
+``cl_load``) is formed from the arm's CL-slot sums of the dump::
 
-    I_a = sat16(acc[a][CL].i >>> sh)
-    Q_a = sat16(acc[a][CL].q >>> sh)
+    I_a = sat16(acc[a][CL].i >>> s)
+    Q_a = sat16(acc[a][CL].q >>> s)
     m_a = I_a^2 + Q_a^2                       (unsigned, 32 bits)
 
 P is the prompt power of the same dump as defined under "Prompt scaling and
@@ -683,6 +699,12 @@ cycle on.
      - 1
      - [3:0] consecutive windows n below ``off`` that clear code lock, 1 to
        15
+   * - 0x0A2C
+     - ``LOCK_IQ_EXTRA``
+     - RW
+     - 0
+     - [3:0] extra shift x2 of L2 dumps, [11:8] extra shift xb of C/A dumps
+       after bit sync, 0 to 15 each
    * - 0x0A80 + 4(ch - 20)
      - ``HO_STATUS[20..39]``
      - RO
@@ -691,7 +713,8 @@ cycle on.
 
 The reset values give a phase-lock fraction of 205/256 (cos 2 phi above
 0.8), 50 dumps in phase lock before PLL, 10 dumps out of it before FLL,
-windows of 256 dumps, code lock at 30 dB-Hz and loss after one window below
+the same prompt shift for dumps of every length, windows of 256 dumps,
+code lock at 30 dB-Hz and loss after one window below
 27 dB-Hz, a step threshold of 1/8 cycle, and 20 ms dumps after a margin of 8.
 The handover is disabled after reset, and once enabled it verifies over 4 periods with a CL
 power of at least half the CM prompt power and four times the runner-up.

@@ -134,6 +134,9 @@
 #define HWK_HO_THR_VALUE(cm_shift, runner_shift) \
   (((uint32_t)(cm_shift) & 0xFu) | (((uint32_t)(runner_shift) & 0xFu) << 8))
 #define HWK_LOCK_CODE_COUNT       0x0A28u
+#define HWK_LOCK_IQ_EXTRA         0x0A2Cu
+#define HWK_LOCK_IQ_EXTRA_VALUE(l2_shift, sync_shift) \
+  (((uint32_t)(l2_shift) & 0xFu) | (((uint32_t)(sync_shift) & 0xFu) << 8))
 #define HWK_HO_STATUS(ch)         (0x0A80u + 4u * ((uint32_t)(ch) - 20u))
 #define HWK_HO_STATE(v)           ((uint32_t)(v) & 0x7u)
 #define HWK_HO_PASS(v)            (((uint32_t)(v) >> 3) & 0x1u)
