@@ -112,7 +112,7 @@ With sh from ``LOCK_IQ_SHIFT`` and the extra shifts x2 and xb from
 
     s = sh + x2     for a dump whose mode is CM, CL search, CL verify or CL
     s = sh + xb     for a C/A dump when the bit sync flag is set before it
-    s = sh          for every other C/A dump
+    s = sh          for any other dump
 
     I' = sat16(prompt.i >>> s)
     Q' = sat16(prompt.q >>> s)
