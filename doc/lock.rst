@@ -9,16 +9,25 @@ whose control-context changes the back end writes with the dump's update. Every 
 widths, rounding and saturation given here, and a model that follows this
 document reproduces every output bit for bit.
 
-The unit keeps the state of each of the 40 channels in a single-port RAM,
-apart from C/N0, code lock and the count of low windows, which are kept in
-registers. Each dump reads the channel's state, updates it in a 12-stage
-pipeline and writes it back.
-The C/N0 computation runs in a second pipeline of 39 stages that is started
-when a measurement window closes. Every multiplier has registered inputs, an
-internal stage and a registered output, and the square root resolves one bit
-per stage. The internal stage forms partial products over slices of the
-second operand, four slices for the 16 x 16 products and two for the others,
-and the output stage adds them.
+The unit keeps the lock, C/N0, bit-sync and handover state of each channel
+in single-port RAMs. A dump is processed as one entry of 16 cycles, called
+slots. The entry reads the channel's words in slot 0, works from the RAM
+outputs, which hold the read words for the whole entry, and writes the words
+back once in slot 15. Only the fields that the entry changes are held in
+registers, and the next entry starts in the cycle after slot 15. One 17 x 17
+signed multiplier serves every product of the entry in fixed slots. It has
+registered inputs, an internal stage that forms partial products over four
+slices of the second operand, and a registered output, so a product issued
+in slot s is ready in slot s + 3. Wider products are summed from passes over
+the halves of their operands.
+
+A dump that closes a measurement window starts a C/N0 job. The job runs in
+three frames of 16 cycles after its entry, each frame with its own registers,
+adders and square-root step, so a new job can start every 16 cycles. The
+job writes the estimate into the channel's C/N0 word when it ends. A dump of
+a channel whose job is still in flight waits in the input register, which is
+the per-channel scoreboard of the unit. Entries of different channels never
+wait for each other.
 
 Ports
 -----
@@ -54,23 +63,121 @@ Ports
 Timing
 ~~~~~~
 
-A dump is accepted into an input register and enters the 12-stage pipeline from
-there. ``in_ready_o`` comes from flops. It is low during reset and while the
-input register holds a dump. The dump in the register enters the pipeline in
-the first cycle in which the pipeline does not write a channel's state back
-and no dump or C/N0 computation of its own channel is in flight. Its result
-leaves ``out_o`` 12 cycles after it enters the pipeline, which is 13 cycles
-after it is accepted when it does not wait. A dump of one channel enters the
-pipeline at the earliest 13 cycles after the channel's previous dump, or 51
-cycles after it when that dump closed a C/N0 window. The back end offers one
-dump every 16 cycles or slower, and dumps of one channel are at least 1 ms
-apart, so neither wait slows it in operation.
+A dump is accepted into an input register and starts its entry from there.
+``in_ready_o`` comes from flops. It is low during reset, while the input
+register holds a dump that has not started, and during slots 0 to 14 of an
+entry, because the entry reads the dump and its register values from the
+input register. The dump in the register starts its entry (slot 0) in the
+first cycle in which no entry is running and no C/N0 job of its own channel
+is in flight. Its result leaves ``out_o`` in the cycle after slot 15, which is
+16 cycles after slot 0 and 17 cycles after the dump is accepted when it does
+not wait. Entries therefore start at most once every 16 cycles. A dump of one
+channel starts at the earliest 16 cycles after the channel's previous dump,
+or 62 to 64 cycles after it when that dump closed a C/N0 window. The back end
+offers one dump every 16 cycles or slower, and dumps of one channel are at
+least 1 ms apart, so neither wait slows it in operation.
 
-A clear takes effect before a dump of the same channel that enters the
-pipeline in the same cycle or is still waiting in the input register. A dump
-or C/N0 computation of that channel already in the pipeline when the clear
-arrives leaves no trace in the channel's state or C/N0. Its own result still
-appears on ``out_o``.
+A clear takes effect before a dump of the same channel that starts its entry
+in the same cycle or is still waiting in the input register. An entry or C/N0
+job of that channel already running when the clear arrives leaves no trace in
+the channel's state or C/N0. Its own result still appears on ``out_o``.
+
+Slot table of an entry
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every entry follows the same table. The multiplier column gives the operands
+issued in the slot, and products are taken three slots later. I' and Q' are
+the scaled prompt, Ip and Qp the stored previous prompt, f the phase-lock
+fraction, Pf the updated power filter with halves Pf_l and Pf_h, ph and pl
+the upper and lower 11 bits of the power term p, and mh and ml the upper and
+lower 10 bits of the C/N0 mantissa m.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Multiplier
+     - Other work
+   * - 0
+     -
+     - read the state and C/N0 words
+   * - 1
+     -
+     - code lock from a new estimate, dump shift, I' and Q'
+   * - 2
+     - I' x I'
+     -
+   * - 3
+     - Q' x Q'
+     -
+   * - 4
+     - I' x Ip
+     -
+   * - 5
+     - Q' x Qp
+     - take I'^2
+   * - 6
+     -
+     - P and d
+   * - 7
+     - ph x ph
+     - take I' Ip, filter errors, S2, span and n, window close
+   * - 8
+     - ph x pl
+     - dot product sign, Df and Pf, exponent and mantissa of S2
+   * - 9
+     - Pf_l x f
+     - histogram increment, rank bins 0 to 3
+   * - 10
+     - Pf_h x f
+     - rank bins 4 to 7
+   * - 11
+     - pl x pl
+     - ph^2 2^22 + ph pl 2^12, rank bins 8 to 11
+   * - 12
+     - ml x ml
+     - S4 plus the upper terms (low word), f Pf_l, rank bins 12 to 15
+   * - 13
+     - mh x ml
+     - f Pf, rank bins 16 to 19
+   * - 14
+     - mh x mh
+     - phase-lock test, pl^2 added to the low word, bit-sync test
+   * - 15
+     -
+     - S4 high word, lock state, result, write-back, start of a C/N0 job
+
+The four entry kinds (a C/A dump, an L2 dump, a dump that closes a window and
+a dump that declares bit sync) use the same slots. A dump that does not count
+for bit sync still ranks the histogram and discards the result, and the
+products of m are discarded when no window closes.
+
+C/N0 job frames
+~~~~~~~~~~~~~~~
+
+The job takes ml^2 in slot 15 of its entry and mh ml and mh^2 in the first
+two cycles of frame 1, and m^2 = ml^2 + mh ml 2^11 + mh^2 2^20. The frames
+follow the entry directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Cycles
+     - Work
+   * - 1
+     - 0 to 13
+     - 2 m^2, shift of S4 to b, D, root bits 20 to 10 (one per cycle)
+   * - 2
+     - 0 to 10
+     - root bits 9 to 0, m - r and the flags r = 0 and r >= m
+   * - 3
+     - 0 to 13
+     - log2 of r, m - r and span on one log2 unit, X, 49321 X by six
+       shifted additions, clamp, write request
+
+The write of the estimate waits while an entry uses the C/N0 RAM (slots 0 and
+15), which delays it by at most two cycles and ends it within frame 3.
 
 Inputs
 ------
@@ -616,10 +723,37 @@ Latency
 
 The sequencer handles one dump at a time, after the dump's lock result and
 beside the loop filter, and the back end issues the dump's update once both
-have finished. A dump of an L1 channel passes in 2 cycles. A dump of an L2
-channel takes about 20 cycles, and the dump that starts a verification fewer
-than 100, because S_((H + 20) mod 75) is formed from S_0 by up to 74
-products.
+have finished. It has its own 16 x 16 multiplier and its own jump unit. A
+dump of an L2 channel follows the slot table below, counted from the cycle in
+which it is accepted, so the sequencer takes an L2 dump every 16 cycles. A
+dump of an L1 channel passes in 2 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - accept the dump, read the state word
+   * - 1 to 10
+     - squares of I and Q of VE, E, L, VL and the prompt, one per cycle
+   * - 2
+     - plan of the jumps as if the verification passes
+   * - 3 to 11
+     - jumps, one matrix-vector product per cycle (9 for a search period)
+   * - 6, 8, 10, 12
+     - ranking of VE, E, L and VL
+   * - 14
+     - verification tests and the action of the dump
+   * - 15
+     - update, state and status written
+
+Two dumps of a pass take longer, and the sequencer guarantees one L2 dump
+every 16 cycles apart from them. The dump that starts a verification plans
+its jumps once the ranking is done, and S_((H + 20) mod 75) takes up to 74
+products, so its update is written at most 91 cycles after it is accepted. A
+failed verification in pass 0 plans the start of pass 1 in cycle 14, and its
+update is written in cycle 20.
 
 Registers
 ---------

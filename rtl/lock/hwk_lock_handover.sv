@@ -7,7 +7,7 @@ module hwk_lock_handover
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  ho_cfg_t                    cfg_i,
-    input  logic           [      4:0] iq_shift_i,
+    input  dump_shift_t                iq_shift_i,
     input  lfsr_state_t    [LfsrW-1:0] jump_row_i,
     input  logic                       clear_valid_i,
     input  channel_t                   clear_chan_i,
@@ -24,21 +24,29 @@ module hwk_lock_handover
 
   localparam int unsigned NumMetrics = NumSearchArms + 1;
   localparam int unsigned PromptMetric = NumSearchArms;
+  localparam int unsigned NumSquares = 2 * NumMetrics;
   localparam int unsigned MulLatency = 3;
   localparam logic signed [ScaledW-1:0] ScaledMax = $signed({1'b0, {(ScaledW - 1) {1'b1}}});
   localparam logic signed [ScaledW-1:0] ScaledMin = $signed({1'b1, {(ScaledW - 1) {1'b0}}});
   localparam period_count_t PeriodLast = period_count_t'(CmPeriodsPerCl - 1);
   localparam carr_rate_t HalfCycle = carr_rate_t'(32'h8000_0000);
+  localparam slot_t FirstSquareSlot = slot_t'(1);
+  localparam slot_t PlanSlot = slot_t'(2);
+  localparam slot_t DecideSlot = slot_t'(14);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     SeqIdle,
-    SeqLoad,
-    SeqSquare,
-    SeqRank,
-    SeqPlan,
-    SeqJump,
+    SeqWork,
     SeqWrite
   } seq_state_e;
+
+  typedef enum logic [2:0] {
+    ChainNone,
+    ChainStart,
+    ChainSearch,
+    ChainVerifyStart,
+    ChainVerify
+  } chain_e;
 
   typedef enum logic [3:0] {
     ActNone,
@@ -54,7 +62,7 @@ module hwk_lock_handover
     ActAbort
   } action_e;
 
-  function automatic scaled_t scale(logic signed [AccW-1:0] value, logic [4:0] shift);
+  function automatic scaled_t scale(logic signed [AccW-1:0] value, dump_shift_t shift);
     logic signed [AccW-1:0] shifted;
     shifted = value >>> shift;
     if (shifted > AccW'(ScaledMax)) begin
@@ -77,18 +85,16 @@ module hwk_lock_handover
   endfunction
 
   seq_state_e seq_q;
+  slot_t slot_q;
   ho_in_t in_q;
   ho_chan_t st_q;
   l2_index_t index_q;
   logic [PowerW-1:0] metric_q[NumMetrics];
-  logic [2:0] issue_q;
-  logic [2:0] taken_q;
   logic [MulLatency-1:0] mul_valid_q;
-  logic [2:0] mul_index_q[MulLatency];
+  logic [3:0] mul_index_q[MulLatency];
+  logic [PowerW-1:0] partial_q;
+  logic rank_valid_q;
   logic [1:0] rank_q;
-  logic pass_cm_q;
-  logic pass_runner_q;
-  action_e action_q;
   period_count_t epoch_period;
 
   assign epoch_period = next_period(in_q.period);
@@ -143,77 +149,55 @@ module hwk_lock_handover
       .rdata_o(ram_rdata)
   );
 
-  // squares of the four arm sums and the prompt, one pair per cycle
-  scaled_t square_in_i;
-  scaled_t square_in_q;
-  logic signed [2*ScaledW-1:0] square_i;
-  logic signed [2*ScaledW-1:0] square_q;
+  // squares of the four arm sums and the prompt, I then Q, in slots 1 to 10
+  scaled_t square_in;
+  logic signed [2*ScaledW-1:0] square;
   iq_t square_src;
+  logic [3:0] issue;
+  logic issue_valid;
+  logic [3:0] square_index;
+
+  assign issue = 4'(slot_q - FirstSquareSlot);
+  assign issue_valid = seq_q == SeqWork && slot_q >= FirstSquareSlot && 32'(issue) < NumSquares;
 
   always_comb begin
     square_src = in_q.prompt;
     for (int unsigned k = 0; k < NumSearchArms; k++) begin
-      if (32'(issue_q) == k) begin
+      if (32'(issue >> 1) == k) begin
         square_src = in_q.arms[k];
       end
     end
-    square_in_i = scale(square_src.i, iq_shift_i);
-    square_in_q = scale(square_src.q, iq_shift_i);
+    square_in = scale(issue[0] ? square_src.q : square_src.i, iq_shift_i);
   end
 
   hwk_lock_mul #(
       .AW    (ScaledW),
       .BW    (ScaledW),
       .Slices(4)
-  ) u_square_i (
+  ) u_square (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i   (square_in_i),
-      .b_i   (square_in_i),
-      .p_o   (square_i)
+      .a_i   (square_in),
+      .b_i   (square_in),
+      .p_o   (square)
   );
 
-  hwk_lock_mul #(
-      .AW    (ScaledW),
-      .BW    (ScaledW),
-      .Slices(4)
-  ) u_square_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (square_in_q),
-      .b_i   (square_in_q),
-      .p_o   (square_q)
-  );
+  assign square_index = mul_index_q[MulLatency-1];
 
-  // jump unit and the chain of states it produces
-  logic jump_valid;
-  logic jump_ready;
-  lfsr_state_t jump_state;
-  period_count_t jump_count;
-  logic jump_done;
-  lfsr_state_t jump_result;
-  logic jump_pending_q;
+  // jump steps, one matrix-vector product per cycle
   lfsr_state_t chain_q[NumSearchArms];
-  logic [1:0] chain_len_q;
-  logic [1:0] chain_pos_q;
-  lfsr_state_t first_state_q;
-  period_count_t first_count_q;
+  lfsr_state_t step_state_q;
+  period_count_t step_count_q;
+  logic [1:0] step_pos_q;
+  logic [1:0] step_len_q;
+  logic stepping_q;
+  lfsr_state_t step_product;
 
-  assign jump_valid = (seq_q == SeqJump) && !jump_pending_q;
-  assign jump_state = (chain_pos_q == '0) ? first_state_q : chain_q[chain_pos_q-1'b1];
-  assign jump_count = (chain_pos_q == '0) ? first_count_q : period_count_t'(1);
-
-  hwk_code_jump u_jump (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .jump_row_i    (jump_row_i),
-      .req_valid_i   (jump_valid),
-      .req_ready_o   (jump_ready),
-      .req_state_i   (jump_state),
-      .req_count_i   (jump_count),
-      .result_valid_o(jump_done),
-      .result_state_o(jump_result)
-  );
+  always_comb begin
+    for (int unsigned r = 0; r < LfsrW; r++) begin
+      step_product[r] = ^(jump_row_i[r] & step_state_q);
+    end
+  end
 
   // a dump that ends the pass on a loss of lock is not ranked
   logic lock_good;
@@ -230,125 +214,176 @@ module hwk_lock_handover
       && (32'(rank_hyp) < CmPeriodsPerCl);
   assign rank_metric = metric_q[3'(rank_q)];
 
-  // action of the dump, from the state before it and the ranked metrics
-  action_e action;
-  logic verify_last;
-
-  assign verify_last = (32'(st_q.count) == 32'(cfg_i.verify_periods));
-
-  always_comb begin
+  // action of the dump, from the state before it and the verification tests
+  function automatic action_e decide(ho_phase_e phase, logic second_pass, logic allowed,
+                                     logic [HoCountW-1:0] count, logic start_mode, logic enable,
+                                     logic [HoShiftW-1:0] periods, logic good, logic pass);
+    action_e action;
     action = ActNone;
-    unique case (st_q.phase)
+    unique case (phase)
       HoIdle: begin
-        if (cfg_i.enable && st_q.allowed && (in_q.mode == ModeCm) && lock_good) begin
+        if (enable && allowed && start_mode && good) begin
           action = ActStart;
         end
       end
       HoSearch: begin
-        if (!lock_good) begin
+        if (!good) begin
           action = ActAbort;
-        end else if (32'(st_q.count) < SearchPeriods - 1) begin
+        end else if (32'(count) < SearchPeriods - 1) begin
           action = ActSearch;
-        end else if (32'(st_q.count) == SearchPeriods - 1) begin
+        end else if (32'(count) == SearchPeriods - 1) begin
           action = ActGap;
         end else begin
           action = ActVerifyStart;
         end
       end
       HoVerify: begin
-        if (!lock_good) begin
+        if (!good) begin
           action = ActAbort;
-        end else if (st_q.count == '0) begin
+        end else if (count == '0) begin
           action = ActVerify;
-        end else if (!(pass_cm_q && pass_runner_q)) begin
-          action = st_q.pass ? ActFail : ActStart;
-        end else if (verify_last) begin
+        end else if (!pass) begin
+          action = second_pass ? ActFail : ActStart;
+        end else if (32'(count) == 32'(periods)) begin
           action = ActTakeover;
         end else begin
           action = ActVerify;
         end
       end
       HoTakeover: action = ActEnterCl;
-      HoTrack: action = (st_q.count == '0) ? ActFirstCl : ActNone;
+      HoTrack: action = (count == '0) ? ActFirstCl : ActNone;
       default: action = ActNone;
     endcase
-  end
+    return action;
+  endfunction
 
-  // first request of the chain and its length
+  function automatic chain_e chain_of(action_e action);
+    unique case (action)
+      ActStart: return ChainStart;
+      ActSearch: return ChainSearch;
+      ActVerifyStart: return ChainVerifyStart;
+      ActVerify, ActTakeover: return ChainVerify;
+      default: return ChainNone;
+    endcase
+  endfunction
+
+  // The chain is planned in slot 2 as if the verification passes, and planned again once the
+  // tests are known when it does not fit. The start of a verification waits for the ranking.
+  logic pass;
+  action_e early;
+  action_e action;
+  chain_e early_chain;
+  chain_e planned_q;
+
+  assign pass = (metric_q[0] >= (metric_q[PromptMetric] >> cfg_i.cm_shift))
+      && ((metric_q[0] >> cfg_i.runner_shift) >= st_q.runner);
+  assign early = decide(
+      st_q.phase,
+      st_q.pass,
+      st_q.allowed,
+      st_q.count,
+      in_q.mode == ModeCm,
+      cfg_i.enable,
+      cfg_i.verify_periods,
+      lock_good,
+      1'b1
+  );
+  assign action = decide(
+      st_q.phase,
+      st_q.pass,
+      st_q.allowed,
+      st_q.count,
+      in_q.mode == ModeCm,
+      cfg_i.enable,
+      cfg_i.verify_periods,
+      lock_good,
+      pass
+  );
+  assign early_chain = (chain_of(early) == ChainVerifyStart) ? ChainNone : chain_of(early);
+
+  // first state of the chain, its count of steps and its length
   hyp_t verify_start_index;
   logic base_wraps;
+  logic ready;
+  logic replan;
+  lfsr_state_t first_state;
+  period_count_t first_count;
+  logic [1:0] chain_len;
+  chain_e plan;
 
   assign verify_start_index = add_periods(st_q.hyp, period_count_t'(VerifyOffset));
   assign base_wraps = (5 * (32'(st_q.count) + 1)) % CmPeriodsPerCl == 0;
+  assign ready = seq_q == SeqWork && slot_q >= DecideSlot && !stepping_q;
+  assign replan = chain_of(action) != ChainNone && chain_of(action) != planned_q;
+  assign plan = (slot_q == PlanSlot) ? early_chain : chain_of(action);
+
+  always_comb begin
+    first_state = st_q.reset_state;
+    first_count = '0;
+    chain_len   = '0;
+    unique case (plan)
+      ChainStart: chain_len = 2'd3;
+      ChainSearch: begin
+        chain_len = 2'd3;
+        if (!base_wraps) begin
+          first_state = st_q.base;
+          first_count = period_count_t'(5);
+        end
+      end
+      ChainVerifyStart: first_count = verify_start_index;
+      ChainVerify: begin
+        if (st_q.verify_index != PeriodLast) begin
+          first_state = st_q.verify_state;
+          first_count = period_count_t'(1);
+        end
+      end
+      default: ;
+    endcase
+  end
 
   // control
   logic accept;
-  logic squares_done;
-  logic needs_jump;
-
-  assign needs_jump = action inside {ActStart, ActSearch, ActVerifyStart, ActVerify, ActTakeover};
+  logic metric_done;
 
   assign in_ready_o = (seq_q == SeqIdle) && !clear_valid_i;
   assign accept = in_valid_i && in_ready_o;
-  assign squares_done = (taken_q == 3'(NumMetrics));
+  assign metric_done = mul_valid_q[MulLatency-1] && square_index[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_q <= SeqIdle;
-      issue_q <= '0;
-      taken_q <= '0;
+      slot_q <= '0;
       mul_valid_q <= '0;
+      rank_valid_q <= 1'b0;
       rank_q <= '0;
-      chain_pos_q <= '0;
-      jump_pending_q <= 1'b0;
+      stepping_q <= 1'b0;
+      planned_q <= ChainNone;
     end else begin
-      mul_valid_q <= {
-        mul_valid_q[MulLatency-2:0], (seq_q == SeqSquare) && (32'(issue_q) < NumMetrics)
-      };
+      mul_valid_q  <= {mul_valid_q[MulLatency-2:0], issue_valid};
+      rank_valid_q <= metric_done && (32'(square_index >> 1) < NumSearchArms);
+      rank_q       <= 2'(square_index >> 1);
+      if (seq_q == SeqWork && slot_q != '1) begin
+        slot_q <= slot_q + 1'b1;
+      end
       unique case (seq_q)
         SeqIdle: begin
           if (accept) begin
-            seq_q <= (32'(in_i.chan) >= NumL1Channels) ? SeqLoad : SeqWrite;
+            seq_q  <= (32'(in_i.chan) >= NumL1Channels) ? SeqWork : SeqWrite;
+            slot_q <= FirstSquareSlot;
           end
         end
-        SeqLoad: begin
-          seq_q   <= SeqSquare;
-          issue_q <= '0;
-          taken_q <= '0;
-        end
-        SeqSquare: begin
-          if (32'(issue_q) < NumMetrics) begin
-            issue_q <= issue_q + 1'b1;
+        SeqWork: begin
+          if (slot_q == PlanSlot) begin
+            planned_q  <= early_chain;
+            stepping_q <= early_chain != ChainNone;
+          end else if (ready && replan) begin
+            planned_q  <= chain_of(action);
+            stepping_q <= 1'b1;
+          end else if (ready) begin
+            seq_q <= SeqWrite;
           end
-          if (mul_valid_q[MulLatency-1]) begin
-            taken_q <= taken_q + 1'b1;
-          end
-          if (squares_done) begin
-            seq_q  <= SeqRank;
-            rank_q <= '0;
-          end
-        end
-        SeqRank: begin
-          rank_q <= rank_q + 1'b1;
-          if (rank_q == 2'(NumSearchArms - 1)) begin
-            seq_q <= SeqPlan;
-          end
-        end
-        SeqPlan: begin
-          seq_q <= needs_jump ? SeqJump : SeqWrite;
-          chain_pos_q <= '0;
-          jump_pending_q <= 1'b0;
-        end
-        SeqJump: begin
-          if (jump_valid && jump_ready) begin
-            jump_pending_q <= 1'b1;
-          end
-          if (jump_done) begin
-            jump_pending_q <= 1'b0;
-            chain_pos_q <= chain_pos_q + 1'b1;
-            if (chain_pos_q == chain_len_q) begin
-              seq_q <= SeqWrite;
-            end
+          if (stepping_q && step_count_q == '0 && step_pos_q == step_len_q) begin
+            stepping_q <= 1'b0;
           end
         end
         SeqWrite: begin
@@ -359,75 +394,57 @@ module hwk_lock_handover
     end
   end
 
+  // steps: the first count of products, then one product per further state of the chain
+  always_ff @(posedge clk_i) begin
+    if (seq_q == SeqWork && (slot_q == PlanSlot || (ready && replan))) begin
+      step_state_q <= first_state;
+      step_count_q <= first_count;
+      step_pos_q   <= '0;
+      step_len_q   <= chain_len;
+    end else if (stepping_q) begin
+      step_state_q <= step_product;
+      if (step_count_q != '0) begin
+        step_count_q <= step_count_q - 1'b1;
+      end else begin
+        chain_q[step_pos_q] <= step_state_q;
+        step_pos_q <= step_pos_q + 1'b1;
+      end
+    end
+  end
+
   // dump and state capture
   always_ff @(posedge clk_i) begin
     if (accept) begin
       in_q <= in_i;
       index_q <= l2_index_t'(32'(in_i.chan) - NumL1Channels);
     end
-    if (seq_q == SeqSquare && mul_valid_q[MulLatency-1]) begin
-      metric_q[mul_index_q[MulLatency-1]] <= $unsigned(square_i) + $unsigned(square_q);
+    if (seq_q == SeqWork && mul_valid_q[MulLatency-1]) begin
+      if (square_index[0]) begin
+        metric_q[3'(square_index>>1)] <= partial_q + $unsigned(square);
+      end else begin
+        partial_q <= $unsigned(square);
+      end
     end
-    mul_index_q[0] <= issue_q;
+    mul_index_q[0] <= issue;
     for (int unsigned k = 1; k < MulLatency; k++) begin
       mul_index_q[k] <= mul_index_q[k-1];
     end
-    if (jump_done) begin
-      chain_q[chain_pos_q] <= jump_result;
-    end
   end
 
-  // state read, then ranking of one arm per cycle and the verification tests
+  // state read, ranking of each arm as its metric completes, then the verification tests
+  // The runner-up only moves in the search state, so the tests see the value of the dump before.
   always_ff @(posedge clk_i) begin
-    if (seq_q == SeqLoad) begin
+    if (seq_q == SeqWork && slot_q == FirstSquareSlot) begin
       st_q <= ho_chan_t'(ram_rdata);
     end
-    if (seq_q == SeqRank) begin
-      if (rank_counts) begin
-        if (rank_metric > st_q.best) begin
-          st_q.runner <= st_q.best;
-          st_q.best <= rank_metric;
-          st_q.hyp <= rank_hyp;
-        end else if (rank_metric > st_q.runner) begin
-          st_q.runner <= rank_metric;
-        end
+    if (seq_q == SeqWork && rank_valid_q && rank_counts) begin
+      if (rank_metric > st_q.best) begin
+        st_q.runner <= st_q.best;
+        st_q.best <= rank_metric;
+        st_q.hyp <= rank_hyp;
+      end else if (rank_metric > st_q.runner) begin
+        st_q.runner <= rank_metric;
       end
-      if (rank_q == '0) begin
-        pass_cm_q <= metric_q[0] >= (metric_q[PromptMetric] >> cfg_i.cm_shift);
-        pass_runner_q <= (metric_q[0] >> cfg_i.runner_shift) >= st_q.runner;
-      end
-    end
-  end
-
-  // plan of the jumps
-  always_ff @(posedge clk_i) begin
-    if (seq_q == SeqPlan) begin
-      action_q <= action;
-      first_state_q <= st_q.reset_state;
-      first_count_q <= '0;
-      chain_len_q <= '0;
-      unique case (action)
-        ActStart: begin
-          chain_len_q <= 2'd3;
-        end
-        ActSearch: begin
-          chain_len_q <= 2'd3;
-          if (!base_wraps) begin
-            first_state_q <= st_q.base;
-            first_count_q <= period_count_t'(5);
-          end
-        end
-        ActVerifyStart: begin
-          first_count_q <= verify_start_index;
-        end
-        ActVerify, ActTakeover: begin
-          if (st_q.verify_index != PeriodLast) begin
-            first_state_q <= st_q.verify_state;
-            first_count_q <= period_count_t'(1);
-          end
-        end
-        default: ;
-      endcase
     end
   end
 
@@ -447,7 +464,7 @@ module hwk_lock_handover
     st_new = st_q;
     out = '0;
     out.chan = in_q.chan;
-    unique case (action_q)
+    unique case (action)
       ActStart: begin
         st_new.phase = HoSearch;
         st_new.pass = (st_q.phase == HoVerify) ? 1'b1 : st_q.pass;
@@ -578,7 +595,11 @@ module hwk_lock_handover
   `HWK_ASSERT(in_hold_a, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_i), clk_i, rst_ni)
   `HWK_ASSERT(clear_when_idle_a, clear_valid_i |-> (seq_q == SeqIdle), clk_i, rst_ni)
   `HWK_ASSERT(no_write_with_clear_a, !(clear_l2 && seq_q == SeqWrite), clk_i, rst_ni)
-  `HWK_ASSERT(jump_accepted_a, jump_valid |-> jump_ready, clk_i, rst_ni)
+  `HWK_ASSERT(chain_done_a, seq_q == SeqWrite |-> !stepping_q, clk_i, rst_ni)
+  `HWK_ASSERT(one_decision_a, ready && replan |=> !(ready && replan), clk_i, rst_ni)
+  `HWK_COVER(sixteen_cycles_c, seq_q == SeqWork && slot_q == DecideSlot && ready && !replan, clk_i,
+             rst_ni)
+  `HWK_COVER(replan_c, ready && replan, clk_i, rst_ni)
   `HWK_ASSERT(hypothesis_range_a, out_valid_o && in_l2 |-> 32'(st_new.hyp) < CmPeriodsPerCl, clk_i,
               rst_ni)
   `HWK_ASSERT(load_period_range_a, out_valid_o |-> out_o.cl_load.period <= PeriodLast, clk_i,

@@ -5,6 +5,8 @@ module hwk_lock_hist
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic                     active_i,
+    input  slot_t                    slot_i,
     input  bin_t       [NumBins-1:0] hist_i,
     input  logic       [ TotalW-1:0] total_i,
     input  logic                     change_i,
@@ -18,12 +20,17 @@ module hwk_lock_hist
     output bin_index_t               best_o
 );
 
+  localparam int unsigned BinsPerSlot = 4;
+  localparam int unsigned RankSlots = NumBins / BinsPerSlot;
+  localparam slot_t RankSlot = slot_t'(9);
+
   typedef struct packed {
     bin_t       best;
     bin_index_t index;
     bin_t       second;
   } rank_t;
 
+  // the lower index wins a tie, so low must hold the lower bins
   function automatic rank_t combine(rank_t low, rank_t high);
     rank_t result;
     if (high.best > low.best) begin
@@ -39,90 +46,63 @@ module hwk_lock_hist
   endfunction
 
   // count the change
-  bin_t [NumBins-1:0] hist_q1;
-  logic [TotalW-1:0] total_q1;
-  logic test_q1;
-  logic [TotalW-1:0] min_q1;
-  bin_t margin_q1;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned k = 0; k < NumBins; k++) begin
-      if (change_i && bin_i == bin_index_t'(k) && hist_i[k] != '1) begin
-        hist_q1[k] <= hist_i[k] + 1'b1;
-      end else begin
-        hist_q1[k] <= hist_i[k];
-      end
-    end
-    total_q1  <= (change_i && total_i != '1) ? total_i + 1'b1 : total_i;
-    test_q1   <= test_i;
-    min_q1    <= min_i;
-    margin_q1 <= margin_i;
-  end
-
-  // ranking tree, two levels per stage
-  rank_t [9:0] level1;
-  rank_t [4:0] rank_q2;
-  rank_t [2:0] level3;
-  rank_t [1:0] rank_q3;
-  rank_t top;
+  bin_t bumped;
+  bin_t [NumBins-1:0] hist;
 
   always_comb begin
-    for (int k = 0; k < 10; k++) begin
-      level1[k] = combine('{hist_q1[2*k], bin_index_t'(2 * k), '0},
-                          '{hist_q1[2*k+1], bin_index_t'(2 * k + 1), '0});
+    bumped = hist_i[bin_i];
+    if (bumped != '1) begin
+      bumped = bumped + 1'b1;
+    end
+    for (int unsigned k = 0; k < NumBins; k++) begin
+      hist[k] = (change_i && bin_i == bin_index_t'(k)) ? bumped : hist_i[k];
     end
   end
 
+  assign hist_o  = hist;
+  assign total_o = (change_i && total_i != '1) ? total_i + 1'b1 : total_i;
+
+  // rank four bins per slot from slot 9, test in slot 14
+  rank_t group_rank;
+  rank_t rank_q;
+  logic declare_q;
+  bin_index_t best_q;
+  int unsigned group;
+
+  always_comb begin
+    rank_t pair[2];
+    group = 32'(slot_i - RankSlot);
+    if (group >= RankSlots) begin
+      group = 0;
+    end
+    for (int unsigned k = 0; k < 2; k++) begin
+      pair[k] = combine(
+        '{hist[BinsPerSlot*group+2*k], bin_index_t'(BinsPerSlot * group + 2 * k), '0},
+        '{hist[BinsPerSlot*group+2*k+1], bin_index_t'(BinsPerSlot * group + 2 * k + 1), '0}
+      );
+    end
+    group_rank = combine(pair[0], pair[1]);
+  end
+
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < 5; k++) begin
-      rank_q2[k] <= combine(level1[2*k], level1[2*k+1]);
+    if (active_i) begin
+      if (slot_i == RankSlot) begin
+        rank_q <= group_rank;
+      end else if (slot_i > RankSlot && slot_i < RankSlot + slot_t'(RankSlots)) begin
+        rank_q <= combine(rank_q, group_rank);
+      end else if (slot_i == RankSlot + slot_t'(RankSlots)) begin
+        declare_q <= test_i && total_o >= min_i && rank_q.best - rank_q.second >= margin_i;
+        best_q <= rank_q.index;
+      end
     end
   end
 
-  assign level3[0] = combine(rank_q2[0], rank_q2[1]);
-  assign level3[1] = combine(rank_q2[2], rank_q2[3]);
-  assign level3[2] = rank_q2[4];
-
-  always_ff @(posedge clk_i) begin
-    rank_q3[0] <= combine(level3[0], level3[1]);
-    rank_q3[1] <= level3[2];
-  end
-
-  assign top = combine(rank_q3[0], rank_q3[1]);
-
-  // declaration test
-  bin_t [NumBins-1:0] hist_q2;
-  bin_t [NumBins-1:0] hist_q3;
-  bin_t [NumBins-1:0] hist_q4;
-  logic [TotalW-1:0] total_q2;
-  logic [TotalW-1:0] total_q3;
-  logic [TotalW-1:0] total_q4;
-  logic [1:0] test_q;
-  logic [1:0][TotalW-1:0] min_q;
-  logic [1:0][BinW-1:0] margin_q;
-  logic declare_q4;
-  bin_index_t best_q4;
-
-  always_ff @(posedge clk_i) begin
-    hist_q2    <= hist_q1;
-    hist_q3    <= hist_q2;
-    hist_q4    <= hist_q3;
-    total_q2   <= total_q1;
-    total_q3   <= total_q2;
-    total_q4   <= total_q3;
-    test_q     <= {test_q[0], test_q1};
-    min_q      <= {min_q[0], min_q1};
-    margin_q   <= {margin_q[0], margin_q1};
-    declare_q4 <= test_q[1] && (total_q3 >= min_q[1]) && (top.best - top.second >= margin_q[1]);
-    best_q4    <= top.index;
-  end
-
-  assign hist_o    = hist_q4;
-  assign total_o   = total_q4;
-  assign declare_o = declare_q4;
-  assign best_o    = best_q4;
+  assign declare_o = declare_q;
+  assign best_o    = best_q;
 
   `HWK_ASSERT(bin_range_a, change_i |-> (bin_i < bin_index_t'(NumBins)), clk_i, rst_ni)
-  `HWK_ASSERT(best_range_a, declare_o |-> (best_o < bin_index_t'(NumBins)), clk_i, rst_ni)
+  `HWK_ASSERT(best_range_a,
+              active_i && slot_i == '1 && declare_o |-> (best_o < bin_index_t'(NumBins)), clk_i,
+              rst_ni)
 
 endmodule

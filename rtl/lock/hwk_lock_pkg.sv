@@ -19,12 +19,17 @@ package hwk_lock_pkg;
   localparam int unsigned RunW = 8;
   localparam int unsigned LogW = 15;
   localparam int unsigned LowCountW = 4;
+  localparam int unsigned SlotW = 4;
+  localparam int unsigned CnMantW = 20;
+  localparam int unsigned CnExpW = 5;
+  localparam int unsigned CnPartW = CnMantW;
 
   typedef logic signed [ScaledW-1:0] scaled_t;
   typedef logic [BinW-1:0] bin_t;
   typedef logic [BinIndexW-1:0] bin_index_t;
   typedef logic [Cn0W-1:0] cn0_t;
   typedef logic [LowCountW-1:0] low_count_t;
+  typedef logic [SlotW-1:0] slot_t;
 
   // per-channel state held in the ram
   typedef struct packed {
@@ -53,51 +58,40 @@ package hwk_lock_pkg;
 
   localparam int unsigned ChanStateW = $bits(chan_state_t);
 
+  localparam int unsigned IqShiftW = 5;
+  localparam int unsigned IqExtraW = 4;
+  localparam int unsigned DumpShiftW = IqShiftW + 1;
+
+  typedef logic [DumpShiftW-1:0] dump_shift_t;
+
   // register fields
   typedef struct packed {
-    logic [4:0]        iq_shift;
-    logic [7:0]        pli_frac;
-    logic [3:0]        pli_shift;
-    logic [RunW-1:0]   pll_on;
-    logic [RunW-1:0]   pll_off;
-    logic [WinW-1:0]   cn0_win;
-    cn0_t              code_on;
-    cn0_t              code_off;
-    low_count_t        code_count;
-    logic [15:0]       slip_thr;
-    logic [TotalW-1:0] bs_min;
-    bin_t              bs_margin;
-    int_len_t          bs_int_len;
+    logic [IqShiftW-1:0] iq_shift;
+    logic [IqExtraW-1:0] iq_extra_l2;
+    logic [IqExtraW-1:0] iq_extra_sync;
+    logic [7:0]          pli_frac;
+    logic [3:0]          pli_shift;
+    logic [RunW-1:0]     pll_on;
+    logic [RunW-1:0]     pll_off;
+    logic [WinW-1:0]     cn0_win;
+    cn0_t                code_on;
+    cn0_t                code_off;
+    low_count_t          code_count;
+    logic [15:0]         slip_thr;
+    logic [TotalW-1:0]   bs_min;
+    bin_t                bs_margin;
+    int_len_t            bs_int_len;
   } lock_cfg_t;
 
-  // one dump in flight
+  // c/n0 and code lock of a channel, in a ram of their own
   typedef struct packed {
-    lock_in_t                 in;
-    lock_cfg_t                cfg;
-    chan_state_t              st;
-    logic                     zero;
-    logic                     code_lock;
-    cn0_t                     cn0;
-    scaled_t                  i_scaled;
-    scaled_t                  q_scaled;
-    logic signed [DiscW-1:0]  phase_step;
-    logic [SpanW-1:0]         interval;
-    logic                     eligible;
-    logic                     step_slip;
-    logic [PowerW-1:0]        power;
-    logic signed [PowerW-1:0] diff;
-    logic                     dot_negative;
-    logic signed [PowerW:0]   diff_err;
-    logic signed [PowerW:0]   power_err;
-    logic                     accumulate;
-    logic                     close;
-    logic [32:0]              sum4_low;
-    logic [10:0]              square_high;
-    logic                     phase_lock;
-    logic                     declare;
-    bin_index_t               best;
-    lock_out_t                out;
-  } pipe_t;
+    cn0_t       cn0;
+    logic       code_lock;
+    low_count_t low_count;
+    logic       fresh;
+  } code_state_t;
+
+  localparam int unsigned CodeStateW = $bits(code_state_t);
 
   // cl handover
   localparam int unsigned NumL2Channels = NumChannels - NumL1Channels;

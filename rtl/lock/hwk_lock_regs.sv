@@ -24,10 +24,13 @@ module hwk_lock_regs
   localparam logic [RegAddrW-1:0] AddrHoCtrl = 16'h0A20;
   localparam logic [RegAddrW-1:0] AddrHoThr = 16'h0A24;
   localparam logic [RegAddrW-1:0] AddrCodeCount = 16'h0A28;
+  localparam logic [RegAddrW-1:0] AddrIqExtra = 16'h0A2C;
   localparam logic [RegAddrW-1:0] AddrHoStatus = 16'h0A80;
 
   localparam lock_cfg_t CfgReset = '{
       iq_shift: 5'd8,
+      iq_extra_l2: 4'd0,
+      iq_extra_sync: 4'd0,
       pli_frac: 8'd205,
       pli_shift: 4'd3,
       pll_on: 8'd50,
@@ -104,6 +107,9 @@ module hwk_lock_regs
       AddrBsMin: begin
         rdata[15:0] = cfg_q.bs_min;
       end
+      AddrIqExtra: begin
+        rdata[11:0] = {cfg_q.iq_extra_sync, 4'b0, cfg_q.iq_extra_l2};
+      end
       AddrBsCtrl: begin
         rdata[12:0] = {cfg_q.bs_int_len, cfg_q.bs_margin};
         legal = (wdata[7:0] != '0) && (wdata[12:8] inside {5'd1, 5'd2, 5'd4, 5'd5, 5'd10, 5'd20});
@@ -153,6 +159,10 @@ module hwk_lock_regs
         AddrSlipThr: cfg_d.slip_thr = wdata[15:0];
         AddrCodeCount: cfg_d.code_count = wdata[LowCountW-1:0];
         AddrBsMin: cfg_d.bs_min = wdata[15:0];
+        AddrIqExtra: begin
+          cfg_d.iq_extra_l2   = wdata[3:0];
+          cfg_d.iq_extra_sync = wdata[11:8];
+        end
         AddrBsCtrl: begin
           cfg_d.bs_margin  = wdata[7:0];
           cfg_d.bs_int_len = wdata[12:8];

@@ -26,10 +26,26 @@ module hwk_lock_top
     output reg_rsp_t                reg_rsp_o
 );
 
-  localparam int unsigned Depth = 12;
   localparam int unsigned SampleW = 32;
+  localparam int unsigned MulW = ScaledW + 1;
+  localparam int unsigned ProductW = 2 * MulW;
+  localparam int unsigned HalfW = PowerW / 2;
+  localparam int unsigned MomentHalfW = 11;
+  localparam int unsigned MomentTopW = 2 * MomentHalfW + MomentW - 1;
+  localparam int unsigned MantHalfW = CnMantW / 2;
+  localparam int unsigned LimitW = PowerW + 8;
+  localparam slot_t LastSlot = '1;
   localparam logic signed [ScaledW-1:0] ScaledMax = $signed({1'b0, {(ScaledW - 1) {1'b1}}});
   localparam logic signed [ScaledW-1:0] ScaledMin = $signed({1'b1, {(ScaledW - 1) {1'b0}}});
+
+  function automatic scaled_t saturate(logic signed [AccW-1:0] value);
+    if (value > AccW'(ScaledMax)) begin
+      return ScaledMax;
+    end else if (value < AccW'(ScaledMin)) begin
+      return ScaledMin;
+    end
+    return scaled_t'(value);
+  endfunction
 
   lock_cfg_t cfg;
   ho_cfg_t ho_cfg;
@@ -46,11 +62,15 @@ module hwk_lock_top
   );
 
   // cl handover
+  dump_shift_t ho_shift;
+
+  assign ho_shift = DumpShiftW'(cfg.iq_shift) + DumpShiftW'(cfg.iq_extra_l2);
+
   hwk_lock_handover u_handover (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (ho_cfg),
-      .iq_shift_i      (cfg.iq_shift),
+      .iq_shift_i      (ho_shift),
       .jump_row_i      (jump_row_i),
       .clear_valid_i   (clear_valid_i),
       .clear_chan_i    (clear_chan_i),
@@ -66,44 +86,40 @@ module hwk_lock_top
   );
 
   // input register
-  // A dump waits here until no dump or c/n0 computation of its channel is in flight, so
-  // in_ready_o comes from flops. The register values are those of the cycle the dump was taken,
-  // and a clear of its channel while it waits takes effect before it.
+  // The entry works from the input register and its register values, so the next dump is taken in
+  // the last slot of the entry at the earliest. A clear of the channel of a waiting dump takes
+  // effect before it.
   logic held_valid_q;
+  logic held_busy_q;
   lock_in_t held_q;
   lock_cfg_t held_cfg_q;
   logic ready_q;
   logic take;
   logic issue;
-
-  // stage registers and tags
-  pipe_t [Depth:1] pipe_q;
-  pipe_t [Depth:1] pipe_d;
-  logic [Depth:1] valid_q;
-  logic [Depth:1] alive_q;
   logic hit;
-  logic engine_hit;
 
-  always_comb begin
-    hit = engine_hit;
-    for (int unsigned k = 1; k <= Depth; k++) begin
-      if (valid_q[k] && pipe_q[k].in.chan == held_q.chan) begin
-        hit = 1'b1;
-      end
-    end
-  end
+  // entry slots
+  logic active_q;
+  slot_t slot_q;
+  logic alive_q;
+  logic zero_q;
+  logic last;
+  logic write_back;
 
-  // the write-back owns the ram port in its cycle
-  assign in_ready_o = ready_q && !held_valid_q;
+  assign in_ready_o = ready_q && !held_valid_q && !held_busy_q;
   assign take       = in_valid_i && in_ready_o;
-  assign issue      = held_valid_q && !valid_q[Depth] && !hit;
+  assign issue      = held_valid_q && !active_q && !hit;
+  assign last       = active_q && slot_q == LastSlot;
+  assign write_back = last && alive_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q      <= 1'b0;
       held_valid_q <= 1'b0;
-      valid_q      <= '0;
-      alive_q      <= '0;
+      held_busy_q  <= 1'b0;
+      active_q     <= 1'b0;
+      slot_q       <= '0;
+      alive_q      <= 1'b0;
     end else begin
       ready_q <= 1'b1;
       if (take) begin
@@ -111,20 +127,36 @@ module hwk_lock_top
       end else if (issue) begin
         held_valid_q <= 1'b0;
       end
-      valid_q    <= {valid_q[Depth-1:1], issue};
-      alive_q[1] <= issue;
-      for (int unsigned k = 2; k <= Depth; k++) begin
-        alive_q[k] <= alive_q[k-1] && !(clear_valid_i && pipe_q[k-1].in.chan == clear_chan_i);
+      if (issue) begin
+        held_busy_q <= 1'b1;
+      end else if (active_q && slot_q == LastSlot - 1'b1) begin
+        held_busy_q <= 1'b0;
+      end
+      if (issue) begin
+        active_q <= 1'b1;
+        slot_q   <= slot_t'(1);
+      end else if (active_q) begin
+        active_q <= !last;
+        slot_q   <= slot_q + 1'b1;
+      end
+      if (issue) begin
+        alive_q <= 1'b1;
+      end else if (clear_valid_i && clear_chan_i == held_q.chan) begin
+        alive_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    pipe_q <= pipe_d;
+    if (take) begin
+      held_q     <= in_i;
+      held_cfg_q <= cfg;
+    end
   end
 
   // cleared channels read as zero state until their next dump
   logic [NumChannels-1:0] stale_q;
+  logic [NumChannels-1:0] stale_d;
   logic clear_hit;
   logic read_stale;
 
@@ -138,8 +170,6 @@ module hwk_lock_top
       end
     end
   end
-
-  logic [NumChannels-1:0] stale_d;
 
   always_comb begin
     for (int unsigned c = 0; c < NumChannels; c++) begin
@@ -156,23 +186,28 @@ module hwk_lock_top
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_q <= '1;
+      zero_q  <= 1'b0;
     end else begin
       stale_q <= stale_d;
+      if (issue) begin
+        zero_q <= read_stale || clear_hit;
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      held_q     <= in_i;
-      held_cfg_q <= cfg;
-    end
-  end
-
-  // channel state ram
-  logic ram_write;
-  logic [ChanStateW-1:0] ram_rdata;
-
-  assign ram_write = valid_q[Depth] && alive_q[Depth];
+  // channel state rams, read in slot 0 and written in slot 15
+  // The ram outputs hold the read word until the next read, so the entry works from them directly.
+  logic [ChanStateW-1:0] state_rdata;
+  logic [CodeStateW-1:0] code_rdata;
+  chan_state_t st;
+  chan_state_t st_new;
+  code_state_t code;
+  code_state_t code_new;
+  logic code_write_valid;
+  logic code_write_ready;
+  logic code_write;
+  channel_t code_write_chan;
+  code_state_t code_estimate;
 
   hwk_ram_sp #(
       .Depth(NumChannels),
@@ -180,406 +215,443 @@ module hwk_lock_top
   ) u_state_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .en_i   (issue || ram_write),
-      .we_i   (ram_write),
-      .addr_i (ram_write ? pipe_q[Depth].in.chan : held_q.chan),
-      .wdata_i(pipe_q[Depth].st),
-      .rdata_o(ram_rdata)
+      .en_i   (issue || write_back),
+      .we_i   (write_back),
+      .addr_i (held_q.chan),
+      .wdata_i(st_new),
+      .rdata_o(state_rdata)
   );
 
-  // c/n0, code lock and low windows per channel
-  cn0_t [NumChannels-1:0] cn0_q;
-  logic [NumChannels-1:0] code_lock_q;
-  low_count_t [NumChannels-1:0] low_count_q;
-  logic [NumChannels-1:0] fresh_q;
-  cn0_t read_cn0;
-  logic read_code_lock;
-  low_count_t read_low_count;
-  logic engine_start;
-  logic engine_done;
-  channel_t engine_chan;
-  cn0_t engine_cn0;
+  // estimates wait for a slot in which the entry leaves the port free
+  assign code_write_ready = !issue && !last;
+  assign code_write = code_write_valid && code_write_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cn0_q       <= '0;
-      code_lock_q <= '0;
-      low_count_q <= '0;
-      fresh_q     <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NumChannels; c++) begin
-        if (clear_valid_i && clear_chan_i == channel_t'(c)) begin
-          cn0_q[c]       <= '0;
-          code_lock_q[c] <= 1'b0;
-          low_count_q[c] <= '0;
-          fresh_q[c]     <= 1'b0;
-        end else if (engine_done && engine_chan == channel_t'(c)) begin
-          cn0_q[c]   <= engine_cn0;
-          fresh_q[c] <= 1'b1;
-        end else if (valid_q[1] && pipe_q[1].in.chan == channel_t'(c)) begin
-          code_lock_q[c] <= read_code_lock;
-          low_count_q[c] <= read_low_count;
-          fresh_q[c]     <= 1'b0;
-        end
-      end
-    end
-  end
+  hwk_ram_sp #(
+      .Depth(NumChannels),
+      .Width(CodeStateW)
+  ) u_code_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (issue || write_back || code_write),
+      .we_i   (write_back || code_write),
+      .addr_i ((issue || last) ? held_q.chan : code_write_chan),
+      .wdata_i(write_back ? code_new : code_estimate),
+      .rdata_o(code_rdata)
+  );
+
+  assign st   = zero_q ? '0 : chan_state_t'(state_rdata);
+  assign code = zero_q ? '0 : code_state_t'(code_rdata);
 
   // a new estimate moves the code lock at the channel's next dump, with that dump's thresholds
-  logic read_fresh;
-  logic read_low;
+  logic code_lock;
+  low_count_t low_count;
+  logic low;
   low_count_t low_count_next;
 
   always_comb begin
-    read_cn0 = '0;
-    read_code_lock = 1'b0;
-    read_low_count = '0;
-    read_fresh = 1'b0;
-    for (int unsigned c = 0; c < NumChannels; c++) begin
-      if (pipe_q[1].in.chan == channel_t'(c)) begin
-        read_cn0 = cn0_q[c];
-        read_code_lock = code_lock_q[c];
-        read_low_count = low_count_q[c];
-        read_fresh = fresh_q[c];
-      end
-    end
-    read_low = read_cn0 < pipe_q[1].cfg.code_off;
-    low_count_next = (read_low_count == '1) ? read_low_count : read_low_count + 1'b1;
-    if (read_fresh) begin
-      read_low_count = read_low ? low_count_next : '0;
-      if (read_cn0 >= pipe_q[1].cfg.code_on) begin
-        read_code_lock = 1'b1;
-      end else if (read_low && low_count_next >= pipe_q[1].cfg.code_count) begin
-        read_code_lock = 1'b0;
+    code_lock = code.code_lock;
+    low_count = code.low_count;
+    low = code.cn0 < held_cfg_q.code_off;
+    low_count_next = (code.low_count == '1) ? code.low_count : code.low_count + 1'b1;
+    if (code.fresh) begin
+      low_count = low ? low_count_next : '0;
+      if (code.cn0 >= held_cfg_q.code_on) begin
+        code_lock = 1'b1;
+      end else if (low && low_count_next >= held_cfg_q.code_count) begin
+        code_lock = 1'b0;
       end
     end
   end
 
-  assign engine_start = valid_q[Depth-1] && alive_q[Depth-1] && pipe_q[Depth-1].close;
+  // shift per dump length
+  dump_shift_t shift;
+  scaled_t scaled_i_q;
+  scaled_t scaled_q_q;
 
-  hwk_lock_cn0 u_cn0 (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (engine_start),
-      .chan_i      (pipe_q[Depth-1].in.chan),
-      .sum2_i      (pipe_q[Depth-1].st.sum2),
-      .sum4_i      (pipe_q[Depth-1].st.sum4),
-      .span_i      (pipe_q[Depth-1].st.span),
-      .win_i       (pipe_q[Depth-1].cfg.cn0_win),
-      .kill_valid_i(clear_valid_i),
-      .kill_chan_i (clear_chan_i),
-      .probe_chan_i(held_q.chan),
-      .probe_hit_o (engine_hit),
-      .done_o      (engine_done),
-      .done_chan_o (engine_chan),
-      .cn0_o       (engine_cn0)
-  );
+  always_comb begin
+    shift = DumpShiftW'(held_cfg_q.iq_shift);
+    if (held_q.mode inside {ModeCm, ModeClSearch, ModeClVerify, ModeCl}) begin
+      shift = shift + DumpShiftW'(held_cfg_q.iq_extra_l2);
+    end else if (held_q.mode == ModeCa && st.bit_sync) begin
+      shift = shift + DumpShiftW'(held_cfg_q.iq_extra_sync);
+    end
+  end
 
-  // products, ready in stage 5
-  logic signed [2*ScaledW-1:0] square_i;
-  logic signed [2*ScaledW-1:0] square_q;
-  logic signed [2*ScaledW-1:0] cross_i;
-  logic signed [2*ScaledW-1:0] cross_q;
+  // discriminator step, interval and bit-sync eligibility
+  logic [SampleW-1:0] sample;
+  logic [SpanW-1:0] interval;
+  logic signed [DiscW-1:0] phase_step;
+  logic [DiscW:0] step_size;
+  logic step_slip;
+  period_count_t period_next;
+  logic eligible;
+
+  always_comb begin
+    sample = {held_q.block[SampleW-OffsetW-1:0], held_q.offset};
+    interval = sample - st.sample_prev;
+    phase_step = held_q.phase_err - st.phase_err_prev;
+    step_size = {phase_step[DiscW-1], phase_step};
+    if (phase_step[DiscW-1]) begin
+      step_size = ~step_size + 1'b1;
+    end
+    step_slip = st.state == LockPll && st.was_pll && step_size > (DiscW + 1)'(held_cfg_q.slip_thr);
+    period_next = (st.period_prev == period_count_t'(NumBins - 1)) ? '0 : st.period_prev + 1'b1;
+    eligible = held_q.mode == ModeCa && !st.bit_sync && code_lock && st.started &&
+        st.period_prev < period_count_t'(NumBins) && held_q.period == period_next;
+  end
+
+  // shared multiplier
+  logic signed [MulW-1:0] mul_a;
+  logic signed [MulW-1:0] mul_b;
+  logic signed [ProductW-1:0] product;
+  logic [PowerW-1:0] power_q;
+  logic [MomentW-1:0] moment;
+  logic [MomentHalfW-1:0] moment_low;
+  logic [MomentHalfW-1:0] moment_high;
+  logic [PowerW-1:0] pow_filt_q;
+  logic [CnMantW-1:0] mant_q;
+
+  assign moment = MomentW'(power_q >> MomentShift);
+  assign moment_low = moment[MomentHalfW-1:0];
+  assign moment_high = moment[MomentW-1:MomentHalfW];
+
+  always_comb begin
+    mul_a = '0;
+    mul_b = '0;
+    if (active_q) begin
+      unique case (slot_q)
+        slot_t'(2): begin
+          mul_a = MulW'(scaled_i_q);
+          mul_b = MulW'(scaled_i_q);
+        end
+        slot_t'(3): begin
+          mul_a = MulW'(scaled_q_q);
+          mul_b = MulW'(scaled_q_q);
+        end
+        slot_t'(4): begin
+          mul_a = MulW'(scaled_i_q);
+          mul_b = MulW'(st.i_prev);
+        end
+        slot_t'(5): begin
+          mul_a = MulW'(scaled_q_q);
+          mul_b = MulW'(st.q_prev);
+        end
+        slot_t'(7): begin
+          mul_a = $signed(MulW'(moment_high));
+          mul_b = $signed(MulW'(moment_high));
+        end
+        slot_t'(8): begin
+          mul_a = $signed(MulW'(moment_high));
+          mul_b = $signed(MulW'(moment_low));
+        end
+        slot_t'(9): begin
+          mul_a = $signed(MulW'(pow_filt_q[HalfW-1:0]));
+          mul_b = $signed(MulW'(held_cfg_q.pli_frac));
+        end
+        slot_t'(10): begin
+          mul_a = $signed(MulW'(pow_filt_q[PowerW-1:HalfW]));
+          mul_b = $signed(MulW'(held_cfg_q.pli_frac));
+        end
+        slot_t'(11): begin
+          mul_a = $signed(MulW'(moment_low));
+          mul_b = $signed(MulW'(moment_low));
+        end
+        slot_t'(12): begin
+          mul_a = $signed(MulW'(mant_q[MantHalfW-1:0]));
+          mul_b = $signed(MulW'(mant_q[MantHalfW-1:0]));
+        end
+        slot_t'(13): begin
+          mul_a = $signed(MulW'(mant_q[CnMantW-1:MantHalfW]));
+          mul_b = $signed(MulW'(mant_q[MantHalfW-1:0]));
+        end
+        slot_t'(14): begin
+          mul_a = $signed(MulW'(mant_q[CnMantW-1:MantHalfW]));
+          mul_b = $signed(MulW'(mant_q[CnMantW-1:MantHalfW]));
+        end
+        default: ;
+      endcase
+    end
+  end
 
   hwk_lock_mul #(
-      .AW    (ScaledW),
-      .BW    (ScaledW),
+      .AW    (MulW),
+      .BW    (MulW),
       .Slices(4)
-  ) u_square_i (
+  ) u_mul (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i   (pipe_d[3].i_scaled),
-      .b_i   (pipe_d[3].i_scaled),
-      .p_o   (square_i)
+      .a_i   (mul_a),
+      .b_i   (mul_b),
+      .p_o   (product)
   );
 
-  hwk_lock_mul #(
-      .AW    (ScaledW),
-      .BW    (ScaledW),
-      .Slices(4)
-  ) u_square_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (pipe_d[3].q_scaled),
-      .b_i   (pipe_d[3].q_scaled),
-      .p_o   (square_q)
-  );
+  // products, filters and window sums
+  logic [PowerW-1:0] square_q;
+  logic [PowerW-1:0] cross_q;
+  logic dot_negative_q;
+  logic signed [PowerW-1:0] diff_q;
+  logic signed [PowerW:0] diff_err_q;
+  logic signed [PowerW:0] power_err_q;
+  logic signed [PowerW-1:0] diff_filt_q;
+  logic accumulate;
+  logic [CountW-1:0] count_next;
+  logic [Sum2W-1:0] sum2_q;
+  logic [SpanW-1:0] span_q;
+  logic [CountW-1:0] count_q;
+  logic close_q;
+  logic [CnExpW-1:0] msb;
+  logic [CnExpW-1:0] exp;
+  logic [CnExpW-1:0] exp_q;
+  logic [2*MomentHalfW-1:0] moment_top_q;
+  logic [MomentTopW-1:0] moment_part_q;
+  logic [32:0] sum4_mid_q;
+  logic [32:0] sum4_low_q;
+  logic [LimitW-1:0] limit_q;
+  logic [Sum4W-32:0] sum4_high;
+  logic [Sum4W-1:0] sum4;
+  logic phase_lock_q;
+  logic signed [PowerW:0] dot;
 
-  hwk_lock_mul #(
-      .AW    (ScaledW),
-      .BW    (ScaledW),
-      .Slices(4)
-  ) u_cross_i (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (pipe_d[3].i_scaled),
-      .b_i   (pipe_q[2].st.i_prev),
-      .p_o   (cross_i)
-  );
+  assign accumulate = st.have_sample;
+  assign count_next = st.count + 1'b1;
+  assign dot = (PowerW + 1)'($signed(cross_q)) + (PowerW + 1)'(product);
 
-  hwk_lock_mul #(
-      .AW    (ScaledW),
-      .BW    (ScaledW),
-      .Slices(4)
-  ) u_cross_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (pipe_d[3].q_scaled),
-      .b_i   (pipe_q[2].st.q_prev),
-      .p_o   (cross_q)
-  );
+  always_comb begin
+    msb = '0;
+    for (int unsigned k = 0; k < Sum2W; k++) begin
+      if (sum2_q[k]) begin
+        msb = CnExpW'(k);
+      end
+    end
+    exp = (msb > CnExpW'(CnMantW - 1)) ? msb - CnExpW'(CnMantW - 1) : '0;
+  end
 
-  // moment square, ready in stage 9
-  logic signed [2*MomentW+1:0] moment_sq;
+  // p^2 is summed from ph^2, ph pl and pl^2, and f Pf from the two halves of Pf
+  always_ff @(posedge clk_i) begin
+    if (active_q) begin
+      unique case (slot_q)
+        slot_t'(1): begin
+          scaled_i_q <= saturate(held_q.prompt.i >>> shift);
+          scaled_q_q <= saturate(held_q.prompt.q >>> shift);
+        end
+        slot_t'(5):  square_q <= PowerW'(product);
+        slot_t'(6): begin
+          power_q <= square_q + PowerW'(product);
+          diff_q  <= $signed(square_q) - PowerW'(product);
+        end
+        slot_t'(7): begin
+          cross_q     <= PowerW'(product);
+          diff_err_q  <= (PowerW + 1)'(diff_q) - (PowerW + 1)'(st.diff_filt);
+          power_err_q <= $signed({1'b0, power_q}) - $signed({1'b0, st.pow_filt});
+          sum2_q      <= accumulate ? st.sum2 + Sum2W'(moment) : st.sum2;
+          span_q      <= accumulate ? st.span + interval : st.span;
+          count_q     <= accumulate ? count_next : st.count;
+          close_q     <= accumulate && count_next >= (CountW'(1'b1) << held_cfg_q.cn0_win);
+        end
+        slot_t'(8): begin
+          dot_negative_q <= dot[PowerW];
+          diff_filt_q <= PowerW'((PowerW + 1)'(st.diff_filt) + (diff_err_q >>> held_cfg_q.pli_shift));
+          pow_filt_q <= PowerW'($unsigned(
+              $signed({1'b0, st.pow_filt}) + (power_err_q >>> held_cfg_q.pli_shift)
+          ));
+          exp_q <= exp;
+          mant_q <= CnMantW'(sum2_q >> exp);
+        end
+        slot_t'(10): moment_top_q <= (2 * MomentHalfW)'(product);
+        slot_t'(11): begin
+          moment_part_q <= (MomentTopW'(moment_top_q) << (2 * MomentHalfW)) +
+              (MomentTopW'(product) << (MomentHalfW + 1));
+        end
+        slot_t'(12): begin
+          limit_q    <= LimitW'(product);
+          sum4_mid_q <= 33'(st.sum4[31:0]) + 33'(moment_part_q[31:0]);
+        end
+        slot_t'(13): limit_q <= limit_q + (LimitW'(product) << HalfW);
+        slot_t'(14): begin
+          phase_lock_q <= $signed(
+              {diff_filt_q[PowerW-1], diff_filt_q, 8'b0}
+          ) > $signed(
+              {1'b0, limit_q}
+          );
+          sum4_low_q <= 33'(sum4_mid_q[31:0]) + 33'(product);
+        end
+        default:     ;
+      endcase
+    end
+  end
 
-  hwk_lock_mul #(
-      .AW(MomentW + 1),
-      .BW(MomentW + 1)
-  ) u_moment_sq (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   ($signed({1'b0, MomentW'(pipe_q[6].power >> MomentShift)})),
-      .b_i   ($signed({1'b0, MomentW'(pipe_q[6].power >> MomentShift)})),
-      .p_o   (moment_sq)
-  );
+  assign sum4_high = accumulate ? (Sum4W - 31)'(st.sum4[Sum4W-1:32]) +
+      (Sum4W - 31)'(moment_part_q[MomentTopW-1:32]) + (Sum4W - 31)'(sum4_mid_q[32]) +
+      (Sum4W - 31)'(sum4_low_q[32]) : (Sum4W - 31)'(st.sum4[Sum4W-1:32]);
+  assign sum4 = accumulate ? {sum4_high[Sum4W-33:0], sum4_low_q[31:0]} : st.sum4;
 
-  // threshold of the phase-lock test, ready in stage 10
-  logic signed [PowerW+9:0] pli_limit;
 
-  hwk_lock_mul #(
-      .AW(9),
-      .BW(PowerW + 1)
-  ) u_pli_limit (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   ($signed({1'b0, pipe_q[7].cfg.pli_frac})),
-      .b_i   ($signed({1'b0, pipe_d[8].st.pow_filt})),
-      .p_o   (pli_limit)
-  );
-
-  // bit-sync histogram, ready in stage 10
+  // bit-sync histogram, ranked four bins per slot
+  logic change;
   bin_t [NumBins-1:0] hist;
   logic [TotalW-1:0] total;
-  logic declare;
-  bin_index_t best;
+  logic declare_q;
+  bin_index_t best_q;
+
+  assign change = eligible && dot_negative_q;
 
   hwk_lock_hist u_hist (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .hist_i   (pipe_q[6].st.hist),
-      .total_i  (pipe_q[6].st.total),
-      .change_i (pipe_q[6].eligible && pipe_q[6].dot_negative),
-      .bin_i    (bin_index_t'(pipe_q[6].st.period_prev)),
-      .test_i   (pipe_q[6].eligible),
-      .min_i    (pipe_q[6].cfg.bs_min),
-      .margin_i (pipe_q[6].cfg.bs_margin),
+      .active_i (active_q),
+      .slot_i   (slot_q),
+      .hist_i   (st.hist),
+      .total_i  (st.total),
+      .change_i (change),
+      .bin_i    (bin_index_t'(st.period_prev)),
+      .test_i   (eligible),
+      .min_i    (held_cfg_q.bs_min),
+      .margin_i (held_cfg_q.bs_margin),
       .hist_o   (hist),
       .total_o  (total),
-      .declare_o(declare),
-      .best_o   (best)
+      .declare_o(declare_q),
+      .best_o   (best_q)
   );
 
-  // stage logic
-  logic [SampleW-1:0] sample;
-  logic signed [AccW-1:0] shifted_i;
-  logic signed [AccW-1:0] shifted_q;
-  period_count_t period_next;
-  logic [DiscW:0] step_size;
-  logic signed [PowerW:0] dot;
-  logic [CountW-1:0] count_next;
+  // lock state and the result
   logic [RunW-1:0] run_next;
   logic [RunW-1:0] loss_next;
   lock_state_e state_next;
   logic loss_slip;
   logic handover_slip;
-  logic [Sum4W-32:0] sum4_high;
+  lock_out_t result;
+  logic out_valid_q;
+  lock_out_t out_q;
 
   always_comb begin
-    pipe_d              = pipe_q;
-
-    // accept
-    pipe_d[1]           = '0;
-    pipe_d[1].in        = held_q;
-    pipe_d[1].cfg       = held_cfg_q;
-    pipe_d[1].zero      = read_stale || clear_hit;
-
-    // state read
-    pipe_d[2]           = pipe_q[1];
-    pipe_d[2].st        = pipe_q[1].zero ? '0 : chan_state_t'(ram_rdata);
-    pipe_d[2].code_lock = read_code_lock;
-    pipe_d[2].cn0       = read_cn0;
-
-    // scaling, phase step, interval and bit-sync eligibility
-    pipe_d[3]           = pipe_q[2];
-    shifted_i           = pipe_q[2].in.prompt.i >>> pipe_q[2].cfg.iq_shift;
-    shifted_q           = pipe_q[2].in.prompt.q >>> pipe_q[2].cfg.iq_shift;
-    if (shifted_i > AccW'(ScaledMax)) begin
-      pipe_d[3].i_scaled = ScaledMax;
-    end else if (shifted_i < AccW'(ScaledMin)) begin
-      pipe_d[3].i_scaled = ScaledMin;
-    end else begin
-      pipe_d[3].i_scaled = ScaledW'(shifted_i);
-    end
-    if (shifted_q > AccW'(ScaledMax)) begin
-      pipe_d[3].q_scaled = ScaledMax;
-    end else if (shifted_q < AccW'(ScaledMin)) begin
-      pipe_d[3].q_scaled = ScaledMin;
-    end else begin
-      pipe_d[3].q_scaled = ScaledW'(shifted_q);
-    end
-    pipe_d[3].phase_step = pipe_q[2].in.phase_err - pipe_q[2].st.phase_err_prev;
-    sample = {pipe_q[2].in.block[SampleW-OffsetW-1:0], pipe_q[2].in.offset};
-    pipe_d[3].interval = sample - pipe_q[2].st.sample_prev;
-    period_next = (pipe_q[2].st.period_prev == period_count_t'(NumBins - 1)) ? '0 :
-        pipe_q[2].st.period_prev + 1'b1;
-    pipe_d[3].eligible = pipe_q[2].in.mode == ModeCa && !pipe_q[2].st.bit_sync &&
-        pipe_q[2].code_lock && pipe_q[2].st.started &&
-        pipe_q[2].st.period_prev < period_count_t'(NumBins) && pipe_q[2].in.period == period_next;
-
-    // discriminator step
-    pipe_d[4] = pipe_q[3];
-    step_size = {pipe_q[3].phase_step[DiscW-1], pipe_q[3].phase_step};
-    if (pipe_q[3].phase_step[DiscW-1]) begin
-      step_size = ~step_size + 1'b1;
-    end
-    pipe_d[4].step_slip = pipe_q[3].st.state == LockPll && pipe_q[3].st.was_pll &&
-        step_size > (DiscW + 1)'(pipe_q[3].cfg.slip_thr);
-
-    pipe_d[5] = pipe_q[4];
-
-    // powers and the dot product
-    pipe_d[6] = pipe_q[5];
-    pipe_d[6].power = $unsigned(square_i) + $unsigned(square_q);
-    pipe_d[6].diff = square_i - square_q;
-    dot = (PowerW + 1)'(cross_i) + (PowerW + 1)'(cross_q);
-    pipe_d[6].dot_negative = dot[PowerW];
-
-    // filter errors and the window
-    pipe_d[7] = pipe_q[6];
-    pipe_d[7].diff_err = (PowerW + 1)'(pipe_q[6].diff) - (PowerW + 1)'(pipe_q[6].st.diff_filt);
-    pipe_d[7].power_err = $signed({1'b0, pipe_q[6].power}) - $signed({1'b0, pipe_q[6].st.pow_filt});
-    pipe_d[7].accumulate = pipe_q[6].st.have_sample;
-    pipe_d[7].st.have_sample = 1'b1;
-    pipe_d[7].st.sample_prev = {pipe_q[6].in.block[SampleW-OffsetW-1:0], pipe_q[6].in.offset};
-    count_next = pipe_q[6].st.count + 1'b1;
-    if (pipe_q[6].st.have_sample) begin
-      pipe_d[7].st.sum2 = pipe_q[6].st.sum2 + (pipe_q[6].power >> MomentShift);
-      pipe_d[7].st.span = pipe_q[6].st.span + pipe_q[6].interval;
-      pipe_d[7].st.count = count_next;
-      pipe_d[7].close = count_next >= (CountW'(1'b1) << pipe_q[6].cfg.cn0_win);
-    end
-
-    // filters
-    pipe_d[8] = pipe_q[7];
-    pipe_d[8].st.diff_filt = PowerW'((PowerW + 1)'(pipe_q[7].st.diff_filt) +
-        (pipe_q[7].diff_err >>> pipe_q[7].cfg.pli_shift));
-    pipe_d[8].st.pow_filt = PowerW'($unsigned($signed({1'b0, pipe_q[7].st.pow_filt}) +
-                                              (pipe_q[7].power_err >>> pipe_q[7].cfg.pli_shift)));
-
-    pipe_d[9] = pipe_q[8];
-
-    // fourth moment, low word
-    pipe_d[10] = pipe_q[9];
-    if (pipe_q[9].accumulate) begin
-      pipe_d[10].sum4_low = 33'(pipe_q[9].st.sum4[31:0]) + 33'(moment_sq[31:0]);
-      pipe_d[10].square_high = moment_sq[42:32];
-    end
-
-    // fourth moment, high word, phase-lock test and histogram
-    pipe_d[11] = pipe_q[10];
-    if (pipe_q[10].accumulate) begin
-      sum4_high = (Sum4W - 31)'(pipe_q[10].st.sum4[Sum4W-1:32]) +
-          (Sum4W - 31)'(pipe_q[10].square_high) + (Sum4W - 31)'(pipe_q[10].sum4_low[32]);
-      pipe_d[11].st.sum4 = {sum4_high[Sum4W-33:0], pipe_q[10].sum4_low[31:0]};
-    end else begin
-      sum4_high = '0;
-    end
-    pipe_d[11].phase_lock = $signed({pipe_q[10].st.diff_filt[PowerW-1], pipe_q[10].st.diff_filt,
-                                     8'b0}) > $signed({1'b0, pli_limit[PowerW+7:0]});
-    pipe_d[11].st.hist = hist;
-    pipe_d[11].st.total = total;
-    pipe_d[11].declare = declare;
-    pipe_d[11].best = best;
-
-    // lock state, slips and the result
-    pipe_d[12] = pipe_q[11];
-    run_next = pipe_q[11].phase_lock ?
-        ((pipe_q[11].st.run == '1) ? pipe_q[11].st.run : pipe_q[11].st.run + 1'b1) : '0;
-    loss_next = pipe_q[11].phase_lock ? '0 :
-        ((pipe_q[11].st.loss == '1) ? pipe_q[11].st.loss : pipe_q[11].st.loss + 1'b1);
-    state_next = pipe_q[11].st.state;
-    if (!pipe_q[11].code_lock) begin
+    run_next   = phase_lock_q ? ((st.run == '1) ? st.run : st.run + 1'b1) : '0;
+    loss_next  = phase_lock_q ? '0 : ((st.loss == '1) ? st.loss : st.loss + 1'b1);
+    state_next = st.state;
+    if (!code_lock) begin
       state_next = LockNone;
     end else begin
-      case (pipe_q[11].st.state)
+      case (st.state)
         LockNone: state_next = LockFll;
-        LockFll:  state_next = (run_next >= pipe_q[11].cfg.pll_on) ? LockPll : LockFll;
-        LockPll:  state_next = (loss_next >= pipe_q[11].cfg.pll_off) ? LockFll : LockPll;
+        LockFll:  state_next = (run_next >= held_cfg_q.pll_on) ? LockPll : LockFll;
+        LockPll:  state_next = (loss_next >= held_cfg_q.pll_off) ? LockFll : LockPll;
         default:  state_next = LockNone;
       endcase
     end
-    loss_slip = pipe_q[11].st.state == LockPll && state_next != LockPll;
-    handover_slip = pipe_q[11].st.started && pipe_q[11].st.mode_prev != ModeCl &&
-        pipe_q[11].in.mode == ModeCl && pipe_q[11].in.prompt.i[AccW-1];
+    loss_slip = st.state == LockPll && state_next != LockPll;
+    handover_slip = st.started && st.mode_prev != ModeCl && held_q.mode == ModeCl &&
+        held_q.prompt.i[AccW-1];
 
-    pipe_d[12].out.chan = pipe_q[11].in.chan;
-    pipe_d[12].out.flags.phase_lock = pipe_q[11].phase_lock;
-    pipe_d[12].out.flags.code_lock = pipe_q[11].code_lock;
-    pipe_d[12].out.flags.bit_sync = pipe_q[11].st.bit_sync || pipe_q[11].declare;
-    pipe_d[12].out.flags.slip = pipe_q[11].step_slip || loss_slip || handover_slip;
-    pipe_d[12].out.flags.state = state_next;
-    pipe_d[12].out.cn0 = pipe_q[11].cn0;
-    pipe_d[12].out.align_valid = pipe_q[11].declare;
-    pipe_d[12].out.period_adj = '0;
-    pipe_d[12].out.int_len = '0;
-    if (pipe_q[11].declare) begin
-      pipe_d[12].out.period_adj = (pipe_q[11].best == '0) ? '0 :
-          period_count_t'(NumBins) - period_count_t'(pipe_q[11].best);
-      pipe_d[12].out.int_len = pipe_q[11].cfg.bs_int_len;
-    end
-
-    pipe_d[12].st.state = state_next;
-    pipe_d[12].st.run = run_next;
-    pipe_d[12].st.loss = loss_next;
-    pipe_d[12].st.started = 1'b1;
-    pipe_d[12].st.mode_prev = pipe_q[11].in.mode;
-    pipe_d[12].st.was_pll = pipe_q[11].st.state == LockPll;
-    pipe_d[12].st.phase_err_prev = pipe_q[11].in.phase_err;
-    pipe_d[12].st.i_prev = pipe_q[11].i_scaled;
-    pipe_d[12].st.q_prev = pipe_q[11].q_scaled;
-    pipe_d[12].st.period_prev = pipe_q[11].in.period;
-    pipe_d[12].st.bit_sync = pipe_q[11].st.bit_sync || pipe_q[11].declare;
-    if (pipe_q[11].close || pipe_q[11].declare) begin
-      pipe_d[12].st.sum2  = '0;
-      pipe_d[12].st.sum4  = '0;
-      pipe_d[12].st.span  = '0;
-      pipe_d[12].st.count = '0;
-    end
-    if (pipe_q[11].declare) begin
-      pipe_d[12].st.have_sample = 1'b0;
+    result = '0;
+    result.chan = held_q.chan;
+    result.flags.phase_lock = phase_lock_q;
+    result.flags.code_lock = code_lock;
+    result.flags.bit_sync = st.bit_sync || declare_q;
+    result.flags.slip = step_slip || loss_slip || handover_slip;
+    result.flags.state = state_next;
+    result.cn0 = code.cn0;
+    result.align_valid = declare_q;
+    if (declare_q) begin
+      result.period_adj = (best_q == '0) ? '0 : period_count_t'(NumBins) - period_count_t'(best_q);
+      result.int_len = held_cfg_q.bs_int_len;
     end
   end
 
-  assign out_valid_o = valid_q[Depth];
-  assign out_o       = pipe_q[Depth].out;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (last) begin
+      out_q <= result;
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_o       = out_q;
+
+  // state written back
+  always_comb begin
+    st_new = st;
+    st_new.hist = hist;
+    st_new.total = total;
+    st_new.bit_sync = st.bit_sync || declare_q;
+    st_new.have_sample = !declare_q;
+    st_new.sample_prev = sample;
+    st_new.sum2 = sum2_q;
+    st_new.sum4 = sum4;
+    st_new.span = span_q;
+    st_new.count = count_q;
+    if (close_q || declare_q) begin
+      st_new.sum2  = '0;
+      st_new.sum4  = '0;
+      st_new.span  = '0;
+      st_new.count = '0;
+    end
+    st_new.diff_filt = diff_filt_q;
+    st_new.pow_filt = pow_filt_q;
+    st_new.state = state_next;
+    st_new.run = run_next;
+    st_new.loss = loss_next;
+    st_new.started = 1'b1;
+    st_new.mode_prev = held_q.mode;
+    st_new.was_pll = st.state == LockPll;
+    st_new.phase_err_prev = held_q.phase_err;
+    st_new.i_prev = scaled_i_q;
+    st_new.q_prev = scaled_q_q;
+    st_new.period_prev = held_q.period;
+
+    code_new = code;
+    code_new.code_lock = code_lock;
+    code_new.low_count = low_count;
+    code_new.fresh = 1'b0;
+  end
+
+  // c/n0 of a closed window
+  hwk_lock_cn0 u_cn0 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (write_back && close_q),
+      .chan_i       (held_q.chan),
+      .sum4_i       (sum4),
+      .mant_i       (mant_q),
+      .exp_i        (exp_q),
+      .win_i        (held_cfg_q.cn0_win),
+      .span_i       (span_q),
+      .code_lock_i  (code_lock),
+      .low_count_i  (low_count),
+      .product_i    (CnPartW'(product)),
+      .kill_valid_i (clear_valid_i),
+      .kill_chan_i  (clear_chan_i),
+      .probe_chan_i (held_q.chan),
+      .probe_hit_o  (hit),
+      .write_valid_o(code_write_valid),
+      .write_ready_i(code_write_ready),
+      .write_chan_o (code_write_chan),
+      .write_o      (code_estimate)
+  );
 
   `HWK_ASSERT(in_hold_a, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_i), clk_i, rst_ni)
   `HWK_ASSERT(in_chan_range_a, in_valid_i |-> (in_i.chan < channel_t'(NumChannels)), clk_i, rst_ni)
   `HWK_ASSERT(clear_chan_range_a, clear_valid_i |-> (clear_chan_i < channel_t'(NumChannels)),
               clk_i, rst_ni)
-  `HWK_ASSERT(ram_port_free_a, !(issue && ram_write), clk_i, rst_ni)
-  `HWK_ASSERT(one_result_per_dump_a, issue |-> ##Depth out_valid_o, clk_i, rst_ni)
-  `HWK_ASSERT(engine_done_alive_a, engine_done |-> !(clear_valid_i && clear_chan_i == engine_chan),
+  `HWK_ASSERT(one_entry_a, issue |-> !active_q, clk_i, rst_ni)
+  `HWK_ASSERT(one_result_per_dump_a, issue |-> ##16 out_valid_o, clk_i, rst_ni)
+  `HWK_ASSERT(held_stable_a, active_q && !last |=> $stable(held_q) && $stable(held_cfg_q), clk_i,
+              rst_ni)
+  `HWK_ASSERT(moment_range_a, active_q && slot_q == slot_t'(7) |-> moment <= MomentW'(1 << 21),
               clk_i, rst_ni)
-  `HWK_ASSERT(moment_square_range_a, valid_q[9] |-> moment_sq[2*MomentW+1:43] == '0, clk_i, rst_ni)
-  `HWK_ASSERT(pli_limit_range_a, valid_q[10] |-> pli_limit[PowerW+9:PowerW+8] == '0, clk_i, rst_ni)
-  `HWK_ASSERT(sum4_no_overflow_a, valid_q[10] |-> !sum4_high[Sum4W-32], clk_i, rst_ni)
+  `HWK_ASSERT(sum4_no_overflow_a, write_back |-> !sum4_high[Sum4W-32], clk_i, rst_ni)
   `HWK_COVER(clear_with_dump_c, issue && clear_hit, clk_i, rst_ni)
   `HWK_COVER(clear_while_held_c, held_valid_q && !issue && clear_hit, clk_i, rst_ni)
-  `HWK_COVER(clear_in_flight_c, valid_q[Depth] && !alive_q[Depth], clk_i, rst_ni)
-  `HWK_COVER(window_close_c, engine_start, clk_i, rst_ni)
-  `HWK_COVER(low_window_held_c, valid_q[1] && read_fresh && read_low && read_code_lock, clk_i,
-             rst_ni)
+  `HWK_COVER(clear_in_flight_c, last && !alive_q, clk_i, rst_ni)
+  `HWK_COVER(window_close_c, write_back && close_q, clk_i, rst_ni)
+  `HWK_COVER(estimate_waits_c, code_write_valid && !code_write_ready, clk_i, rst_ni)
+  `HWK_COVER(dump_waits_c, held_valid_q && !active_q && hit, clk_i, rst_ni)
+  `HWK_COVER(low_window_held_c, last && code.fresh && low && code_lock, clk_i, rst_ni)
   `HWK_COVER(align_c, out_valid_o && out_o.align_valid, clk_i, rst_ni)
   `HWK_COVER(slip_c, out_valid_o && out_o.flags.slip, clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(out_known_a, out_valid_o ? out_o : '0, clk_i, rst_ni)

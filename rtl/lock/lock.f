@@ -1,8 +1,6 @@
 ${HWK_ROOT}/rtl/lock/hwk_lock_pkg.sv
 ${HWK_ROOT}/rtl/lock/hwk_lock_log2_table.sv
-${HWK_ROOT}/rtl/lock/hwk_lock_delay.sv
 ${HWK_ROOT}/rtl/lock/hwk_lock_mul.sv
-${HWK_ROOT}/rtl/lock/hwk_lock_isqrt.sv
 ${HWK_ROOT}/rtl/lock/hwk_lock_log2.sv
 ${HWK_ROOT}/rtl/lock/hwk_lock_cn0.sv
 ${HWK_ROOT}/rtl/lock/hwk_lock_hist.sv

@@ -9,7 +9,7 @@ module tb_handover;
   logic clk;
   logic rst_n;
   ho_cfg_t cfg;
-  logic [4:0] iq_shift;
+  dump_shift_t iq_shift;
   lfsr_state_t [LfsrW-1:0] jump_rows;
   logic clear_valid;
   channel_t clear_chan;
@@ -49,6 +49,9 @@ module tb_handover;
 
   int errors = 0;
   int checked = 0;
+  int worst_latency = 0;
+  int long_dumps = 0;
+  int l2_dumps = 0;
   string test_name;
   int seed;
 
@@ -377,6 +380,15 @@ module tb_handover;
       end
     end
     checked++;
+    if (c >= NumL1Channels) begin
+      l2_dumps++;
+      if (latency > 16) begin
+        long_dumps++;
+      end
+      if (latency > worst_latency) begin
+        worst_latency = latency;
+      end
+    end
     if (out_data !== want) begin
       fail($sformatf("chan %0d epoch %0d: result %p, want %p", c, sig[c].epoch, out_data, want));
     end
@@ -679,6 +691,8 @@ module tb_handover;
     endcase
 
     if (errors == 0 && checked > 0) begin
+      $display("L2 dumps: %0d, longest %0d cycles from acceptance to result, %0d over 16 cycles",
+               l2_dumps, worst_latency, long_dumps);
       $display("TEST PASSED tb_handover %s seed %0d, %0d checks", test_name, seed, checked);
     end else begin
       $display("TEST FAILED tb_handover %s seed %0d, %0d errors", test_name, seed, errors);

@@ -160,6 +160,7 @@ module tb_lock;
         legal = op.wdata[11:8] != 0;
       end
       16'h0A24: rsp.rdata = ho_thr;
+      16'h0A2C: rsp.rdata = 32'(cfg.iq_extra_l2) | (32'(cfg.iq_extra_sync) << 8);
       default: begin
         known = op.addr >= 16'h0A80 && op.addr < 16'h0AD0 && op.addr[1:0] == 2'b00;
         legal = 1'b0;
@@ -187,6 +188,10 @@ module tb_lock;
           16'h0A14: cfg.slip_thr = int'(op.wdata[15:0]);
           16'h0A18: cfg.bs_min = int'(op.wdata[15:0]);
           16'h0A28: cfg.code_count = int'(op.wdata[3:0]);
+          16'h0A2C: begin
+            cfg.iq_extra_l2   = int'(op.wdata[3:0]);
+            cfg.iq_extra_sync = int'(op.wdata[11:8]);
+          end
           16'h0A1C: begin
             cfg.bs_margin  = int'(op.wdata[7:0]);
             cfg.bs_int_len = int'(op.wdata[12:8]);
@@ -481,6 +486,7 @@ module tb_lock;
     reg_write(16'h0A18, 32'(cfg.bs_min));
     reg_write(16'h0A1C, 32'(cfg.bs_margin) | (32'(cfg.bs_int_len) << 8));
     reg_write(16'h0A28, 32'(cfg.code_count));
+    reg_write(16'h0A2C, 32'(cfg.iq_extra_l2) | (32'(cfg.iq_extra_sync) << 8));
   endtask
 
   // the model's copy follows the bus, so a wanted setting goes through the register queue
@@ -917,6 +923,87 @@ module tb_lock;
     end
   endtask
 
+  // The 1 ms C/A prompt is 2^22 and the 20 ms CL prompt ten times that, both 10 degrees off. At
+  // shift 8 the CL prompt saturates I' about five times over, which reads as a phase error near 40
+  // degrees, so the L2 channel shows no phase lock at either level. With the L2 extra shift of 3 the
+  // scaled CL prompt is 1.25 times the C/A one and every channel holds phase lock after the filter
+  // settles, the same indicator for both bands at 50 and at 85 dB-Hz.
+  task automatic test_iq_band();
+    cfg_t       want;
+    lock_source src             [4];
+    int         extra           [2] = '{0, 3};
+    real        level           [4] = '{85.0, 85.0, 50.0, 50.0};
+    int         settle;
+    int         dumps;
+    int         locks           [8];
+    int         index           [8];
+
+    settle = 20;
+    dumps  = 60;
+    want = cfg_reset();
+    want.bs_min = 65535;
+    want.iq_extra_sync = 4;
+    foreach (extra[pass]) begin
+      want.iq_extra_l2 = extra[pass];
+      set_cfg(want);
+      for (int k = 0; k < 4; k++) begin
+        src[k] = new(4 * pass + k, longint'(seed) * 23 + 4 * pass + k);
+        src[k].phase = 10.0 / 360.0;
+        src[k].amplitude = 4194304.0;
+        if (k % 2 == 1) begin
+          src[k].mode = ModeCl;
+          src[k].data_on = 0;
+          src[k].amplitude = 41943040.0;
+          src[k].periods = 10;
+        end
+        src[k].set_cn0(level[k]);
+        src[k].periods = (k % 2 == 1) ? 20 : 1;
+      end
+      for (int n = 0; n < dumps; n++) begin
+        for (int k = 0; k < 4; k++) begin
+          pending.push_back(src[k].next());
+        end
+      end
+      wait_idle();
+    end
+
+    foreach (locks[c]) begin
+      locks[c] = 0;
+      index[c] = 0;
+    end
+    foreach (seen[k]) begin
+      int c;
+      c = int'(seen[k].chan);
+      if (index[c] >= settle) begin
+        locks[c] += int'(seen[k].flags.phase_lock);
+      end
+      index[c]++;
+    end
+    foreach (extra[pass]) begin
+      for (int k = 0; k < 4; k++) begin
+        int c;
+        c = 4 * pass + k;
+        $display("L2 extra shift %0d: %s at %0.0f dB-Hz, phase lock on %0d of the last %0d dumps",
+                 extra[pass], (k % 2 == 1) ? "CL, 20 ms" : "C/A, 1 ms", level[k], locks[c],
+                 dumps - settle);
+        if (index[c] != dumps) begin
+          fail($sformatf("channel %0d gave %0d results", c, index[c]));
+        end
+      end
+    end
+    if (locks[0] != dumps - settle || locks[2] != dumps - settle) begin
+      fail("a C/A channel lost phase lock at the reset shifts");
+    end
+    if (locks[1] != 0) begin
+      fail("the saturated CL prompt showed phase lock at 85 dB-Hz");
+    end
+    for (int k = 4; k < 8; k++) begin
+      if (locks[k] != dumps - settle) begin
+        fail($sformatf("channel %0d lost phase lock with the L2 extra shift", k));
+      end
+    end
+  endtask
+
   // full-scale prompts with no shift and no filter smoothing put the filtered powers at their limits
   task automatic test_extreme();
     cfg_t want;
@@ -943,10 +1030,14 @@ module tb_lock;
     lock_source src    [NumChannels];
     int         active [          8];
     int         rounds;
+    int         extra;
     cfg_t       want;
 
     if (!$value$plusargs("rounds=%d", rounds)) begin
       rounds = 6;
+    end
+    if (!$value$plusargs("extra=%d", extra)) begin
+      extra = 0;
     end
     for (int c = 0; c < NumChannels; c++) begin
       src[c] = new(c, longint'(seed) * 31 + c);
@@ -969,6 +1060,10 @@ module tb_lock;
       want.bs_margin = $urandom_range(1, 5);
       want.bs_int_len = 20;
       want.code_count = $urandom_range(1, 3);
+      if (extra) begin
+        want.iq_extra_l2   = $urandom_range(4);
+        want.iq_extra_sync = $urandom_range(4);
+      end
       set_cfg(want);
       idle_percent = $urandom_range(0, 80);
       for (int c = 0; c < NumChannels; c++) begin
@@ -1090,6 +1185,7 @@ module tb_lock;
       "extreme": test_extreme();
       "cl_range": test_cl_range();
       "code_count": test_code_count();
+      "iq_band": test_iq_band();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_idle();

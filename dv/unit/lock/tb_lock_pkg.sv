@@ -39,6 +39,8 @@ package tb_lock_pkg;
   // register settings as the model sees them
   typedef struct {
     int iq_shift;
+    int iq_extra_l2;
+    int iq_extra_sync;
     int pli_frac;
     int pli_shift;
     int pll_on;
@@ -56,6 +58,8 @@ package tb_lock_pkg;
   function automatic cfg_t cfg_reset();
     cfg_t cfg;
     cfg.iq_shift   = 8;
+    cfg.iq_extra_l2 = 0;
+    cfg.iq_extra_sync = 0;
     cfg.pli_frac   = 205;
     cfg.pli_shift  = 3;
     cfg.pll_on     = 50;
@@ -281,6 +285,7 @@ package tb_lock_pkg;
       bit        loss_slip;
       bit        handover;
       int        cn0_out;
+      int        shift;
 
       c = int'(item.chan);
 
@@ -301,8 +306,14 @@ package tb_lock_pkg;
       cn0_out = chans[c].cn0;
 
       // scaled prompt and products
-      i_s = sat16(longint'(item.prompt.i) >>> cfg.iq_shift);
-      q_s = sat16(longint'(item.prompt.q) >>> cfg.iq_shift);
+      shift = cfg.iq_shift;
+      if (item.mode inside {ModeCm, ModeClSearch, ModeClVerify, ModeCl}) begin
+        shift += cfg.iq_extra_l2;
+      end else if (item.mode == ModeCa && chans[c].bit_sync) begin
+        shift += cfg.iq_extra_sync;
+      end
+      i_s = sat16(longint'(item.prompt.i) >>> shift);
+      q_s = sat16(longint'(item.prompt.q) >>> shift);
       power = i_s * i_s + q_s * q_s;
       diff = i_s * i_s - q_s * q_s;
       dot = i_s * chans[c].i_prev + q_s * chans[c].q_prev;
