@@ -19,7 +19,8 @@ signed multiplier serves every product of the entry in fixed slots. It has
 registered inputs, an internal stage that forms partial products over four
 slices of the second operand, and a registered output, so a product issued
 in slot s is ready in slot s + 3. Wider products are summed from passes over
-the halves of their operands.
+the halves of their operands. The handover sequencer reads and writes its own
+word of an L2 channel once per dump in the same way.
 
 A dump that closes a measurement window starts a C/N0 job. The job runs in
 three frames of 16 cycles after its entry, each frame with its own registers,
