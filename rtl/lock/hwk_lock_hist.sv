@@ -46,7 +46,11 @@ module hwk_lock_hist
   endfunction
 
   // count the change
+  // The bumped bin and its select are registered from slot 2 on, while the inputs are steady, to
+  // keep the ram output out of the ranking path.
   bin_t bumped;
+  bin_t bumped_q;
+  logic [NumBins-1:0] select_q;
   bin_t [NumBins-1:0] hist;
 
   always_comb begin
@@ -54,8 +58,18 @@ module hwk_lock_hist
     if (bumped != '1) begin
       bumped = bumped + 1'b1;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bumped_q <= bumped;
     for (int unsigned k = 0; k < NumBins; k++) begin
-      hist[k] = (change_i && bin_i == bin_index_t'(k)) ? bumped : hist_i[k];
+      select_q[k] <= bin_i == bin_index_t'(k);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumBins; k++) begin
+      hist[k] = (change_i && select_q[k]) ? bumped_q : hist_i[k];
     end
   end
 
