@@ -1,54 +1,7 @@
 package hwk_env_pkg;
   import hwk_pkg::*;
-
-  // register map
-  localparam logic [15:0] RegId = 16'h0000;
-  localparam logic [15:0] RegIrqStatus = 16'h0010;
-  localparam logic [15:0] RegIrqEnable = 16'h0014;
-  localparam logic [15:0] RegSampleIndexLo = 16'h0020;
-  localparam logic [15:0] RegSampleIndexHi = 16'h0024;
-  localparam logic [15:0] RegRoundLo = 16'h0028;
-  localparam logic [15:0] RegRoundHi = 16'h002C;
-  localparam logic [15:0] RegStgMode = 16'h0100;
-  localparam logic [15:0] RegStgSpacing = 16'h0104;
-  localparam logic [15:0] RegStgStartLo = 16'h0108;
-  localparam logic [15:0] RegStgStartHi = 16'h010C;
-  localparam logic [15:0] RegStgCarrRate = 16'h0110;
-  localparam logic [15:0] RegStgCarrFrac = 16'h0114;
-  localparam logic [15:0] RegStgCarrInt = 16'h0118;
-  localparam logic [15:0] RegStgCodeRate = 16'h011C;
-  localparam logic [15:0] RegStgCodeFrac = 16'h0120;
-  localparam logic [15:0] RegStgCodeChip = 16'h0124;
-  localparam logic [15:0] RegStgCodeA = 16'h0128;
-  localparam logic [15:0] RegStgCodeB = 16'h012C;
-  localparam logic [15:0] RegStgCmReset = 16'h0130;
-  localparam logic [15:0] RegStgClReset = 16'h0134;
-  localparam logic [15:0] RegStgCommit = 16'h0140;
-  localparam logic [15:0] RegLfsrPoly = 16'h0150;
-  localparam logic [15:0] RegL1IfRate = 16'h0154;
-  localparam logic [15:0] RegOverrunLo = 16'h0160;
-  localparam logic [15:0] RegOverrunHi = 16'h0164;
-  localparam logic [15:0] RegJumpRow = 16'h0180;
-  localparam logic [15:0] RegChanStatus = 16'h0200;
-  localparam logic [15:0] RegSpStatus = 16'h0400;
-  localparam logic [15:0] RegHistWindow = 16'h0404;
-  localparam logic [15:0] RegHistCtrl = 16'h0408;
-  localparam logic [15:0] RegHistSeq = 16'h040C;
-  localparam logic [15:0] RegHistBin = 16'h0500;
-  localparam logic [15:0] RegEpochPeriod = 16'h0600;
-  localparam logic [15:0] RegEpochStartLo = 16'h0604;
-  localparam logic [15:0] RegEpochStartHi = 16'h0608;
-  localparam logic [15:0] RegEpochCtrl = 16'h060C;
-  localparam logic [15:0] RegEpochCount = 16'h0610;
-  localparam logic [15:0] RegViewSeq = 16'h0614;
-  localparam logic [15:0] RegMeasBaseLo = 16'h0700;
-  localparam logic [15:0] RegMeasBaseHi = 16'h0704;
-  localparam logic [15:0] RegMeasSize = 16'h0708;
-  localparam logic [15:0] RegMeasWr = 16'h070C;
-  localparam logic [15:0] RegMeasRd = 16'h0710;
-  localparam logic [15:0] RegMeasDrops = 16'h0714;
-  localparam logic [15:0] RegMeasCtrl = 16'h0718;
-  localparam logic [15:0] RegRecordView = 16'h2000;
+  import hwk_env_regs_pkg::*;
+  import hwk_model_code_pkg::ca_state_at;
 
   localparam logic [31:0] IdValue = 32'h484B_4731;
   localparam logic [26:0] LfsrPolyReset = 27'o0445112474;
@@ -168,53 +121,22 @@ package hwk_env_pkg;
     endfunction
   endclass
 
-  // code generators written from the signal definition
+  // code generators of the signal
   class hwk_env_codes;
-    static int g2_tap1[38] = '{
-      0, 2, 3, 4, 5, 1, 2, 1, 2, 3, 2, 3, 5, 6, 7, 8, 9, 1, 2, 3,
-      4, 5, 6, 1, 4, 5, 6, 7, 8, 1, 2, 3, 4, 5, 4, 1, 2, 4
-    };
-    static int g2_tap2[38] = '{
-      0, 6, 7, 8, 9, 9, 10, 8, 9, 10, 3, 4, 6, 7, 8, 9, 10, 4, 5, 6,
-      7, 8, 9, 3, 6, 7, 8, 9, 10, 6, 7, 8, 9, 10, 10, 7, 8, 10
-    };
-
-    static function logic [9:0] g1_step(logic [9:0] g);
-      return {g[8:0], g[2] ^ g[9]};
-    endfunction
-
-    static function logic [9:0] g2_step(logic [9:0] g);
-      return {g[8:0], g[1] ^ g[2] ^ g[5] ^ g[7] ^ g[8] ^ g[9]};
-    endfunction
-
     // {g2, g1} at chip k of the period
     static function logic [19:0] ca_state(int k);
-      logic [9:0] g1;
-      logic [9:0] g2;
-      g1 = '1;
-      g2 = '1;
-      for (int n = 0; n < k; n++) begin
-        g1 = g1_step(g1);
-        g2 = g2_step(g2);
-      end
-      return {g2, g1};
+      return ca_state_at(k);
     endfunction
 
     static function void ca_chips(int prn, ref bit chips[]);
-      logic [9:0] g1;
-      logic [9:0] g2;
+      bit period[CaLength];
+      hwk_model_code_pkg::ca_chips(prn, period);
       chips = new[CaLength];
-      g1 = '1;
-      g2 = '1;
-      for (int k = 0; k < CaLength; k++) begin
-        chips[k] = g1[9] ^ g2[g2_tap1[prn]-1] ^ g2[g2_tap2[prn]-1];
-        g1 = g1_step(g1);
-        g2 = g2_step(g2);
-      end
+      foreach (period[k]) chips[k] = period[k];
     endfunction
 
     static function logic [26:0] lfsr_step(logic [26:0] s, logic [26:0] poly);
-      return (s >> 1) ^ (s[0] ? poly : 27'd0);
+      return hwk_model_code_pkg::lfsr_next(s, poly);
     endfunction
 
     static function logic [26:0] lfsr_advance(logic [26:0] s, logic [26:0] poly, int steps);

@@ -200,19 +200,9 @@ package hwk_model_acq_pkg;
     endfunction
 
     static function void code_chips(int prn, ref bit chips[]);
-      static int tap1[33] = '{0, 2, 3, 4, 5, 1, 2, 1, 2, 3, 2, 3, 5, 6, 7, 8, 9, 1, 2, 3, 4, 5, 6,
-                              1, 4, 5, 6, 7, 8, 1, 2, 3, 4};
-      static int tap2[33] = '{0, 6, 7, 8, 9, 9, 10, 8, 9, 10, 3, 4, 6, 7, 8, 9, 10, 4, 5, 6, 7, 8,
-                              9, 3, 6, 7, 8, 9, 10, 6, 7, 8, 9};
-      logic [10:1] g1;
-      logic [10:1] g2;
-      g1 = '1;
-      g2 = '1;
-      for (int k = 0; k < 1023; k++) begin
-        chips[k] = g1[10] ^ g2[tap1[prn]] ^ g2[tap2[prn]];
-        g1 = {g1[9:1], g1[3] ^ g1[10]};
-        g2 = {g2[9:1], g2[2] ^ g2[3] ^ g2[6] ^ g2[8] ^ g2[9] ^ g2[10]};
-      end
+      bit period[CaLength];
+      hwk_model_code_pkg::ca_chips(prn, period);
+      foreach (period[k]) chips[k] = period[k];
     endfunction
 
     // wiped-off millisecond of one bin

@@ -1,15 +1,2 @@
--f ${HWK_ROOT}/rtl/hwk_top.f
-+incdir+${HWK_ROOT}/dv/env
-+incdir+${HWK_ROOT}/dv/top
-${HWK_ROOT}/dv/env/hwk_model_pkg.sv
-${HWK_ROOT}/dv/env/hwk_model_be_pkg.sv
-${HWK_ROOT}/dv/env/hwk_env_pkg.sv
-${HWK_ROOT}/dv/env/hwk_model_fft_pkg.sv
-${HWK_ROOT}/dv/env/hwk_model_acq_pkg.sv
-${HWK_ROOT}/dv/env/hwk_env_if.sv
-${HWK_ROOT}/dv/env/hwk_env_rf.sv
-${HWK_ROOT}/dv/env/hwk_env_axi_mem.sv
-${HWK_ROOT}/dv/env/hwk_env_corr_mon.sv
-${HWK_ROOT}/dv/env/hwk_env_ring_mon.sv
-${HWK_ROOT}/dv/env/hwk_env_stream_mon.sv
+-f ${HWK_ROOT}/dv/tests/top_env.f
 ${HWK_ROOT}/dv/top/tb_acq_track.sv

@@ -1,10 +1,5 @@
   typedef hwk_model_acq_pkg::hwk_model_acq_cm cm_model_t;
 
-  localparam logic [15:0] RegSnapL2IfRate = 16'h1014;
-  localparam logic [15:0] RegSnapL2StartLo = 16'h1028;
-  localparam logic [15:0] RegAcqCmWindow = 16'h1134;
-  localparam logic [15:0] RegAcqCmSource = 16'h1138;
-  localparam logic [15:0] RegAcqCmState = 16'h113C;
   localparam int unsigned CmPositions = hwk_model_acq_pkg::CmPositions;
   localparam int unsigned SnapShiftL1 = 8;
   localparam int unsigned SnapShiftL2 = 8;

@@ -1,29 +1,4 @@
   // acquisition path through the top
-  localparam logic [15:0] RegSnapStartLo = 16'h1000;
-  localparam logic [15:0] RegSnapStartHi = 16'h1004;
-  localparam logic [15:0] RegSnapShift = 16'h1008;
-  localparam logic [15:0] RegSnapRelease = 16'h100C;
-  localparam logic [15:0] RegSnapL1IfRate = 16'h1010;
-  localparam logic [15:0] RegSnapStatus = 16'h1018;
-  localparam logic [15:0] RegSnapL1StartLo = 16'h1020;
-  localparam logic [15:0] RegSnapL1StartHi = 16'h1024;
-  localparam logic [15:0] RegAcqStart = 16'h1100;
-  localparam logic [15:0] RegAcqMode = 16'h1104;
-  localparam logic [15:0] RegAcqPrns = 16'h1108;
-  localparam logic [15:0] RegAcqCentre = 16'h110C;
-  localparam logic [15:0] RegAcqStep = 16'h1110;
-  localparam logic [15:0] RegAcqBins = 16'h1114;
-  localparam logic [15:0] RegAcqLength = 16'h1118;
-  localparam logic [15:0] RegAcqSched = 16'h111C;
-  localparam logic [15:0] RegAcqShift = 16'h1120;
-  localparam logic [15:0] RegAcqStatus = 16'h1124;
-  localparam logic [15:0] RegAcqCount = 16'h1128;
-  localparam logic [15:0] RegAcqCycles = 16'h112C;
-  localparam logic [15:0] RegAcqResult = 16'h1140;
-  localparam logic [15:0] RegAcqRingBaseLo = 16'h0720;
-  localparam logic [15:0] RegAcqRingBaseHi = 16'h0724;
-  localparam logic [15:0] RegAcqRingSize = 16'h0728;
-  localparam logic [15:0] RegAcqRingCtrl = 16'h0738;
   localparam logic [39:0] AcqRingBase = 40'h00_8000_0000;
   localparam int unsigned AcqRingSize = 64;
   localparam real AcqRatePerHz = 2097.152;
@@ -99,10 +74,10 @@
   endtask
 
   task automatic acq_ring_enable();
-    expect_write(RegAcqRingBaseLo, AcqRingBase[31:0], RespOkay, "ACQ_BASE_LO");
-    expect_write(RegAcqRingBaseHi, 32'(AcqRingBase[39:32]), RespOkay, "ACQ_BASE_HI");
-    expect_write(RegAcqRingSize, AcqRingSize, RespOkay, "ACQ_SIZE");
-    expect_write(RegAcqRingCtrl, 32'd1, RespOkay, "ACQ_CTRL enable");
+    expect_write(RegAcqBaseLo, AcqRingBase[31:0], RespOkay, "ACQ_BASE_LO");
+    expect_write(RegAcqBaseHi, 32'(AcqRingBase[39:32]), RespOkay, "ACQ_BASE_HI");
+    expect_write(RegAcqSize, AcqRingSize, RespOkay, "ACQ_SIZE");
+    expect_write(RegAcqCtrl, 32'd1, RespOkay, "ACQ_CTRL enable");
   endtask
 
   task automatic acq_request(logic [31:0] prns, int bin_count, int length, int centre, int step,

@@ -1,13 +1,6 @@
   typedef hwk_model_be_pkg::record_words_t meas_record_t;
   typedef logic [31:0] latch_words_t[16];
 
-  localparam logic [15:0] RegAcqLatchHeld = 16'h1130;
-  localparam logic [15:0] RegAcqLatch = 16'h1200;
-  localparam logic [15:0] RegLoopCoef = 16'h0800;
-  localparam logic [15:0] RegLockPll = 16'h0A08;
-  localparam logic [15:0] RegLockCn0Window = 16'h0A0C;
-  localparam logic [15:0] RegLockBitSyncMin = 16'h0A18;
-  localparam logic [15:0] RegLockBitSyncCtrl = 16'h0A1C;
   localparam logic [39:0] MeasRingBase = 40'h20_0010_0000;
   localparam int unsigned MeasRingSize = 64;
   localparam int unsigned EpochSpacing = 163680;
@@ -67,14 +60,14 @@
       tracking_gain(set, hwk_model_be_pkg::GainD2, 256, 14);
     end
 
-    expect_write(RegLockPll, (32'd10 << 8) | 32'(pll_on), RespOkay, "LOCK_PLL_COUNT");
+    expect_write(RegLockPllCount, (32'd10 << 8) | 32'(pll_on), RespOkay, "LOCK_PLL_COUNT");
     be_cfg.pll_on = pll_on;
     be_cfg.pll_off = 10;
-    expect_write(RegLockCn0Window, 32'(cn0_window), RespOkay, "LOCK_CN0_WIN");
+    expect_write(RegLockCn0Win, 32'(cn0_window), RespOkay, "LOCK_CN0_WIN");
     be_cfg.cn0_window = cn0_window;
-    expect_write(RegLockBitSyncMin, 32'(bs_min), RespOkay, "LOCK_BS_MIN");
+    expect_write(RegLockBsMin, 32'(bs_min), RespOkay, "LOCK_BS_MIN");
     be_cfg.bs_min = bs_min;
-    expect_write(RegLockBitSyncCtrl, (32'(bs_length) << 8) | 32'(bs_margin), RespOkay,
+    expect_write(RegLockBsCtrl, (32'(bs_length) << 8) | 32'(bs_margin), RespOkay,
                  "LOCK_BS_CTRL");
     be_cfg.bs_margin = bs_margin;
     be_cfg.bs_int_len = bs_length;
@@ -89,7 +82,7 @@
   task automatic tracking_gain(int set, hwk_model_be_pkg::gain_e which, int value, int shift);
     logic [31:0] word;
     word = (32'(shift) << 16) | (32'(value) & 32'h0000_FFFF);
-    expect_write(RegLoopCoef + 16'(32 * set + 4 * int'(which)), word, RespOkay,
+    expect_write(RegCoefC1 + 16'(32 * set + 4 * int'(which)), word, RespOkay,
                  $sformatf("COEF set %0d gain %0d", set, which));
     be_cfg.coef[set][which] = word;
   endtask

@@ -1,13 +1,6 @@
   typedef hwk_model_be_pkg::record_words_t record_words_t;
   typedef hwk_model_be_pkg::ho_state_e ho_state_e;
 
-  localparam logic [15:0] RegCoefBase = 16'h0800;
-  localparam logic [15:0] RegL2IfRate = 16'h0900;
-  localparam logic [15:0] RegLockPllCount = 16'h0A08;
-  localparam logic [15:0] RegLockCn0Win = 16'h0A0C;
-  localparam logic [15:0] RegHoCtrl = 16'h0A20;
-  localparam logic [15:0] RegHoThr = 16'h0A24;
-  localparam logic [15:0] RegHoStatus = 16'h0A80;
   localparam int unsigned EpochPeriod = 163680;
   localparam int unsigned RingSize = 64;
   localparam real PeriodChips = real'(L2CompositeLength);
@@ -114,7 +107,7 @@
     expect_write(RegL2IfRate, l2_if, RespOkay, "L2_IF_RATE");
     for (int set = 2; set < 4; set++) begin
       for (int gain = 0; gain < 7; gain++) begin
-        expect_write(RegCoefBase + 16'(32 * set + 4 * gain), want.coef[set][gain], RespOkay,
+        expect_write(RegCoefC1 + 16'(32 * set + 4 * gain), want.coef[set][gain], RespOkay,
                      $sformatf("COEF set %0d gain %0d", set, gain));
       end
     end

@@ -31,7 +31,7 @@
     be_cfg.l1_if_rate = l1_if;
     for (int set = 0; set < 2; set++) begin
       for (int gain = 0; gain < 7; gain++) begin
-        expect_write(RegCoefBase + 16'(32 * set + 4 * gain), words[set][gain], RespOkay,
+        expect_write(RegCoefC1 + 16'(32 * set + 4 * gain), words[set][gain], RespOkay,
                      $sformatf("COEF set %0d gain %0d", set, gain));
         be_cfg.coef[set][gain] = words[set][gain];
       end

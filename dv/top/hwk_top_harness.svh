@@ -1,5 +1,6 @@
   import hwk_pkg::*;
   import hwk_env_pkg::*;
+  import hwk_env_regs_pkg::*;
 
   // Helpers called from many places are kept out of line (no_inline_task), because Verilator
   // otherwise copies every call into the test coroutine and gcc then takes many minutes on it.

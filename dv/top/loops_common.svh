@@ -2,13 +2,6 @@
   /* verilator lint_off IMPURE */
   typedef hwk_model_be_pkg::record_words_t record_words_t;
 
-  localparam logic [15:0] RegCoefBase = 16'h0800;
-  localparam logic [15:0] RegL2IfRate = 16'h0900;
-  localparam logic [15:0] RegLockIqShift = 16'h0A00;
-  localparam logic [15:0] RegLockPllCount = 16'h0A08;
-  localparam logic [15:0] RegLockCn0Win = 16'h0A0C;
-  localparam logic [15:0] RegLockBsMin = 16'h0A18;
-  localparam logic [15:0] RegLockBsCtrl = 16'h0A1C;
   localparam int unsigned EpochPeriod = 163680;
   localparam int unsigned RingSize = 64;
   localparam real TwoPi = 6.283185307179586;
@@ -91,7 +84,7 @@
     /*verilator no_inline_task*/
     logic [31:0] word;
     word = (32'(shift) << 16) | (32'(value) & 32'h0000_FFFF);
-    expect_write(RegCoefBase + 16'(32 * set + 4 * int'(which)), word, RespOkay,
+    expect_write(RegCoefC1 + 16'(32 * set + 4 * int'(which)), word, RespOkay,
                  $sformatf("COEF set %0d gain %0d", set, which));
     be_cfg.coef[set][which] = word;
   endtask

@@ -729,9 +729,6 @@
     return sample + 1;
   endfunction
 
-  localparam logic [15:0] RegLockCodeThr = 16'h0A10;
-  localparam logic [15:0] RegLockSlipThr = 16'h0A14;
-  localparam logic [15:0] RegLockCodeCount = 16'h0A28;
 
   // Lock and loop settings of the scintillation run, written once the L1 channel holds PLL. The
   // L1 pull-in set takes the tracking gains, because in the fade the 1 ms C/A dumps have an SNR
@@ -744,7 +741,7 @@
     logic [31:0] word;
     for (int which = 0; which < 7; which++) begin
       word = be_cfg.coef[1][which];
-      expect_write(RegCoefBase + 16'(4 * which), word, RespOkay,
+      expect_write(RegCoefC1 + 16'(4 * which), word, RespOkay,
                    $sformatf("COEF set 0 gain %0d", which));
       be_cfg.coef[0][which] = word;
     end

@@ -3,6 +3,7 @@ module tb_acq_smoke #(
 );
 
   import hwk_pkg::*;
+  import hwk_model_code_pkg::*;
 
   localparam int unsigned MaxCycles = 4_000_000;
   localparam int unsigned N = FftPoints;
@@ -94,59 +95,11 @@ module tb_acq_smoke #(
 
   typedef int frame_t[N];
 
-  // code tables from the generator equations
+  // code tables from the model
   bit ca_code[38][1023];
 
   function automatic void build_ca();
-    int taps[38][2] = '{
-        '{0, 0},
-        '{2, 6},
-        '{3, 7},
-        '{4, 8},
-        '{5, 9},
-        '{1, 9},
-        '{2, 10},
-        '{1, 8},
-        '{2, 9},
-        '{3, 10},
-        '{2, 3},
-        '{3, 4},
-        '{5, 6},
-        '{6, 7},
-        '{7, 8},
-        '{8, 9},
-        '{9, 10},
-        '{1, 4},
-        '{2, 5},
-        '{3, 6},
-        '{4, 7},
-        '{5, 8},
-        '{6, 9},
-        '{1, 3},
-        '{4, 6},
-        '{5, 7},
-        '{6, 8},
-        '{7, 9},
-        '{8, 10},
-        '{1, 6},
-        '{2, 7},
-        '{3, 8},
-        '{4, 9},
-        '{5, 10},
-        '{4, 10},
-        '{1, 7},
-        '{2, 8},
-        '{4, 10}
-    };
-    for (int prn = 1; prn <= 37; prn++) begin
-      logic [9:0] g1 = '1;
-      logic [9:0] g2 = '1;
-      for (int k = 0; k < 1023; k++) begin
-        ca_code[prn][k] = g1[9] ^ g2[taps[prn][0]-1] ^ g2[taps[prn][1]-1];
-        g1 = {g1[8:0], g1[2] ^ g1[9]};
-        g2 = {g2[8:0], g2[1] ^ g2[2] ^ g2[5] ^ g2[7] ^ g2[8] ^ g2[9]};
-      end
-    end
+    for (int prn = 1; prn <= 37; prn++) ca_chips(prn, ca_code[prn]);
   endfunction
 
   // twiddle and carrier tables
@@ -1014,7 +967,7 @@ module tb_acq_smoke #(
     logic [26:0] s = state;
     for (int j = 0; j < 10230; j++) begin
       cm_code[j] = s[0];
-      s = (s >> 1) ^ (s[0] ? CmPoly : 27'd0);
+      s = lfsr_next(s, CmPoly);
       cl_code[j] = $urandom_range(1);
     end
   endfunction

@@ -211,46 +211,10 @@ module tb_code;
   // independent reference for the generators
   class code_model;
     static function int unsigned g2_tap(int unsigned prn, bit second);
-      int unsigned taps[NumPrn][2] = '{
-          '{2, 6},
-          '{3, 7},
-          '{4, 8},
-          '{5, 9},
-          '{1, 9},
-          '{2, 10},
-          '{1, 8},
-          '{2, 9},
-          '{3, 10},
-          '{2, 3},
-          '{3, 4},
-          '{5, 6},
-          '{6, 7},
-          '{7, 8},
-          '{8, 9},
-          '{9, 10},
-          '{1, 4},
-          '{2, 5},
-          '{3, 6},
-          '{4, 7},
-          '{5, 8},
-          '{6, 9},
-          '{1, 3},
-          '{4, 6},
-          '{5, 7},
-          '{6, 8},
-          '{7, 9},
-          '{8, 10},
-          '{1, 6},
-          '{2, 7},
-          '{3, 8},
-          '{4, 9},
-          '{5, 10},
-          '{4, 10},
-          '{1, 7},
-          '{2, 8},
-          '{4, 10}
-      };
-      return taps[prn-1][second];
+      int unsigned t1;
+      int unsigned t2;
+      hwk_model_code_pkg::ca_tap_pair(prn, t1, t2);
+      return second ? t2 : t1;
     endfunction
 
     // chips of one full period, stage k of the registers at index k

@@ -1,6 +1,7 @@
 module tb_corr_smoke;
 
   import hwk_pkg::*;
+  import hwk_model_code_pkg::*;
 
   localparam int unsigned MaxCycles = 2_000_000;
   localparam longint Two32 = 64'h1_0000_0000;
@@ -81,55 +82,7 @@ module tb_corr_smoke;
   logic        [26:0] cl_reset_state;
 
   function automatic void build_ca();
-    int taps[38][2] = '{
-        '{0, 0},
-        '{2, 6},
-        '{3, 7},
-        '{4, 8},
-        '{5, 9},
-        '{1, 9},
-        '{2, 10},
-        '{1, 8},
-        '{2, 9},
-        '{3, 10},
-        '{2, 3},
-        '{3, 4},
-        '{5, 6},
-        '{6, 7},
-        '{7, 8},
-        '{8, 9},
-        '{9, 10},
-        '{1, 4},
-        '{2, 5},
-        '{3, 6},
-        '{4, 7},
-        '{5, 8},
-        '{6, 9},
-        '{1, 3},
-        '{4, 6},
-        '{5, 7},
-        '{6, 8},
-        '{7, 9},
-        '{8, 10},
-        '{1, 6},
-        '{2, 7},
-        '{3, 8},
-        '{4, 9},
-        '{5, 10},
-        '{4, 10},
-        '{1, 7},
-        '{2, 8},
-        '{4, 10}
-    };
-    for (int prn = 1; prn <= 37; prn++) begin
-      logic [9:0] g1 = '1;
-      logic [9:0] g2 = '1;
-      for (int k = 0; k < 1023; k++) begin
-        ca_code[prn][k] = g1[9] ^ g2[taps[prn][0]-1] ^ g2[taps[prn][1]-1];
-        g1 = {g1[8:0], g1[2] ^ g1[9]};
-        g2 = {g2[8:0], g2[1] ^ g2[2] ^ g2[5] ^ g2[7] ^ g2[8] ^ g2[9]};
-      end
-    end
+    for (int prn = 1; prn <= 37; prn++) ca_chips(prn, ca_code[prn]);
   endfunction
 
   function automatic logic [26:0] lfsr_next(logic [26:0] s);
@@ -160,16 +113,6 @@ module tb_corr_smoke;
     logic [26:0] s = cl_reset_state;
     for (int k = 0; k < chip; k++) s = lfsr_next(s);
     return s;
-  endfunction
-
-  function automatic logic [19:0] ca_state_at(int chip);
-    logic [9:0] g1 = '1;
-    logic [9:0] g2 = '1;
-    for (int k = 0; k < chip; k++) begin
-      g1 = {g1[8:0], g1[2] ^ g1[9]};
-      g2 = {g2[8:0], g2[1] ^ g2[2] ^ g2[5] ^ g2[7] ^ g2[8] ^ g2[9]};
-    end
-    return {g2, g1};
   endfunction
 
   // samples: a hash of band and sample index, or a constant
