@@ -6,7 +6,7 @@ JOBS ?= 4
 
 HWK_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 -j 2 --output-groups 0 +incdir+rtl/common \
-	+incdir+dv/env
+	+incdir+dv/env --coverage-line --coverage-user
 # not VERILATOR_TEST_FLAGS, which the verilator script itself appends to every call
 export HWK_VERILATOR_FLAGS
 
@@ -18,13 +18,17 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all ci lint lint-fft test elab accept mutants clean
+.PHONY: all ci lint lint-fft test coverage elab accept mutants clean verilator-flags
 
 all: lint test elab
 
-ci: lint elab test mutants
+# checks run in this order, mutants last
+CI_CHECKS := lint elab test coverage
+
+ci: $(CI_CHECKS) mutants
 
 lint:
+	python3 dv/env/gen_regs_pkg.py --check
 	verilator --lint-only -Wall $(VLT) -f $(TOP_F) --top-module hwk_top
 	slang --quiet -Werror -f $(TOP_F) --top hwk_top
 	@for f in $(sort $(shell find rtl -name '*.sv')); do \
@@ -49,6 +53,13 @@ accept:
 
 mutants:
 	BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh
+
+# merges the coverage of the last make test and checks it against dv/cov
+coverage:
+	BUILD=$(BUILD) dv/cov/coverage.sh
+
+verilator-flags:
+	@echo $(HWK_VERILATOR_FLAGS)
 
 # one test bench: make tb TB=name
 tb:

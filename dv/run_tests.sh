@@ -8,7 +8,9 @@ jobs=${JOBS:-4}
 build=$(realpath -m "${BUILD:-build}")
 list=$build/$suite.list
 
-mkdir -p "$build"
+cov=$build/cov/$suite
+rm -rf "$cov"
+mkdir -p "$build" "$cov"
 ls dv/tests/$suite/*.list > /dev/null 2>&1 || { echo "no test lists in dv/tests/$suite"; exit 1; }
 cat dv/tests/$suite/*.list > "$list"
 
@@ -25,7 +27,7 @@ build_one() {
   fi
 }
 export -f build_one
-export BUILD=$build
+export BUILD=$build COV=$cov
 
 benches=$(grep -vE '^\s*(#|$)' "$list" | awk '{print $1}' | sort -u)
 echo "$benches" | xargs -P "$jobs" -I{} bash -c 'build_one {}' > "$build/builds_$suite.txt"
@@ -41,8 +43,8 @@ run_one() {
     echo "FAIL $bench/$name (no binary)"; return
   fi
   TIMEFORMAT='%R %U %S'
-  { time timeout "$RUN_TIMEOUT" "$BUILD/tests/$bench/sim" +verilator+rand+reset+2 "$@" \
-      > "$log" 2>&1; } 2> "$log.time"
+  { time timeout "$RUN_TIMEOUT" "$BUILD/tests/$bench/sim" +verilator+rand+reset+2 \
+      +verilator+coverage+file+"$COV/$bench.$name.dat" "$@" > "$log" 2>&1; } 2> "$log.time"
   rc=$?
   took=$(awk '{printf "%.0fs %.0f CPU-s", $1, $2 + $3}' "$log.time")
   if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -qE "^(TEST FAILED|%Error)" "$log"; then

@@ -8,9 +8,9 @@ units_file=$root/dv/mutants/units.txt
 waived_file=$root/dv/mutants/waived.txt
 equivalent_file=$root/dv/mutants/equivalent.txt
 jobs=${JOBS:-4}
-flags=${HWK_VERILATOR_FLAGS:-"--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O2 -j 2 --output-groups 0 +incdir+rtl/common \
-  +incdir+dv/env"}
+# the bench flags come from the makefile, so the compiler cache serves the mutants too
+flags=${HWK_VERILATOR_FLAGS:-$(make -s -C "$root" verilator-flags)}
+[ -n "$flags" ] || { echo "no verilator flags from the makefile"; exit 1; }
 mkdir -p "$build"
 
 # a mutant shares the compiler cache of the unmutated benches, so only its changed files compile
@@ -46,7 +46,8 @@ PY
       --top-module "tb_$bench" -o "$work/sim" > "$work/build.log" 2>&1); then
     echo "BROKEN $id: does not build ($work/build.log)"; return
   fi
-  (cd "$work" && HWK_ROOT=$work timeout 600 "$work/sim" +verilator+rand+reset+2 $args > "$work/run.log" 2>&1)
+  (cd "$work" && HWK_ROOT=$work timeout 600 "$work/sim" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$work/coverage.dat" $args > "$work/run.log" 2>&1)
   rc=$?
   if [ $rc -ne 0 ] || grep -qE "^TEST FAILED|%Error|Assertion failed" "$work/run.log" \
       || ! grep -q "^TEST PASSED" "$work/run.log"; then
