@@ -18,7 +18,15 @@ share one harness (``dv/top/hwk_top_harness.svh``) with the DUT, the AXI
 memory, the monitors, the model feed and the end of run. The closed-loop
 benches, ``tb_l2_handover`` and ``tb_acq_track`` add the back-end model behind
 the channel models, and the closed-loop benches share the helpers in
-``dv/top/loops_common.svh``. Each of them compiles only its own tests
+``dv/top/loops_common.svh``. All of their file lists include
+``dv/tests/top_env.f``.
+Register addresses come from the package ``hwk_env_regs_pkg``, which
+``dv/env/gen_regs_pkg.py`` writes from ``sw/include/hwk_regs.h``, so a header
+that differs from the RTL fails the register tests. ``make lint`` fails when
+the committed package differs from the header. The C/A tap table and code
+generation (IS-GPS-200, Table 3-Ia) are in ``hwk_model_code_pkg``, which the
+model, the signal generator and the code, correlator and acquisition unit
+benches import. Each of the top-level benches compiles only its own tests
 (``tb_loops`` the CI runs, ``tb_loops_l1`` and ``tb_loops_l2`` the L1 and L2
 acceptance runs), because Verilator inlines every test task into one
 coroutine and gcc takes many minutes on a coroutine that holds all of them.
@@ -235,6 +243,107 @@ Benches
        centre from an L1 latch, each of the three source statuses, a
        positive and a negative L1 Doppler, and the search itself bit exact
        against the model.
+
+Coverage
+--------
+
+``make test`` builds every CI bench once with Verilator line, branch and
+user coverage and runs each CI test once. Each run writes its own coverage
+file (``build/cov/ci/<bench>.<run>.dat``). ``make coverage`` merges them with
+``verilator_coverage`` into ``build/cov/merged.dat`` and an lcov file, and
+reports line and branch coverage for each unit (a folder of ``rtl``) and for
+the whole RTL, against 90% of lines and 90% of branches. Lines are the source
+lines of Verilator's line points, and branches are the arms of ``if`` and
+``?:`` and the case items. Points of the same source position are merged over
+instances, benches and runs.
+
+Code left out of the measurement is listed in ``dv/cov/exclusions.txt``, one
+rule per line with its reason. A unit below 90% or a cover point that no CI
+run hits must be listed in ``dv/cov/shortfalls.txt`` with its reason. The
+target fails when any of these holds:
+
+- there is no coverage file, or a line of the merged file cannot be read,
+- a CI run left no coverage file and is not a known issue,
+- a unit of ``rtl`` has no coverage points,
+- a unit is below 90% of lines or branches and is not listed,
+- a cover point is not hit or not elaborated and is not listed,
+- an exclusion matches nothing.
+
+The mutant builds use the same Verilator flags, so the compiler cache serves
+them from the CI benches.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points sit in checker modules in ``dv/cov``, bound to the RTL
+module named below, so the unit benches and the top-level benches count
+towards the same points. They watch RTL signals and check nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Case
+     - Checker, bound to
+     - Points
+   * - Channel modes and their changes
+     - ``hwk_cov_corr``, ``hwk_corr_top``
+     - A visit in C/A, CM, CL search, CL verify and CL. An install in C/A,
+       CM and CL, and a reinstall in another mode. Within one generation, CM
+       to CL search, CL search to CL verify, CL verify to CL, CL verify back
+       to CL search, and CL search or verify back to CM.
+   * - Handover states
+     - ``hwk_cov_handover``, ``hwk_lock_handover``
+     - Every state (idle, search, verify, takeover, track, failed) in the
+       sequencer's output, the second pass, idle to search, search to verify,
+       verify to takeover, verify to search, takeover to track, any state to
+       failed, a loss of lock back to idle, and the half-cycle step.
+   * - Dump positions
+     - ``hwk_cov_corr``, ``hwk_corr_top``
+     - A dump at each of the 256 offsets of a block (covergroup
+       ``dump_offsets_cg``), and an epoch before, after and on a dump of the
+       same channel in one block.
+   * - Refusals and SLVERR
+     - ``hwk_cov_regs``, ``hwk_regs_top``
+     - An SLVERR on a write and on a read of each register target, of the
+       unmapped range and of the local registers. Refused writes of
+       ``STG_COMMIT``, ``EPOCH_START_HI``, each ring's ``CTRL``, a ring's
+       ``WR`` or ``DROPS``, ``SNAP_START_HI``, ``SNAP_RELEASE``,
+       ``ACQ_START``, the acquisition fields, the staging fields, and an
+       unlisted address from 0x1000 to 0x1FFF. A write and a read taken in
+       the same cycle.
+   * - Commit refusals
+     - ``hwk_cov_sched``, ``hwk_sched_start``
+     - An accepted commit, and a refused commit for each rule: a begun block,
+       a commit still pending, a channel of 40 or more, C/A on an L2 channel,
+       an L2 mode on an L1 channel, a C/A integration length outside 1, 2, 4,
+       5, 10 and 20, an L2 length other than 1, and a mode code above CL.
+   * - Interrupt causes
+     - ``hwk_cov_regs``, ``hwk_regs_top``
+     - Each of the 11 causes raised, and the interrupt line rising.
+   * - DMA
+     - ``hwk_cov_dma``, ``hwk_dma_top``, and ``hwk_cov_dma_ring``,
+       ``hwk_dma_ring``
+     - A record on a full ring, on a full FIFO and on a stopped ring, a failed
+       burst, a resume after a stop, drops and error stops of each ring, an
+       SLVERR and a DECERR response, and a reset with a burst in flight.
+   * - Acquisition records
+     - ``hwk_cov_acq``, ``hwk_acq_top``
+     - A C/A record, a CM record, each CM error status (no latch, no lock, no
+       bit sync), each saturation flag, the done interrupt, and a reset in a
+       search.
+   * - FFT
+     - ``hwk_cov_fft``, ``hwk_fft_top``
+     - A frame of each direction with no stage shifted, some stages shifted
+       and every stage shifted, a change of direction between frames, and a
+       reset in mid-frame.
+   * - Resets
+     - ``hwk_cov_sp``, ``hwk_sp_top``, ``hwk_cov_snap``, ``hwk_snap_top``,
+       ``hwk_cov_top``, ``hwk_top``
+     - A core reset alone while samples stream, a sample reset alone, a core
+       reset in a host access, in a DMA burst and in a capture, FIFO
+       overflow and sample loss. The DMA, acquisition and FFT resets are in
+       their rows above.
 
 Cases not yet covered
 ---------------------
