@@ -66,7 +66,7 @@ def read_exclusions(path):
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
-        fields = [field.strip() for field in line.split("|")]
+        fields = [field.strip() for field in line.split(" | ")]
         if len(fields) != 4 or fields[1] not in ("line", "branch", "both") or not fields[3]:
             raise Failure(f"{path}:{number}: expected 'file glob | line, branch or both | "
                           "source regex | reason'")
