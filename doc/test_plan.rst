@@ -277,7 +277,9 @@ Cover points
 
 The cover points sit in checker modules in ``dv/cov``, bound to the RTL
 module named below, so the unit benches and the top-level benches count
-towards the same points. They watch RTL signals and check nothing.
+towards the same points. They watch RTL signals and check nothing. The
+register block's checker is bound in the top-level benches only, because
+``tb_regs`` answers for the units and raises interrupt causes at random.
 
 .. list-table::
    :header-rows: 1
