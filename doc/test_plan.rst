@@ -294,6 +294,10 @@ register block's checker is bound in the top-level benches only, because
        CM and CL, and a reinstall in another mode. Within one generation, CM
        to CL search, CL search to CL verify, CL verify to CL, CL verify back
        to CL search, and CL search or verify back to CM.
+   * - Mode changes written by the back end
+     - ``hwk_cov_be``, ``hwk_be_top``
+     - The same five changes within one generation, seen in the back end's
+       control-context writes against the mode of the channel's install.
    * - Handover states
      - ``hwk_cov_handover``, ``hwk_lock_handover``
      - Every state (idle, search, verify, takeover, track, failed) in the

@@ -4,6 +4,7 @@
 -f ${HWK_ROOT}/rtl/code/code.f
 -f ${HWK_ROOT}/rtl/lock/lock.f
 -f ${HWK_ROOT}/rtl/be/be.f
+${HWK_ROOT}/dv/cov/hwk_cov_be.sv
 ${HWK_ROOT}/dv/cov/hwk_cov_handover.sv
 ${HWK_ROOT}/dv/unit/be/tb_be_smoke.sv
 ${HWK_ROOT}/dv/unit/be/tb_be_lock.sv

@@ -4,6 +4,7 @@
 -f ${HWK_ROOT}/rtl/code/code.f
 -f ${HWK_ROOT}/rtl/lock/lock.f
 -f ${HWK_ROOT}/rtl/be/be.f
+${HWK_ROOT}/dv/cov/hwk_cov_be.sv
 ${HWK_ROOT}/dv/cov/hwk_cov_handover.sv
 ${HWK_ROOT}/dv/env/hwk_model_code_pkg.sv
 ${HWK_ROOT}/dv/env/hwk_model_pkg.sv

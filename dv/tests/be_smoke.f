@@ -4,4 +4,5 @@
 ${HWK_ROOT}/rtl/lock/hwk_lock_pkg.sv
 ${HWK_ROOT}/dv/unit/be/be_lock_model.sv
 -f ${HWK_ROOT}/rtl/be/be.f
+${HWK_ROOT}/dv/cov/hwk_cov_be.sv
 ${HWK_ROOT}/dv/unit/be/tb_be_smoke.sv
