@@ -254,8 +254,9 @@ file (``build/cov/ci/<bench>.<run>.dat``). ``make coverage`` merges them with
 reports line and branch coverage for each unit (a folder of ``rtl``) and for
 the whole RTL, against 90% of lines and 90% of branches. Lines are the source
 lines of Verilator's line points, and branches are the arms of ``if`` and
-``?:`` and the case items. Points of the same source position are merged over
-instances, benches and runs.
+``?:`` and the case items. Continuous assignments carry no line points, so
+only their conditional operators are counted. Points of the same source
+position are merged over instances, benches and runs.
 
 Code left out of the measurement is listed in ``dv/cov/exclusions.txt``, one
 rule per line with its reason. A unit below 90% or a cover point that no CI
