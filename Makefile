@@ -6,7 +6,7 @@ JOBS ?= 4
 
 HWK_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 -j 2 --output-groups 0 +incdir+rtl/common \
-	+incdir+dv/env --coverage-line --coverage-user
+	+incdir+dv/env --coverage-line --coverage-user dv/cov/bench.vlt
 # not VERILATOR_TEST_FLAGS, which the verilator script itself appends to every call
 export HWK_VERILATOR_FLAGS
 
