@@ -14,12 +14,17 @@ the entries waiting in the output queues.
    * - Module
      - Contents
    * - ``hwk_corr_top``
-     - visit intake, ring request, beat counter, finish step, output queues
+     - connections of the four parts below
+   * - ``hwk_corr_front``
+     - visit intake, setup, ring request, queue room, beat position
+   * - ``hwk_corr_merge``
+     - finish step, markers, output queues and their output registers
    * - ``hwk_corr_setup``
      - rates in force, one-time step, arm start positions, generator rebuild,
        snapshot request of L1 visits
    * - ``hwk_corr_nco``
-     - carrier, aiding remainder and code NCOs, dump and latch timing
+     - beat position, carrier, aiding remainder and code NCOs, dump and latch
+       timing
    * - ``hwk_corr_arm``
      - edge decision, chip index and code generators of one arm
    * - ``hwk_corr_datapath``
@@ -41,6 +46,15 @@ the channel's band and block modulo 128 is then made, but only when the output
 queues have room for everything the visit can produce (two entries, one dump
 sum and one write-back, reserved at the request). The sample port holds at
 most one request behind the running stream.
+
+The front counts the free room of each queue. A request takes its room, a
+marker takes one entry, and the merge hands room back one cycle after it
+frees it (an output taken by the back end or the scheduler, or the room a
+visit reserved but did not use). The count can therefore only be lower than
+the true room. ``visit_ready_o`` and ``ring_req_valid_o`` are registered, and
+each is formed from the next state of its conditions, so neither adds a cycle.
+The front keeps its own count of waiting markers for ``visit_ready_o``, which
+also falls one cycle after the merge queues a marker.
 
 The longer setups are hidden behind the stream of the previous visit. With
 about two visits in three starting fresh on composite chip 0, 1 or 2, and no
@@ -131,10 +145,14 @@ places an edge can take in the beat, and the signs only select between them,
 so the distance subtract and the generator step are not in series.
 
 The first-beat flag selects the setup values or the registers for every
-recurrence in the arms and the NCO. It is kept in one flop per arm and one
-for the NCO state besides the original, all loaded identically, to limit the
-fan-out of each. The copies carry a keep attribute so that synthesis does not
-merge them, and ``first_copies_a`` checks that they agree.
+recurrence in the arms and the NCO. The NCO stage forms it from its own beat
+counter, and keeps it in one flop per arm and one for the NCO state besides
+the original, all loaded identically, to limit the fan-out of each. The copies
+sit in the same module as the selects they drive, and both the flops and
+their outputs carry a keep attribute, so a flattened synthesis of the whole
+block keeps all seven. ``first_copies_a`` checks that they agree. The front
+has its own beat counter for the setup release and the ring request, so no
+flag crosses between layout parts.
 
 Arm start
 ---------
@@ -261,7 +279,7 @@ Output queues
    :header-rows: 1
 
    * - Queue
-     - Depth
+     - Size
      - Contents
    * - entries
      - 8
@@ -273,8 +291,44 @@ Output queues
      - 2
      - ``writeback_t``
 
-These depths let the next ring request go out while the current stream runs,
-so only a back end or scheduler that holds its ready low can delay a visit.
+Each queue is a FIFO one entry smaller than its size and an output register,
+so every output of the unit comes from a flop. The entry register takes the
+dump sum of a dump entry from the sum FIFO as it loads the entry, and zero
+sums for other entries. A write-back and the entries of a visit leave one
+cycle later than they would from the FIFOs alone. These sizes let the next
+ring request go out while the current stream runs, so only a back end or
+scheduler that holds its ready low can delay a visit.
+
+Layout parts
+------------
+
+The unit is laid out as four parts, each a module whose outputs all come from
+flops, so the same port budgets hold for every part. The parts meet only at
+registered, feed-forward points of the pipeline, and the one path back, the
+queue room, is registered at both ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Contents
+     - Registered outputs
+   * - ``hwk_corr_front``
+     - intake, setup with its jump unit, ring request, queue room
+     - ``visit_ready_o``, the ring request, setup parameters and state
+   * - ``hwk_corr_nco``
+     - every NCO and code recurrence, the five arms, dump and latch timing
+     - lane samples and replicas, end-of-visit fields, latches
+   * - ``hwk_corr_datapath``
+     - carrier table, rotation, wipe-off, lane sums, block partial sums
+     - partial sums
+   * - ``hwk_corr_merge``
+     - finish step, markers, entry, dump sum and write-back queues
+     - entries with dump sums, write-backs, queue room
+
+The front, the NCO stage and the merge each keep their own beat count or
+visit count from the ports they share (``ring_valid_i``, the visit and ring
+request handshakes), so no control flag crosses between parts.
 
 Hazards
 -------

@@ -4,79 +4,117 @@ module hwk_corr_nco
   import hwk_pkg::*;
   import hwk_corr_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  lfsr_state_t                        lfsr_poly_i,
-    input  logic                               beat_i,
-    input  logic                               first_i,
-    input  logic                               first_state_i,
-    input  logic          [ NumArms-1:0]       first_arm_i,
-    input  logic                               last_i,
-    input  beat_t                              beat_idx_i,
-    input  sample_duo_t                        duo_i,
-    input  visit_param_t                       setup_param_i,
-    input  run_state_t                         setup_state_i,
-    output logic                               lane_valid_o,
-    output logic                               lane_first_o,
-    output logic                               lane_last_o,
-    output beat_t                              lane_beat_o,
-    output sample_duo_t                        lane_duo_o,
-    output logic          [NumLanes-1:0][15:0] lane_phase_o,
-    output arm_replica_t  [NumLanes-1:0]       lane_replica_o,
-    output logic          [NumLanes-1:0]       lane_after_o,
-    output logic                               end_valid_o,
-    output visit_param_t                       end_param_o,
-    output run_state_t                         end_state_o,
-    output logic                               end_dumped_o,
-    output offset_t                            end_dump_offset_o,
-    output period_count_t                      end_dump_period_o,
-    output logic                               latch_valid_o,
-    output latch_t                             latch_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  lfsr_state_t                       lfsr_poly_i,
+    input  logic                              beat_i,
+    input  sample_duo_t                       duo_i,
+    input  visit_param_t                      setup_param_i,
+    input  run_state_t                        setup_state_i,
+    output logic                              lane_valid_o,
+    output logic                              lane_first_o,
+    output logic                              lane_last_o,
+    output beat_t                             lane_beat_o,
+    output sample_duo_t                       lane_duo_o,
+    output logic         [NumLanes-1:0][15:0] lane_phase_o,
+    output arm_replica_t [NumLanes-1:0]       lane_replica_o,
+    output logic         [NumLanes-1:0]       lane_after_o,
+    output logic                              end_valid_o,
+    output visit_end_t                        end_o,
+    output logic                              latch_valid_o,
+    output latch_t                            latch_o
 );
 
-  visit_param_t              param_q;
-  visit_param_t              param;
-  run_state_t                state_q;
-  run_state_t                source;
-  run_state_t                next;
-  arm_set_t                  arm_state;
-  arm_set_t                  arm_next;
-  arm_replica_t              lane0;
-  arm_replica_t              lane1;
-  arm_replica_t              arm_lane0;
-  arm_replica_t              arm_lane1;
+  beat_t                       beat_q;
+  logic                        first_q;
+  logic                        last_q;
+  logic                        first_i;
+  logic                        last_i;
+  beat_t                       beat_idx_i;
+  logic                        first_state;
+  logic          [NumArms-1:0] first_arm;
+  visit_param_t                param_q;
+  visit_param_t                param;
+  run_state_t                  state_q;
+  run_state_t                  source;
+  run_state_t                  next;
+  arm_set_t                    arm_state;
+  arm_set_t                    arm_next;
+  arm_replica_t                lane0;
+  arm_replica_t                lane1;
+  arm_replica_t                arm_lane0;
+  arm_replica_t                arm_lane1;
 
   // carrier
-  logic          [     32:0] carr_odd;
-  logic          [     32:0] carr_pair;
-  logic          [AidRemW:0] rem_third;
-  logic          [AidRemW:0] rem_fourth;
+  logic          [       32:0] carr_odd;
+  logic          [       32:0] carr_pair;
+  logic          [  AidRemW:0] rem_third;
+  logic          [  AidRemW:0] rem_fourth;
 
   // code
-  logic          [     32:0] code_odd;
-  logic          [     32:0] code_pair;
-  logic                      carry_first;
-  logic                      carry_any;
-  logic                      wrap;
-  chip_count_t               chip_inc;
-  period_count_t             period_inc;
-  chip_count_t               chip_odd;
-  period_count_t             period_odd;
+  logic          [       32:0] code_odd;
+  logic          [       32:0] code_pair;
+  logic                        carry_first;
+  logic                        carry_any;
+  logic                        wrap;
+  chip_count_t                 chip_inc;
+  period_count_t               period_inc;
+  chip_count_t                 chip_odd;
+  period_count_t               period_odd;
 
   // dumps
-  logic                      dumped_q;
-  offset_t                   dump_offset_q;
-  period_count_t             dump_period_q;
-  logic                      dumped;
-  logic                      dump_even;
-  logic                      dump_odd;
-  logic                      after_even;
-  logic                      after_odd;
+  logic                        dumped_q;
+  offset_t                     dump_offset_q;
+  period_count_t               dump_period_q;
+  logic                        dumped;
+  logic                        dump_even;
+  logic                        dump_odd;
+  logic                        after_even;
+  logic                        after_odd;
+
+  // beat position of the running stream
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q  <= '0;
+      first_q <= 1'b1;
+      last_q  <= 1'b0;
+    end else if (beat_i) begin
+      beat_q  <= beat_q + 1'b1;
+      first_q <= last_q;
+      last_q  <= (beat_q == beat_t'(VisitBeats - 2));
+    end
+  end
+
+  assign first_i = first_q;
+  assign last_i = last_q;
+  assign beat_idx_i = beat_q;
+
+  // The first-beat flag selects the setup values for every recurrence, so it is kept once per
+  // arm and once for the state, beside the original. The copies are loaded here, next to their
+  // loads, and carry keep so that a flattened synthesis does not merge them.
+  for (genvar a = 0; a <= NumArms; a++) begin : g_first_copy
+    (* keep *) logic copy_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_q <= 1'b1;
+      end else if (beat_i) begin
+        copy_q <= last_q;
+      end
+    end
+
+    if (a < NumArms) begin : g_arm
+      assign first_arm[a] = copy_q;
+    end else begin : g_state
+      assign first_state = copy_q;
+    end
+  end
 
   assign param = first_i ? setup_param_i : param_q;
 
   always_comb begin
-    source = first_state_i ? setup_state_i : state_q;
+    source = first_state ? setup_state_i : state_q;
     source.arm = arm_state;
   end
 
@@ -183,7 +221,7 @@ module hwk_corr_nco
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .beat_i       (beat_i),
-        .first_i      (first_arm_i[a]),
+        .first_i      (first_arm[a]),
         .setup_i      (setup_state_i.arm[a]),
         .l2_i         (param.l2),
         .code_rate_i  (param.code_rate),
@@ -266,14 +304,35 @@ module hwk_corr_nco
     end
   end
 
+  // the visit fields come from param_q, because the last beat is never the first
   always_ff @(posedge clk_i) begin
     if (beat_i && last_i) begin
-      end_param_o <= param;
-      end_state_o <= next;
-      end_dumped_o <= after_odd;
-      end_dump_offset_o <= dump_even ? {beat_idx_i, 1'b0} :
+      end_o.chan <= param_q.chan;
+      end_o.gen <= param_q.gen;
+      end_o.block <= param_q.block;
+      end_o.epoch_valid <= param_q.epoch_valid;
+      end_o.epoch_offset <= param_q.epoch_offset;
+      end_o.acc <= param_q.acc;
+      end_o.dumped <= after_odd;
+      end_o.dump_offset <= dump_even ? {beat_idx_i, 1'b0} :
           (dump_odd ? {beat_idx_i, 1'b1} : dump_offset_q);
-      end_dump_period_o <= dump_even ? source.code_period : (dump_odd ? period_inc : dump_period_q);
+      end_o.dump_period <= dump_even ? source.code_period : (dump_odd ? period_inc : dump_period_q);
+      end_o.carr_frac <= next.carr_frac;
+      end_o.carr_lag <= next.carr_lag;
+      end_o.carr_carry <= next.carr_carry;
+      end_o.rem_cur <= next.rem_cur;
+      end_o.code_frac <= next.code_frac;
+      end_o.code_chip <= next.code_chip;
+      end_o.code_period <= next.code_period;
+      end_o.epoch_pend <= next.epoch_pend;
+      end_o.base_a <= next.base.state_a;
+      end_o.base_b <= next.base.state_b;
+      for (int unsigned a = 0; a < NumArms; a++) begin
+        if (search_slot(a) < NumSearchArms) begin
+          end_o.search_b[search_slot(a)%NumSearchArms] <= param_q.search ? next.arm[a].pos.state_b :
+              next.arm[ArmPrompt].pos.state_b;
+        end
+      end
     end
   end
 
@@ -374,6 +433,11 @@ module hwk_corr_nco
   assign latch_valid_o = latch_valid_q;
   assign latch_o = latch_q;
 
+  `HWK_ASSERT(first_copies_a, first_arm == {NumArms{first_q}} && first_state == first_q, clk_i,
+              rst_ni)
+  `HWK_ASSERT(beat_flags_a,
+              first_q == (beat_q == '0) && last_q == (beat_q == beat_t'(VisitBeats - 1)), clk_i,
+              rst_ni)
   `HWK_ASSERT(one_dump_per_visit_a, beat_i |-> !(dumped && (dump_even || dump_odd)), clk_i, rst_ni)
   `HWK_ASSERT(code_rate_bound_a, beat_i |-> param.code_rate <= MaxCodeRate, clk_i, rst_ni)
   `HWK_ASSERT(latch_kept_a, ready_valid_q[1] && ready_valid_q[0] |=> ready_valid_q[1], clk_i,

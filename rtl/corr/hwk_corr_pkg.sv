@@ -19,6 +19,12 @@ package hwk_corr_pkg;
   localparam int unsigned ChainLen = 8;
   localparam int unsigned BackSteps = 3;
 
+  // output queue sizes, each a fifo and its output register
+  localparam int unsigned EntryQueue = 8;
+  localparam int unsigned AccQueue = 3;
+  localparam int unsigned WbQueue = 2;
+  localparam int unsigned EntriesPerVisit = 2;
+
   // code geometry
   localparam chip_count_t CaChipLast = chip_count_t'(CaLength - 1);
   localparam chip_count_t L2ChipLast = chip_count_t'(L2CompositeLength - 1);
@@ -100,6 +106,30 @@ package hwk_corr_pkg;
     offset_t                    snap_offset;
     acc_t                       acc;
   } visit_param_t;
+
+  // what the finish step needs of a visit, captured on its last beat
+  typedef struct packed {
+    channel_t                        chan;
+    generation_t                     gen;
+    block_t                          block;
+    logic                            epoch_valid;
+    offset_t                         epoch_offset;
+    logic                            dumped;
+    offset_t                         dump_offset;
+    period_count_t                   dump_period;
+    phase_frac_t                     carr_frac;
+    cycle_count_t                    carr_lag;
+    logic                            carr_carry;
+    aid_rem_t                        rem_cur;
+    phase_frac_t                     code_frac;
+    chip_count_t                     code_chip;
+    period_count_t                   code_period;
+    logic                            epoch_pend;
+    lfsr_state_t                     base_a;
+    lfsr_state_t                     base_b;
+    lfsr_state_t [NumSearchArms-1:0] search_b;
+    acc_t                            acc;
+  } visit_end_t;
 
   // per-lane replica of one arm
   typedef struct packed {

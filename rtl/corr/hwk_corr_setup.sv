@@ -12,7 +12,7 @@ module hwk_corr_setup
     input  logic                     start_i,
     input  visit_t                   visit_i,
     input  logic                     consume_i,
-    output logic                     done_o,
+    output logic                     done_next_o,
     output visit_param_t             param_o,
     output run_state_t               state_o
 );
@@ -26,6 +26,7 @@ module hwk_corr_setup
   typedef arm_offset_t [NumArms-1:0] arm_phase_t;
 
   logic          [       PhaseW-1:0] phase_q;
+  logic          [       PhaseW-1:0] phase_d;
   visit_t                            visit_q;
 
   // first stage
@@ -183,21 +184,28 @@ module hwk_corr_setup
     end
   end
 
+  always_comb begin
+    phase_d = phase_q;
+    if (start_i) begin
+      phase_d = 3'd1;
+    end else if (consume_i) begin
+      phase_d = PhaseIdle;
+    end else if (phase_q == 3'd1 && restart) begin
+      phase_d = PhaseJump;
+    end else if (phase_q == PhaseJump) begin
+      if (jump_finish) begin
+        phase_d = 3'd2;
+      end
+    end else if (phase_q != PhaseIdle && phase_q != PhaseDone) begin
+      phase_d = phase_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= PhaseIdle;
-    end else if (start_i) begin
-      phase_q <= 3'd1;
-    end else if (consume_i) begin
-      phase_q <= PhaseIdle;
-    end else if (phase_q == 3'd1 && restart) begin
-      phase_q <= PhaseJump;
-    end else if (phase_q == PhaseJump) begin
-      if (jump_finish) begin
-        phase_q <= 3'd2;
-      end
-    end else if (phase_q != PhaseIdle && phase_q != PhaseDone) begin
-      phase_q <= phase_q + 1'b1;
+    end else begin
+      phase_q <= phase_d;
     end
   end
 
@@ -366,12 +374,12 @@ module hwk_corr_setup
     end
   end
 
-  assign done_o  = (phase_q == PhaseDone);
+  assign done_next_o = (phase_d == PhaseDone);
   assign param_o = param_q;
   assign state_o = state_q;
 
   `HWK_ASSERT(start_when_idle_a, start_i |-> phase_q == PhaseIdle, clk_i, rst_ni)
-  `HWK_ASSERT(consume_when_done_a, consume_i |-> done_o, clk_i, rst_ni)
+  `HWK_ASSERT(consume_when_done_a, consume_i |-> phase_q == PhaseDone, clk_i, rst_ni)
   `HWK_ASSERT(jump_only_l2_a, phase_q == PhaseJump |-> param_q.l2, clk_i, rst_ni)
   `HWK_ASSERT(code_rate_bound_a, phase_q == 3'd2 |-> param_q.code_rate <= MaxCodeRate, clk_i,
               rst_ni)

@@ -1,7 +1,8 @@
 `verilator_config
-// visit parameters and end state travel as whole structs, and the finish step reads part of them
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/corr/hwk_corr_top.sv" -match "*'end_param'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/corr/hwk_corr_top.sv" -match "*'end_state'*"
+// the selected visit parameters feed the recurrences, and the finish fields are taken from param_q
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/corr/hwk_corr_nco.sv" -match "*'param'*"
+// the merge reads only the marker fields of a visit
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/corr/hwk_corr_merge.sv" -match "*'visit_i'*"
 // a marker never reaches the setup stage
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/corr/hwk_corr_setup.sv" -match "*'visit_q'*"
 // code helpers take whole positions and states, and each mode reads its own bits
