@@ -899,7 +899,15 @@ Implementation
    * - Module
      - Contents
    * - ``hwk_acq_top``
-     - unit top, FFT input selection, record assembly
+     - connections of the three parts below
+   * - ``hwk_acq_feed``
+     - feed side: registers, latch store, CM setup, controller, wipe-off, FFT
+       input selection, record assembly
+   * - ``hwk_acq_prod``
+     - code spectrum RAM and conjugate multiply with rounding
+   * - ``hwk_acq_search``
+     - squared magnitude, accumulation and peak search (``hwk_acq_power`` and
+       ``hwk_acq_peak``)
    * - ``hwk_acq_regs``
      - request, status, result view and latch view registers, decimator range
        forwarding
@@ -908,8 +916,6 @@ Implementation
        group sequencing, carrier NCO, snapshot reads
    * - ``hwk_acq_wipe``
      - carrier table and rotation of four samples per clock
-   * - ``hwk_acq_prod``
-     - code spectrum RAM and conjugate multiply with rounding
    * - ``hwk_acq_power``
      - squared magnitude, exponent alignment, accumulation RAMs
    * - ``hwk_acq_peak``
@@ -924,16 +930,38 @@ Implementation
    * - ``hwk_acq_divide``
      - serial division by a constant, one quotient bit per cycle
 
+The unit is laid out as three parts, ``hwk_acq_feed``, ``hwk_acq_prod`` and
+``hwk_acq_search``, which meet at registered, feed-forward points. The request
+fields and the first bin's rate go from the feed part to the other two, the
+products go back to the feed part for the FFT input, and the inverse-frame
+count, flags and best bin go back for the sequencer and the record. Each of
+these leaves its part from a flop.
+
 The FFT engine is a separate unit under ``hwk_top``. The controller drives
 its input from either the wipe-off or the multiplier, never both in one cycle,
 and reads its output into both the multiplier and the power stage. The
-multipliers are the correlator's ``hwk_corr_mult``. The code
+multipliers are the correlator's ``hwk_corr_mult``. The conjugate multiply
+forms each complex product from three real products, k0 = Re C (Re F + Im F),
+k1 = Re F (Im C - Re C) and k2 = Im F (Re C + Im C), as Re = k0 - k2 and
+Im = k0 + k1, which is exact in 33 bits and gives the same sums as four
+products. The code
 spectrum is four 512 x 32 RAMs, one per lane. Each accumulation buffer is
 eight 256 x 32 RAMs (four lanes, two halves). The halves are separate because
 a frame reads its first words while the frame before it still writes its last
 two words into the same buffer.
 
-An inverse frame enters the engine seven cycles after its forward frame left
+Every output of the unit and of each of its three parts comes from a flop.
+The FFT input is registered after the choice between the wipe-off and the
+multiplier, and the snapshot read request leaves from a register, so the
+side band that meets the read data is three cycles deep. The register bus is
+registered in both directions. The controller answers its own registers two
+cycles after a request, forwards an access to the decimator's range one cycle
+after it arrives, and passes the decimator's answer on one cycle later. The
+search flags are registered from the controller's next state, so they change
+on the cycle of the start and of the end of a search. The done interrupt is a
+one-cycle pulse one cycle after the search ends.
+
+An inverse frame enters the engine eight cycles after its forward frame left
 it. The power stage writes a sum eight cycles after the engine gave the
 inverse output, and the record leaves a few cycles after the second-peak pass
 of the PRN's last bin. Every multiplier has registered operands, an internal

@@ -9,4 +9,6 @@ ${HWK_ROOT}/rtl/acq/hwk_acq_power.sv
 ${HWK_ROOT}/rtl/acq/hwk_acq_peak.sv
 ${HWK_ROOT}/rtl/acq/hwk_acq_latch.sv
 ${HWK_ROOT}/rtl/acq/hwk_acq_regs.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_feed.sv
+${HWK_ROOT}/rtl/acq/hwk_acq_search.sv
 ${HWK_ROOT}/rtl/acq/hwk_acq_top.sv

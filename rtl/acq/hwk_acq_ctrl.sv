@@ -13,6 +13,7 @@ module hwk_acq_ctrl
     input  logic                        setup_done_i,
     input  cm_window_t                  window_i,
     output logic                        busy_o,
+    output logic                        busy_next_o,
     output prn_t                        prn_o,
     output carr_rate_t                  first_rate_o,
     output logic                        done_o,
@@ -33,6 +34,7 @@ module hwk_acq_ctrl
   localparam int unsigned GenCountW = 10;
   localparam int unsigned CodeStep = FftLanes * CaLength - FftPoints;
   localparam int unsigned SegmentShift = $clog2(CmSegmentSamples);
+  localparam int unsigned IssueDepth = SnapReadLatency + 1;
 
   typedef enum logic [3:0] {
     MainIdle,
@@ -177,6 +179,7 @@ module hwk_acq_ctrl
   end
 
   assign busy_o = (main_q != MainIdle);
+  assign busy_next_o = (main_d != MainIdle);
   assign done_o = (main_q == MainFinish) && (main_d == MainIdle);
   assign error_record_o = (main_q == MainError);
   assign first_rate_o = first_rate_q;
@@ -481,7 +484,9 @@ module hwk_acq_ctrl
   } issue_t;
 
   issue_t issue;
-  issue_t [SnapReadLatency-1:0] issue_q;
+  issue_t [IssueDepth-1:0] issue_q;
+  logic snap_rd_valid;
+  snap_rd_req_t snap_rd_req;
   acq_tag_t issue_tag;
 
   always_comb begin
@@ -512,14 +517,15 @@ module hwk_acq_ctrl
       issue_q <= '0;
     end else begin
       issue_q[0] <= issue;
-      for (int unsigned k = 1; k < SnapReadLatency; k++) begin
+      for (int unsigned k = 1; k < IssueDepth; k++) begin
         issue_q[k] <= issue_q[k-1];
       end
     end
   end
 
-  assign snap_rd_valid_o = (main_q == MainFeed) && !cm_code_q;
-  assign snap_rd_req_o = '{
+  // the snapshot read leaves from a register, so the side band waits one cycle more
+  assign snap_rd_valid = (main_q == MainFeed) && !cm_code_q;
+  assign snap_rd_req = '{
           band: req_i.band,
           addr:
           cm
@@ -532,12 +538,22 @@ module hwk_acq_ctrl
           }
       };
 
-  assign issue_valid_o = issue_q[SnapReadLatency-1].valid;
-  assign issue_meta_o = issue_q[SnapReadLatency-1].meta;
-  assign issue_code_o = issue_q[SnapReadLatency-1].code;
-  assign issue_chips_o = issue_q[SnapReadLatency-1].chips;
-  assign issue_zero_o = issue_q[SnapReadLatency-1].zero;
-  assign issue_phase_o = issue_q[SnapReadLatency-1].phase;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_rd_valid_o <= 1'b0;
+      snap_rd_req_o   <= '0;
+    end else begin
+      snap_rd_valid_o <= snap_rd_valid;
+      snap_rd_req_o   <= snap_rd_req;
+    end
+  end
+
+  assign issue_valid_o = issue_q[IssueDepth-1].valid;
+  assign issue_meta_o  = issue_q[IssueDepth-1].meta;
+  assign issue_code_o  = issue_q[IssueDepth-1].code;
+  assign issue_chips_o = issue_q[IssueDepth-1].chips;
+  assign issue_zero_o  = issue_q[IssueDepth-1].zero;
+  assign issue_phase_o = issue_q[IssueDepth-1].phase;
 
   `HWK_ASSERT(group_done_bounded_a, main_q == MainWait |-> group_done_q <= group_fed_q, clk_i,
               rst_ni)

@@ -26,9 +26,11 @@ module hwk_acq_prod
   localparam int unsigned Latency = 1 + MulLatency + 3;
   localparam int unsigned ProductW = 2 * FftDataW;
   localparam int unsigned SumW = ProductW + 1;
+  localparam int unsigned PreW = FftDataW + 1;
   localparam int unsigned RoundW = SumW + 1;
 
-  typedef logic signed [ProductW-1:0] product_t;
+  typedef logic signed [SumW-1:0] product_t;
+  typedef logic signed [PreW-1:0] pre_t;
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [RoundW-1:0] round_t;
 
@@ -54,11 +56,13 @@ module hwk_acq_prod
   fft_word_t spectrum;
   fft_word_t fwd_q;
   fft_word_t conj;
-  product_t [FftLanes-1:0][3:0] product;
+  pre_t [FftLanes-1:0][2:0] pre;
+  product_t [FftLanes-1:0][2:0] product;
   sum_t [FftLanes-1:0][1:0] sum_q;
   round_t [FftLanes-1:0][1:0] round_q;
   fft_word_t data_q;
   logic [FftLanes-1:0][1:0] clip;
+  logic inv_done_q;
   round_t round_add;
 
   assign tag = acq_tag_t'(fft_meta_i.tag);
@@ -160,46 +164,41 @@ module hwk_acq_prod
     fwd_q <= fft_data_i;
   end
 
-  // products: fr cr, fi ci, fr ci, fi cr
+  // Three real products serve the complex product: k0 = cr (fr + fi), k1 = fr (ci - cr) and
+  // k2 = fi (cr + ci), so that re = k0 - k2 and im = k0 + k1, exact in SumW bits.
   for (genvar l = 0; l < FftLanes; l++) begin : g_lane
+    assign pre[l][0] = pre_t'(fwd_q[l].re) + pre_t'(fwd_q[l].im);
+    assign pre[l][1] = pre_t'(spectrum[l].im) - pre_t'(spectrum[l].re);
+    assign pre[l][2] = pre_t'(spectrum[l].re) + pre_t'(spectrum[l].im);
+
     hwk_corr_mult #(
-        .AW(FftDataW),
+        .AW(PreW),
         .BW(FftDataW)
-    ) u_mul_rr (
+    ) u_mul_sum (
         .clk_i(clk_i),
-        .a_i  (fwd_q[l].re),
+        .a_i  (pre[l][0]),
         .b_i  (spectrum[l].re),
         .p_o  (product[l][0])
     );
 
     hwk_corr_mult #(
-        .AW(FftDataW),
+        .AW(PreW),
         .BW(FftDataW)
-    ) u_mul_ii (
+    ) u_mul_re (
         .clk_i(clk_i),
-        .a_i  (fwd_q[l].im),
-        .b_i  (spectrum[l].im),
+        .a_i  (pre[l][1]),
+        .b_i  (fwd_q[l].re),
         .p_o  (product[l][1])
     );
 
     hwk_corr_mult #(
-        .AW(FftDataW),
+        .AW(PreW),
         .BW(FftDataW)
-    ) u_mul_ri (
+    ) u_mul_im (
         .clk_i(clk_i),
-        .a_i  (fwd_q[l].re),
-        .b_i  (spectrum[l].im),
+        .a_i  (pre[l][2]),
+        .b_i  (fwd_q[l].im),
         .p_o  (product[l][2])
-    );
-
-    hwk_corr_mult #(
-        .AW(FftDataW),
-        .BW(FftDataW)
-    ) u_mul_ir (
-        .clk_i(clk_i),
-        .a_i  (fwd_q[l].im),
-        .b_i  (spectrum[l].re),
-        .p_o  (product[l][3])
     );
   end
 
@@ -208,8 +207,8 @@ module hwk_acq_prod
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < FftLanes; l++) begin
-      sum_q[l][0] <= sum_t'(product[l][0]) - sum_t'(product[l][1]);
-      sum_q[l][1] <= sum_t'(product[l][2]) + sum_t'(product[l][3]);
+      sum_q[l][0] <= product[l][0] - product[l][2];
+      sum_q[l][1] <= product[l][0] + product[l][1];
       for (int unsigned c = 0; c < 2; c++) begin
         round_q[l][c] <= round_t'(sum_q[l][c]) + round_add;
       end
@@ -240,9 +239,17 @@ module hwk_acq_prod
   end
 
   assign out_valid_o = side_q[Latency-1].valid;
-  assign out_meta_o = side_q[Latency-1].meta;
-  assign out_data_o = data_q;
-  assign inv_done_o = side_q[Latency-1].valid && side_q[Latency-1].last;
+  assign out_meta_o  = side_q[Latency-1].meta;
+  assign out_data_o  = data_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_done_q <= 1'b0;
+    end else begin
+      inv_done_q <= side_q[Latency-2].valid && side_q[Latency-2].last;
+    end
+  end
+
+  assign inv_done_o = inv_done_q;
   assign prn_o = prn_done_q;
   assign flags_o = flags_done_q;
 

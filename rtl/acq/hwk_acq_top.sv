@@ -38,174 +38,67 @@ module hwk_acq_top
     input  epoch_fields_t       fields_i
 );
 
-  // registers
-  logic [1:0] snap_ready;
-  logic busy;
-  prn_t prn;
-  logic done;
-  logic start;
   acq_request_t req;
-  logic [31:0] count;
-
-  for (genvar b = 0; b < 2; b++) begin : g_snap_ready
-    assign snap_ready[b] = snap_status_i[b].valid && !snap_status_i[b].capturing
-                        && !snap_status_i[b].invalid;
-  end
-
-  // snapshot latch store
-  logic [NumL1Channels-1:0] latch_held;
-  logic latch_rd_valid;
-  channel_t latch_rd_chan;
-  logic latch_rd_done;
-  latch_t latch_rd_data;
-
-  logic cm_rd_valid;
-  channel_t cm_rd_chan;
-  logic cm_rd_done;
-
-  hwk_acq_latch u_latch (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .latch_valid_i(latch_valid_i),
-      .latch_i      (latch_i),
-      .release_i    (snap_release_i),
-      .capturing_i  (snap_status_i[BandL1].capturing),
-      .start_i      (snap_status_i[BandL1].start),
-      .rd_valid_i   (latch_rd_valid),
-      .rd_chan_i    (latch_rd_chan),
-      .rd_done_o    (latch_rd_done),
-      .rd_data_o    (latch_rd_data),
-      .cm_rd_valid_i(cm_rd_valid),
-      .cm_rd_chan_i (cm_rd_chan),
-      .cm_rd_done_o (cm_rd_done),
-      .held_o       (latch_held)
-  );
-
-  // flags of the newest epoch fields of every l1 channel
-  l1_flags_t [NumL1Channels-1:0] l1_flags_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      l1_flags_q <= '0;
-    end else if (fields_valid_i && 32'(fields_i.chan) < NumL1Channels) begin
-      l1_flags_q[fields_i.chan[$clog2(
-          NumL1Channels
-      )-1:0]] <=
-      '{
-          seen: 1'b1,
-          gen: fields_i.gen,
-          phase_lock: fields_i.lock.phase_lock,
-          bit_sync: fields_i.lock.bit_sync
-      };
-    end
-  end
-
-  hwk_acq_regs u_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .reg_req_i       (reg_req_i),
-      .reg_rsp_o       (reg_rsp_o),
-      .snap_reg_req_o  (snap_reg_req_o),
-      .snap_reg_rsp_i  (snap_reg_rsp_i),
-      .snap_ready_i    (snap_ready),
-      .busy_i          (busy),
-      .prn_i           (prn),
-      .done_i          (done),
-      .rec_valid_i     (rec_valid_o),
-      .rec_i           (rec_o),
-      .latch_held_i    (latch_held),
-      .latch_rd_valid_o(latch_rd_valid),
-      .latch_rd_chan_o (latch_rd_chan),
-      .latch_rd_done_i (latch_rd_done),
-      .latch_rd_data_i (latch_rd_data),
-      .start_o         (start),
-      .req_o           (req),
-      .count_o         (count)
-  );
-
-  // cm window and doppler centre
-  logic setup_done;
-  cm_window_t window;
-
-  hwk_acq_cm_setup u_cm_setup (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (start && req.code_cm),
-      .req_i           (req),
-      .l1_if_rate_i    (l1_if_rate_i),
-      .flags_i         (l1_flags_q),
-      .latch_held_i    (latch_held),
-      .latch_rd_valid_o(cm_rd_valid),
-      .latch_rd_chan_o (cm_rd_chan),
-      .latch_rd_done_i (cm_rd_done),
-      .latch_rd_data_i (latch_rd_data),
-      .done_o          (setup_done),
-      .window_o        (window)
-  );
-
-  // sequencing and frame issue
   carr_rate_t first_rate;
-  logic error_record;
-  logic issue_valid;
-  fft_meta_t issue_meta;
-  logic issue_code;
-  logic [FftLanes-1:0] issue_chips;
-  logic [FftLanes-1:0] issue_zero;
-  phase_frac_t [FftLanes-1:0] issue_phase;
-  logic inv_done;
 
-  hwk_acq_ctrl u_ctrl (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (start),
-      .req_i          (req),
-      .poly_i         (lfsr_poly_i),
-      .setup_done_i   (setup_done),
-      .window_i       (window),
-      .busy_o         (busy),
-      .prn_o          (prn),
-      .first_rate_o   (first_rate),
-      .done_o         (done),
-      .error_record_o (error_record),
-      .snap_rd_valid_o(snap_rd_valid_o),
-      .snap_rd_req_o  (snap_rd_req_o),
-      .issue_valid_o  (issue_valid),
-      .issue_meta_o   (issue_meta),
-      .issue_code_o   (issue_code),
-      .issue_chips_o  (issue_chips),
-      .issue_zero_o   (issue_zero),
-      .issue_phase_o  (issue_phase),
-      .inv_done_i     (inv_done),
-      .rec_valid_i    (rec_valid_o)
-  );
-
-  // forward frames
-  logic wipe_valid;
-  fft_meta_t wipe_meta;
-  fft_word_t wipe_data;
-
-  hwk_acq_wipe u_wipe (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .in_valid_i  (issue_valid),
-      .in_meta_i   (issue_meta),
-      .in_code_i   (issue_code),
-      .in_chips_i  (issue_chips),
-      .in_zero_i   (issue_zero),
-      .in_phase_i  (issue_phase),
-      .in_samples_i(snap_rd_data_i),
-      .out_valid_o (wipe_valid),
-      .out_meta_o  (wipe_meta),
-      .out_data_o  (wipe_data)
-  );
-
-  // code spectrum and inverse frames
+  // forward frames, records and registers
   logic prod_valid;
   fft_meta_t prod_meta;
   fft_word_t prod_data;
+  logic inv_done;
   prn_t done_prn;
   prod_flags_t prod_flags;
+  logic prn_done;
+  bin_result_t best;
+  carr_rate_t best_rate;
+  exp_sum_t reference;
+  logic acc_sat;
+  logic inv_fft_sat;
 
+  hwk_acq_feed u_feed (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .reg_req_i      (reg_req_i),
+      .reg_rsp_o      (reg_rsp_o),
+      .snap_reg_req_o (snap_reg_req_o),
+      .snap_reg_rsp_i (snap_reg_rsp_i),
+      .snap_status_i  (snap_status_i),
+      .search_busy_o  (search_busy_o),
+      .snap_rd_valid_o(snap_rd_valid_o),
+      .snap_rd_req_o  (snap_rd_req_o),
+      .snap_rd_data_i (snap_rd_data_i),
+      .fft_sched_fwd_o(fft_sched_fwd_o),
+      .fft_sched_inv_o(fft_sched_inv_o),
+      .fft_in_valid_o (fft_in_valid_o),
+      .fft_in_meta_o  (fft_in_meta_o),
+      .fft_in_data_o  (fft_in_data_o),
+      .rec_valid_o    (rec_valid_o),
+      .rec_o          (rec_o),
+      .irq_done_o     (irq_done_o),
+      .latch_valid_i  (latch_valid_i),
+      .latch_i        (latch_i),
+      .snap_release_i (snap_release_i),
+      .lfsr_poly_i    (lfsr_poly_i),
+      .l1_if_rate_i   (l1_if_rate_i),
+      .fields_valid_i (fields_valid_i),
+      .fields_i       (fields_i),
+      .req_o          (req),
+      .first_rate_o   (first_rate),
+      .prod_valid_i   (prod_valid),
+      .prod_meta_i    (prod_meta),
+      .prod_data_i    (prod_data),
+      .inv_done_i     (inv_done),
+      .done_prn_i     (done_prn),
+      .prod_flags_i   (prod_flags),
+      .prn_done_i     (prn_done),
+      .best_i         (best),
+      .best_rate_i    (best_rate),
+      .reference_i    (reference),
+      .acc_sat_i      (acc_sat),
+      .inv_fft_sat_i  (inv_fft_sat)
+  );
+
+  // code spectrum and inverse frames
   hwk_acq_prod u_prod (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -225,167 +118,29 @@ module hwk_acq_top
       .flags_o     (prod_flags)
   );
 
-  // fft input
-  assign fft_sched_fwd_o = req.sched_fwd;
-  assign fft_sched_inv_o = req.sched_inv;
-  assign fft_in_valid_o  = wipe_valid || prod_valid;
-  assign fft_in_meta_o   = prod_valid ? prod_meta : wipe_meta;
-  assign fft_in_data_o   = prod_valid ? prod_data : wipe_data;
-
-  // power and accumulation
-  logic sum_valid;
-  logic sum_first;
-  logic sum_last;
-  word_index_t sum_word;
-  bin_t sum_bin;
-  logic [FftLanes-1:0][31:0] sums;
-  logic pass_valid;
-  logic pass_first;
-  logic pass_last;
-  logic pass_flush;
-  word_index_t pass_word;
-  logic [FftLanes-1:0][31:0] pass_sums;
-  exp_sum_t reference;
-  logic acc_sat;
-  logic inv_fft_sat;
-
-  hwk_acq_power u_power (
+  // power, accumulation and peak search
+  hwk_acq_search u_search (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .bin_count_i (req.bin_count),
+      .first_rate_i(first_rate),
+      .step_i      (req.step),
+      .cm_i        (req.code_cm),
+      .cm_width_i  (req.cm_width),
       .fft_valid_i (fft_out_valid_i),
       .fft_first_i (fft_out_first_i),
       .fft_meta_i  (fft_out_meta_i),
       .fft_exp_i   (fft_out_exp_i),
       .fft_sat_i   (fft_out_sat_i),
       .fft_data_i  (fft_out_data_i),
-      .sum_valid_o (sum_valid),
-      .sum_first_o (sum_first),
-      .sum_last_o  (sum_last),
-      .sum_word_o  (sum_word),
-      .sum_bin_o   (sum_bin),
-      .sum_o       (sums),
-      .pass_valid_o(pass_valid),
-      .pass_first_o(pass_first),
-      .pass_last_o (pass_last),
-      .pass_flush_o(pass_flush),
-      .pass_word_o (pass_word),
-      .pass_o      (pass_sums),
+      .done_o      (prn_done),
+      .best_o      (best),
+      .best_rate_o (best_rate),
       .reference_o (reference),
       .acc_sat_o   (acc_sat),
       .fft_sat_o   (inv_fft_sat)
   );
 
-  // peak search
-  logic prn_done;
-  bin_result_t best;
-  carr_rate_t best_rate;
-
-  hwk_acq_peak u_peak (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .first_rate_i(first_rate),
-      .step_i      (req.step),
-      .cm_i        (req.code_cm),
-      .cm_width_i  (req.cm_width),
-      .sum_valid_i (sum_valid),
-      .sum_first_i (sum_first),
-      .sum_last_i  (sum_last),
-      .sum_word_i  (sum_word),
-      .sum_bin_i   (sum_bin),
-      .sum_i       (sums),
-      .pass_valid_i(pass_valid),
-      .pass_first_i(pass_first),
-      .pass_last_i (pass_last),
-      .pass_flush_i(pass_flush),
-      .pass_word_i (pass_word),
-      .pass_i      (pass_sums),
-      .done_o      (prn_done),
-      .best_o      (best),
-      .best_rate_o (best_rate)
-  );
-
-  // code position and chip of the peak, two stages behind the best bin
-  cm_pos_t peak_pos_q;
-  logic [CmPosW+9:0] peak_scaled_q;
-  logic [1:0] done_q;
-  logic [1:0] error_q;
-
-  always_ff @(posedge clk_i) begin
-    logic signed [CmPosW:0] position;
-    position = $signed({1'b0, window.anchor}) - $signed((CmPosW + 1)'(best.lag));
-    peak_pos_q <= cm_pos_t'(position[CmPosW] ? position + (CmPosW + 1)'(CmPositions) : position);
-    peak_scaled_q <= {peak_pos_q, 10'd0} - (CmPosW + 10)'(peak_pos_q);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_q  <= '0;
-      error_q <= '0;
-    end else begin
-      done_q  <= {done_q[0], prn_done};
-      error_q <= {error_q[0], error_record};
-    end
-  end
-
-  // record
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_valid_o <= 1'b0;
-      rec_o <= '0;
-    end else begin
-      rec_valid_o <= done_q[1] || error_q[1];
-      if (done_q[1] || error_q[1]) begin
-        record_t record;
-        record = '0;
-        record[31:0] = count + 1'b1;
-        record[37:32] = error_q[1] ? prn : done_prn;
-        record[40] = req.band;
-        record[41] = req.code_cm;
-        record[64+:64] = snap_status_i[req.band].start;
-        record[320+:6] = req.bin_count;
-        record[328+:5] = req.ms;
-        if (req.code_cm) begin
-          record[436] = req.cm_from_l1;
-          record[440+:5] = req.cm_from_l1 ? 5'(req.cm_chan) : '0;
-        end
-        if (error_q[1]) begin
-          record[48+:4] = window.status;
-        end else begin
-          record[48+:4] = StatusSearched;
-          record[56] = acc_sat;
-          record[57] = prod_flags.prod_sat;
-          record[58] = prod_flags.fft_sat || inv_fft_sat;
-          record[128+:32] = best.peak;
-          record[160+:32] = best.second;
-          record[192+:32] = best.noise;
-          record[224+:11] = best.lag;
-          record[240+:6] = best.bin;
-          record[256+:32] = best_rate;
-          record[288+:7] = reference;
-          record[296+:5] = req.prod_shift;
-          if (req.code_cm) begin
-            record[384+:CmPosW] = peak_pos_q;
-            record[400+:CmChipW] = peak_scaled_q[12+:CmChipW];
-            record[416+:CmPosW] = window.start;
-            record[432+:CmWidthW] = req.cm_width;
-            record[448+:32] = window.centre;
-          end
-        end
-        rec_o <= record;
-      end
-    end
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : g_busy
-    assign search_busy_o[b] = busy && (req.band == band_e'(b));
-  end
-
-  assign irq_done_o = done;
-
-  `HWK_ASSERT(one_fft_source_a, !(wipe_valid && prod_valid), clk_i, rst_ni)
-  `HWK_ASSERT(record_while_busy_a, rec_valid_o |-> busy, clk_i, rst_ni)
-  `HWK_ASSERT(one_record_source_a, !(prn_done && error_record), clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(fft_valid_known_a, fft_in_valid_o, clk_i, rst_ni)
 
 endmodule

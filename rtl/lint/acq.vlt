@@ -10,9 +10,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/acq/hwk_acq_ctrl.sv" -match "*req_i*"
 // the code generator is always restarted from its load state, so its register state is not read back
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/acq/hwk_acq_ctrl.sv" -match "*gen_g*"
 // the controller keeps only the lock flags and the generation of the epoch fields
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/acq/hwk_acq_top.sv" -match "*fields_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/acq/hwk_acq_feed.sv" -match "*fields_i*"
+// the product and search stages read only the request fields of their own step
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/acq/hwk_acq_top.sv" -match "*'req'*"
 // the chip of the peak is the upper part of 1023 times its position
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/acq/hwk_acq_top.sv" -match "*peak_scaled_q*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/acq/hwk_acq_feed.sv" -match "*peak_scaled_q*"
 // the cm setup reads the window registers, and of the latch entry the code phase, carrier rate and generation
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/acq/hwk_acq_cm_setup.sv" -match "*req_i*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/acq/hwk_acq_cm_setup.sv" -match "*entry_q*"
