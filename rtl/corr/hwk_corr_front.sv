@@ -137,10 +137,7 @@ module hwk_corr_front
     end
   end
 
-  assign ring_req_o = '{
-          band: param_o.l2 ? BandL2 : BandL1,
-          ring_block: ring_block_t'(param_o.block)
-      };
+  assign ring_req_o = '{band: band_e'(param_o.l2), ring_block: ring_block_t'(param_o.block)};
 
   `HWK_ASSERT(ring_expected_a, ring_valid_i |-> streams_q != '0, clk_i, rst_ni)
   `HWK_ASSERT(one_stream_ahead_a, request_fire |-> streams_q <= 2'd1, clk_i, rst_ni)

@@ -28,9 +28,6 @@ module hwk_corr_nco
   beat_t                       beat_q;
   logic                        first_q;
   logic                        last_q;
-  logic                        first_i;
-  logic                        last_i;
-  beat_t                       beat_idx_i;
   logic                        first_state;
   logic          [NumArms-1:0] first_arm;
   visit_param_t                param_q;
@@ -85,13 +82,9 @@ module hwk_corr_nco
     end
   end
 
-  assign first_i = first_q;
-  assign last_i = last_q;
-  assign beat_idx_i = beat_q;
-
-  // The first-beat flag selects the setup values for every recurrence, so it is kept once per
-  // arm and once for the state, beside the original. The copies are loaded here, next to their
-  // loads, and carry keep so that a flattened synthesis does not merge them.
+  // The first-beat flag selects the setup values of every recurrence, so it is copied once per
+  // arm and once for the state. The copies carry keep so that a flattened synthesis of the whole
+  // block does not merge them back into one flop.
   for (genvar a = 0; a <= NumArms; a++) begin : g_first_copy
     (* keep *) logic copy_q;
 
@@ -111,7 +104,7 @@ module hwk_corr_nco
     end
   end
 
-  assign param = first_i ? setup_param_i : param_q;
+  assign param = first_q ? setup_param_i : param_q;
 
   always_comb begin
     source = first_state ? setup_state_i : state_q;
@@ -146,7 +139,7 @@ module hwk_corr_nco
     return l2 || padded[period];
   endfunction
 
-  assign dumped = first_i ? 1'b0 : dumped_q;
+  assign dumped = first_q ? 1'b0 : dumped_q;
   assign dump_even = source.epoch_pend && dump_at(param.dump_mask, param.l2, source.code_period);
   assign dump_odd = carry_first && wrap && dump_at(param.dump_mask, param.l2, period_inc);
   assign after_even = dumped || dump_even;
@@ -256,15 +249,15 @@ module hwk_corr_nco
       dump_period_q <= '0;
     end else if (beat_i) begin
       state_q <= next;
-      if (first_i) begin
+      if (first_q) begin
         param_q <= setup_param_i;
       end
       dumped_q <= after_odd;
       if (dump_even) begin
-        dump_offset_q <= {beat_idx_i, 1'b0};
+        dump_offset_q <= {beat_q, 1'b0};
         dump_period_q <= source.code_period;
       end else if (dump_odd) begin
-        dump_offset_q <= {beat_idx_i, 1'b1};
+        dump_offset_q <= {beat_q, 1'b1};
         dump_period_q <= period_inc;
       end
     end
@@ -278,14 +271,14 @@ module hwk_corr_nco
       lane_last_o  <= 1'b0;
     end else begin
       lane_valid_o <= beat_i;
-      lane_first_o <= beat_i && first_i;
-      lane_last_o  <= beat_i && last_i;
+      lane_first_o <= beat_i && first_q;
+      lane_last_o  <= beat_i && last_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (beat_i) begin
-      lane_beat_o <= beat_idx_i;
+      lane_beat_o <= beat_q;
       lane_duo_o <= duo_i;
       lane_phase_o[0] <= source.carr_frac[31:16];
       lane_phase_o[1] <= carr_odd[31:16];
@@ -300,13 +293,13 @@ module hwk_corr_nco
     if (!rst_ni) begin
       end_valid_o <= 1'b0;
     end else begin
-      end_valid_o <= beat_i && last_i;
+      end_valid_o <= beat_i && last_q;
     end
   end
 
   // the visit fields come from param_q, because the last beat is never the first
   always_ff @(posedge clk_i) begin
-    if (beat_i && last_i) begin
+    if (beat_i && last_q) begin
       end_o.chan <= param_q.chan;
       end_o.gen <= param_q.gen;
       end_o.block <= param_q.block;
@@ -314,8 +307,7 @@ module hwk_corr_nco
       end_o.epoch_offset <= param_q.epoch_offset;
       end_o.acc <= param_q.acc;
       end_o.dumped <= after_odd;
-      end_o.dump_offset <= dump_even ? {beat_idx_i, 1'b0} :
-          (dump_odd ? {beat_idx_i, 1'b1} : dump_offset_q);
+      end_o.dump_offset <= dump_even ? {beat_q, 1'b0} : (dump_odd ? {beat_q, 1'b1} : dump_offset_q);
       end_o.dump_period <= dump_even ? source.code_period : (dump_odd ? period_inc : dump_period_q);
       end_o.carr_frac <= next.carr_frac;
       end_o.carr_lag <= next.carr_lag;
@@ -357,8 +349,8 @@ module hwk_corr_nco
   latch_t               ready_q       [2];
   logic           [1:0] ready_valid_q;
 
-  assign hit[0] = beat_i && param.epoch_valid && param.epoch_offset[7:1] == beat_idx_i;
-  assign hit[1] = beat_i && param.snap_valid && param.snap_offset[7:1] == beat_idx_i;
+  assign hit[0] = beat_i && param.epoch_valid && param.epoch_offset[7:1] == beat_q;
+  assign hit[1] = beat_i && param.snap_valid && param.snap_offset[7:1] == beat_q;
 
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
@@ -457,13 +449,13 @@ module hwk_corr_nco
   logic [15:0] chips;
   logic [63:0] phase_end;
 
-  assign phase_start = first_i ? {source.carr_lag + 32'(source.carr_carry), source.carr_frac} :
+  assign phase_start = first_q ? {source.carr_lag + 32'(source.carr_carry), source.carr_frac} :
       phase_start_q;
-  assign code_start = first_i ? source.code_frac : code_start_q;
-  assign rem_start = first_i ? source.rem_cur : rem_start_q;
-  assign aid_carries = (first_i ? 16'd0 : aid_carries_q) + 16'(source.aid_carry[0])
+  assign code_start = first_q ? source.code_frac : code_start_q;
+  assign rem_start = first_q ? source.rem_cur : rem_start_q;
+  assign aid_carries = (first_q ? 16'd0 : aid_carries_q) + 16'(source.aid_carry[0])
                      + 16'(source.aid_carry[1]);
-  assign chips = (first_i ? 16'd0 : chips_q) + 16'(carry_any);
+  assign chips = (first_q ? 16'd0 : chips_q) + 16'(carry_any);
   assign phase_end = {next.carr_lag + 32'(next.carr_carry), next.carr_frac};
 
   always_ff @(posedge clk_i) begin
@@ -478,15 +470,15 @@ module hwk_corr_nco
 
   `HWK_ASSERT(
       carrier_advance_a,
-      beat_i && last_i |-> phase_end == phase_start + ({{32{param.rate_eff[31]}}, param.rate_eff} << OffsetW) + 64'(aid_carries),
+      beat_i && last_q |-> phase_end == phase_start + ({{32{param.rate_eff[31]}}, param.rate_eff} << OffsetW) + 64'(aid_carries),
       clk_i, rst_ni)
   `HWK_ASSERT(
       remainder_advance_a,
-      beat_i && last_i |-> 32'(aid_carries) * AidModulus + 32'(next.rem_cur) == 32'(rem_start) + 32'(param.aid_r) * BlockSamples,
+      beat_i && last_q |-> 32'(aid_carries) * AidModulus + 32'(next.rem_cur) == 32'(rem_start) + 32'(param.aid_r) * BlockSamples,
       clk_i, rst_ni)
   `HWK_ASSERT(
       code_advance_a,
-      beat_i && last_i |-> {chips, next.code_frac} == {16'd0, code_start} + 48'(param.code_rate) * BlockSamples,
+      beat_i && last_q |-> {chips, next.code_frac} == {16'd0, code_start} + 48'(param.code_rate) * BlockSamples,
       clk_i, rst_ni)
 `endif
 

@@ -23,6 +23,24 @@ module hwk_corr_setup
   localparam logic [PhaseW-1:0] PhaseJump = 3'd7;
 
   typedef gen_pos_t [ChainLen-1:0] chain_t;
+
+  // visit parameters formed in the first stage, the others are read from visit_q
+  typedef struct packed {
+    logic                       l2;
+    logic                       search;
+    nco_rates_t                 rates;
+    carr_rate_t                 rate_eff;
+    code_rate_t                 code_rate;
+    code_rate_t                 code_rate2;
+    dist_t                      span;
+    aid_rem_t                   aid_r;
+    chip_count_t                chip_last;
+    period_count_t              period_last;
+    logic [CaPeriodsPerBit-1:0] dump_mask;
+    ca_taps_t                   taps;
+    logic                       cl_take;
+    logic                       snap_valid;
+  } derived_t;
   typedef arm_offset_t [NumArms-1:0] arm_phase_t;
 
   logic          [       PhaseW-1:0] phase_q;
@@ -30,7 +48,8 @@ module hwk_corr_setup
   visit_t                            visit_q;
 
   // first stage
-  visit_param_t                      param_q;
+  derived_t                          derived_q;
+  visit_param_t                      param;
   nco_rates_t                        rates;
   logic                              step_hit;
   logic                              search;
@@ -166,21 +185,21 @@ module hwk_corr_setup
     pos = state_q.base;
     for (int unsigned t = 0; t < ChainLen; t++) begin
       chain[t] = pos;
-      chain[t].idx = chip_ahead(state_q.base.idx, param_q.chip_last, t);
+      chain[t].idx = chip_ahead(state_q.base.idx, param.chip_last, t);
       chain[t].period = state_q.base.period;
-      if (t > 0 && chip_wraps_ahead(state_q.base.idx, param_q.chip_last, t)) begin
-        chain[t].period = period_next(state_q.base.period, param_q.period_last);
+      if (t > 0 && chip_wraps_ahead(state_q.base.idx, param.chip_last, t)) begin
+        chain[t].period = period_next(state_q.base.period, param.period_last);
       end
       pos = gen_advance(
         chain[t],
-        param_q.l2,
-        param_q.chip_last,
-        param_q.period_last,
+        param.l2,
+        param.chip_last,
+        param.period_last,
         lfsr_poly_i,
-        param_q.cm_reset,
-        param_q.cl_reset
+        param.cm_reset,
+        param.cl_reset
       );
-      pos = gen_take(chain[t], pos, param_q.chip_last, param_q.cl_take, param_q.cl_load);
+      pos = gen_take(chain[t], pos, param.chip_last, param.cl_take, param.cl_load);
     end
   end
 
@@ -231,7 +250,7 @@ module hwk_corr_setup
       .jump_row_i    (jump_row_i),
       .req_valid_i   (jump_req_q),
       .req_ready_o   (jump_ready),
-      .req_state_i   (jump_cl_q ? param_q.cl_reset : param_q.cm_reset),
+      .req_state_i   (jump_cl_q ? param.cl_reset : param.cm_reset),
       .req_count_i   (jump_cl_q ? period_count_t'(CmPeriodsPerCl) : period_count_t'(1)),
       .result_valid_o(jump_done),
       .result_state_o(jump_result)
@@ -248,30 +267,20 @@ module hwk_corr_setup
 
     // first stage
     if (phase_q == 3'd1) begin
-      param_q.chan <= visit_q.chan;
-      param_q.gen <= visit_q.ctl.gen;
-      param_q.block <= visit_q.block;
-      param_q.l2 <= l2;
-      param_q.search <= l2 && search;
-      param_q.rates <= rates;
-      param_q.rate_eff <= rates.carr_rate + (rates.aid_en ? rates.aid_q : carr_rate_t'(0));
-      param_q.code_rate <= rates.code_rate;
-      param_q.code_rate2 <= rates.code_rate << 1;
-      param_q.span <= dist_t'(35'sh1_0000_0000) - dist_t'({rates.code_rate, 1'b0});
-      param_q.aid_r <= aid_r;
-      param_q.chip_last <= chip_last;
-      param_q.period_last <= period_last;
-      param_q.dump_mask <= dump_mask_of(rates.int_len);
-      param_q.taps <= ca_taps(visit_q.ctl.prn);
-      param_q.cm_reset <= visit_q.ctl.cm_reset;
-      param_q.cl_reset <= visit_q.ctl.cl_reset;
-      param_q.cl_load <= visit_q.ctl.cl_load;
-      param_q.cl_take <= l2 && visit_q.ctl.cl_take;
-      param_q.epoch_valid <= visit_q.epoch_valid;
-      param_q.epoch_offset <= visit_q.epoch_offset;
-      param_q.snap_valid <= visit_q.snap_valid && !l2;
-      param_q.snap_offset <= visit_q.snap_offset;
-      param_q.acc <= visit_q.dyn.acc;
+      derived_q.l2 <= l2;
+      derived_q.search <= l2 && search;
+      derived_q.rates <= rates;
+      derived_q.rate_eff <= rates.carr_rate + (rates.aid_en ? rates.aid_q : carr_rate_t'(0));
+      derived_q.code_rate <= rates.code_rate;
+      derived_q.code_rate2 <= rates.code_rate << 1;
+      derived_q.span <= dist_t'(35'sh1_0000_0000) - dist_t'({rates.code_rate, 1'b0});
+      derived_q.aid_r <= aid_r;
+      derived_q.chip_last <= chip_last;
+      derived_q.period_last <= period_last;
+      derived_q.dump_mask <= dump_mask_of(rates.int_len);
+      derived_q.taps <= ca_taps(visit_q.ctl.prn);
+      derived_q.cl_take <= l2 && visit_q.ctl.cl_take;
+      derived_q.snap_valid <= visit_q.snap_valid && !l2;
 
       frac_carry_q <= frac_sum[32];
       step_neg_q <= step_hit && visit_q.ctl.step.carr_step[31];
@@ -313,13 +322,13 @@ module hwk_corr_setup
       chain_q <= chain;
       for (int unsigned a = 0; a < NumArms; a++) begin
         dither_lo_q[a] <= edge_dither(
-            chain_at(chain, 3 + int'($signed(arm_phase_q[a][34:32]))).idx, param_q.l2
+            chain_at(chain, 3 + int'($signed(arm_phase_q[a][34:32]))).idx, param.l2
         );
         dither_mid_q[a] <= edge_dither(
-            chain_at(chain, 4 + int'($signed(arm_phase_q[a][34:32]))).idx, param_q.l2
+            chain_at(chain, 4 + int'($signed(arm_phase_q[a][34:32]))).idx, param.l2
         );
         dither_hi_q[a] <= edge_dither(
-            chain_at(chain, 5 + int'($signed(arm_phase_q[a][34:32]))).idx, param_q.l2
+            chain_at(chain, 5 + int'($signed(arm_phase_q[a][34:32]))).idx, param.l2
         );
       end
     end
@@ -340,7 +349,7 @@ module hwk_corr_setup
         state_q.arm[a].pos <= chain_at(chain_q, 3 + int'(shift[a]));
         state_q.arm[a].armed <= 1'b0;
         state_q.arm[a].held <= 1'b0;
-        if (param_q.search && search_slot(a) < NumSearchArms) begin
+        if (param.search && search_slot(a) < NumSearchArms) begin
           state_q.arm[a].pos.state_b <= search_state_q[search_slot(a)%NumSearchArms];
         end
       end
@@ -350,7 +359,7 @@ module hwk_corr_setup
     if (phase_q == 3'd5) begin
       for (int unsigned a = 0; a < NumArms; a++) begin
         state_q.arm[a].step <=
-            edge_step(state_q.arm[a].pos.idx, param_q.chip_last, param_q.l2, param_q.span);
+            edge_step(state_q.arm[a].pos.idx, param.chip_last, param.l2, param.span);
       end
     end
   end
@@ -375,13 +384,42 @@ module hwk_corr_setup
   end
 
   assign done_next_o = (phase_d == PhaseDone);
-  assign param_o = param_q;
+  // visit_q holds still from the first stage until the stream takes the parameters
+  always_comb begin
+    param = '{
+        chan: visit_q.chan,
+        gen: visit_q.ctl.gen,
+        block: visit_q.block,
+        l2: derived_q.l2,
+        search: derived_q.search,
+        rates: derived_q.rates,
+        rate_eff: derived_q.rate_eff,
+        code_rate: derived_q.code_rate,
+        code_rate2: derived_q.code_rate2,
+        span: derived_q.span,
+        aid_r: derived_q.aid_r,
+        chip_last: derived_q.chip_last,
+        period_last: derived_q.period_last,
+        dump_mask: derived_q.dump_mask,
+        taps: derived_q.taps,
+        cm_reset: visit_q.ctl.cm_reset,
+        cl_reset: visit_q.ctl.cl_reset,
+        cl_load: visit_q.ctl.cl_load,
+        cl_take: derived_q.cl_take,
+        epoch_valid: visit_q.epoch_valid,
+        epoch_offset: visit_q.epoch_offset,
+        snap_valid: derived_q.snap_valid,
+        snap_offset: visit_q.snap_offset,
+        acc: visit_q.dyn.acc
+    };
+  end
+
+  assign param_o = param;
   assign state_o = state_q;
 
   `HWK_ASSERT(start_when_idle_a, start_i |-> phase_q == PhaseIdle, clk_i, rst_ni)
   `HWK_ASSERT(consume_when_done_a, consume_i |-> phase_q == PhaseDone, clk_i, rst_ni)
-  `HWK_ASSERT(jump_only_l2_a, phase_q == PhaseJump |-> param_q.l2, clk_i, rst_ni)
-  `HWK_ASSERT(code_rate_bound_a, phase_q == 3'd2 |-> param_q.code_rate <= MaxCodeRate, clk_i,
-              rst_ni)
+  `HWK_ASSERT(jump_only_l2_a, phase_q == PhaseJump |-> param.l2, clk_i, rst_ni)
+  `HWK_ASSERT(code_rate_bound_a, phase_q == 3'd2 |-> param.code_rate <= MaxCodeRate, clk_i, rst_ni)
 
 endmodule
