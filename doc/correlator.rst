@@ -330,6 +330,10 @@ The front, the NCO stage and the merge each keep their own beat count or
 visit count from the ports they share (``ring_valid_i``, the visit and ring
 request handshakes), so no control flag crosses between parts.
 
+``syn/registered_outputs.py`` elaborates a module and fails if any output bit
+is driven by anything other than a flop. It is run on ``hwk_corr_top`` and on
+each of the four parts.
+
 Hazards
 -------
 
