@@ -918,6 +918,8 @@ Implementation
      - carrier table and rotation of four samples per clock
    * - ``hwk_acq_power``
      - squared magnitude, exponent alignment, accumulation RAMs
+   * - ``hwk_acq_square``
+     - pipelined square of a signed 16-bit value from three 8-bit products
    * - ``hwk_acq_peak``
      - first pass (peak and noise floor), second pass (second peak), best bin
    * - ``hwk_acq_latch``
@@ -935,12 +937,16 @@ The unit is laid out as three parts, ``hwk_acq_feed``, ``hwk_acq_prod`` and
 fields and the first bin's rate go from the feed part to the other two, the
 products go back to the feed part for the FFT input, and the inverse-frame
 count, flags and best bin go back for the sequencer and the record. Each of
-these leaves its part from a flop.
+these leaves its part from a flop, which ``syn/registered_outputs.py`` checks
+on ``hwk_acq_top`` and on each part.
 
 The FFT engine is a separate unit under ``hwk_top``. The controller drives
 its input from either the wipe-off or the multiplier, never both in one cycle,
 and reads its output into both the multiplier and the power stage. The
-multipliers are the correlator's ``hwk_corr_mult``. The conjugate multiply
+multipliers are the correlator's ``hwk_corr_mult``, except the squares of the
+power stage, which use ``hwk_acq_square``. With a value split into a signed
+high byte h and an unsigned low byte l, its square is h^2·2^16 + h·l·2^9 +
+l^2, where h^2 and l^2 do not overlap. The conjugate multiply
 forms each complex product from three real products, k0 = Re C (Re F + Im F),
 k1 = Re F (Im C - Re C) and k2 = Im F (Re C + Im C), as Re = k0 - k2 and
 Im = k0 + k1, which is exact in 33 bits and gives the same sums as four

@@ -171,23 +171,19 @@ module hwk_acq_power
   end
 
   for (genvar l = 0; l < FftLanes; l++) begin : g_square
-    hwk_corr_mult #(
-        .AW(FftDataW),
-        .BW(FftDataW)
-    ) u_mul_re (
+    hwk_acq_square #(
+        .W(FftDataW)
+    ) u_square_re (
         .clk_i(clk_i),
         .a_i  (z_q[l].re),
-        .b_i  (z_q[l].re),
         .p_o  (square[l][0])
     );
 
-    hwk_corr_mult #(
-        .AW(FftDataW),
-        .BW(FftDataW)
-    ) u_mul_im (
+    hwk_acq_square #(
+        .W(FftDataW)
+    ) u_square_im (
         .clk_i(clk_i),
         .a_i  (z_q[l].im),
-        .b_i  (z_q[l].im),
         .p_o  (square[l][1])
     );
   end
