@@ -148,11 +148,11 @@ The first-beat flag selects the setup values or the registers for every
 recurrence in the arms and the NCO. The NCO stage forms it from its own beat
 counter, and keeps it in one flop per arm and one for the NCO state besides
 the original, all loaded identically, to limit the fan-out of each. The copies
-sit in the same module as the selects they drive, and both the flops and
-their outputs carry a keep attribute, so a flattened synthesis of the whole
-block keeps all seven. ``first_copies_a`` checks that they agree. The front
-has its own beat counter for the setup release and the ring request, so no
-flag crosses between layout parts.
+sit in the same module as the selects they drive. The flag, its copies and
+the beat counter carry a keep attribute, and so does the front's own beat
+counter for the setup release and the ring request. Without it a flattened
+synthesis merges the identical flops, so that one of them takes the loads of
+the others. ``first_copies_a`` checks that the copies agree.
 
 Arm start
 ---------

@@ -55,7 +55,8 @@ module hwk_corr_front
   assign consume = ring_valid_i && first_q;
   assign request_fire = ring_req_valid_o && ring_req_ready_i;
 
-  // beat position of the running stream
+  // beat position of the running stream, kept apart from the nco's identical counter
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q  <= '0;

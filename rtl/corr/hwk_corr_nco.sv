@@ -70,6 +70,9 @@ module hwk_corr_nco
   logic                        after_odd;
 
   // beat position of the running stream
+  // Keep stops a flattened synthesis from merging this counter with the front's, or the flag
+  // with one of its copies below, which would add their loads to one flop.
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q  <= '0;
