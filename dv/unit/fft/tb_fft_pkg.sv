@@ -353,11 +353,17 @@ package tb_fft_pkg;
     fft_frame_t last_outputs;
     int last_exponent;
     bit last_sat;
+    int dump;
 
     function new(mailbox#(fft_frame) sent, mailbox#(fft_result) results);
+      string path;
       this.sent = sent;
       this.results = results;
       model = new();
+      if ($value$plusargs("dump=%s", path)) begin
+        dump = $fopen(path, "w");
+        if (dump == 0) error({"cannot write ", path});
+      end
       latency_min = 1 << 30;
       latency_max = -1;
     endfunction
@@ -381,6 +387,17 @@ package tb_fft_pkg;
       string label;
       model.transform(frame.data, frame.meta.inverse, frame.sched_fwd, frame.sched_inv,
                       last_outputs, last_exponent, last_sat);
+
+      // engine words for a bit-accurate comparison outside the bench
+      if (dump != 0) begin
+        $fdisplay(dump, "frame %0d %b %0d %0d", frame.meta.inverse,
+                  frame.meta.inverse ? frame.sched_inv : frame.sched_fwd, int'(result.exponent),
+                  result.sat);
+        foreach (frame.data[n]) $fdisplay(dump, "%h", frame.data[n]);
+        foreach (result.outputs[k]) $fdisplay(dump, "%h", result.outputs[k]);
+        $fflush(dump);
+      end
+
       last_frame = frame;
       last_result = result;
       label = $sformatf(
