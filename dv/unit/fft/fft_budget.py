@@ -27,14 +27,15 @@ class Arithmetic:
     exact: bool = False
 
 
-PRESENT = Arithmetic()
+HALF_UP = Arithmetic()
+SPECIFIED = Arithmetic(guard=True, bfly_even=True, product_even=True, twiddle_scale=32768)
 VARIANTS = {
-    "present": PRESENT,
+    "half up": HALF_UP,
     "even rounding": Arithmetic(bfly_even=True, product_even=True),
     "nearest twiddles": Arithmetic(twiddle_scale=32768),
     "guard bit": Arithmetic(guard=True),
     "guard bit, even rounding": Arithmetic(guard=True, bfly_even=True, product_even=True),
-    "guard bit, even rounding, nearest twiddles": Arithmetic(guard=True, bfly_even=True, product_even=True, twiddle_scale=32768),
+    "guard bit, even rounding, nearest twiddles": SPECIFIED,
 }
 
 
@@ -78,7 +79,7 @@ def twiddles(scale, quantized):
     sin = scale * np.sin(angles)
     if not quantized:
         return 32768.0 * np.cos(angles), 32768.0 * np.sin(angles)
-    return np.minimum(np.floor(cos + 0.5), 32767), np.minimum(np.floor(sin + 0.5), 32767)
+    return np.clip(np.floor(cos + 0.5), -32767, 32767), np.clip(np.floor(sin + 0.5), -32767, 32767)
 
 
 def clrsb16(values):
@@ -97,7 +98,7 @@ class Result:
         self.saturated = saturated
 
 
-def transform(frames, inverse, schedules, arith=PRESENT, record=None, begin=None):
+def transform(frames, inverse, schedules, arith=SPECIFIED, record=None, begin=None):
     """frames: complex array (F, 2048), inverse and schedules per frame.
 
     With record, a list, every rounding and the twiddle quantization append what they add as
@@ -272,8 +273,8 @@ def classes():
     ]
 
 
-def check_dump(path):
-    """Compare with the outputs that tb_fft +test=evm +dump=path wrote."""
+def check_dump(path, arith=SPECIFIED):
+    """Compare with the frames that tb_fft +dump=path wrote."""
     mismatches = 0
     frames = 0
     blocks = path.read_text(encoding="ascii").split("frame ")[1:]
@@ -286,7 +287,7 @@ def check_dump(path):
         inputs, outputs = words[:POINTS], words[POINTS:]
         x = (((inputs >> 16) & 0xFFFF).astype(np.int16).astype(np.int64)
              + 1j * (inputs & 0xFFFF).astype(np.int16).astype(np.int64))
-        result = transform(x[None, :], inverse, schedule)
+        result = transform(x[None, :], inverse, schedule, arith)
         got_re = ((outputs >> 16) & 0xFFFF).astype(np.int16)
         got_im = (outputs & 0xFFFF).astype(np.int16)
         same = (np.array_equal(got_re, result.re[0].astype(np.int16))
@@ -319,7 +320,7 @@ def theory(name, inverse, schedule):
     return {key: 10 * np.log10(value.mean()) for key, value in rows.items() if value.mean() > 0}
 
 
-def budget(name, inverse, schedule, arith=PRESENT):
+def budget(name, inverse, schedule, arith=SPECIFIED):
     """Error of every source, carried exactly to the output, in dB of the signal per level.
 
     The sources add up to the engine's error, so what the sum has beyond the separate energies is
@@ -363,7 +364,7 @@ def budget(name, inverse, schedule, arith=PRESENT):
     return table
 
 
-def print_budget(name, inverse, schedule, arith=PRESENT):
+def print_budget(name, inverse, schedule, arith=SPECIFIED):
     table = budget(name, inverse, schedule, arith)
     predicted = theory(name, inverse, schedule)
     direction = "inverse" if inverse else "forward"
@@ -394,27 +395,27 @@ def print_variants():
                   + f"{worst:8.2f}  {int(result.saturated.sum())}")
 
 
-def search(name, inverse, arith, keep=4):
-    """Every schedule on one class, best worst-case EVM first."""
-    levels, frames, reference = load_class(name, inverse)
-    best = []
-    for start in range(0, 1 << STAGES, 256):
-        batch = np.arange(start, start + 256)
-        rep_frames = np.repeat(frames, len(batch), axis=0)
-        rep_sched = np.tile(batch, len(frames))
-        result = transform(rep_frames, inverse, rep_sched, arith)
-        scale = 2.0 ** result.exponent[:, None]
-        error = (np.abs(scale * (result.re + 1j * result.im)
-                        - np.repeat(reference, len(batch), axis=0)) ** 2).sum(axis=1)
-        power = np.repeat((np.abs(reference) ** 2).sum(axis=1), len(batch))
-        error = error.reshape(len(frames), len(batch))
-        power = power.reshape(len(frames), len(batch))
-        for i, schedule in enumerate(batch):
-            worst = max(10 * np.log10(error[levels == level, i].sum()
-                                      / power[levels == level, i].sum()) for level in LEVELS_DB)
-            best.append((worst, int(schedule)))
-    best.sort()
-    return best[:keep]
+def search(names, inverse, arith, keep=4):
+    """Every schedule, scored by its worst EVM over the classes and levels, best first."""
+    groups = [load_class(name, inverse) for name in names]
+    batch = 256
+    worst = np.full(1 << STAGES, -np.inf)
+    for levels, frames, reference in groups:
+        power = (np.abs(reference) ** 2).sum(axis=1)
+        for start in range(0, 1 << STAGES, batch):
+            schedules = np.arange(start, start + batch)
+            result = transform(np.repeat(frames, batch, axis=0), inverse,
+                               np.tile(schedules, len(frames)), arith)
+            scale = 2.0 ** result.exponent[:, None]
+            error = (np.abs(scale * (result.re + 1j * result.im)
+                            - np.repeat(reference, batch, axis=0)) ** 2).sum(axis=1)
+            error = error.reshape(len(frames), batch)
+            for level in LEVELS_DB:
+                pick = levels == level
+                evm = 10 * np.log10(error[pick].sum(axis=0) / power[pick].sum())
+                worst[start:start + batch] = np.maximum(worst[start:start + batch], evm)
+    order = np.argsort(worst)
+    return [(worst[i], int(i)) for i in order[:keep]]
 
 
 def spread(label, arith, tones=40, seed=5):
@@ -448,35 +449,37 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--check", type=pathlib.Path, action="append", default=[],
                         help="bench dump to compare bit for bit")
+    parser.add_argument("--arith", choices=VARIANTS, default="guard bit, even rounding, nearest twiddles",
+                        help="arithmetic for --check")
     parser.add_argument("--budget", action="store_true")
     parser.add_argument("--variants", action="store_true")
-    parser.add_argument("--search", action="store_true", help="every schedule on the off-bin tone")
+    parser.add_argument("--search", action="store_true", help="every schedule on each class set")
     parser.add_argument("--spread", action="store_true", help="random off-bin tones")
     args = parser.parse_args()
     ok = True
     for path in args.check:
-        ok &= check_dump(path)
+        ok &= check_dump(path, VARIANTS[args.arith])
     if args.budget:
-        for inverse in (False, True):
-            print_budget("tone_off", inverse, ALL_ONES)
-            print()
-        for inverse in (False, True):
-            print_budget("tone_off", inverse, ALL_ONES, VARIANTS["guard bit, even rounding, nearest twiddles"])
-            print()
+        for arith in (HALF_UP, SPECIFIED):
+            for inverse in (False, True):
+                print_budget("tone_off", inverse, ALL_ONES, arith)
+                print()
         print_budget("tone_on", False, ALL_ONES)
         print()
         print_budget("noise", False, RESET_FWD)
         print()
         print_budget("product", True, RESET_INV)
-        print()
     if args.variants:
         print_variants()
     if args.search:
-        for label, arith in VARIANTS.items():
-            for inverse in (False, True):
-                best = search("tone_off", inverse, arith)
+        for label, arith in (("half up", HALF_UP), ("specified", SPECIFIED)):
+            for names, inverse in ((("noise", "snap"), False), (("product",), True),
+                                   (("tone_on", "tone_off"), False),
+                                   (("tone_on", "tone_off"), True)):
+                best = search(names, inverse, arith)
                 text = ", ".join(f"{s:011b} {w:.2f}" for w, s in best)
-                print(f"{label:<26}{'inv' if inverse else 'fwd':<5}{text}")
+                print(f"{label:<44}{'+'.join(names):<18}{'inv' if inverse else 'fwd':<5}{text}",
+                      flush=True)
     if args.spread:
         for label, arith in VARIANTS.items():
             spread(label, arith)

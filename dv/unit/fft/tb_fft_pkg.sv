@@ -540,6 +540,7 @@ package tb_fft_pkg;
       for (int d = 0; d < 2; d++) begin
         score_t scores[$];
         score_t best[$];
+        real reset_worst;
         int candidates;
         candidates = 0;
         for (int value = 0; value < (1 << FftStages); value++) begin
@@ -570,7 +571,13 @@ package tb_fft_pkg;
         end
         $display("best %b at %.2f dB, %s schedule %b", best[0].sched, best[0].worst,
                  tone ? "tone" : "reset", reset_sched[d]);
-        if (best[0].sched != reset_sched[d]) begin
+
+        // schedules that only move a shift within a pair can tie exactly
+        reset_worst = scores[0].worst;
+        foreach (scores[k]) begin
+          if (scores[k].sched == reset_sched[d]) reset_worst = scores[k].worst;
+        end
+        if (reset_worst > best[0].worst) begin
           $display("error: the %s schedule is not the best candidate", tone ? "tone" : "reset");
           failures++;
         end
