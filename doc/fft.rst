@@ -94,11 +94,13 @@ when the input was idle 2048 cycles earlier.
 Arithmetic
 ----------
 
-Every quantity is an integer, and the engine is defined by the following
-steps, in this order, so that a reference model reproduces every output bit.
-x[n], n = 0 to 2047, is the input frame. sat16(v) clips v to -32768 to 32767
-and sets the frame's saturation flag if it changed v. rnd(v, k) is
-floor((v + 2^(k-1)) / 2^k) for k >= 1 (round half up) and v for k = 0.
+Every quantity is an integer or, between the two stages of a pair, a
+multiple of 1/2, and the engine is defined by the following steps, in this
+order, so that a reference model reproduces every output bit. x[n], n = 0 to
+2047, is the input frame. sat16(v) clips v to -32768 to 32767 and sat17(v)
+clips v to -32768 to 32767.5. Either sets the frame's saturation flag if it
+changed v. rne(v) is the integer nearest to v, and the even one of the two
+when v lies exactly halfway between them.
 
 Normalization
 ~~~~~~~~~~~~~
@@ -123,13 +125,21 @@ distance h = 2048 / 2^s. For every p with bit log2(h) clear, it forms
 
     u = a[p] + a[p+h]
     v = a[p] - a[p+h]
-    a[p]   = sat16(rnd(u, k_s))
-    a[p+h] = sat16(rnd(v, k_s))
 
-on the real and imaginary parts separately, where k_s is bit s-1 of the
-frame's schedule (``sched_fwd_i`` for a forward frame, ``sched_inv_i`` for an
-inverse frame). The stage's twiddles, given below, then multiply the
-elements named there, which can be on either side of a pair.
+on the real and imaginary parts separately. k_s is bit s-1 of the frame's
+schedule (``sched_fwd_i`` for a forward frame, ``sched_inv_i`` for an inverse
+frame). Stages 1, 3, 5, 7 and 9 keep one fraction bit and do not round:
+
+    a[p]   = sat17(u / 2^k_s)
+    a[p+h] = sat17(v / 2^k_s)
+
+Stages 2, 4, 6, 8, 10 and 11 round to integers:
+
+    a[p]   = sat16(rne(u / 2^k_s))
+    a[p+h] = sat16(rne(v / 2^k_s))
+
+The stage's twiddles, given below, then multiply the elements named there,
+which can be on either side of a pair.
 
 Stages come in pairs. For pair j = 0 to 4, stages 2j+1 and 2j+2 work on
 blocks of L = 2048 / 4^j elements. Within a block, an element's offset is
@@ -137,7 +147,7 @@ written n1·L/2 + n2·L/4 + n3 with n1 and n2 in {0, 1} and 0 <= n3 < L/4.
 
 - After stage 2j+1 the elements with n1 = 1 and n2 = 1 are multiplied by -j
   (forward) or +j (inverse). This is exact: -j·(r + ji) = i - jr, and the
-  negated component goes through sat16.
+  negated component goes through sat17.
 - After stage 2j+2 the element with offset k1·L/2 + k2·L/4 + n3 is
   multiplied by W_L^e with e = n3·(k1 + 2·k2), as defined below.
 
@@ -150,16 +160,19 @@ Twiddles
 W_L^e is exp(-j·2πe/L) for a forward frame and its conjugate for an inverse
 frame. Its quantized value is the pair
 
-    c = round(32767·cos(2πe/L)),  s = round(32767·sin(2πe/L))
+    c = rne(32768·cos(2πe/L)),  s = rne(32768·sin(2πe/L))
 
-with rounding to the nearest integer (no value is a tie). The forward twiddle
-is c - js and the inverse twiddle is c + js. Two exponents are exact and use
-no multiplier. For e = 0 the element is unchanged. For e = L/4 the element is
-multiplied by -j (forward) or +j (inverse) as in the odd stages. Every other
-exponent multiplies a = ar + j·ai by w = wr + j·wi as
+each limited to -32767 to 32767 (no value is a tie). The forward twiddle is
+c - js and the inverse twiddle is c + js. The limit applies where the
+exponent on the 2048-point circle, e·4^j, lies one step from a multiple of
+512, and there it gives a magnitude of 32767 instead of 32768. Two
+exponents are exact and use no multiplier. For e = 0 the element is unchanged. For e = L/4 the
+element is multiplied by -j (forward) or +j (inverse), with the negated
+component through sat16. Every other exponent multiplies a = ar + j·ai by
+w = wr + j·wi as
 
-    re = sat16(rnd(ar·wr - ai·wi, 15))
-    im = sat16(rnd(ar·wi + ai·wr, 15))
+    re = sat16(rne((ar·wr - ai·wi) / 2^15))
+    im = sat16(rne((ar·wi + ai·wr) / 2^15))
 
 with the products and sums formed exactly. In pair 4 (L = 8) the only
 exponents that reach the multiplier are 1 and 3, whose twiddles are
@@ -174,6 +187,195 @@ The block exponent of a frame is
 
 in the range -15 to 11. The exact transform of the input frame, scaled as
 sum over n of x[n]·exp(∓j·2πnk/2048), is approximately 2^E times the output.
+
+Error budget
+------------
+
+The output error of a frame is the sum of what every rounding, every clip
+and the twiddle quantization add, each carried to the output by the exact
+stages that follow it. The split below comes from a bit-accurate NumPy
+implementation of this document (``dv/unit/fft/fft_budget.py``), which
+reproduces the engine's outputs, exponents and saturation flags bit for bit.
+Its ``--check`` option compares frames that ``tb_fft`` writes with
+``+dump=<file>``.
+
+A rounding that drops one uniformly distributed bit adds 1/8 to the mean
+square of a component. In stage s with every stage shifted, the later stages
+carry this to the output with a gain of 2^(s-11), so stage s adds 2^(s-2)
+squared output units against a signal of A^2, where A is the tone's
+amplitude after normalization (about 29,500). Dropping two bits with ties to
+even adds 3/32, and a product rounding adds 1/12 to each multiplied
+component.
+
+The table splits the error of the off-bin tone (bin 137.37, forward, 0 dB,
+schedule ``11111111111``) in dB of the signal power, for the arithmetic used
+before this one (round half up in butterflies and products, twiddles of
+round(32767·cos) and round(32767·sin), no fraction bit) and for the
+arithmetic specified above. The inverse direction and the -12 and -24 dB
+frames give totals within 0.3 dB of these. In the weaker frames the
+normalization leaves stages 1 to 4 fewer bits to drop.
+
+.. list-table:: Error budget of the off-bin tone
+   :header-rows: 1
+
+   * - Source
+     - Half up, theory
+     - Half up
+     - Specified, theory
+     - Specified
+   * - Stage 1
+     - -92.44
+     - -92.40
+     - none
+     - none
+   * - Stage 2
+     - -89.43
+     - -89.34
+     - -90.68
+     - -90.60
+   * - Stage 3
+     - -86.42
+     - -86.50
+     - none
+     - none
+   * - Stage 4
+     - -83.41
+     - -83.35
+     - -84.66
+     - -84.67
+   * - Stage 5
+     - -80.40
+     - -80.30
+     - none
+     - none
+   * - Stage 6
+     - -77.39
+     - -77.39
+     - -78.64
+     - -78.50
+   * - Stage 7
+     - -74.38
+     - -74.33
+     - none
+     - none
+   * - Stage 8
+     - -71.37
+     - -71.37
+     - -72.62
+     - -72.63
+   * - Stage 9
+     - -68.36
+     - -68.29
+     - none
+     - none
+   * - Stage 10
+     - -65.35
+     - -65.47
+     - -66.60
+     - -66.55
+   * - Stage 11
+     - -62.34
+     - -62.31
+     - -62.34
+     - -62.38
+   * - Stages, powers added
+     - -59.33
+     - -59.34
+     - -60.58
+     - -60.59
+   * - Stages, errors added
+     -
+     - -56.44
+     -
+     - -60.54
+   * - Products, stages 2 to 10
+     - -70.43
+     - -70.28
+     - -70.43
+     - -70.40
+   * - Twiddle quantization
+     -
+     - -81.61
+     -
+     - -93.75
+   * - Engine
+     - -59.01
+     - -56.30
+     - -60.15
+     - -60.09
+
+Each stage adds what theory gives, within 0.2 dB, and the products and
+twiddles are far below the stages. With round half up every rounded
+component moves by +1/4 on average. These offsets reach the same output bins
+from every stage and add in amplitude, so the eleven stages together give
+-56.4 dB instead of the -59.3 dB of their powers, and this excess is what put
+the off-bin tone above -60 dB. Rounding to even removes the offsets but
+leaves -59.3 dB, because eleven halving stages that each drop one bit are
+above -60 dB by themselves. The fraction bit kept inside each radix-2^2
+element removes the rounding of stages 1, 3, 5, 7 and 9, and the specified
+arithmetic then reaches its theoretical floor of -60.15 dB.
+
+Arithmetic variants
+~~~~~~~~~~~~~~~~~~~
+
+Each variant changes only the named items of the arithmetic used before.
+The off-bin and on-bin tones use the schedule ``11111111111`` and the other
+classes the reset schedules (noise with the forward reset schedule in both
+directions). Each entry is the worst over the 0, -12 and -24 dB frames and
+both directions, in dB. No frame clips in any variant.
+
+.. list-table:: EVM of the arithmetic variants
+   :header-rows: 1
+
+   * - Variant
+     - Off-bin tone
+     - On-bin tone
+     - Noise
+     - Snapshot
+     - Product
+   * - Half up (before)
+     - -56.06
+     - -62.46
+     - -70.22
+     - -67.77
+     - -64.23
+   * - Ties to even in butterflies and products
+     - -59.20
+     - -71.35
+     - -71.87
+     - -69.37
+     - -67.08
+   * - Twiddles rounded from 32768
+     - -56.07
+     - -62.47
+     - -70.41
+     - -68.04
+     - -64.41
+   * - Fraction bit inside each element
+     - -59.02
+     - -66.12
+     - -70.94
+     - -68.11
+     - -65.83
+   * - Fraction bit and ties to even
+     - -60.01
+     - -71.48
+     - -72.27
+     - -69.37
+     - -67.44
+   * - All three (specified)
+     - -60.09
+     - -73.05
+     - -72.90
+     - -69.37
+     - -67.72
+
+The specified arithmetic gives -60.09, -60.21 and -60.34 dB for the forward
+off-bin tone at 0, -12 and -24 dB, and -60.12, -60.32 and -60.37 dB for the
+inverse. The margin of the off-bin tone is small. Over 40 further off-bin
+tones of the same amplitude at random bins and phases (``--spread``), the
+mean error is -60.2 to -60.5 dB at each level and direction, and the worst
+tone reaches -59.1 dB.
 
 Scaling method
 --------------
@@ -423,6 +625,13 @@ frames and their double-precision transforms are written by
 ``dv/tests/cases/gen_fft_frames.py``. A schedule's worst case is its highest
 EVM over the classes and levels.
 
+Because stages 1, 3, 5, 7 and 9 do not round, a shift can move between the
+two stages of a pair without changing any output, unless the first of them
+clips. Several schedules therefore tie with the reset schedules, and a search
+counts the reset schedules as best when no schedule is strictly better. The
+tables give the EVM of the specified arithmetic (``fft_budget.py
+--search``).
+
 .. list-table:: Forward schedules
    :header-rows: 1
 
@@ -432,35 +641,35 @@ EVM over the classes and levels.
      - -24 dB
      - Worst
    * - ``01010101011`` (chosen)
-     - -68.43
-     - -71.60
-     - -68.11
-     - -68.11
+     - -69.69
+     - -73.53
+     - -69.37
+     - -69.37
    * - ``01010100111``
-     - -68.00
-     - -71.07
-     - -67.56
-     - -67.56
+     - -69.69
+     - -73.53
+     - -69.37
+     - -69.37
    * - ``01010011011``
-     - -67.72
-     - -71.03
-     - -67.52
-     - -67.52
+     - -69.69
+     - -73.53
+     - -69.37
+     - -69.37
    * - ``00000111111``
-     - -59.69
-     - -63.43
-     - -59.54
-     - -59.54
+     - -63.40
+     - -67.11
+     - -62.96
+     - -62.96
    * - ``10101010101``
-     - -70.66
+     - -74.62
      - -27.41
-     - -45.17
+     - -45.18
      - -27.41
    * - ``11111111111``
-     - -44.24
-     - -48.19
-     - -43.94
-     - -43.94
+     - -48.29
+     - -52.28
+     - -48.06
+     - -48.06
 
 .. list-table:: Inverse schedules
    :header-rows: 1
@@ -471,52 +680,51 @@ EVM over the classes and levels.
      - -24 dB
      - Worst
    * - ``11110101010`` (chosen)
-     - -64.23
-     - -66.04
-     - -65.15
-     - -64.23
+     - -67.72
+     - -69.45
+     - -68.42
+     - -67.72
    * - ``11110100110``
-     - -64.14
-     - -65.96
-     - -65.02
-     - -64.14
+     - -67.72
+     - -69.45
+     - -68.42
+     - -67.72
    * - ``01110100011``
-     - -65.45
-     - -68.76
-     - -64.04
-     - -64.04
+     - -69.16
+     - -71.86
+     - -65.05
+     - -65.05
    * - ``00000111111``
-     - -55.50
-     - -57.56
-     - -56.40
-     - -55.50
+     - -59.53
+     - -61.11
+     - -59.19
+     - -59.19
    * - ``10101010101``
-     - -66.38
-     - -40.57
+     - -70.61
+     - -40.58
      - -40.11
      - -40.11
    * - ``11111111111``
-     - -40.72
-     - -42.23
-     - -41.31
-     - -40.72
+     - -44.69
+     - -46.25
+     - -45.31
+     - -44.69
 
-EVM values are in dB. The search is the ``fft/schedules`` run of
+EVM values are in dB. The search is also the ``fft/schedules`` run of
 ``make test`` (``tb_fft +test=schedules``), which prints the best eight
-schedules of each direction and fails if the reset schedules are not the
-best.
+schedules of each direction with the bench model and fails if a schedule is
+better than the reset schedules.
 
 The inverse reset schedule leaves stage 1 unshifted. It suits correlation
-products, but it clips full-crest noise fed as an inverse frame (-26.7 dB
-at 0 dB, ``tb_fft +test=evm +class=noise +inv_sched=11110101010``). Noise
-frames are therefore tested with the forward reset schedule in both
-directions.
+products, but it clips full-crest noise fed as an inverse frame, so noise
+frames are tested with the forward reset schedule in both directions.
 
 A single tone needs every stage shifted (``11111111111``), because its
-energy gathers in one bin. No schedule brings an off-bin tone to -60 dB,
-and the best, all ones, gives -56.1 dB in the worst case (the
-``fft/schedules_tone`` run of ``make accept``). The -60 dB bound is met by
-tones that fall on a bin.
+energy gathers in one bin, and with any other schedule some stage clips. The
+all-ones schedule gives the off-bin tone -60.09 dB and the on-bin tone
+-73.05 dB in the worst case (``fft_budget.py --search`` over every schedule).
+The ``fft/schedules_tone`` run of ``make accept`` makes the same search with
+the bench model.
 
 The engine, fed the case frames, gives the following EVM with the
 schedules named.
