@@ -408,7 +408,7 @@ id, direction and the frame's schedule). No block stalls.
      - Module
      - Latency (cycles)
    * - Input port register
-     - ``hwk_fft_top``
+     - ``hwk_fft_input``
      - 1
    * - Input buffer
      - ``hwk_fft_inbuf``
@@ -435,7 +435,7 @@ id, direction and the frame's schedule). No block stalls.
      - ``hwk_fft_reorder``
      - 514
    * - Output register
-     - ``hwk_fft_top``
+     - ``hwk_fft_output``
      - 1
 
 D is the commutator delay of a stage, 2^(10-s) words for stage s from 2 to 9
@@ -499,13 +499,41 @@ general multiplier.
 Frame records
 ~~~~~~~~~~~~~
 
-Each frame receives a three-bit id as its word 0 enters. The top keeps the
-frame's metadata, schedule bit count, block exponent and saturation flag by id.
-Every stage reports clipping together with the id of the frame at its output,
-and the flags are gathered into the frame's entry. An even stage keeps the
-clipping of its early lanes by frame id and reports it with the frame's last
-output word. Eight ids cover the at most five frames in flight. The output
-register copies the entry at word 0 and holds it for the frame.
+Each frame receives a three-bit id as its word 0 enters. The output part
+keeps the frame's metadata, block exponent and saturation flag by id. The
+input part writes the metadata as word 0 enters, which also clears the flag,
+and the exponent, the schedule's bit count less the normalization, as the
+frame leaves the input buffer. Every stage reports clipping together with
+the id of the frame at its output, registered, and the reports are gathered
+into the frame's entry. An even stage keeps the clipping of its early lanes
+by frame id and reports it with the frame's last output word. Eight ids
+cover the at most five frames in flight. The output register copies the
+entry at word 0 and holds it for the frame.
+
+Layout parts
+~~~~~~~~~~~~
+
+For layout the engine is cut along its pipeline into six modules, each
+synthesized and laid out alone, and ``hwk_fft_top`` only connects them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Contents
+   * - ``hwk_fft_input``
+     - input port register, frame ids, input buffer, pad line, record writes
+   * - ``hwk_fft_pair0`` to ``hwk_fft_pair3``
+     - stages 2j+1 and 2j+2 for j = 0 to 3 (``hwk_fft_pair``)
+   * - ``hwk_fft_output``
+     - stages 9, 10 and 11, reorder buffer, frame records, output register
+
+A frame passes from part to part as its word, valid, first, word index and
+control record (id, direction and schedule). The input part also sends the
+two record writes to the output part, and each pair sends the clipping
+reports of its two stages. Every link runs forward. Each cut lies at the
+registers that already end a stage, so the cuts add no latency, and every
+output port of every part is driven by a flop.
 
 Memories
 ~~~~~~~~
@@ -566,8 +594,59 @@ commutator in flops, it gave 190,231 cells, 47,442 um2 with 36 macros, and
 +351.7 ps. The fast corner shows -2.0 ps of hold slack into the RAM macros'
 data pins with ideal clocks, as it did before.
 
-The table gives simple-gate counts from a Yosys synthesis that keeps the
-module hierarchy (``syn/hier_fft.ys``), before and after those changes. With
+The parts are measured one at a time with Yosys and the ASAP7 slow-corner
+libraries (``syn/parts_fft.sh``: ``read_slang``, ``synth -flatten``,
+``dfflibmap``, ``abc -D 1876``, ``stat``). The same script gives 122,200
+cells for the whole engine before the cut, where the flow gave 150,388, so
+the flow can be expected to count about 1.23 times the cells below. A layout
+run takes at most 40,000 cells after synthesis.
+
+.. list-table:: Cells of the layout parts
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flops
+     - Macros
+   * - ``hwk_fft_input``
+     - 6,050
+     - 1,525
+     - 17
+   * - ``hwk_fft_pair0``
+     - 26,287
+     - 4,155
+     - 2
+   * - ``hwk_fft_pair1``
+     - 26,085
+     - 4,553
+     - 3
+   * - ``hwk_fft_pair2``
+     - 27,388
+     - 7,847
+     - 1
+   * - ``hwk_fft_pair3``
+     - 24,034
+     - 5,360
+     - 0
+   * - ``hwk_fft_output``
+     - 13,247
+     - 3,320
+     - 16
+   * - total
+     - 123,091
+     - 26,760
+     - 39
+
+The cells include the macros. Each pair holds one even stage with its three
+multipliers, which take about 15,000 of its cells, so no two even stages fit
+in one part. ``hwk_fft_pair2`` is the largest because the commutator and lane
+delay of stage 6 (16 words each) are flops. The cut costs about 900 cells
+over the whole engine, because constants and unused record bits no longer
+cross the part boundaries.
+
+The table below gives simple-gate counts from a Yosys synthesis that keeps
+the module hierarchy (``syn/hier_fft.ys``), before and after the multiplier
+sharing. With
 the hierarchy kept, constants do not cross module boundaries, so the twiddle
 tables of stages 4 to 8 count in full here although the flat synthesis folds
 most of them away.

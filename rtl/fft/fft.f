@@ -13,4 +13,11 @@ ${HWK_ROOT}/rtl/fft/hwk_fft_stage_even.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_stage_c8.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_inbuf.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_reorder.sv
+${HWK_ROOT}/rtl/fft/hwk_fft_input.sv
+${HWK_ROOT}/rtl/fft/hwk_fft_pair.sv
+${HWK_ROOT}/rtl/fft/hwk_fft_pair0.sv
+${HWK_ROOT}/rtl/fft/hwk_fft_pair1.sv
+${HWK_ROOT}/rtl/fft/hwk_fft_pair2.sv
+${HWK_ROOT}/rtl/fft/hwk_fft_pair3.sv
+${HWK_ROOT}/rtl/fft/hwk_fft_output.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_top.sv

@@ -19,6 +19,71 @@ package hwk_fft_pkg;
     fft_sched_t shift;
   } frame_ctl_t;
 
+  // record writes from the input part to the output part
+  typedef struct packed {
+    logic      valid;
+    frame_id_t id;
+    fft_meta_t meta;
+  } meta_record_t;
+
+  typedef struct packed {
+    logic      valid;
+    frame_id_t id;
+    fft_exp_t  exponent;
+  } exp_record_t;
+
+  // clipping seen by one stage, for the frame at its output
+  typedef struct packed {
+    logic      hit;
+    frame_id_t id;
+  } sat_report_t;
+
+  // pipeline timing
+  localparam int unsigned FftPairs = (FftStages - 1) / 2;
+  localparam int unsigned InBufLatency = FftWords + 3;
+  localparam int unsigned ReorderLatency = FftWords + 2;
+
+  // commutator delay in words
+  function automatic int unsigned stage_delay(int unsigned stage);
+    if (stage == 1) begin
+      return 0;
+    end
+    if (stage == FftStages - 1) begin
+      return 0;
+    end
+    if (stage == FftStages) begin
+      return 1;
+    end
+    return 1 << (FftStages - 1 - stage);
+  endfunction
+
+  function automatic int unsigned stage_latency(int unsigned stage);
+    if (stage == FftStages - 1) begin
+      return 7;
+    end
+    if (stage == FftStages) begin
+      return stage_delay(stage) + 1;
+    end
+    if (stage % 2 == 0) begin
+      return 2 * stage_delay(stage) + 10;
+    end
+    return stage_delay(stage) + 2;
+  endfunction
+
+  function automatic int unsigned stages_latency();
+    int unsigned total;
+    total = 0;
+    for (int unsigned s = 1; s <= FftStages; s++) begin
+      total += stage_latency(s);
+    end
+    return total;
+  endfunction
+
+  // The input port, the input buffer, the stages, the reorder buffer and the
+  // output register leave this much of the four frame times to the pad line.
+  localparam int unsigned PadDelay =
+      FftLatency - 2 - InBufLatency - stages_latency() - ReorderLatency;
+
   // arithmetic
   localparam int unsigned WideW = 34;
   localparam int unsigned MagW = FftDataW - 1;
