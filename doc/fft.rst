@@ -429,7 +429,7 @@ id, direction and the frame's schedule). No block stalls.
      - ``hwk_fft_stage_c8``
      - 7
    * - Stage 11
-     - ``hwk_fft_stage_odd``
+     - ``hwk_fft_stage_last``
      - 2
    * - Reorder buffer
      - ``hwk_fft_reorder``
@@ -496,6 +496,19 @@ constant 23170, which ``hwk_fft_c8mul`` applies by shift and add to the exact
 sum or difference of the two components, so the rounding is that of the
 general multiplier.
 
+Fraction bits
+~~~~~~~~~~~~~
+
+The butterflies of stages 1, 3, 5, 7 and 9 (``hwk_fft_bfly_keep``) pass
+17-bit components to the next stage, the low bit being the fraction, and
+the -j rotation after them works on 17 bits. The even stage that follows
+carries the upper 16 bits of each component in its 128-bit commutator and
+lane delay as before, and the fraction bits in lines of their own (8 bits
+per word in the commutator, 4 in the lane delay), so that the 128-bit lines
+keep their macros. Its butterflies (``hwk_fft_bfly``) round by the stage
+shift plus the fraction bit. Stage 10 takes the 17-bit components of stage 9
+directly, and stage 11 (``hwk_fft_stage_last``) rounds 16-bit inputs.
+
 Frame records
 ~~~~~~~~~~~~~
 
@@ -556,6 +569,9 @@ Memories
    * - Stage 2 commutator and stage 2 lane delay
      - 256 words × 128 bits each
      - ``hwk_ram_sp`` of 128 × 256 each, alternate cycles
+   * - Stage 2 fraction lines
+     - 256 words × 8 bits and 256 words × 4 bits
+     - ``hwk_ram_sp`` of 128 × 16 and 128 × 8, alternate cycles
    * - Stage 3 commutator
      - 128 words × 128 bits
      - ``hwk_ram_sp`` of 64 × 256, alternate cycles
@@ -565,8 +581,9 @@ Memories
    * - Stage 5 commutator
      - 32 words × 128 bits
      - ``hwk_ram_sp`` of 16 × 256, alternate cycles
-   * - Commutators of stages 6 to 11, lane delays of stages 6 and 8
-     - 16 words × 128 bits or fewer
+   * - Commutators of stages 6 to 11, lane delays of stages 6 and 8,
+       fraction lines of stages 4 to 8
+     - 64 words × 8 bits, 16 words × 128 bits or fewer
      - flops
 
 A bank is two ``hwk_ram_sp`` of 256 × 32, one for each half of its addresses,
@@ -585,8 +602,9 @@ twelve of them take about half the engine. Further cuts would need a lower
 rate, a higher radix with fewer general-twiddle stages (which changes the
 arithmetic above and the model), or narrower data.
 
-The flat ASAP7 synthesis of the engine alone (``make synth UNIT=fft``, the
-flow's speed ABC script, slow corner, before placement) gives 150,388 cells,
+Before the cut and before the fraction bit, the flat ASAP7 synthesis of the
+engine alone (``make synth UNIT=fft``, the flow's speed ABC script, slow
+corner, before placement) gave 150,388 cells,
 46,903 um2 with 39 RAM macros, and +412.9 ps of worst setup slack at
 533 MHz. The slowest paths are the 17x8 partial products. Before lanes 0
 and 2 shared a multiplier, before the three-product form and with the stage 5
@@ -613,36 +631,38 @@ run takes at most 40,000 cells after synthesis.
      - 1,525
      - 17
    * - ``hwk_fft_pair0``
-     - 26,287
-     - 4,155
-     - 2
+     - 26,480
+     - 4,307
+     - 4
    * - ``hwk_fft_pair1``
-     - 26,085
-     - 4,553
+     - 26,863
+     - 5,421
      - 3
    * - ``hwk_fft_pair2``
-     - 27,388
-     - 7,847
+     - 27,617
+     - 8,139
      - 1
    * - ``hwk_fft_pair3``
-     - 24,034
-     - 5,360
+     - 23,955
+     - 5,511
      - 0
    * - ``hwk_fft_output``
-     - 13,247
-     - 3,320
+     - 12,516
+     - 3,434
      - 16
    * - total
-     - 123,091
-     - 26,760
-     - 39
+     - 123,481
+     - 28,337
+     - 41
 
 The cells include the macros. Each pair holds one even stage with its three
 multipliers, which take about 15,000 of its cells, so no two even stages fit
 in one part. ``hwk_fft_pair2`` is the largest because the commutator and lane
-delay of stage 6 (16 words each) are flops. The cut costs about 900 cells
-over the whole engine, because constants and unused record bits no longer
-cross the part boundaries.
+delay of stage 6 (16 words each) are flops. Scaled by 1.23 it comes to about
+34,000 flow cells. With the arithmetic used before, the same parts counted
+123,091 cells in all, 891 more than the engine before the cut, because
+constants and unused record bits no longer cross the part boundaries. The
+fraction bits add 390 cells and two macros.
 
 The table below gives simple-gate counts from a Yosys synthesis that keeps
 the module hierarchy (``syn/hier_fft.ys``), before and after the multiplier
@@ -820,57 +840,58 @@ schedules named.
    * - noise
      - forward
      - ``01010101011``
-     - -70.26
-     - -71.60
-     - -71.87
+     - -72.90
+     - -73.53
+     - -73.86
    * - noise
      - inverse
      - ``01010101011``
-     - -70.22
-     - -71.31
-     - -72.09
+     - -72.94
+     - -73.34
+     - -73.81
    * - snapshot
      - forward
      - ``01010101011``
-     - -68.43
-     - -73.43
-     - -68.11
+     - -69.69
+     - -75.78
+     - -69.37
    * - snapshot
      - inverse
      - ``11110101010``
-     - -67.81
-     - -67.77
-     - -68.01
+     - -71.31
+     - -71.15
+     - -71.44
    * - product
      - inverse
      - ``11110101010``
-     - -64.23
-     - -66.04
-     - -65.15
+     - -67.72
+     - -69.45
+     - -68.42
    * - tone on bin 137
      - forward
      - ``11111111111``
-     - -63.26
-     - -62.89
-     - -62.46
+     - -96.75
+     - -84.61
+     - -73.05
    * - tone on bin 137
      - inverse
      - ``11111111111``
-     - -63.19
-     - -63.24
-     - -62.69
+     - -87.83
+     - -83.49
+     - -73.32
    * - tone at bin 137.37
      - forward
      - ``11111111111``
-     - -56.30
-     - -56.21
-     - -56.33
+     - -60.09
+     - -60.21
+     - -60.34
    * - tone at bin 137.37
      - inverse
      - ``11111111111``
-     - -56.06
-     - -56.23
-     - -56.10
+     - -60.12
+     - -60.32
+     - -60.37
 
-These are the ``fft/evm_*`` runs of ``make test``. The off-bin tone run
-fails its bound and is listed as a known issue.
+These are the ``fft/evm_*`` runs of ``make test``, and the engine's outputs
+in them equal those of ``fft_budget.py`` bit for bit. Every entry meets the
+-60 dB bound.

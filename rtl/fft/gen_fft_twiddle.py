@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Write the FFT twiddle octant, round(32767 cos) and round(32767 sin) of 2*pi*r/2048 for r = 0 to 256."""
+"""Write the FFT twiddle octant, 32768 cos and 32768 sin of 2*pi*r/2048 rounded to nearest and
+limited to 32767, for r = 0 to 256."""
 
 import argparse
 import math
@@ -7,14 +8,15 @@ import pathlib
 
 POINTS = 2048
 ENTRIES = POINTS // 8 + 1
-AMPLITUDE = 32767
+SCALE = 32768
+LIMIT = 32767
 
 
 def entry(value):
-    scaled = AMPLITUDE * value
+    scaled = SCALE * value
     if abs(abs(scaled - math.trunc(scaled)) - 0.5) < 1e-9:
         raise ValueError("tie in twiddle table")
-    return math.floor(scaled + 0.5)
+    return min(math.floor(scaled + 0.5), LIMIT)
 
 
 def main():

@@ -4,55 +4,58 @@ module hwk_fft_bfly
   import hwk_pkg::*;
   import hwk_fft_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      shift_i,
-    input  fft_cplx_t a_i,
-    input  fft_cplx_t b_i,
-    output fft_cplx_t u_o,
-    output fft_cplx_t v_o,
-    output logic      sat_o
+    input  logic        clk_i,
+    input  logic        shift_i,
+    input  guard_cplx_t a_i,
+    input  guard_cplx_t b_i,
+    output fft_cplx_t   u_o,
+    output fft_cplx_t   v_o,
+    output logic        sat_o
 );
 
-  localparam int unsigned SumW = FftDataW + 2;
+  localparam int unsigned SumW = GuardW + 1;
 
   typedef logic signed [SumW-1:0] sum_t;
 
-  sum_t      sum_re_short;
-  sum_t      sum_im_short;
-  sum_t      diff_re_short;
-  sum_t      diff_im_short;
-  sum_t      sum_re_round;
-  sum_t      sum_im_round;
-  sum_t      diff_re_round;
-  sum_t      diff_im_round;
-  wide_t     sum_re;
-  wide_t     sum_im;
-  wide_t     diff_re;
-  wide_t     diff_im;
-  fft_cplx_t u_q;
-  fft_cplx_t v_q;
-  logic      sat_q;
+  sum_t        sum_re;
+  sum_t        sum_im;
+  sum_t        diff_re;
+  sum_t        diff_im;
+  int unsigned shift;
+  wide_t       sum_re_round;
+  wide_t       sum_im_round;
+  wide_t       diff_re_round;
+  wide_t       diff_im_round;
+  fft_cplx_t   u_q;
+  fft_cplx_t   v_q;
+  logic        sat_q;
 
-  // sums rounded half up by the stage shift
-  assign sum_re_short  = sum_t'(a_i.re) + sum_t'(b_i.re) + sum_t'(shift_i);
-  assign sum_im_short  = sum_t'(a_i.im) + sum_t'(b_i.im) + sum_t'(shift_i);
-  assign diff_re_short = sum_t'(a_i.re) - sum_t'(b_i.re) + sum_t'(shift_i);
-  assign diff_im_short = sum_t'(a_i.im) - sum_t'(b_i.im) + sum_t'(shift_i);
-  assign sum_re_round  = sum_re_short >>> shift_i;
-  assign sum_im_round  = sum_im_short >>> shift_i;
-  assign diff_re_round = diff_re_short >>> shift_i;
-  assign diff_im_round = diff_im_short >>> shift_i;
-  assign sum_re        = wide_t'(sum_re_round);
-  assign sum_im        = wide_t'(sum_im_round);
-  assign diff_re       = wide_t'(diff_re_round);
-  assign diff_im       = wide_t'(diff_im_round);
+  assign sum_re        = sum_t'(a_i.re) + sum_t'(b_i.re);
+  assign sum_im        = sum_t'(a_i.im) + sum_t'(b_i.im);
+  assign diff_re       = sum_t'(a_i.re) - sum_t'(b_i.re);
+  assign diff_im       = sum_t'(a_i.im) - sum_t'(b_i.im);
+
+  // inputs carry a fraction bit, so the fraction goes with the stage shift
+  assign shift         = 1 + 32'(shift_i);
+  assign sum_re_round  = round_even(wide_t'(sum_re), shift);
+  assign sum_im_round  = round_even(wide_t'(sum_im), shift);
+  assign diff_re_round = round_even(wide_t'(diff_re), shift);
+  assign diff_im_round = round_even(wide_t'(diff_im), shift);
 
   always_ff @(posedge clk_i) begin
-    u_q.re <= clip16(sum_re);
-    u_q.im <= clip16(sum_im);
-    v_q.re <= clip16(diff_re);
-    v_q.im <= clip16(diff_im);
-    sat_q  <= clips16(sum_re) || clips16(sum_im) || clips16(diff_re) || clips16(diff_im);
+    u_q.re <= clip16(sum_re_round);
+    u_q.im <= clip16(sum_im_round);
+    v_q.re <= clip16(diff_re_round);
+    v_q.im <= clip16(diff_im_round);
+    sat_q <= clips16(
+        sum_re_round
+    ) || clips16(
+        sum_im_round
+    ) || clips16(
+        diff_re_round
+    ) || clips16(
+        diff_im_round
+    );
   end
 
   assign u_o   = u_q;

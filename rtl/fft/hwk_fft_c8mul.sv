@@ -77,8 +77,8 @@ module hwk_fft_c8mul
     sat_q <= clips16(re_round) || clips16(im_round);
   end
 
-  assign re_round = (wide_t'(re_product_q) + wide_t'(1 << (FftDataW - 2))) >>> (FftDataW - 1);
-  assign im_round = (wide_t'(im_product_q) + wide_t'(1 << (FftDataW - 2))) >>> (FftDataW - 1);
+  assign re_round = round_even(wide_t'(re_product_q), FftDataW - 1);
+  assign im_round = round_even(wide_t'(im_product_q), FftDataW - 1);
 
   assign p_o = p_q;
   assign sat_o = sat_q;

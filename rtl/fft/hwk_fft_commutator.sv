@@ -3,17 +3,19 @@
 module hwk_fft_commutator
   import hwk_pkg::*;
 #(
-    parameter int unsigned Delay = 1
+    parameter int unsigned LaneW = $bits(fft_cplx_t),
+    parameter int unsigned Delay = 1,
+    parameter bit          Ram   = (FftLanes * LaneW * Delay >= 4096)
 ) (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      cross_i,
-    input  fft_word_t data_i,
-    output fft_word_t data_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           cross_i,
+    input  logic [FftLanes-1:0][LaneW-1:0] data_i,
+    output logic [FftLanes-1:0][LaneW-1:0] data_o
 );
 
-  fft_word_t line_in;
-  fft_word_t line_out;
+  logic [FftLanes-1:0][LaneW-1:0] line_in;
+  logic [FftLanes-1:0][LaneW-1:0] line_out;
 
   // Lanes 1 and 3 are delayed ahead of the switch and lanes 0 and 2 after it.
   // Both delays share one line.
@@ -25,8 +27,9 @@ module hwk_fft_commutator
   end
 
   hwk_fft_delay #(
-      .Width($bits(fft_word_t)),
-      .Delay(Delay)
+      .Width(FftLanes * LaneW),
+      .Delay(Delay),
+      .Ram  (Ram)
   ) u_line (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

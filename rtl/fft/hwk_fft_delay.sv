@@ -2,7 +2,8 @@
 
 module hwk_fft_delay #(
     parameter int unsigned Width = 128,
-    parameter int unsigned Delay = 1
+    parameter int unsigned Delay = 1,
+    parameter bit          Ram   = (Width * Delay >= 4096)
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -12,7 +13,7 @@ module hwk_fft_delay #(
 
   // A line of exactly 4,096 bits also goes to a macro, which with its hold
   // registers costs 3,500 fewer cells for about the same area.
-  if (Width * Delay < 4096) begin : g_flops
+  if (!Ram) begin : g_flops
 
     logic [Delay-1:0][Width-1:0] line_q;
     logic                        unused_rst;

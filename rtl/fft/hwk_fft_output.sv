@@ -31,7 +31,9 @@ module hwk_fft_output
   logic        [ OwnStages:0] stage_first;
   word_index_t [ OwnStages:0] stage_index;
   frame_ctl_t  [ OwnStages:0] stage_ctl;
-  fft_word_t   [ OwnStages:0] stage_data;
+  guard_word_t                mid_data;
+  fft_word_t                  c8_data;
+  fft_word_t                  last_data;
   logic        [ OwnStages:1] stage_sat;
   sat_report_t [ OwnStages:1] own_sat_q;
   sat_report_t [ FftStages:1] sat_all;
@@ -58,7 +60,6 @@ module hwk_fft_output
   assign stage_first[0] = in_first_i;
   assign stage_index[0] = in_index_i;
   assign stage_ctl[0]   = in_ctl_i;
-  assign stage_data[0]  = in_data_i;
 
   hwk_fft_stage_odd #(
       .Stage(FirstStage),
@@ -70,12 +71,12 @@ module hwk_fft_output
       .in_first_i (stage_first[0]),
       .in_index_i (stage_index[0]),
       .in_ctl_i   (stage_ctl[0]),
-      .in_data_i  (stage_data[0]),
+      .in_data_i  (in_data_i),
       .out_valid_o(stage_valid[1]),
       .out_first_o(stage_first[1]),
       .out_index_o(stage_index[1]),
       .out_ctl_o  (stage_ctl[1]),
-      .out_data_o (stage_data[1]),
+      .out_data_o (mid_data),
       .out_sat_o  (stage_sat[1])
   );
 
@@ -88,18 +89,17 @@ module hwk_fft_output
       .in_first_i (stage_first[1]),
       .in_index_i (stage_index[1]),
       .in_ctl_i   (stage_ctl[1]),
-      .in_data_i  (stage_data[1]),
+      .in_data_i  (mid_data),
       .out_valid_o(stage_valid[2]),
       .out_first_o(stage_first[2]),
       .out_index_o(stage_index[2]),
       .out_ctl_o  (stage_ctl[2]),
-      .out_data_o (stage_data[2]),
+      .out_data_o (c8_data),
       .out_sat_o  (stage_sat[2])
   );
 
-  hwk_fft_stage_odd #(
-      .Stage(FftStages),
-      .Delay(stage_delay(FftStages))
+  hwk_fft_stage_last #(
+      .Stage(FftStages)
   ) u_last (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -107,12 +107,12 @@ module hwk_fft_output
       .in_first_i (stage_first[2]),
       .in_index_i (stage_index[2]),
       .in_ctl_i   (stage_ctl[2]),
-      .in_data_i  (stage_data[2]),
+      .in_data_i  (c8_data),
       .out_valid_o(stage_valid[3]),
       .out_first_o(stage_first[3]),
       .out_index_o(stage_index[3]),
       .out_ctl_o  (stage_ctl[3]),
-      .out_data_o (stage_data[3]),
+      .out_data_o (last_data),
       .out_sat_o  (stage_sat[3])
   );
 
@@ -163,7 +163,7 @@ module hwk_fft_output
       .in_first_i (stage_first[OwnStages]),
       .in_index_i (stage_index[OwnStages]),
       .in_ctl_i   (stage_ctl[OwnStages]),
-      .in_data_i  (stage_data[OwnStages]),
+      .in_data_i  (last_data),
       .out_valid_o(ord_valid),
       .out_first_o(ord_first),
       .out_ctl_o  (ord_ctl),

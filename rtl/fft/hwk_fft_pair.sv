@@ -27,7 +27,7 @@ module hwk_fft_pair
   logic                         mid_first;
   word_index_t                  mid_index;
   frame_ctl_t                   mid_ctl;
-  fft_word_t                    mid_data;
+  guard_word_t                  mid_data;
   logic        [PairStages-1:0] stage_sat;
   sat_report_t [PairStages-1:0] sat_q;
 

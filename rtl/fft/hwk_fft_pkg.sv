@@ -94,6 +94,21 @@ package hwk_fft_pkg;
   localparam wide_t DataMax = wide_t'(32767);
   localparam wide_t DataMin = -wide_t'(32768);
 
+  // between the two stages of a pair, one fraction bit
+  localparam int unsigned GuardW = FftDataW + 1;
+
+  typedef logic signed [GuardW-1:0] guard_data_t;
+
+  typedef struct packed {
+    guard_data_t re;
+    guard_data_t im;
+  } guard_cplx_t;
+
+  typedef guard_cplx_t [FftLanes-1:0] guard_word_t;
+
+  localparam wide_t GuardMax = wide_t'(65535);
+  localparam wide_t GuardMin = -wide_t'(65536);
+
   // twiddles, index m of exp(-j 2 pi m / 2048)
   localparam int unsigned TwiddleIndexW = 11;
   localparam int unsigned TwiddleAddrW = 9;
@@ -125,6 +140,37 @@ package hwk_fft_pkg;
     return (value > DataMax) || (value < DataMin);
   endfunction
 
+  function automatic guard_data_t clip17(wide_t value);
+    if (value > GuardMax) begin
+      return guard_data_t'(GuardMax);
+    end
+    if (value < GuardMin) begin
+      return guard_data_t'(GuardMin);
+    end
+    return guard_data_t'(value);
+  endfunction
+
+  function automatic logic clips17(wide_t value);
+    return (value > GuardMax) || (value < GuardMin);
+  endfunction
+
+  // round to nearest, ties to even
+  function automatic wide_t round_even(wide_t value, int unsigned shift);
+    wide_t bias;
+    if (shift == 0) begin
+      return value;
+    end
+    bias = (wide_t'(1) <<< (shift - 1)) - wide_t'(1) + wide_t'(value[shift]);
+    return (value + bias) >>> shift;
+  endfunction
+
+  function automatic guard_cplx_t widen(fft_cplx_t value);
+    guard_cplx_t wide;
+    wide.re = {value.re, 1'b0};
+    wide.im = {value.im, 1'b0};
+    return wide;
+  endfunction
+
   // exact rotation by -j (forward) or +j (inverse)
   function automatic fft_cplx_t rotate(fft_cplx_t value, logic inverse);
     fft_cplx_t rotated;
@@ -140,6 +186,22 @@ package hwk_fft_pkg;
 
   function automatic logic rotate_clips(fft_cplx_t value, logic inverse);
     return inverse ? (value.im == fft_data_t'(DataMin)) : (value.re == fft_data_t'(DataMin));
+  endfunction
+
+  function automatic guard_cplx_t rotate_guard(guard_cplx_t value, logic inverse);
+    guard_cplx_t rotated;
+    if (inverse) begin
+      rotated.re = clip17(-wide_t'(value.im));
+      rotated.im = value.re;
+    end else begin
+      rotated.re = value.im;
+      rotated.im = clip17(-wide_t'(value.re));
+    end
+    return rotated;
+  endfunction
+
+  function automatic logic rotate_guard_clips(guard_cplx_t value, logic inverse);
+    return inverse ? (value.im == guard_data_t'(GuardMin)) : (value.re == guard_data_t'(GuardMin));
   endfunction
 
   // bits below the sign that differ from it, for the clrsb minimum

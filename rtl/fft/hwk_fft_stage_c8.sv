@@ -13,7 +13,7 @@ module hwk_fft_stage_c8
     input  logic        in_first_i,
     input  word_index_t in_index_i,
     input  frame_ctl_t  in_ctl_i,
-    input  fft_word_t   in_data_i,
+    input  guard_word_t in_data_i,
     output logic        out_valid_o,
     output logic        out_first_o,
     output word_index_t out_index_o,

@@ -13,7 +13,7 @@ module hwk_fft_stage_even
     input  logic        in_first_i,
     input  word_index_t in_index_i,
     input  frame_ctl_t  in_ctl_i,
-    input  fft_word_t   in_data_i,
+    input  guard_word_t in_data_i,
     output logic        out_valid_o,
     output logic        out_first_o,
     output word_index_t out_index_o,
@@ -34,9 +34,12 @@ module hwk_fft_stage_even
   localparam int unsigned ProductLatency = 10;
   localparam int unsigned Units = 3;
   localparam int unsigned SharedUnit = 0;
+  localparam int unsigned FractionRamDelay = 128;
 
   typedef logic [QuarterW-1:0] quarter_t;
   typedef fft_cplx_t [Pairs-1:0] pair_word_t;
+  typedef guard_cplx_t [Pairs-1:0] pair_guard_t;
+  typedef logic [1:0] fraction_t;
 
   // multiplier of each lane, lanes 0 and 2 share unit 0
   function automatic int unsigned lane_unit(int unsigned lane);
@@ -61,13 +64,18 @@ module hwk_fft_stage_even
   logic                                             pair_first;
   word_index_t                                      pair_index;
   frame_ctl_t                                       pair_ctl;
-  fft_word_t                                        pair_data;
+  fft_word_t                                        in_whole;
+  fraction_t      [   FftLanes-1:0]                 in_fraction;
+  fft_word_t                                        pair_whole;
+  fraction_t      [   FftLanes-1:0]                 pair_fraction;
   logic                                             late_valid;
   logic                                             late_first;
   word_index_t                                      late_index;
   frame_ctl_t                                       late_ctl;
   fft_word_t                                        line_in;
   fft_word_t                                        line_out;
+  fraction_t      [      Pairs-1:0]                 fraction_in;
+  fraction_t      [      Pairs-1:0]                 fraction_out;
   logic                                             early_valid;
   logic                                             early_first;
   word_index_t                                      early_index;
@@ -77,7 +85,7 @@ module hwk_fft_stage_even
   // per path: 0 is lanes 0-1 on time, 1 is lanes 2-3 a delay later
   word_index_t    [      Pairs-1:0]                 path_index;
   frame_ctl_t     [      Pairs-1:0]                 path_ctl;
-  pair_word_t     [      Pairs-1:0]                 path_data;
+  pair_guard_t    [      Pairs-1:0]                 path_data;
   pair_word_t     [      Pairs-1:0]                 bfly_data;
   logic           [      Pairs-1:0]                 bfly_sat;
   pair_word_t     [      Pairs-1:0][AlignDepth-1:0] align_q;
@@ -106,15 +114,35 @@ module hwk_fft_stage_even
   logic                                             late_sat;
   logic                                             out_last;
 
-  // pairing across lanes 0-1 and 2-3
+  // Pairing across lanes 0-1 and 2-3. The fraction bits take their own line,
+  // so that the whole parts keep the 128-bit macros.
+  for (genvar l = 0; l < FftLanes; l++) begin : g_split
+    assign in_whole[l].re = in_data_i[l].re[GuardW-1:1];
+    assign in_whole[l].im = in_data_i[l].im[GuardW-1:1];
+    assign in_fraction[l] = {in_data_i[l].re[0], in_data_i[l].im[0]};
+  end
+
   hwk_fft_commutator #(
+      .LaneW($bits(fft_cplx_t)),
       .Delay(Delay)
   ) u_commutator (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .cross_i(in_valid_i && in_index_i[Bit]),
-      .data_i (in_data_i),
-      .data_o (pair_data)
+      .data_i (in_whole),
+      .data_o (pair_whole)
+  );
+
+  hwk_fft_commutator #(
+      .LaneW($bits(fraction_t)),
+      .Delay(Delay),
+      .Ram  (Delay >= FractionRamDelay)
+  ) u_fraction_commutator (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .cross_i(in_valid_i && in_index_i[Bit]),
+      .data_i (in_fraction),
+      .data_o (pair_fraction)
   );
 
   hwk_fft_frame_delay #(
@@ -134,10 +162,11 @@ module hwk_fft_stage_even
   // general twiddle only while their pairing bit is set, which now falls in
   // alternate runs of words, so they share one lookup and one multiplier.
   // The same line then holds back lanes 0 and 1 to realign the word.
-  assign line_in[0] = pair_data[2];
-  assign line_in[1] = pair_data[3];
-  assign line_in[2] = lane_q[0];
-  assign line_in[3] = lane_q[1];
+  assign line_in[0]  = pair_whole[2];
+  assign line_in[1]  = pair_whole[3];
+  assign line_in[2]  = lane_q[0];
+  assign line_in[3]  = lane_q[1];
+  assign fraction_in = {pair_fraction[3], pair_fraction[2]};
 
   hwk_fft_delay #(
       .Width($bits(fft_word_t)),
@@ -147,6 +176,17 @@ module hwk_fft_stage_even
       .rst_ni(rst_ni),
       .data_i(line_in),
       .data_o(line_out)
+  );
+
+  hwk_fft_delay #(
+      .Width($bits(fraction_in)),
+      .Delay(Delay),
+      .Ram  (Delay >= FractionRamDelay)
+  ) u_fraction_line (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(fraction_in),
+      .data_o(fraction_out)
   );
 
   hwk_fft_frame_delay #(
@@ -164,10 +204,14 @@ module hwk_fft_stage_even
 
   assign path_index[0] = pair_index;
   assign path_ctl[0]   = pair_ctl;
-  assign path_data[0]  = {pair_data[1], pair_data[0]};
   assign path_index[1] = late_index;
   assign path_ctl[1]   = late_ctl;
-  assign path_data[1]  = {line_out[1], line_out[0]};
+  for (genvar g = 0; g < Pairs; g++) begin : g_join
+    assign path_data[0][g].re = {pair_whole[g].re, pair_fraction[g][1]};
+    assign path_data[0][g].im = {pair_whole[g].im, pair_fraction[g][0]};
+    assign path_data[1][g].re = {line_out[g].re, fraction_out[g][1]};
+    assign path_data[1][g].im = {line_out[g].im, fraction_out[g][0]};
+  end
 
   // butterflies, then data waits for the twiddle lookup
   for (genvar p = 0; p < Pairs; p++) begin : g_path
