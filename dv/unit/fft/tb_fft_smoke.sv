@@ -73,10 +73,25 @@ module tb_fft_smoke;
   bit          sat_seen;
   bit          inverse_seen;
 
-  // reference arithmetic, in place and stage by stage
-  function automatic int rnd(longint value, int shift);
+  // Reference arithmetic, in place and stage by stage. Values are held in
+  // half units, so that the first stage of a pair keeps its fraction bit.
+  function automatic int rne(longint value, int shift);
+    longint bias;
     if (shift == 0) return int'(value);
-    return int'((value + (64'sd1 <<< (shift - 1))) >>> shift);
+    bias = (64'sd1 <<< (shift - 1)) - 1 + ((value >>> shift) & 1);
+    return int'((value + bias) >>> shift);
+  endfunction
+
+  function automatic int sat17(longint value, ref bit sat);
+    if (value > 65535) begin
+      sat = 1'b1;
+      return 65535;
+    end
+    if (value < -65536) begin
+      sat = 1'b1;
+      return -65536;
+    end
+    return int'(value);
   endfunction
 
   function automatic int sat16(longint value, ref bit sat);
@@ -91,6 +106,12 @@ module tb_fft_smoke;
     return int'(value);
   endfunction
 
+  function automatic int limit(int value);
+    if (value > 32767) return 32767;
+    if (value < -32767) return -32767;
+    return value;
+  endfunction
+
   function automatic int clrsb(int value);
     logic [15:0] bits;
     int count;
@@ -103,17 +124,19 @@ module tb_fft_smoke;
     return count;
   endfunction
 
-  function automatic void rotate(ref int re, ref int im, input logic inverse, ref bit sat);
+  // -j or +j on half units, clipped to 17 bits after an odd stage and to 16 after an even one
+  function automatic void rotate(ref int re, ref int im, input logic inverse, input bit whole,
+                                 ref bit sat);
     int r;
     int i;
     r = re;
     i = im;
     if (inverse) begin
-      re = sat16(-longint'(i), sat);
+      re = whole ? 2 * sat16(-longint'(i / 2), sat) : sat17(-longint'(i), sat);
       im = r;
     end else begin
       re = i;
-      im = sat16(-longint'(r), sat);
+      im = whole ? 2 * sat16(-longint'(r / 2), sat) : sat17(-longint'(r), sat);
     end
   endfunction
 
@@ -131,8 +154,8 @@ module tb_fft_smoke;
       if (clrsb(frame.im[n]) < m) m = clrsb(frame.im[n]);
     end
     for (int n = 0; n < N; n++) begin
-      a_re[n] = frame.re[n] * (1 << m);
-      a_im[n] = frame.im[n] * (1 << m);
+      a_re[n] = 2 * frame.re[n] * (1 << m);
+      a_im[n] = 2 * frame.im[n] * (1 << m);
     end
     for (int s = 1; s <= 11; s++) begin
       int h;
@@ -148,10 +171,17 @@ module tb_fft_smoke;
           ui = longint'(a_im[p]) + a_im[p+h];
           vr = longint'(a_re[p]) - a_re[p+h];
           vi = longint'(a_im[p]) - a_im[p+h];
-          a_re[p] = sat16(rnd(ur, k), sat);
-          a_im[p] = sat16(rnd(ui, k), sat);
-          a_re[p+h] = sat16(rnd(vr, k), sat);
-          a_im[p+h] = sat16(rnd(vi, k), sat);
+          if (s % 2 == 1 && s != 11) begin
+            a_re[p]   = sat17(ur >>> k, sat);
+            a_im[p]   = sat17(ui >>> k, sat);
+            a_re[p+h] = sat17(vr >>> k, sat);
+            a_im[p+h] = sat17(vi >>> k, sat);
+          end else begin
+            a_re[p]   = 2 * sat16(rne(ur, k + 1), sat);
+            a_im[p]   = 2 * sat16(rne(ui, k + 1), sat);
+            a_re[p+h] = 2 * sat16(rne(vr, k + 1), sat);
+            a_im[p+h] = 2 * sat16(rne(vi, k + 1), sat);
+          end
         end
       end
       if (s % 2 == 1 && s != 11) begin
@@ -160,7 +190,7 @@ module tb_fft_smoke;
           int off;
           off = n % len;
           if (off / (len / 2) == 1 && (off / (len / 4)) % 2 == 1) begin
-            rotate(a_re[n], a_im[n], frame.inverse, sat);
+            rotate(a_re[n], a_im[n], frame.inverse, 1'b0, sat);
           end
         end
       end
@@ -176,17 +206,17 @@ module tb_fft_smoke;
           e   = n3 * (k1 + 2 * k2);
           if (e == 0) continue;
           if (e == len / 4) begin
-            rotate(a_re[n], a_im[n], frame.inverse, sat);
+            rotate(a_re[n], a_im[n], frame.inverse, 1'b1, sat);
             continue;
           end
-          c = int'(32767.0 * $cos(2.0 * Pi * e / len));
-          si = int'(32767.0 * $sin(2.0 * Pi * e / len));
+          c = limit(int'(32768.0 * $cos(2.0 * Pi * e / len)));
+          si = limit(int'(32768.0 * $sin(2.0 * Pi * e / len)));
           wr = c;
           wi = frame.inverse ? si : -si;
-          pr = longint'(a_re[n]) * wr - longint'(a_im[n]) * wi;
-          pi = longint'(a_re[n]) * wi + longint'(a_im[n]) * wr;
-          a_re[n] = sat16(rnd(pr, 15), sat);
-          a_im[n] = sat16(rnd(pi, 15), sat);
+          pr = longint'(a_re[n] / 2) * wr - longint'(a_im[n] / 2) * wi;
+          pi = longint'(a_re[n] / 2) * wi + longint'(a_im[n] / 2) * wr;
+          a_re[n] = 2 * sat16(rne(pr, 15), sat);
+          a_im[n] = 2 * sat16(rne(pi, 15), sat);
         end
       end
     end
@@ -196,8 +226,8 @@ module tb_fft_smoke;
       for (int b = 0; b < 11; b++) begin
         if ((bin >> b) & 1) src |= 1 << (10 - b);
       end
-      result.re[bin] = a_re[src];
-      result.im[bin] = a_im[src];
+      result.re[bin] = a_re[src] / 2;
+      result.im[bin] = a_im[src] / 2;
     end
     result.exponent = shifts - m;
     result.sat      = sat;
