@@ -604,9 +604,8 @@ arithmetic above and the model), or narrower data.
 
 Before the cut and before the fraction bit, the flat ASAP7 synthesis of the
 engine alone (``make synth UNIT=fft``, the flow's speed ABC script, slow
-corner, before placement) gave 150,388 cells,
-46,903 um2 with 39 RAM macros, and +412.9 ps of worst setup slack at
-533 MHz. The slowest paths are the 17x8 partial products. Before lanes 0
+corner, before placement) gave 150,388 cells, 46,903 um2 with 39 RAM macros,
+and +412.9 ps of worst setup slack at 533 MHz. The slowest paths are the 17x8 partial products. Before lanes 0
 and 2 shared a multiplier, before the three-product form and with the stage 5
 commutator in flops, it gave 190,231 cells, 47,442 um2 with 36 macros, and
 +351.7 ps. The fast corner shows -2.0 ps of hold slack into the RAM macros'
@@ -663,6 +662,16 @@ delay of stage 6 (16 words each) are flops. Scaled by 1.23 it comes to about
 123,091 cells in all, 891 more than the engine before the cut, because
 constants and unused record bits no longer cross the part boundaries. The
 fraction bits add 390 cells and two macros.
+
+The largest group of cells that hold nothing of their own is the read hold
+register of ``hwk_ram_sp``, which keeps the last read word of every macro
+and selects it while no read is pending. In a synthesis that keeps the
+hierarchy, before the cut, the 39 wrappers took about 8,600 cells, 2,855 of
+them flops. The
+banks of both buffers sample every read in the cycle after it and never use
+the held word, and a delay line needs only the second word of an entry one
+cycle later (128 bits instead of 256), so a wrapper without the register
+would save most of these cells.
 
 The table below gives simple-gate counts from a Yosys synthesis that keeps
 the module hierarchy (``syn/hier_fft.ys``), before and after the multiplier
