@@ -614,9 +614,8 @@ data pins with ideal clocks, as it did before.
 The parts are measured one at a time with Yosys and the ASAP7 slow-corner
 libraries (``syn/parts_fft.sh``: ``read_slang``, ``synth -flatten``,
 ``dfflibmap``, ``abc -D 1876``, ``stat``). The same script gives 122,200
-cells for the whole engine before the cut, where the flow gave 150,388, so
-the flow can be expected to count about 1.23 times the cells below. A layout
-run takes at most 40,000 cells after synthesis.
+cells for the whole engine before the cut, where the flow gave 150,388. A
+layout run takes at most 40,000 cells after synthesis.
 
 .. list-table:: Cells of the layout parts
    :header-rows: 1
@@ -657,8 +656,35 @@ run takes at most 40,000 cells after synthesis.
 The cells include the macros. Each pair holds one even stage with its three
 multipliers, which take about 15,000 of its cells, so no two even stages fit
 in one part. ``hwk_fft_pair2`` is the largest because the commutator and lane
-delay of stage 6 (16 words each) are flops. Scaled by 1.23 it comes to about
-34,000 flow cells. With the arithmetic used before, the same parts counted
+delay of stage 6 (16 words each) are flops.
+
+Two parts were also synthesized and timed by the flow alone (``make synth``
+with ``DESIGN_NAME`` set to the part, the speed ABC script, slow corner,
+before placement). The fast corner shows -2.0 ps of hold slack into the RAM
+macros of both, with ideal clocks.
+
+.. list-table:: Flow synthesis of two parts
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Area (um2)
+     - Macros
+     - Worst setup slack (ps)
+   * - ``hwk_fft_pair0``
+     - 33,363
+     - 10,865
+     - 4
+     - +410.7
+   * - ``hwk_fft_pair2``
+     - 33,319
+     - 7,213
+     - 1
+     - +397.7
+
+The flow counts 1.21 to 1.26 times the cells of the Yosys script. In both
+parts the worst path runs from the input ports into the butterflies of the
+first stage. With the arithmetic used before, the same parts counted
 123,091 cells in all, 891 more than the engine before the cut, because
 constants and unused record bits no longer cross the part boundaries. The
 fraction bits add 390 cells and two macros.
