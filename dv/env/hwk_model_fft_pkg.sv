@@ -3,7 +3,8 @@ package hwk_model_fft_pkg;
   import hwk_pkg::*;
 
   localparam real Pi = 3.14159265358979323846;
-  localparam int TwiddleScale = 32767;
+  localparam int TwiddleScale = 32768;
+  localparam int TwiddleLimit = 32767;
 
   // reset values of the acquisition's schedule registers, chosen by EVM
   localparam fft_sched_t FftSchedFwdReset = 11'b010_1010_1011;
@@ -38,6 +39,28 @@ package hwk_model_fft_pkg;
     return result;
   endfunction
 
+  // nearest integer to value / 2^shift, ties to even
+  function automatic longint round_even(longint value, int shift);
+    longint quotient;
+    longint remainder;
+    longint half;
+    if (shift == 0) return value;
+    quotient = value >>> shift;
+    remainder = value - (quotient <<< shift);
+    half = longint'(1) << (shift - 1);
+    if (remainder > half || (remainder == half && quotient[0])) quotient++;
+    return quotient;
+  endfunction
+
+  // twiddle component of 32768 times an exact cosine or sine
+  function automatic int twiddle_value(real value);
+    int result;
+    result = int'($floor(real'(TwiddleScale) * value + 0.5));
+    if (result > TwiddleLimit) result = TwiddleLimit;
+    if (result < -TwiddleLimit) result = -TwiddleLimit;
+    return result;
+  endfunction
+
   // bit-accurate engine model
   class hwk_model_fft;
 
@@ -47,20 +70,26 @@ package hwk_model_fft_pkg;
       MultiplyElement
     } action_e;
 
+    // Components are held in half units, twice their value, because stages 1, 3, 5, 7 and 9
+    // pass one fraction bit to the stage after them.
+    localparam longint HalfMax16 = 2 * 32767;
+    localparam longint HalfMin16 = -2 * 32768;
+    localparam longint HalfMax17 = 2 * 32767 + 1;
+
     int      twiddle_cos[FftPoints];
     int      twiddle_sin[FftPoints];
     action_e action     [FftStages] [FftPoints];
     int      angle      [FftStages] [FftPoints];
     int      reversed   [FftPoints];
-    int      data_re    [FftPoints];
-    int      data_im    [FftPoints];
+    longint  data_re    [FftPoints];
+    longint  data_im    [FftPoints];
     bit      saturated;
 
     // twiddles of every pair indexed on the 2048-point circle
     function new();
       for (int e = 0; e < FftPoints; e++) begin
-        twiddle_cos[e] = int'($floor(real'(TwiddleScale) * $cos(2.0 * Pi * e / FftPoints) + 0.5));
-        twiddle_sin[e] = int'($floor(real'(TwiddleScale) * $sin(2.0 * Pi * e / FftPoints) + 0.5));
+        twiddle_cos[e] = twiddle_value($cos(2.0 * Pi * e / FftPoints));
+        twiddle_sin[e] = twiddle_value($sin(2.0 * Pi * e / FftPoints));
         reversed[e] = bitrev11(e);
       end
 
@@ -94,35 +123,40 @@ package hwk_model_fft_pkg;
       end
     endfunction
 
-    function int sat16(longint value);
-      if (value > 32767) begin
+    // clip a value given in half units
+    function longint clip_half(longint value, longint high);
+      if (value > high) begin
         saturated = 1'b1;
-        return 32767;
+        return high;
       end
-      if (value < -32768) begin
+      if (value < HalfMin16) begin
         saturated = 1'b1;
-        return -32768;
+        return HalfMin16;
       end
-      return int'(value);
+      return value;
     endfunction
 
-    static function longint rnd(longint value, int shift);
-      if (shift == 0) return value;
-      return (value + (longint'(1) << (shift - 1))) >>> shift;
+    // sat17 keeps the fraction bit, sat16 clips an integer
+    function longint sat17(longint value);
+      return clip_half(value, HalfMax17);
+    endfunction
+
+    function longint sat16(longint value);
+      return clip_half(value, HalfMax16);
     endfunction
 
     // -j for a forward frame, +j for an inverse frame
-    function void rotate_quarter(int index, bit inverse);
-      int re;
-      int im;
+    function void rotate_quarter(int index, bit inverse, bit fraction);
+      longint re;
+      longint im;
       re = data_re[index];
       im = data_im[index];
       if (inverse) begin
-        data_re[index] = sat16(-longint'(im));
+        data_re[index] = fraction ? sat17(-im) : sat16(-im);
         data_im[index] = re;
       end else begin
         data_re[index] = im;
-        data_im[index] = sat16(-longint'(re));
+        data_im[index] = fraction ? sat17(-re) : sat16(-re);
       end
     endfunction
 
@@ -131,12 +165,12 @@ package hwk_model_fft_pkg;
       longint ai;
       longint wr;
       longint wi;
-      ar = data_re[index];
-      ai = data_im[index];
+      ar = data_re[index] >>> 1;
+      ai = data_im[index] >>> 1;
       wr = twiddle_cos[position];
       wi = inverse ? twiddle_sin[position] : -twiddle_sin[position];
-      data_re[index] = sat16(rnd(ar * wr - ai * wi, 15));
-      data_im[index] = sat16(rnd(ar * wi + ai * wr, 15));
+      data_re[index] = sat16(2 * round_even(ar * wr - ai * wi, 15));
+      data_im[index] = sat16(2 * round_even(ar * wi + ai * wr, 15));
     endfunction
 
     function void transform(input fft_frame_t frame, input bit inverse, input fft_sched_t sched_fwd,
@@ -156,8 +190,8 @@ package hwk_model_fft_pkg;
         norm = (clrsb16(int'(frame[n].im)) < norm) ? clrsb16(int'(frame[n].im)) : norm;
       end
       for (int n = 0; n < FftPoints; n++) begin
-        data_re[n] = int'(frame[n].re) <<< norm;
-        data_im[n] = int'(frame[n].im) <<< norm;
+        data_re[n] = longint'(frame[n].re) <<< (norm + 1);
+        data_im[n] = longint'(frame[n].im) <<< (norm + 1);
       end
 
       // stages
@@ -165,30 +199,41 @@ package hwk_model_fft_pkg;
       for (int s = 1; s <= FftStages; s++) begin
         int half;
         int shift;
+        bit fraction;
         shift = int'(sched[s-1]);
         shifts += shift;
         half = FftPoints >> s;
+        fraction = (s % 2 == 1) && (s < FftStages);
         for (int base = 0; base < FftPoints; base += 2 * half) begin
           for (int p = base; p < base + half; p++) begin
             longint sum_re;
             longint sum_im;
             longint diff_re;
             longint diff_im;
-            sum_re = longint'(data_re[p]) + data_re[p+half];
-            sum_im = longint'(data_im[p]) + data_im[p+half];
-            diff_re = longint'(data_re[p]) - data_re[p+half];
-            diff_im = longint'(data_im[p]) - data_im[p+half];
-            data_re[p] = sat16(rnd(sum_re, shift));
-            data_im[p] = sat16(rnd(sum_im, shift));
-            data_re[p+half] = sat16(rnd(diff_re, shift));
-            data_im[p+half] = sat16(rnd(diff_im, shift));
+            sum_re  = data_re[p] + data_re[p+half];
+            sum_im  = data_im[p] + data_im[p+half];
+            diff_re = data_re[p] - data_re[p+half];
+            diff_im = data_im[p] - data_im[p+half];
+
+            // the inputs of a keeping stage are integers, so the halving is exact
+            if (fraction) begin
+              data_re[p] = sat17(sum_re >>> shift);
+              data_im[p] = sat17(sum_im >>> shift);
+              data_re[p+half] = sat17(diff_re >>> shift);
+              data_im[p+half] = sat17(diff_im >>> shift);
+            end else begin
+              data_re[p] = sat16(2 * round_even(sum_re, shift + 1));
+              data_im[p] = sat16(2 * round_even(sum_im, shift + 1));
+              data_re[p+half] = sat16(2 * round_even(diff_re, shift + 1));
+              data_im[p+half] = sat16(2 * round_even(diff_im, shift + 1));
+            end
           end
         end
         if (s == FftStages) break;
 
         for (int n = 0; n < FftPoints; n++) begin
           case (action[s][n])
-            RotateElement: rotate_quarter(n, inverse);
+            RotateElement: rotate_quarter(n, inverse, fraction);
             MultiplyElement: multiply(n, angle[s][n], inverse);
             default: ;
           endcase
@@ -196,8 +241,8 @@ package hwk_model_fft_pkg;
       end
 
       for (int k = 0; k < FftPoints; k++) begin
-        outputs[k].re = fft_data_t'(data_re[reversed[k]]);
-        outputs[k].im = fft_data_t'(data_im[reversed[k]]);
+        outputs[k].re = fft_data_t'(data_re[reversed[k]] >>> 1);
+        outputs[k].im = fft_data_t'(data_im[reversed[k]] >>> 1);
       end
       exponent = shifts - norm;
       sat = saturated;
