@@ -159,10 +159,16 @@ module tb_acq_smoke #(
     return int'($floor(value + 0.5));
   endfunction
 
+  function automatic int twiddle_limit(int value);
+    if (value > 32767) return 32767;
+    if (value < -32767) return -32767;
+    return value;
+  endfunction
+
   function automatic void build_tables();
     for (int k = 0; k < N; k++) begin
-      tw_cos[k] = round_real(32767.0 * $cos(2.0 * Pi * k / N));
-      tw_sin[k] = round_real(32767.0 * $sin(2.0 * Pi * k / N));
+      tw_cos[k] = twiddle_limit(round_real(32768.0 * $cos(2.0 * Pi * k / N)));
+      tw_sin[k] = twiddle_limit(round_real(32768.0 * $sin(2.0 * Pi * k / N)));
     end
     for (int k = 0; k < 256; k++) begin
       carrier_cos[k] = round_real(127.0 * $cos(2.0 * Pi * k / 256.0));
@@ -178,6 +184,17 @@ module tb_acq_smoke #(
     return (value + (longint'(1) <<< (shift - 1))) >>> shift;
   endfunction
 
+  function automatic longint round_even(longint value, int shift);
+    longint quotient;
+    longint remainder;
+    if (shift == 0) return value;
+    quotient  = value >>> shift;
+    remainder = value - (quotient <<< shift);
+    if (remainder > (longint'(1) <<< (shift - 1))) quotient++;
+    if (remainder == (longint'(1) <<< (shift - 1)) && quotient[0]) quotient++;
+    return quotient;
+  endfunction
+
   function automatic longint sat16(longint value);
     if (value > 32767) begin
       model_sat = 1'b1;
@@ -186,6 +203,21 @@ module tb_acq_smoke #(
     if (value < -32768) begin
       model_sat = 1'b1;
       return -32768;
+    end
+    return value;
+  endfunction
+
+  // fft values in half units, clipped to 16 bits or to 16 bits and a fraction bit
+  function automatic longint sat_half(longint value, bit fraction);
+    longint high;
+    high = fraction ? 65535 : 65534;
+    if (value > high) begin
+      model_sat = 1'b1;
+      return high;
+    end
+    if (value < -65536) begin
+      model_sat = 1'b1;
+      return -65536;
     end
     return value;
   endfunction
@@ -211,12 +243,12 @@ module tb_acq_smoke #(
   endfunction
 
   function automatic void rotate_j(input longint r, input longint i, input bit inverse,
-                                   output longint re, output longint im);
+                                   input bit fraction, output longint re, output longint im);
     if (!inverse) begin
       re = i;
-      im = sat16(-r);
+      im = sat_half(-r, fraction);
     end else begin
-      re = sat16(-i);
+      re = sat_half(-i, fraction);
       im = r;
     end
   endfunction
@@ -235,13 +267,14 @@ module tb_acq_smoke #(
       if (clrsb16(xi[n]) < norm) norm = clrsb16(xi[n]);
     end
     for (int n = 0; n < N; n++) begin
-      ar[n] = longint'(xr[n]) <<< norm;
-      ai[n] = longint'(xi[n]) <<< norm;
+      ar[n] = longint'(xr[n]) <<< (norm + 1);
+      ai[n] = longint'(xi[n]) <<< (norm + 1);
     end
     shifts = 0;
     for (int s = 1; s <= 11; s++) begin
       int h = N >> s;
       int k = sched[s-1];
+      bit fraction = s < 11 && (s % 2) == 1;
       shifts += k;
       for (int p = 0; p < N; p++) begin
         if ((p & h) == 0) begin
@@ -249,16 +282,23 @@ module tb_acq_smoke #(
           longint ui = ai[p] + ai[p+h];
           longint vr = ar[p] - ar[p+h];
           longint vi = ai[p] - ai[p+h];
-          ar[p]   = sat16(rnd(ur, k));
-          ai[p]   = sat16(rnd(ui, k));
-          ar[p+h] = sat16(rnd(vr, k));
-          ai[p+h] = sat16(rnd(vi, k));
+          if (fraction) begin
+            ar[p]   = sat_half(ur >>> k, 1'b1);
+            ai[p]   = sat_half(ui >>> k, 1'b1);
+            ar[p+h] = sat_half(vr >>> k, 1'b1);
+            ai[p+h] = sat_half(vi >>> k, 1'b1);
+          end else begin
+            ar[p]   = sat_half(2 * round_even(ur, k + 1), 1'b0);
+            ai[p]   = sat_half(2 * round_even(ui, k + 1), 1'b0);
+            ar[p+h] = sat_half(2 * round_even(vr, k + 1), 1'b0);
+            ai[p+h] = sat_half(2 * round_even(vi, k + 1), 1'b0);
+          end
         end
       end
       if (s < 11 && (s % 2) == 1) begin
         int block = N >> (s - 1);
         for (int p = 0; p < N; p++) begin
-          if ((p % block) >= 3 * block / 4) rotate_j(ar[p], ai[p], inverse, ar[p], ai[p]);
+          if ((p % block) >= 3 * block / 4) rotate_j(ar[p], ai[p], inverse, 1'b1, ar[p], ai[p]);
         end
       end else if (s < 11) begin
         int block = N >> (s - 2);
@@ -269,21 +309,21 @@ module tb_acq_smoke #(
           int n3 = offset % (block / 4);
           int e = n3 * (k1 + 2 * k2);
           if (e == block / 4) begin
-            rotate_j(ar[p], ai[p], inverse, ar[p], ai[p]);
+            rotate_j(ar[p], ai[p], inverse, 1'b0, ar[p], ai[p]);
           end else if (e != 0) begin
             longint wr = tw_cos[e*(N/block)];
             longint wi = inverse ? tw_sin[e*(N/block)] : -tw_sin[e*(N/block)];
-            longint re = ar[p] * wr - ai[p] * wi;
-            longint im = ar[p] * wi + ai[p] * wr;
-            ar[p] = sat16(rnd(re, 15));
-            ai[p] = sat16(rnd(im, 15));
+            longint re = (ar[p] >>> 1) * wr - (ai[p] >>> 1) * wi;
+            longint im = (ar[p] >>> 1) * wi + (ai[p] >>> 1) * wr;
+            ar[p] = sat_half(2 * round_even(re, 15), 1'b0);
+            ai[p] = sat_half(2 * round_even(im, 15), 1'b0);
           end
         end
       end
     end
     for (int k = 0; k < N; k++) begin
-      yr[k] = int'(ar[bitrev11(k)]);
-      yi[k] = int'(ai[bitrev11(k)]);
+      yr[k] = int'(ar[bitrev11(k)] >>> 1);
+      yi[k] = int'(ai[bitrev11(k)] >>> 1);
     end
     exponent = shifts - norm;
     sat = model_sat;
