@@ -94,11 +94,13 @@ when the input was idle 2048 cycles earlier.
 Arithmetic
 ----------
 
-Every quantity is an integer, and the engine is defined by the following
-steps, in this order, so that a reference model reproduces every output bit.
-x[n], n = 0 to 2047, is the input frame. sat16(v) clips v to -32768 to 32767
-and sets the frame's saturation flag if it changed v. rnd(v, k) is
-floor((v + 2^(k-1)) / 2^k) for k >= 1 (round half up) and v for k = 0.
+Every quantity is an integer or, between the two stages of a pair, a
+multiple of 1/2, and the engine is defined by the following steps, in this
+order, so that a reference model reproduces every output bit. x[n], n = 0 to
+2047, is the input frame. sat16(v) clips v to -32768 to 32767 and sat17(v)
+clips v to -32768 to 32767.5. Either sets the frame's saturation flag if it
+changed v. rne(v) is the integer nearest to v, and the even one of the two
+when v lies exactly halfway between them.
 
 Normalization
 ~~~~~~~~~~~~~
@@ -123,13 +125,21 @@ distance h = 2048 / 2^s. For every p with bit log2(h) clear, it forms
 
     u = a[p] + a[p+h]
     v = a[p] - a[p+h]
-    a[p]   = sat16(rnd(u, k_s))
-    a[p+h] = sat16(rnd(v, k_s))
 
-on the real and imaginary parts separately, where k_s is bit s-1 of the
-frame's schedule (``sched_fwd_i`` for a forward frame, ``sched_inv_i`` for an
-inverse frame). The stage's twiddles, given below, then multiply the
-elements named there, which can be on either side of a pair.
+on the real and imaginary parts separately. k_s is bit s-1 of the frame's
+schedule (``sched_fwd_i`` for a forward frame, ``sched_inv_i`` for an inverse
+frame). Stages 1, 3, 5, 7 and 9 keep one fraction bit and do not round:
+
+    a[p]   = sat17(u / 2^k_s)
+    a[p+h] = sat17(v / 2^k_s)
+
+Stages 2, 4, 6, 8, 10 and 11 round to integers:
+
+    a[p]   = sat16(rne(u / 2^k_s))
+    a[p+h] = sat16(rne(v / 2^k_s))
+
+The stage's twiddles, given below, then multiply the elements named there,
+which can be on either side of a pair.
 
 Stages come in pairs. For pair j = 0 to 4, stages 2j+1 and 2j+2 work on
 blocks of L = 2048 / 4^j elements. Within a block, an element's offset is
@@ -137,7 +147,7 @@ written n1·L/2 + n2·L/4 + n3 with n1 and n2 in {0, 1} and 0 <= n3 < L/4.
 
 - After stage 2j+1 the elements with n1 = 1 and n2 = 1 are multiplied by -j
   (forward) or +j (inverse). This is exact: -j·(r + ji) = i - jr, and the
-  negated component goes through sat16.
+  negated component goes through sat17.
 - After stage 2j+2 the element with offset k1·L/2 + k2·L/4 + n3 is
   multiplied by W_L^e with e = n3·(k1 + 2·k2), as defined below.
 
@@ -150,16 +160,19 @@ Twiddles
 W_L^e is exp(-j·2πe/L) for a forward frame and its conjugate for an inverse
 frame. Its quantized value is the pair
 
-    c = round(32767·cos(2πe/L)),  s = round(32767·sin(2πe/L))
+    c = rne(32768·cos(2πe/L)),  s = rne(32768·sin(2πe/L))
 
-with rounding to the nearest integer (no value is a tie). The forward twiddle
-is c - js and the inverse twiddle is c + js. Two exponents are exact and use
-no multiplier. For e = 0 the element is unchanged. For e = L/4 the element is
-multiplied by -j (forward) or +j (inverse) as in the odd stages. Every other
-exponent multiplies a = ar + j·ai by w = wr + j·wi as
+each limited to -32767 to 32767 (no value is a tie). The forward twiddle is
+c - js and the inverse twiddle is c + js. The limit applies where the
+exponent on the 2048-point circle, e·4^j, lies one step from a multiple of
+512, and there it gives a magnitude of 32767 instead of 32768. Two
+exponents are exact and use no multiplier. For e = 0 the element is unchanged. For e = L/4 the
+element is multiplied by -j (forward) or +j (inverse), with the negated
+component through sat16. Every other exponent multiplies a = ar + j·ai by
+w = wr + j·wi as
 
-    re = sat16(rnd(ar·wr - ai·wi, 15))
-    im = sat16(rnd(ar·wi + ai·wr, 15))
+    re = sat16(rne((ar·wr - ai·wi) / 2^15))
+    im = sat16(rne((ar·wi + ai·wr) / 2^15))
 
 with the products and sums formed exactly. In pair 4 (L = 8) the only
 exponents that reach the multiplier are 1 and 3, whose twiddles are
@@ -174,6 +187,195 @@ The block exponent of a frame is
 
 in the range -15 to 11. The exact transform of the input frame, scaled as
 sum over n of x[n]·exp(∓j·2πnk/2048), is approximately 2^E times the output.
+
+Error budget
+------------
+
+The output error of a frame is the sum of what every rounding, every clip
+and the twiddle quantization add, each carried to the output by the exact
+stages that follow it. The split below comes from a bit-accurate NumPy
+implementation of this document (``dv/unit/fft/fft_budget.py``), which
+reproduces the engine's outputs, exponents and saturation flags bit for bit.
+Its ``--check`` option compares frames that ``tb_fft`` writes with
+``+dump=<file>``.
+
+A rounding that drops one uniformly distributed bit adds 1/8 to the mean
+square of a component. In stage s with every stage shifted, the later stages
+carry this to the output with a gain of 2^(s-11), so stage s adds 2^(s-2)
+squared output units against a signal of A^2, where A is the tone's
+amplitude after normalization (about 29,500). Dropping two bits with ties to
+even adds 3/32, and a product rounding adds 1/12 to each multiplied
+component.
+
+The table splits the error of the off-bin tone (bin 137.37, forward, 0 dB,
+schedule ``11111111111``) in dB of the signal power, for the arithmetic used
+before this one (round half up in butterflies and products, twiddles of
+round(32767·cos) and round(32767·sin), no fraction bit) and for the
+arithmetic specified above. The inverse direction and the -12 and -24 dB
+frames give totals within 0.3 dB of these. In the weaker frames the
+normalization leaves stages 1 to 4 fewer bits to drop.
+
+.. list-table:: Error budget of the off-bin tone
+   :header-rows: 1
+
+   * - Source
+     - Half up, theory
+     - Half up
+     - Specified, theory
+     - Specified
+   * - Stage 1
+     - -92.44
+     - -92.40
+     - none
+     - none
+   * - Stage 2
+     - -89.43
+     - -89.34
+     - -90.68
+     - -90.60
+   * - Stage 3
+     - -86.42
+     - -86.50
+     - none
+     - none
+   * - Stage 4
+     - -83.41
+     - -83.35
+     - -84.66
+     - -84.67
+   * - Stage 5
+     - -80.40
+     - -80.30
+     - none
+     - none
+   * - Stage 6
+     - -77.39
+     - -77.39
+     - -78.64
+     - -78.50
+   * - Stage 7
+     - -74.38
+     - -74.33
+     - none
+     - none
+   * - Stage 8
+     - -71.37
+     - -71.37
+     - -72.62
+     - -72.63
+   * - Stage 9
+     - -68.36
+     - -68.29
+     - none
+     - none
+   * - Stage 10
+     - -65.35
+     - -65.47
+     - -66.60
+     - -66.55
+   * - Stage 11
+     - -62.34
+     - -62.31
+     - -62.34
+     - -62.38
+   * - Stages, powers added
+     - -59.33
+     - -59.34
+     - -60.58
+     - -60.59
+   * - Stages, errors added
+     -
+     - -56.44
+     -
+     - -60.54
+   * - Products, stages 2 to 10
+     - -70.43
+     - -70.28
+     - -70.43
+     - -70.40
+   * - Twiddle quantization
+     -
+     - -81.61
+     -
+     - -93.75
+   * - Engine
+     - -59.01
+     - -56.30
+     - -60.15
+     - -60.09
+
+Each stage adds what theory gives, within 0.2 dB, and the products and
+twiddles are far below the stages. With round half up every rounded
+component moves by +1/4 on average. These offsets reach the same output bins
+from every stage and add in amplitude, so the eleven stages together give
+-56.4 dB instead of the -59.3 dB of their powers, and this excess is what put
+the off-bin tone above -60 dB. Rounding to even removes the offsets but
+leaves -59.3 dB, because eleven halving stages that each drop one bit are
+above -60 dB by themselves. The fraction bit kept inside each radix-2^2
+element removes the rounding of stages 1, 3, 5, 7 and 9, and the specified
+arithmetic then reaches its theoretical floor of -60.15 dB.
+
+Arithmetic variants
+~~~~~~~~~~~~~~~~~~~
+
+Each variant changes only the named items of the arithmetic used before.
+The off-bin and on-bin tones use the schedule ``11111111111`` and the other
+classes the reset schedules (noise with the forward reset schedule in both
+directions). Each entry is the worst over the 0, -12 and -24 dB frames and
+both directions, in dB. No frame clips in any variant.
+
+.. list-table:: EVM of the arithmetic variants
+   :header-rows: 1
+
+   * - Variant
+     - Off-bin tone
+     - On-bin tone
+     - Noise
+     - Snapshot
+     - Product
+   * - Half up (before)
+     - -56.06
+     - -62.46
+     - -70.22
+     - -67.77
+     - -64.23
+   * - Ties to even in butterflies and products
+     - -59.20
+     - -71.35
+     - -71.87
+     - -69.37
+     - -67.08
+   * - Twiddles rounded from 32768
+     - -56.07
+     - -62.47
+     - -70.41
+     - -68.04
+     - -64.41
+   * - Fraction bit inside each element
+     - -59.02
+     - -66.12
+     - -70.94
+     - -68.11
+     - -65.83
+   * - Fraction bit and ties to even
+     - -60.01
+     - -71.48
+     - -72.27
+     - -69.37
+     - -67.44
+   * - All three (specified)
+     - -60.09
+     - -73.05
+     - -72.90
+     - -69.37
+     - -67.72
+
+The specified arithmetic gives -60.09, -60.21 and -60.34 dB for the forward
+off-bin tone at 0, -12 and -24 dB, and -60.12, -60.32 and -60.37 dB for the
+inverse. The margin of the off-bin tone is small. Over 40 further off-bin
+tones of the same amplitude at random bins and phases (``--spread``), the
+mean error is -60.2 to -60.5 dB at each level and direction, and the worst
+tone reaches -59.1 dB.
 
 Scaling method
 --------------
@@ -206,7 +408,7 @@ id, direction and the frame's schedule). No block stalls.
      - Module
      - Latency (cycles)
    * - Input port register
-     - ``hwk_fft_top``
+     - ``hwk_fft_input``
      - 1
    * - Input buffer
      - ``hwk_fft_inbuf``
@@ -227,13 +429,13 @@ id, direction and the frame's schedule). No block stalls.
      - ``hwk_fft_stage_c8``
      - 7
    * - Stage 11
-     - ``hwk_fft_stage_odd``
+     - ``hwk_fft_stage_last``
      - 2
    * - Reorder buffer
      - ``hwk_fft_reorder``
      - 514
    * - Output register
-     - ``hwk_fft_top``
+     - ``hwk_fft_output``
      - 1
 
 D is the commutator delay of a stage, 2^(10-s) words for stage s from 2 to 9
@@ -294,16 +496,57 @@ constant 23170, which ``hwk_fft_c8mul`` applies by shift and add to the exact
 sum or difference of the two components, so the rounding is that of the
 general multiplier.
 
+Fraction bits
+~~~~~~~~~~~~~
+
+The butterflies of stages 1, 3, 5, 7 and 9 (``hwk_fft_bfly_keep``) pass
+17-bit components to the next stage, the low bit being the fraction, and
+the -j rotation after them works on 17 bits. The even stage that follows
+carries the upper 16 bits of each component in its 128-bit commutator and
+lane delay as before, and the fraction bits in lines of their own (8 bits
+per word in the commutator, 4 in the lane delay), so that the 128-bit lines
+keep their macros. Its butterflies (``hwk_fft_bfly``) round by the stage
+shift plus the fraction bit. Stage 10 takes the 17-bit components of stage 9
+directly, and stage 11 (``hwk_fft_stage_last``) rounds 16-bit inputs.
+
 Frame records
 ~~~~~~~~~~~~~
 
-Each frame receives a three-bit id as its word 0 enters. The top keeps the
-frame's metadata, schedule bit count, block exponent and saturation flag by id.
-Every stage reports clipping together with the id of the frame at its output,
-and the flags are gathered into the frame's entry. An even stage keeps the
-clipping of its early lanes by frame id and reports it with the frame's last
-output word. Eight ids cover the at most five frames in flight. The output
-register copies the entry at word 0 and holds it for the frame.
+Each frame receives a three-bit id as its word 0 enters. The output part
+keeps the frame's metadata, block exponent and saturation flag by id. The
+input part writes the metadata as word 0 enters, which also clears the flag,
+and the exponent, the schedule's bit count less the normalization, as the
+frame leaves the input buffer. Every stage reports clipping together with
+the id of the frame at its output, registered, and the reports are gathered
+into the frame's entry. An even stage keeps the clipping of its early lanes
+by frame id and reports it with the frame's last output word. Eight ids
+cover the at most five frames in flight. The output register copies the
+entry at word 0 and holds it for the frame.
+
+Layout parts
+~~~~~~~~~~~~
+
+For layout the engine is cut along its pipeline into six modules, each
+synthesized and laid out alone, and ``hwk_fft_top`` only connects them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Contents
+   * - ``hwk_fft_input``
+     - input port register, frame ids, input buffer, pad line, record writes
+   * - ``hwk_fft_pair0`` to ``hwk_fft_pair3``
+     - stages 2j+1 and 2j+2 for j = 0 to 3 (``hwk_fft_pair``)
+   * - ``hwk_fft_output``
+     - stages 9, 10 and 11, reorder buffer, frame records, output register
+
+A frame passes from part to part as its word, valid, first, word index and
+control record (id, direction and schedule). The input part also sends the
+two record writes to the output part, and each pair sends the clipping
+reports of its two stages. Every link runs forward. Each cut lies at the
+registers that already end a stage, so the cuts add no latency, and every
+output port of every part is driven by a flop.
 
 Memories
 ~~~~~~~~
@@ -326,6 +569,9 @@ Memories
    * - Stage 2 commutator and stage 2 lane delay
      - 256 words × 128 bits each
      - ``hwk_ram_sp`` of 128 × 256 each, alternate cycles
+   * - Stage 2 fraction lines
+     - 256 words × 8 bits and 256 words × 4 bits
+     - ``hwk_ram_sp`` of 128 × 16 and 128 × 8, alternate cycles
    * - Stage 3 commutator
      - 128 words × 128 bits
      - ``hwk_ram_sp`` of 64 × 256, alternate cycles
@@ -335,8 +581,9 @@ Memories
    * - Stage 5 commutator
      - 32 words × 128 bits
      - ``hwk_ram_sp`` of 16 × 256, alternate cycles
-   * - Commutators of stages 6 to 11, lane delays of stages 6 and 8
-     - 16 words × 128 bits or fewer
+   * - Commutators of stages 6 to 11, lane delays of stages 6 and 8,
+       fraction lines of stages 4 to 8
+     - 64 words × 8 bits, 16 words × 128 bits or fewer
      - flops
 
 A bank is two ``hwk_ram_sp`` of 256 × 32, one for each half of its addresses,
@@ -355,17 +602,106 @@ twelve of them take about half the engine. Further cuts would need a lower
 rate, a higher radix with fewer general-twiddle stages (which changes the
 arithmetic above and the model), or narrower data.
 
-The flat ASAP7 synthesis of the engine alone (``make synth UNIT=fft``, the
-flow's speed ABC script, slow corner, before placement) gives 150,388 cells,
-46,903 um2 with 39 RAM macros, and +412.9 ps of worst setup slack at
-533 MHz. The slowest paths are the 17x8 partial products. Before lanes 0
+Before the cut and before the fraction bit, the flat ASAP7 synthesis of the
+engine alone (``make synth UNIT=fft``, the flow's speed ABC script, slow
+corner, before placement) gave 150,388 cells, 46,903 um2 with 39 RAM macros,
+and +412.9 ps of worst setup slack at 533 MHz. The slowest paths are the 17x8 partial products. Before lanes 0
 and 2 shared a multiplier, before the three-product form and with the stage 5
 commutator in flops, it gave 190,231 cells, 47,442 um2 with 36 macros, and
 +351.7 ps. The fast corner shows -2.0 ps of hold slack into the RAM macros'
 data pins with ideal clocks, as it did before.
 
-The table gives simple-gate counts from a Yosys synthesis that keeps the
-module hierarchy (``syn/hier_fft.ys``), before and after those changes. With
+The parts are measured one at a time with Yosys and the ASAP7 slow-corner
+libraries (``syn/parts_fft.sh``: ``read_slang``, ``synth -flatten``,
+``dfflibmap``, ``abc -D 1876``, ``stat``). The same script gives 122,200
+cells for the whole engine before the cut, where the flow gave 150,388. A
+layout run takes at most 40,000 cells after synthesis.
+
+.. list-table:: Cells of the layout parts
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flops
+     - Macros
+   * - ``hwk_fft_input``
+     - 6,050
+     - 1,525
+     - 17
+   * - ``hwk_fft_pair0``
+     - 26,480
+     - 4,307
+     - 4
+   * - ``hwk_fft_pair1``
+     - 26,863
+     - 5,421
+     - 3
+   * - ``hwk_fft_pair2``
+     - 27,617
+     - 8,139
+     - 1
+   * - ``hwk_fft_pair3``
+     - 23,955
+     - 5,511
+     - 0
+   * - ``hwk_fft_output``
+     - 12,516
+     - 3,434
+     - 16
+   * - total
+     - 123,481
+     - 28,337
+     - 41
+
+The cells include the macros. Each pair holds one even stage with its three
+multipliers, which take about 15,000 of its cells, so no two even stages fit
+in one part. ``hwk_fft_pair2`` is the largest because the commutator and lane
+delay of stage 6 (16 words each) are flops.
+
+Two parts were also synthesized and timed by the flow alone (``make synth``
+with ``DESIGN_NAME`` set to the part, the speed ABC script, slow corner,
+before placement). The fast corner shows -2.0 ps of hold slack into the RAM
+macros of both, with ideal clocks.
+
+.. list-table:: Flow synthesis of two parts
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Area (um2)
+     - Macros
+     - Worst setup slack (ps)
+   * - ``hwk_fft_pair0``
+     - 33,363
+     - 10,865
+     - 4
+     - +410.7
+   * - ``hwk_fft_pair2``
+     - 33,319
+     - 7,213
+     - 1
+     - +397.7
+
+The flow counts 1.21 to 1.26 times the cells of the Yosys script. In both
+parts the worst path runs from the input ports into the butterflies of the
+first stage. With the arithmetic used before, the same parts counted
+123,091 cells in all, 891 more than the engine before the cut, because
+constants and unused record bits no longer cross the part boundaries. The
+fraction bits add 390 cells and two macros.
+
+The largest group of cells that hold nothing of their own is the read hold
+register of ``hwk_ram_sp``, which keeps the last read word of every macro
+and selects it while no read is pending. In a synthesis that keeps the
+hierarchy, before the cut, the 39 wrappers took about 8,600 cells, 2,855 of
+them flops. The
+banks of both buffers sample every read in the cycle after it and never use
+the held word, and a delay line needs only the second word of an entry one
+cycle later (128 bits instead of 256), so a wrapper without the register
+would save most of these cells.
+
+The table below gives simple-gate counts from a Yosys synthesis that keeps
+the module hierarchy (``syn/hier_fft.ys``), before and after the multiplier
+sharing. With
 the hierarchy kept, constants do not cross module boundaries, so the twiddle
 tables of stages 4 to 8 count in full here although the flat synthesis folds
 most of them away.
@@ -423,6 +759,13 @@ frames and their double-precision transforms are written by
 ``dv/tests/cases/gen_fft_frames.py``. A schedule's worst case is its highest
 EVM over the classes and levels.
 
+Because stages 1, 3, 5, 7 and 9 do not round, a shift can move between the
+two stages of a pair without changing any output, unless the first of them
+clips. Several schedules therefore tie with the reset schedules, and a search
+counts the reset schedules as best when no schedule is strictly better. The
+tables give the EVM of the specified arithmetic (``fft_budget.py
+--search``).
+
 .. list-table:: Forward schedules
    :header-rows: 1
 
@@ -432,35 +775,35 @@ EVM over the classes and levels.
      - -24 dB
      - Worst
    * - ``01010101011`` (chosen)
-     - -68.43
-     - -71.60
-     - -68.11
-     - -68.11
+     - -69.69
+     - -73.53
+     - -69.37
+     - -69.37
    * - ``01010100111``
-     - -68.00
-     - -71.07
-     - -67.56
-     - -67.56
+     - -69.69
+     - -73.53
+     - -69.37
+     - -69.37
    * - ``01010011011``
-     - -67.72
-     - -71.03
-     - -67.52
-     - -67.52
+     - -69.69
+     - -73.53
+     - -69.37
+     - -69.37
    * - ``00000111111``
-     - -59.69
-     - -63.43
-     - -59.54
-     - -59.54
+     - -63.40
+     - -67.11
+     - -62.96
+     - -62.96
    * - ``10101010101``
-     - -70.66
+     - -74.62
      - -27.41
-     - -45.17
+     - -45.18
      - -27.41
    * - ``11111111111``
-     - -44.24
-     - -48.19
-     - -43.94
-     - -43.94
+     - -48.29
+     - -52.28
+     - -48.06
+     - -48.06
 
 .. list-table:: Inverse schedules
    :header-rows: 1
@@ -471,52 +814,51 @@ EVM over the classes and levels.
      - -24 dB
      - Worst
    * - ``11110101010`` (chosen)
-     - -64.23
-     - -66.04
-     - -65.15
-     - -64.23
+     - -67.72
+     - -69.45
+     - -68.42
+     - -67.72
    * - ``11110100110``
-     - -64.14
-     - -65.96
-     - -65.02
-     - -64.14
+     - -67.72
+     - -69.45
+     - -68.42
+     - -67.72
    * - ``01110100011``
-     - -65.45
-     - -68.76
-     - -64.04
-     - -64.04
+     - -69.16
+     - -71.86
+     - -65.05
+     - -65.05
    * - ``00000111111``
-     - -55.50
-     - -57.56
-     - -56.40
-     - -55.50
+     - -59.53
+     - -61.11
+     - -59.19
+     - -59.19
    * - ``10101010101``
-     - -66.38
-     - -40.57
+     - -70.61
+     - -40.58
      - -40.11
      - -40.11
    * - ``11111111111``
-     - -40.72
-     - -42.23
-     - -41.31
-     - -40.72
+     - -44.69
+     - -46.25
+     - -45.31
+     - -44.69
 
-EVM values are in dB. The search is the ``fft/schedules`` run of
+EVM values are in dB. The search is also the ``fft/schedules`` run of
 ``make test`` (``tb_fft +test=schedules``), which prints the best eight
-schedules of each direction and fails if the reset schedules are not the
-best.
+schedules of each direction with the bench model and fails if a schedule is
+better than the reset schedules.
 
 The inverse reset schedule leaves stage 1 unshifted. It suits correlation
-products, but it clips full-crest noise fed as an inverse frame (-26.7 dB
-at 0 dB, ``tb_fft +test=evm +class=noise +inv_sched=11110101010``). Noise
-frames are therefore tested with the forward reset schedule in both
-directions.
+products, but it clips full-crest noise fed as an inverse frame, so noise
+frames are tested with the forward reset schedule in both directions.
 
 A single tone needs every stage shifted (``11111111111``), because its
-energy gathers in one bin. No schedule brings an off-bin tone to -60 dB,
-and the best, all ones, gives -56.1 dB in the worst case (the
-``fft/schedules_tone`` run of ``make accept``). The -60 dB bound is met by
-tones that fall on a bin.
+energy gathers in one bin, and with any other schedule some stage clips. The
+all-ones schedule gives the off-bin tone -60.09 dB and the on-bin tone
+-73.05 dB in the worst case (``fft_budget.py --search`` over every schedule).
+The ``fft/schedules_tone`` run of ``make accept`` makes the same search with
+the bench model.
 
 The engine, fed the case frames, gives the following EVM with the
 schedules named.
@@ -533,57 +875,58 @@ schedules named.
    * - noise
      - forward
      - ``01010101011``
-     - -70.26
-     - -71.60
-     - -71.87
+     - -72.90
+     - -73.53
+     - -73.86
    * - noise
      - inverse
      - ``01010101011``
-     - -70.22
-     - -71.31
-     - -72.09
+     - -72.94
+     - -73.34
+     - -73.81
    * - snapshot
      - forward
      - ``01010101011``
-     - -68.43
-     - -73.43
-     - -68.11
+     - -69.69
+     - -75.78
+     - -69.37
    * - snapshot
      - inverse
      - ``11110101010``
-     - -67.81
-     - -67.77
-     - -68.01
+     - -71.31
+     - -71.15
+     - -71.44
    * - product
      - inverse
      - ``11110101010``
-     - -64.23
-     - -66.04
-     - -65.15
+     - -67.72
+     - -69.45
+     - -68.42
    * - tone on bin 137
      - forward
      - ``11111111111``
-     - -63.26
-     - -62.89
-     - -62.46
+     - -96.75
+     - -84.61
+     - -73.05
    * - tone on bin 137
      - inverse
      - ``11111111111``
-     - -63.19
-     - -63.24
-     - -62.69
+     - -87.83
+     - -83.49
+     - -73.32
    * - tone at bin 137.37
      - forward
      - ``11111111111``
-     - -56.30
-     - -56.21
-     - -56.33
+     - -60.09
+     - -60.21
+     - -60.34
    * - tone at bin 137.37
      - inverse
      - ``11111111111``
-     - -56.06
-     - -56.23
-     - -56.10
+     - -60.12
+     - -60.32
+     - -60.37
 
-These are the ``fft/evm_*`` runs of ``make test``. The off-bin tone run
-fails its bound and is listed as a known issue.
+These are the ``fft/evm_*`` runs of ``make test``, and the engine's outputs
+in them equal those of ``fft_budget.py`` bit for bit. Every entry meets the
+-60 dB bound.

@@ -19,6 +19,71 @@ package hwk_fft_pkg;
     fft_sched_t shift;
   } frame_ctl_t;
 
+  // record writes from the input part to the output part
+  typedef struct packed {
+    logic      valid;
+    frame_id_t id;
+    fft_meta_t meta;
+  } meta_record_t;
+
+  typedef struct packed {
+    logic      valid;
+    frame_id_t id;
+    fft_exp_t  exponent;
+  } exp_record_t;
+
+  // clipping seen by one stage, for the frame at its output
+  typedef struct packed {
+    logic      hit;
+    frame_id_t id;
+  } sat_report_t;
+
+  // pipeline timing
+  localparam int unsigned FftPairs = (FftStages - 1) / 2;
+  localparam int unsigned InBufLatency = FftWords + 3;
+  localparam int unsigned ReorderLatency = FftWords + 2;
+
+  // commutator delay in words
+  function automatic int unsigned stage_delay(int unsigned stage);
+    if (stage == 1) begin
+      return 0;
+    end
+    if (stage == FftStages - 1) begin
+      return 0;
+    end
+    if (stage == FftStages) begin
+      return 1;
+    end
+    return 1 << (FftStages - 1 - stage);
+  endfunction
+
+  function automatic int unsigned stage_latency(int unsigned stage);
+    if (stage == FftStages - 1) begin
+      return 7;
+    end
+    if (stage == FftStages) begin
+      return stage_delay(stage) + 1;
+    end
+    if (stage % 2 == 0) begin
+      return 2 * stage_delay(stage) + 10;
+    end
+    return stage_delay(stage) + 2;
+  endfunction
+
+  function automatic int unsigned stages_latency();
+    int unsigned total;
+    total = 0;
+    for (int unsigned s = 1; s <= FftStages; s++) begin
+      total += stage_latency(s);
+    end
+    return total;
+  endfunction
+
+  // The input port, the input buffer, the stages, the reorder buffer and the
+  // output register leave this much of the four frame times to the pad line.
+  localparam int unsigned PadDelay =
+      FftLatency - 2 - InBufLatency - stages_latency() - ReorderLatency;
+
   // arithmetic
   localparam int unsigned WideW = 34;
   localparam int unsigned MagW = FftDataW - 1;
@@ -28,6 +93,21 @@ package hwk_fft_pkg;
 
   localparam wide_t DataMax = wide_t'(32767);
   localparam wide_t DataMin = -wide_t'(32768);
+
+  // between the two stages of a pair, one fraction bit
+  localparam int unsigned GuardW = FftDataW + 1;
+
+  typedef logic signed [GuardW-1:0] guard_data_t;
+
+  typedef struct packed {
+    guard_data_t re;
+    guard_data_t im;
+  } guard_cplx_t;
+
+  typedef guard_cplx_t [FftLanes-1:0] guard_word_t;
+
+  localparam wide_t GuardMax = wide_t'(65535);
+  localparam wide_t GuardMin = -wide_t'(65536);
 
   // twiddles, index m of exp(-j 2 pi m / 2048)
   localparam int unsigned TwiddleIndexW = 11;
@@ -60,6 +140,37 @@ package hwk_fft_pkg;
     return (value > DataMax) || (value < DataMin);
   endfunction
 
+  function automatic guard_data_t clip17(wide_t value);
+    if (value > GuardMax) begin
+      return guard_data_t'(GuardMax);
+    end
+    if (value < GuardMin) begin
+      return guard_data_t'(GuardMin);
+    end
+    return guard_data_t'(value);
+  endfunction
+
+  function automatic logic clips17(wide_t value);
+    return (value > GuardMax) || (value < GuardMin);
+  endfunction
+
+  // round to nearest, ties to even
+  function automatic wide_t round_even(wide_t value, int unsigned shift);
+    wide_t bias;
+    if (shift == 0) begin
+      return value;
+    end
+    bias = (wide_t'(1) <<< (shift - 1)) - wide_t'(1) + wide_t'(value[shift]);
+    return (value + bias) >>> shift;
+  endfunction
+
+  function automatic guard_cplx_t widen(fft_cplx_t value);
+    guard_cplx_t wide;
+    wide.re = {value.re, 1'b0};
+    wide.im = {value.im, 1'b0};
+    return wide;
+  endfunction
+
   // exact rotation by -j (forward) or +j (inverse)
   function automatic fft_cplx_t rotate(fft_cplx_t value, logic inverse);
     fft_cplx_t rotated;
@@ -75,6 +186,22 @@ package hwk_fft_pkg;
 
   function automatic logic rotate_clips(fft_cplx_t value, logic inverse);
     return inverse ? (value.im == fft_data_t'(DataMin)) : (value.re == fft_data_t'(DataMin));
+  endfunction
+
+  function automatic guard_cplx_t rotate_guard(guard_cplx_t value, logic inverse);
+    guard_cplx_t rotated;
+    if (inverse) begin
+      rotated.re = clip17(-wide_t'(value.im));
+      rotated.im = value.re;
+    end else begin
+      rotated.re = value.im;
+      rotated.im = clip17(-wide_t'(value.re));
+    end
+    return rotated;
+  endfunction
+
+  function automatic logic rotate_guard_clips(guard_cplx_t value, logic inverse);
+    return inverse ? (value.im == guard_data_t'(GuardMin)) : (value.re == guard_data_t'(GuardMin));
   endfunction
 
   // bits below the sign that differ from it, for the clrsb minimum

@@ -353,11 +353,17 @@ package tb_fft_pkg;
     fft_frame_t last_outputs;
     int last_exponent;
     bit last_sat;
+    int dump;
 
     function new(mailbox#(fft_frame) sent, mailbox#(fft_result) results);
+      string path;
       this.sent = sent;
       this.results = results;
       model = new();
+      if ($value$plusargs("dump=%s", path)) begin
+        dump = $fopen(path, "w");
+        if (dump == 0) error({"cannot write ", path});
+      end
       latency_min = 1 << 30;
       latency_max = -1;
     endfunction
@@ -381,6 +387,17 @@ package tb_fft_pkg;
       string label;
       model.transform(frame.data, frame.meta.inverse, frame.sched_fwd, frame.sched_inv,
                       last_outputs, last_exponent, last_sat);
+
+      // engine words for a bit-accurate comparison outside the bench
+      if (dump != 0) begin
+        $fdisplay(dump, "frame %0d %b %0d %0d", frame.meta.inverse,
+                  frame.meta.inverse ? frame.sched_inv : frame.sched_fwd, int'(result.exponent),
+                  result.sat);
+        foreach (frame.data[n]) $fdisplay(dump, "%h", frame.data[n]);
+        foreach (result.outputs[k]) $fdisplay(dump, "%h", result.outputs[k]);
+        $fflush(dump);
+      end
+
       last_frame = frame;
       last_result = result;
       label = $sformatf(
@@ -523,6 +540,7 @@ package tb_fft_pkg;
       for (int d = 0; d < 2; d++) begin
         score_t scores[$];
         score_t best[$];
+        real reset_worst;
         int candidates;
         candidates = 0;
         for (int value = 0; value < (1 << FftStages); value++) begin
@@ -553,7 +571,13 @@ package tb_fft_pkg;
         end
         $display("best %b at %.2f dB, %s schedule %b", best[0].sched, best[0].worst,
                  tone ? "tone" : "reset", reset_sched[d]);
-        if (best[0].sched != reset_sched[d]) begin
+
+        // schedules that only move a shift within a pair can tie exactly
+        reset_worst = scores[0].worst;
+        foreach (scores[k]) begin
+          if (scores[k].sched == reset_sched[d]) reset_worst = scores[k].worst;
+        end
+        if (reset_worst > best[0].worst) begin
           $display("error: the %s schedule is not the best candidate", tone ? "tone" : "reset");
           failures++;
         end
