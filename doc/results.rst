@@ -1,0 +1,171 @@
+Results and open issues
+=======================
+
+This document explains the measured results that need more than a line in
+the README, and the open issues behind the known-issues list there. Each
+figure names the make target and run that measured it.
+
+Tracking loops
+--------------
+
+Dual-frequency runs
+~~~~~~~~~~~~~~~~~~~
+
+The noise-free dual-frequency runs meet every target only with a slower L1
+code loop than the other L1 runs use (``loops_l2/tec_l1_code_s16``, K1 0.031
+and K2 0.00049 per 1 ms dump, with the CM arms at 0.125 chip). With the
+default L1 code loop (K1 0.125) the L1 code error reaches 0.0027 chip (0.0012
+rms) in ``tec_gains_s16`` and ``tec_narrow_s16``. Without noise the
+generator's 4-bit samples of the clean signal carry a quantization error that
+changes the early and late sums from dump to dump, and the faster loop passes
+it. The double-precision loop model (``dv/env/hwk_loop_float.py --sampled
+--quantized``) reproduces it (0.0023 chip worst) and chose the slower loop.
+
+With the CM arms at 0.5 chip, the CL chips that the CM slot's early and late
+arms take beside each CM chip move the CM code by 0.0039 chip rms from dump to
+dump, because each CM period meets another part of the CL code (0.0078 chip
+worst in ``tec_gains_s16``, reproduced by the loop model). Arms at 0.125 chip
+reduce it below the target. ``tec_s16`` and ``tec_long_s16`` keep older L2
+gains, which are still settling in their windows. Every run is bit exact
+against the reference model and takes about 30 CPU-minutes.
+
+L2 code bias
+~~~~~~~~~~~~
+
+Arm spacings that are not whole samples (review case SR1) are measured on CM
+and CL with arms at plus and minus 0.2 chip
+(``loops_l2/l2_code_bias_cm_frac_s17``, ``loops_l2/l2_code_bias_cl_frac_s18``)
+and both pass. The CL run installs its channel directly in CL mode. At the
+reset ``LOCK_IQ_SHIFT`` the 20 ms prompt of the 85 dB-Hz signal saturates the
+lock unit's 16-bit prompt about 16-fold, so the runs set the shift to 13 and
+use a first-order carrier-aided DLL (test plan, "L2 code bias runs").
+``LOCK_IQ_EXTRA`` now lets the host give L2 dumps a larger shift than 1 ms
+C/A dumps, and ``lock/iq_band_s1`` shows the same indicator on both bands at
+50 and 85 dB-Hz with it. The code bias runs were not repeated with it.
+
+The CL run with arms at 0.5 chip (``loops_l2/l2_code_bias_cl_s15``) misses
+0.002 chip at two of its four delays. Its code discriminator varies from dump
+to dump on the noise-free signal. The dual-frequency runs trace the same kind
+of variation on CM to the neighbouring chips of the other slot inside arms at
+0.5 chip, but the CL case was not modelled. The CM run with whole-sample
+spacings (``loops_l2/l2_code_bias_cm_s14``) was measured with earlier
+settings and not repeated.
+
+Scintillation and fades
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The moment C/N0 of a window that holds part of a 15 dB fade reads the power
+change as noise (a window with two of four dumps 15 dB down gives 14 dB-Hz
+even with no noise). Code lock therefore clears only after
+``LOCK_CODE_COUNT`` consecutive windows below the loss threshold, and the
+scintillation runs set the count to 2. At a count of 2 a fade shorter than
+two C/N0 windows can still clear code lock, because both of its edge windows
+may read low.
+
+One ``LOCK_IQ_SHIFT`` served every channel until ``LOCK_IQ_EXTRA`` was added.
+A 20 ms L2 prompt is ten times a 1 ms C/A prompt of equal power, so without
+the extra shift a strong L2 signal saturates the prompt and blinds the
+phase-lock indicator.
+
+Correlator and handover
+-----------------------
+
+After a takeover's period adjustment the prompt's CL generator keeps its own
+sequence until the takeover load, and a prompt sample that lags the takeover
+epoch still takes a chip of that sequence into the first CL dump. The
+interface specification states this sequence ("Accumulation"), including the
+case of a prompt on composite chips 0 to 2, where the sequence follows the
+correlator's stored position three chips behind. That case describes the RTL
+as built rather than a chosen rule, and only the correlator bench reaches it
+(``corr/l2_take_adjust_s18``).
+
+A fresh L2 channel staged on composite chip 0, 1 or 2 spends 10 cycles in
+correlator setup instead of 6, or 88 in CL period 0, and needs ``JUMP_ROW``
+loaded. Only the correlator bench starts channels there
+(``corr/l2_restart_s12``), and the top-level harness does not load
+``JUMP_ROW``.
+
+Between CL search loads, a search arm's generator restarts from the CL reset
+state at the CL rollover. The specification leaves those sums undefined and
+no result uses them.
+
+Acquisition
+-----------
+
+In ``acq_smoke/cm_host`` the record's FFT saturation flag is set with the
+reset schedules, and which frame clips was not analysed. With a product shift
+of 12 the same search clipped its products and ranked the wrong Doppler bin
+first, so the product shift of 16 is used there. The reset product shift of
+16 was chosen from one bench search, and the searches in the tests set their
+own schedules and product shift.
+
+The CM search from an L1 channel's window (``acq_track/acq_cm_l1_s27``) and
+the status 3 record of a locked source without bit sync
+(``acq_track/acq_cm_checks_lock_s24``) run only in ``make accept``, because
+they need a tracking channel. A source whose newest epoch fields carry
+another generation than its latch entry has no test. A found PRN handed to
+tracking (``acq_track/acq_track_s21``, ``acq_track_s25``) pulls in to lock
+and bit sync in ``make accept`` only, because tracking in the closed-loop
+bench costs about 50 ms of CPU per block.
+
+A snapshot latch taken by the scheduler just before a release can still reach
+the latch store after the release, where it is dropped because it does not
+match a capture in progress.
+
+FFT engine
+----------
+
+The arithmetic of the FFT specification reaches -60.09 dB error vector
+magnitude on the acceptance's off-bin tone (bin 137.37, schedule
+``11111111111``), against -60 dB. The error budget in the FFT specification
+("Error budget") shows why the margin is small: eleven stages that each drop
+one bit give -60.15 dB in theory, and the specified arithmetic is within
+0.1 dB of that. Over 40 further off-bin tones at random bins and phases
+(``dv/unit/fft/fft_budget.py --spread``) the worst reaches -59.1 dB, so a tone
+at an unlucky bin and phase misses the target. Only bin 137.37 is in CI.
+
+The schedule search finds inverse schedules tied with the reset schedule
+(11110100101 and 11110101010 both give -67.72 dB on product frames), so the
+reset schedules are tied for best, not uniquely best.
+
+An earlier probe of 24 random one-line faults of the engine is not kept and
+is not part of any figure. Its loop-bound cases were read again against the
+present engine, and every loop and constant index was found in range.
+
+The largest group of FFT cells that hold nothing of their own is the read
+hold register of ``hwk_ram_sp``, about 8,600 cells including 2,855 flops in
+the engine. The buffer banks never use the held word and the delay lines need
+only 128 of its 256 bits. The wrapper serves every unit and was not changed.
+
+Back end
+--------
+
+The loop filter, the control-context updates and the 60/77 split share two
+pipelined multipliers under the slot tables of the tracking specification
+("Issue slots"), and the lock unit processes each dump as a 16-slot entry
+with one multiplier. The discriminator's CORDIC, its cross and dot products
+and the queue, context buffer and reorder buffer are still separate per
+function. A shared CORDIC was not built, because a circulating pass clashes
+with the next dump's vectors unless an arbiter adds latency that the
+eight-entry reorder buffer cannot absorb.
+
+The ordering rules for entries of one channel hold because entries retire in
+order and the scheduler's interlock allows one dump per channel in flight.
+There is no separate per-channel scoreboard. ``be_model/same_chan_slip_s7``
+and ``same_chan_aid_s8`` check that a slip on a dump reaches the epoch token
+right behind it.
+
+The lock unit's handover sequencer takes an L2 dump every 16 cycles, except
+the dump that starts a verification (up to 91 cycles) and a failed pass-0
+verification (20 cycles), as the lock specification states.
+
+Test cost
+---------
+
+A top-level L2 run needs about 3 s of CPU per millisecond of signal, so the
+L2 acceptance runs take 20 to 56 CPU-minutes each and none is in CI. The
+closed-loop CI runs take 110 to 173 CPU-s each and the acquisition runs of
+``tb_top`` and ``tb_acq_track`` 65 to 82 CPU-s, above the 60 s guide. Their
+lengths are set by what they check (pull-in and bit sync over 20 ms data
+bits, an epoch after the phase step, two epochs 16 ms apart), and four core
+cycles per sample is the fastest ratio the sample port allows.
