@@ -59,8 +59,22 @@
     trial_l2.push_back(l2);
   endtask
 
-  // L1 channel i on the truth, then the aided L2 channel 20+i near the truth as after a CM search
-  task automatic start_trial_pair(int pair);
+  // replica carrier phase that matches the signal at a front-end sample
+  function automatic void stage_carrier(hwk_env_chan_cfg cfg, hwk_env_sat item,
+                                        longint front_end_sample);
+    real t;
+    real phase;
+    t = real'(front_end_sample) / SampleRateHz;
+    phase = item.carrier_phase_cycles + ((item.l2 ? IfL2Hz : IfL1Hz) + item.doppler_hz) * t;
+    phase = phase - 4294967296.0 * $floor(phase / 4294967296.0);
+    cfg.carr_int = int'(longint'($floor(phase)));
+    cfg.carr_frac = int'(longint'((phase - $floor(phase)) * 4294967296.0));
+  endfunction
+
+  // L1 channel i on the truth, then the aided L2 channel 20+i near the truth as after a CM search.
+  // A staged pair starts both channels with no carrier, code or phase error, so only the lock
+  // counts stand between the install and pass 0.
+  task automatic start_trial_pair(int pair, bit staged);
     /*verilator no_inline_task*/
     hwk_env_chan_cfg l1;
     hwk_env_chan_cfg l2;
@@ -76,7 +90,12 @@
     current_round(round);
     front_end = 256 * (round + 4) + sample_offset;
     l1_error = real'(rng.range(-2, 2));
-    position = true_code_l1(trial_l1[pair], front_end) + 0.1 * rng.uniform() - 0.05;
+    code_error = 0.1 * rng.uniform() - 0.05;
+    if (staged) begin
+      l1_error = 0.0;
+      code_error = 0.0;
+    end
+    position = true_code_l1(trial_l1[pair], front_end) + code_error;
     position = position - real'(CaLength) * $floor(position / real'(CaLength));
     l1 = new_ca(chan, round + 4, trial_l1[pair].doppler_hz + l1_error, position);
     l1.prn = trial_l1[pair].prn;
@@ -84,6 +103,7 @@
     l1.very_early_spacing = 1024;
     l1.hold = 1'b0;
     l1.coef_set = 0;
+    if (staged) stage_carrier(l1, trial_l1[pair], front_end);
     l1.set_code_state();
     start_channel(l1);
     trial_l1_cfg.push_back(l1);
@@ -93,6 +113,10 @@
     front_end = 256 * (round + 4) + sample_offset;
     l2_error = real'(rng.range(-2, 2));
     code_error = 0.2 * rng.uniform() - 0.1;
+    if (staged) begin
+      l2_error = 0.0;
+      code_error = 0.0;
+    end
     l2 = new_cm(chan + NumL1Channels, round + 4, 0.0);
     l2.prn = trial_l2[pair].prn;
     l2.cm_reset = 32'(trial_l2[pair].cm_reset);
@@ -103,6 +127,7 @@
     l2.coef_set = 1;
     stage_on_truth(l2, trial_l2[pair], front_end, l2_error, code_error,
                    int'(rng.below(CmPeriodsPerCl)));
+    if (staged) stage_carrier(l2, trial_l2[pair], front_end);
     l2.aid_en = 1'b1;
     l2.carr_rate = int'(longint'((IfL2Hz + l2_error - l1_error * 60.0 / 77.0) / SampleRateHz
                                  * 4294967296.0));
@@ -268,6 +293,7 @@
     int     failed;
     int     open;
     bit     done;
+    bit     staged;
     bit     reported[NumL1Channels];
     logic [31:0] value;
 
@@ -277,6 +303,7 @@
     if (!$value$plusargs("cl_dumps=%d", cl_dumps)) cl_dumps = 2;
     if (!$value$plusargs("dumps=%d", limit_dumps)) limit_dumps = 100;
     if (!$value$plusargs("min_found=%d", min_found)) min_found = (9 * pairs + 9) / 10;
+    staged = $test$plusargs("staged");
     if (pairs < 1 || pairs > NumL1Channels - 1) fail_now($sformatf("%0d pairs", pairs));
 
     // a visit takes 128 cycles, so the ratio leaves 10% spare for every channel and the guide
@@ -298,7 +325,7 @@
     program_handover();
     program_l1_loops();
     start_guide();
-    for (int pair = 0; pair < pairs; pair++) start_trial_pair(pair);
+    for (int pair = 0; pair < pairs; pair++) start_trial_pair(pair, staged);
     enable_epochs(256 * (longint'(trial_l2_cfg[pairs-1].start_block) + 8)
                   + longint'(rng.below(256)), EpochPeriod);
 
