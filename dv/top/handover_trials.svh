@@ -392,9 +392,9 @@
         failed++;
       end
     end
-    $display({"FIGURE design_handover_found %0d of %0d at %0.1f dB-Hz (pass 0 %0d, pass 1 %0d), ",
-              "wrong class verified %0d, failed %0d"}, found, pairs, cn0, in_pass[0], in_pass[1],
-             wrong, failed);
+    // one literal, because Verilator prints a concatenated format as a number
+    $display("FIGURE design_handover_found %0d of %0d at %0.1f dB-Hz (pass 0 %0d, pass 1 %0d), wrong class verified %0d, failed %0d",
+             found, pairs, cn0, in_pass[0], in_pass[1], wrong, failed);
     if (found < min_found) note_error($sformatf("found in %0d of %0d trials", found, pairs));
 
     // reported last, as in the single handover
