@@ -270,10 +270,13 @@ depends on them. A planted run (``+plant``) also blanks the CL code over the
 search period that tests the true class, so a wrong class wins pass 0 and
 must fail verification before pass 1 finds the true class. A run passes when
 the scoreboard, the records and the status reads match the model, the
-verified class is the true class, the CL prompt after the half-cycle step
+verified class is the true class in either pass, the CL prompt after the half-cycle step
 has a positive in-phase sum and a phase error below 1/16 cycle, and the
 replica's composite code position at the newest epoch latch is within 0.5
-chip of the signal's, taken modulo the whole CL code.
+chip of the signal's, taken modulo the whole CL code. The pass that verified
+the class is reported (``FIGURE handover_pass``) and not checked, because the
+acceptance allows two passes. A wrong class that passes verification in
+pass 0 takes over at once, so it ends the run with a wrong verified class.
 
 CL-slot sums of a search arm that the specification leaves undefined (an arm
 not loaded at the epoch that began its sums, and the three arms not loaded in
@@ -327,9 +330,10 @@ acceptance figure without simulating the design.
      - accept
      - 38 dB-Hz, V = 4, two core cycles per sample
      - true class 9 won pass 0 and failed verification, pass 1 verified
-       the true class 34, CL code within 0.0002 chip, bit exact. Fails
-       only the bench's check that a run without a planted class ends in
-       pass 0 (36 minutes of CPU)
+       the true class 34, CL code within 0.0002 chip, bit exact (36
+       minutes of CPU). That run failed only an earlier check that a run
+       without a planted class ends in pass 0, which the bench no longer
+       makes. Not run again since
 
 Handover runs
 -------------
@@ -800,6 +804,55 @@ rms) against the injected change of 0.0026 chip, and it took 30
 CPU-minutes. The divergence residual of ``tec_narrow_s16`` is mostly the
 L1 code error.
 
+In these runs the injected divergence changes by only 0.0026 chip over the
+window, which is close to the residual. ``tec_iono_fast_s16`` repeats
+``tec_l1_code_s16`` with the ionospheric rate raised tenfold
+(``+iono_rate=0.1``, 0.1 chip/s on L1 and 0.165 chip/s on L2), so that the
+divergence changes by 0.0259 chip over the same window of ten dumps, more
+than ten times the code target. The Doppler rate stays at 5 Hz/s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (worst epoch, rms in parentheses)
+     - Target
+     - Model (``--log``)
+     - RTL
+   * - L1 carrier (cycle)
+     - 0.001
+     - 0
+     - 0.000036 (0.000020)
+   * - L1 code (chip)
+     - 0.002
+     - 0.00096 (0.00038)
+     - 0.00096 (0.00039)
+   * - CM carrier (cycle)
+     - 0.001
+     - 0.000035
+     - 0.000085 (0.000029)
+   * - CM code (chip)
+     - 0.002
+     - 0.0014 (0.00084)
+     - 0.0021 (0.00092)
+   * - Divergence residual (chip)
+     -
+     - 0.0011 (0.00069)
+     - 0.0017 (0.00082)
+
+Between the first and the last epoch of the window the injected divergence
+grows by 0.02458 chip and the recovered divergence by 0.02386 chip. The
+recovered change is taken from the epoch errors that the run prints, and it
+reproduces the run's own residual figures. The CM code error swings from
++0.0009 chip before the window to -0.0021 chip at the fourth epoch of the
+window and back to -0.0004 chip at its end, so the run misses the code
+target by 0.00008 chip. Every dump, latch and record matches the model bit
+for bit. The loop model does not quantize the L2 arms, and its CM code error
+is 0.0007 chip below the RTL's. At this rate the model with its default
+truth (no ``--log``) gives 0.0035 chip for the L1 code, because the
+quantization error of the clean 4-bit samples changes as the code slides
+against the carrier. The run's own truth gives 0.00096 chip, as in the RTL.
+The run took 1,812 CPU-s.
+
 C1 and D1 use shift 13, and C2 and D2 shift 20. A model row is reproduced
 from the run's log, for example::
 
@@ -978,6 +1031,20 @@ run with the count holds code lock and PLL as well, but its Costas phase
 error moves by 0.139 cycle between dumps 26 and 27, past the test's step
 threshold of 1/8 cycle, so the discriminator step rule flags that dump.
 
+``loops_l2/scint_cm_slip3_s19`` is the CM run with ``LOCK_SLIP_THR`` at 3/16
+cycle (``+slip_threshold=12288``). It passes every check above. Phase jitter
+and the worst carrier error in the fade are those of ``scint_cm_s19``
+(0.006808 against 0.006250 cycle, ratio 1.089, and 0.151 cycle). No record
+from the window up to the step has the slip flag, and code lock and PLL
+hold. The largest change of the Costas phase error from one dump to the next
+between the window and the step is 0.1385 cycle (dumps 26 and 27). The step
+past capture moves it by 0.191 cycle (-0.0126 to -0.2036 cycle) and flags
+the record of epoch 14898146, the first after the dump that holds the step.
+The carrier settles 0.538 cycle from the stepped signal. All 104 L2 records
+from the window on are present, carry a prompt and match the model. The
+margin on the step side is 0.0035 cycle, so the threshold separates the two
+events on this seed only narrowly. The run took 3,305 CPU-s.
+
 Open failures
 -------------
 
@@ -1017,9 +1084,14 @@ in ``dv/tests/known_issues.list``.
        Costas phase error of one faded dump moves by 0.139 cycle (0.025 to
        -0.114), past the test's discriminator step threshold of 1/8 cycle,
        so the step rule sets the slip flag in the record of epoch 9333026.
-       The 0.3-cycle step past capture moves it by about 0.2 cycle, so a
-       threshold near 3/16 cycle would separate the two. That setting has
-       not been run.
+       The 0.3-cycle step past capture moves it by 0.191 cycle. With the
+       threshold at 3/16 cycle the same run passes
+       (``loops_l2/scint_cm_slip3_s19``, see "Scintillation run").
+   * - ``loops_l2/tec_iono_fast_s16``
+     - The CM code error reaches 0.0021 chip against 0.002 at one epoch of
+       the window, while every other figure meets its target and every
+       record matches the model (see "Dual-frequency loops"). The loop
+       model gives 0.0014 chip, and the difference was not traced.
    * - ``loops_l2/l2_code_bias_cl_s15``
      - The CL channel with arms at 0.5 chip misses 0.002 chip at the first
        two of four delays (-0.00239 and -0.00180 chip) and matches the model
