@@ -522,6 +522,104 @@ prompt's chip (interface specification, "Takeover load"). The unit case
 before them and checks every arm's sums from the takeover on. It failed
 before the correction and passes after it.
 
+Staged pair trials
+~~~~~~~~~~~~~~~~~~
+
+The CPU time of a top-level run goes into the design. A profile of
+``loops_l2/tec_iono_fast_s16`` (``perf`` over 40 s of a running
+simulation, which shares the harness, generator and models with
+``tb_l2_handover``) put about 80% of the samples in the evaluation of the
+design and about 14% in the Verilator runtime's arithmetic and scheduling.
+The generator, the channel and back-end models and the scoreboard took less
+than 8%, so no check was dropped to shorten a trial.
+
+The runs ``pair_38db_s501`` to ``s520`` are design trials of one pair each
+(``+pairs=1``) with ``+staged``. Both channels start on the signal's code,
+Doppler and carrier phase, and the L2 channel keeps the random period count
+of a CM search. Pass 0 can then start as soon as the lock unit has closed
+its first C/N0 window and seen three dumps in phase lock, which took 7 to 14
+dumps after the install. The pull-in from carrier and code errors is left to
+``handover_38db_s4`` and the five-pair runs. Each run judges its one trial
+by the acceptance rule: the true class is verified in pass 0 or pass 1, no
+wrong class reaches the takeover, and every dump, write-back, latch, record
+and status read matches the model. The pass is reported in
+``FIGURE design_handover_found``.
+
+The L1 PRN is drawn by the simulator's own shuffle, which does not follow
+``+seed``, so every trial tracks PRN 25 on L1. The Doppler, code phases,
+CM and CL codes, class shift and noise all come from the seed.
+
+A trial that verifies in pass 0 needs about 35 dumps (0.7 s of signal) and
+about 1,000 CPU-s at two core cycles per sample, and a trial that needs
+pass 1 about 60 dumps and 2,100 CPU-s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 24 10 10 20
+
+   * - Run
+     - Result
+     - Class verified (true class)
+     - Dumps
+     - CPU-s
+     - CL code error (chip)
+   * - ``pair_38db_s501``
+     - passes
+     - 69 in pass 0 (69)
+     - 35
+     - 927
+     - -0.173
+   * - ``pair_38db_s502``
+     - passes
+     - 25 in pass 1 (25)
+     - 60
+     - 2,084
+     - -0.123
+   * - ``pair_38db_s503``
+     - fails
+     - none, search of pass 0 open at 100 dumps
+     - 100
+     - 3,235
+     -
+   * - ``pair_38db_s504``
+     - passes
+     - 38 in pass 0 (38)
+     - 35
+     - 1,023
+     - -0.026
+   * - ``pair_38db_s505``
+     - passes
+     - 32 in pass 0 (32)
+     - 41
+     - 1,404
+     - -0.124
+   * - ``pair_38db_s506``
+     - passes
+     - 58 in pass 0 (58)
+     - 35
+     - 1,196
+     - +0.035
+   * - ``pair_38db_s507`` to ``s520``
+     - not run
+     -
+     -
+     -
+     -
+
+In ``pair_38db_s503`` pass 0 started at sample 4,546,361, and the channel
+lost lock during the search, which ended the pass without a result. The
+same pass started again 1.42 s later, and the run reached the trial's
+bound of 100 dumps in that search. Every dump, write-back, latch, record
+and status read matched the model. Why the channel lost lock was not
+examined. Of the six trials run, five verified the true class (four in
+pass 0, one in pass 1), one ended open, and no wrong class was verified.
+``pair_38db_s501`` to ``s503`` ran before the figure line was printed
+from one format literal, so their logs show it as a number, and their
+outcome is read from the trial lines above it.
+
+The five-pair run ``design_trials_38db_s411`` has not been repeated. None
+of the staged trials has its seed or its pairs.
+
 Acquisition runs
 ----------------
 
