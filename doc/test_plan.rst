@@ -599,7 +599,25 @@ pass 1 about 60 dumps and 2,100 CPU-s.
      - 35
      - 1,196
      - +0.035
-   * - ``pair_38db_s507`` to ``s520``
+   * - ``pair_38db_s507``
+     - stopped
+     - none after 1,419 CPU-s
+     -
+     - 1,419
+     -
+   * - ``pair_38db_s508``
+     - passes
+     - 70 in pass 0 (70)
+     - 35
+     - 1,225
+     - -0.004
+   * - ``pair_38db_s509``
+     - passes
+     - 42 in pass 0 (42)
+     - 35
+     - 1,196
+     - -0.060
+   * - ``pair_38db_s510`` to ``s520``
      - not run
      -
      -
@@ -611,8 +629,10 @@ lost lock during the search, which ended the pass without a result. The
 same pass started again 1.42 s later, and the run reached the trial's
 bound of 100 dumps in that search. Every dump, write-back, latch, record
 and status read matched the model. Why the channel lost lock was not
-examined. Of the six trials run, five verified the true class (four in
-pass 0, one in pass 1), one ended open, and no wrong class was verified.
+examined. ``pair_38db_s507`` was stopped after 1,419 CPU-s, when a pass-0
+trial would have ended, and its trial had not ended. Of the eight trials
+that ended, seven verified the true class (six in pass 0, one in pass 1),
+one ended open, and no wrong class was verified.
 ``pair_38db_s501`` to ``s503`` ran before the figure line was printed
 from one format literal, so their logs show it as a number, and their
 outcome is read from the trial lines above it.
