@@ -488,10 +488,13 @@ depends on them. A planted run (``+plant``) also blanks the CL code over the
 search period that tests the true class, so a wrong class wins pass 0 and
 must fail verification before pass 1 finds the true class. A run passes when
 the scoreboard, the records and the status reads match the model, the
-verified class is the true class, the CL prompt after the half-cycle step
+verified class is the true class in either pass, the CL prompt after the half-cycle step
 has a positive in-phase sum and a phase error below 1/16 cycle, and the
 replica's composite code position at the newest epoch latch is within 0.5
-chip of the signal's, taken modulo the whole CL code.
+chip of the signal's, taken modulo the whole CL code. The pass that verified
+the class is reported (``FIGURE handover_pass``) and not checked, because the
+acceptance allows two passes. A wrong class that passes verification in
+pass 0 takes over at once, so it ends the run with a wrong verified class.
 
 CL-slot sums of a search arm that the specification leaves undefined (an arm
 not loaded at the epoch that began its sums, and the three arms not loaded in
@@ -545,9 +548,10 @@ acceptance figure without simulating the design.
      - accept
      - 38 dB-Hz, V = 4, two core cycles per sample
      - true class 9 won pass 0 and failed verification, pass 1 verified
-       the true class 34, CL code within 0.0002 chip, bit exact. Fails
-       only the bench's check that a run without a planted class ends in
-       pass 0 (36 minutes of CPU)
+       the true class 34, CL code within 0.0002 chip, bit exact (36
+       minutes of CPU). That run failed only an earlier check that a run
+       without a planted class ends in pass 0, which the bench no longer
+       makes. Not run again since
 
 Handover runs
 -------------
@@ -735,6 +739,124 @@ prompt's chip (interface specification, "Takeover load"). The unit case
 ``corr/l2_take_unloaded_s20`` runs takeovers with only the VE arm loaded
 before them and checks every arm's sums from the takeover on. It failed
 before the correction and passes after it.
+
+Staged pair trials
+~~~~~~~~~~~~~~~~~~
+
+The CPU time of a top-level run goes into the design. A profile of
+``loops_l2/tec_iono_fast_s16`` (``perf`` over 40 s of a running
+simulation, which shares the harness, generator and models with
+``tb_l2_handover``) put about 80% of the samples in the evaluation of the
+design and about 14% in the Verilator runtime's arithmetic and scheduling.
+The generator, the channel and back-end models and the scoreboard took less
+than 8%, so no check was dropped to shorten a trial.
+
+The runs ``pair_38db_s501`` to ``s520`` are design trials of one pair each
+(``+pairs=1``) with ``+staged``. Both channels start on the signal's code,
+Doppler and carrier phase, and the L2 channel keeps the random period count
+of a CM search. Pass 0 can then start as soon as the lock unit has closed
+its first C/N0 window and seen three dumps in phase lock, which took 7 to 14
+dumps after the install. The pull-in from carrier and code errors is left to
+``handover_38db_s4`` and the five-pair runs. Each run judges its one trial
+by the acceptance rule: the true class is verified in pass 0 or pass 1, no
+wrong class reaches the takeover, and every dump, write-back, latch, record
+and status read matches the model. The pass is reported in
+``FIGURE design_handover_found``.
+
+The L1 PRN is drawn by the simulator's own shuffle, which does not follow
+``+seed``, so every trial tracks PRN 25 on L1. The Doppler, code phases,
+CM and CL codes, class shift and noise all come from the seed.
+
+A trial that verifies in pass 0 needs about 35 dumps (0.7 s of signal) and
+about 1,000 CPU-s at two core cycles per sample, and a trial that needs
+pass 1 about 60 dumps and 2,100 CPU-s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 24 10 10 20
+
+   * - Run
+     - Result
+     - Class verified (true class)
+     - Dumps
+     - CPU-s
+     - CL code error (chip)
+   * - ``pair_38db_s501``
+     - passes
+     - 69 in pass 0 (69)
+     - 35
+     - 927
+     - -0.173
+   * - ``pair_38db_s502``
+     - passes
+     - 25 in pass 1 (25)
+     - 60
+     - 2,084
+     - -0.123
+   * - ``pair_38db_s503``
+     - fails
+     - none, search of pass 0 open at 100 dumps
+     - 100
+     - 3,235
+     -
+   * - ``pair_38db_s504``
+     - passes
+     - 38 in pass 0 (38)
+     - 35
+     - 1,023
+     - -0.026
+   * - ``pair_38db_s505``
+     - passes
+     - 32 in pass 0 (32)
+     - 41
+     - 1,404
+     - -0.124
+   * - ``pair_38db_s506``
+     - passes
+     - 58 in pass 0 (58)
+     - 35
+     - 1,196
+     - +0.035
+   * - ``pair_38db_s507``
+     - stopped
+     - none after 1,419 CPU-s
+     -
+     - 1,419
+     -
+   * - ``pair_38db_s508``
+     - passes
+     - 70 in pass 0 (70)
+     - 35
+     - 1,225
+     - -0.004
+   * - ``pair_38db_s509``
+     - passes
+     - 42 in pass 0 (42)
+     - 35
+     - 1,196
+     - -0.060
+   * - ``pair_38db_s510`` to ``s520``
+     - not run
+     -
+     -
+     -
+     -
+
+In ``pair_38db_s503`` pass 0 started at sample 4,546,361, and the channel
+lost lock during the search, which ended the pass without a result. The
+same pass started again 1.42 s later, and the run reached the trial's
+bound of 100 dumps in that search. Every dump, write-back, latch, record
+and status read matched the model. Why the channel lost lock was not
+examined. ``pair_38db_s507`` was stopped after 1,419 CPU-s, when a pass-0
+trial would have ended, and its trial had not ended. Of the eight trials
+that ended, seven verified the true class (six in pass 0, one in pass 1),
+one ended open, and no wrong class was verified.
+``pair_38db_s501`` to ``s503`` ran before the figure line was printed
+from one format literal, so their logs show it as a number, and their
+outcome is read from the trial lines above it.
+
+The five-pair run ``design_trials_38db_s411`` has not been repeated. None
+of the staged trials has its seed or its pairs.
 
 Acquisition runs
 ----------------
@@ -1018,6 +1140,55 @@ rms) against the injected change of 0.0026 chip, and it took 30
 CPU-minutes. The divergence residual of ``tec_narrow_s16`` is mostly the
 L1 code error.
 
+In these runs the injected divergence changes by only 0.0026 chip over the
+window, which is close to the residual. ``tec_iono_fast_s16`` repeats
+``tec_l1_code_s16`` with the ionospheric rate raised tenfold
+(``+iono_rate=0.1``, 0.1 chip/s on L1 and 0.165 chip/s on L2), so that the
+divergence changes by 0.0259 chip over the same window of ten dumps, more
+than ten times the code target. The Doppler rate stays at 5 Hz/s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (worst epoch, rms in parentheses)
+     - Target
+     - Model (``--log``)
+     - RTL
+   * - L1 carrier (cycle)
+     - 0.001
+     - 0
+     - 0.000036 (0.000020)
+   * - L1 code (chip)
+     - 0.002
+     - 0.00096 (0.00038)
+     - 0.00096 (0.00039)
+   * - CM carrier (cycle)
+     - 0.001
+     - 0.000035
+     - 0.000085 (0.000029)
+   * - CM code (chip)
+     - 0.002
+     - 0.0014 (0.00084)
+     - 0.0021 (0.00092)
+   * - Divergence residual (chip)
+     -
+     - 0.0011 (0.00069)
+     - 0.0017 (0.00082)
+
+Between the first and the last epoch of the window the injected divergence
+grows by 0.02458 chip and the recovered divergence by 0.02386 chip. The
+recovered change is taken from the epoch errors that the run prints, and it
+reproduces the run's own residual figures. The CM code error swings from
++0.0009 chip before the window to -0.0021 chip at the fourth epoch of the
+window and back to -0.0004 chip at its end, so the run misses the code
+target by 0.00008 chip. Every dump, latch and record matches the model bit
+for bit. The loop model does not quantize the L2 arms, and its CM code error
+is 0.0007 chip below the RTL's. At this rate the model with its default
+truth (no ``--log``) gives 0.0035 chip for the L1 code, because the
+quantization error of the clean 4-bit samples changes as the code slides
+against the carrier. The run's own truth gives 0.00096 chip, as in the RTL.
+The run took 1,812 CPU-s.
+
 C1 and D1 use shift 13, and C2 and D2 shift 20. A model row is reproduced
 from the run's log, for example::
 
@@ -1196,6 +1367,20 @@ run with the count holds code lock and PLL as well, but its Costas phase
 error moves by 0.139 cycle between dumps 26 and 27, past the test's step
 threshold of 1/8 cycle, so the discriminator step rule flags that dump.
 
+``loops_l2/scint_cm_slip3_s19`` is the CM run with ``LOCK_SLIP_THR`` at 3/16
+cycle (``+slip_threshold=12288``). It passes every check above. Phase jitter
+and the worst carrier error in the fade are those of ``scint_cm_s19``
+(0.006808 against 0.006250 cycle, ratio 1.089, and 0.151 cycle). No record
+from the window up to the step has the slip flag, and code lock and PLL
+hold. The largest change of the Costas phase error from one dump to the next
+between the window and the step is 0.1385 cycle (dumps 26 and 27). The step
+past capture moves it by 0.191 cycle (-0.0126 to -0.2036 cycle) and flags
+the record of epoch 14898146, the first after the dump that holds the step.
+The carrier settles 0.538 cycle from the stepped signal. All 104 L2 records
+from the window on are present, carry a prompt and match the model. The
+margin on the step side is 0.0035 cycle, so the threshold separates the two
+events on this seed only narrowly. The run took 3,305 CPU-s.
+
 Open failures
 -------------
 
@@ -1235,9 +1420,14 @@ in ``dv/tests/known_issues.list``.
        Costas phase error of one faded dump moves by 0.139 cycle (0.025 to
        -0.114), past the test's discriminator step threshold of 1/8 cycle,
        so the step rule sets the slip flag in the record of epoch 9333026.
-       The 0.3-cycle step past capture moves it by about 0.2 cycle, so a
-       threshold near 3/16 cycle would separate the two. That setting has
-       not been run.
+       The 0.3-cycle step past capture moves it by 0.191 cycle. With the
+       threshold at 3/16 cycle the same run passes
+       (``loops_l2/scint_cm_slip3_s19``, see "Scintillation run").
+   * - ``loops_l2/tec_iono_fast_s16``
+     - The CM code error reaches 0.0021 chip against 0.002 at one epoch of
+       the window, while every other figure meets its target and every
+       record matches the model (see "Dual-frequency loops"). The loop
+       model gives 0.0014 chip, and the difference was not traced.
    * - ``loops_l2/l2_code_bias_cl_s15``
      - The CL channel with arms at 0.5 chip misses 0.002 chip at the first
        two of four delays (-0.00239 and -0.00180 chip) and matches the model
