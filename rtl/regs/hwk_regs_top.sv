@@ -53,6 +53,9 @@ module hwk_regs_top
   logic                        aw_take;
   logic                        w_take;
   logic                        ar_take;
+  logic                        awready_q;
+  logic                        wready_q;
+  logic                        arready_q;
 
   // request in service
   logic                        busy_q;
@@ -71,6 +74,7 @@ module hwk_regs_top
   decode_t                     issue_decode;
   logic         [RegAddrW-1:0] issue_addr;
   logic                        issue_bad;
+  logic                        req_valid_q   [NumRegTargets];
 
   // answer and responses
   logic                        done;
@@ -99,9 +103,9 @@ module hwk_regs_top
   logic         [        31:0] local_rdata;
 
   // channel acceptance
-  assign s_axil_awready_o = up_q && !aw_held_q;
-  assign s_axil_wready_o = up_q && !w_held_q;
-  assign s_axil_arready_o = up_q && !ar_held_q;
+  assign s_axil_awready_o = awready_q;
+  assign s_axil_wready_o = wready_q;
+  assign s_axil_arready_o = arready_q;
   assign aw_take = s_axil_awvalid_i && s_axil_awready_o;
   assign w_take = s_axil_wvalid_i && s_axil_wready_o;
   assign ar_take = s_axil_arvalid_i && s_axil_arready_o;
@@ -130,6 +134,9 @@ module hwk_regs_top
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       up_q <= 1'b0;
+      awready_q <= 1'b0;
+      wready_q <= 1'b0;
+      arready_q <= 1'b0;
       aw_held_q <= 1'b0;
       w_held_q <= 1'b0;
       ar_held_q <= 1'b0;
@@ -140,6 +147,9 @@ module hwk_regs_top
       ar_addr_q <= '0;
     end else begin
       up_q <= 1'b1;
+      awready_q <= !aw_held_d;
+      wready_q <= !w_held_d;
+      arready_q <= !ar_held_d;
       aw_held_q <= aw_held_d;
       w_held_q <= w_held_d;
       ar_held_q <= ar_held_d;
@@ -180,9 +190,20 @@ module hwk_regs_top
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= '{default: 1'b0};
+    end else begin
+      for (int unsigned t = 0; t < NumRegTargets; t++) begin
+        req_valid_q[t] <= issue && !issue_bad && (issue_decode.kind == KindTarget) &&
+            (issue_decode.target == reg_target_e'(t));
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned t = 0; t < NumRegTargets; t++) begin
-      target_req_o[t].valid = issue_q && (kind_q == KindTarget) && (target_q == reg_target_e'(t));
+      target_req_o[t].valid = req_valid_q[t];
       target_req_o[t].write = write_q;
       target_req_o[t].addr  = addr_q;
       target_req_o[t].wdata = wdata_q;
@@ -345,6 +366,7 @@ module hwk_regs_top
   end
 
   `HWK_ASSERT(one_request_a, issue |-> !busy_q, clk_i, rst_ni)
+  `HWK_ASSERT(ready_mirror_a, up_q |-> s_axil_awready_o != aw_held_q, clk_i, rst_ni)
   `HWK_ASSERT(b_hold_a, s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o && $stable
                         (s_axil_bresp_o), clk_i, rst_ni)
   `HWK_ASSERT(r_hold_a, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable
