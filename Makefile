@@ -60,9 +60,12 @@ tb:
 clean:
 	rm -rf $(BUILD)
 
-# synthesis with the openroad flow scripts in $(FLOW_HOME), run in build/syn
-.PHONY: synth pnr
-FLOW_MAKE = $(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(HWK_ROOT)/syn/config.mk NUM_CORES=4
+# synthesis and layout with the openroad flow scripts in $(FLOW_HOME), run in build/syn
+.PHONY: synth pnr pnr-report
+FLOW_CORES ?= 4
+FLOW_MAKE = $(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(HWK_ROOT)/syn/config.mk \
+	NUM_CORES=$(FLOW_CORES)
+FLOW_NICKNAME = $(if $(UNIT),hwk_$(UNIT),hwk)
 
 synth:
 	mkdir -p $(BUILD)/syn
@@ -71,3 +74,8 @@ synth:
 
 pnr: synth
 	$(FLOW_MAKE) finish
+	syn/pnr_report.py $(BUILD)/syn $(FLOW_NICKNAME)
+
+pnr-report:
+	syn/pnr_report.py $(BUILD)/syn $(FLOW_NICKNAME)
+

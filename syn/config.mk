@@ -1,19 +1,25 @@
-export HWK_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ifndef HWK_ROOT
+export HWK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+endif
 
 export PLATFORM = asap7
 
-# make synth UNIT=sched synthesizes hwk_sched_top alone
+# make synth UNIT=sched synthesizes hwk_sched_top, and UNIT=fft_inbuf the cut
+# module hwk_fft_inbuf, each in its own flow folder
 UNIT ?=
 ifeq ($(UNIT),)
 export DESIGN_NAME = hwk_top
 export DESIGN_NICKNAME = hwk
-else
+else ifneq ($(wildcard $(HWK_ROOT)/rtl/*/hwk_$(UNIT)_top.sv),)
 export DESIGN_NAME = hwk_$(UNIT)_top
+export DESIGN_NICKNAME = hwk_$(UNIT)
+else
+export DESIGN_NAME = hwk_$(UNIT)
 export DESIGN_NICKNAME = hwk_$(UNIT)
 endif
 
 # sources
-export VERILOG_FILES = $(shell HWK_ROOT=$(HWK_ROOT) $(HWK_ROOT)/syn/flist.sh $(HWK_ROOT)/rtl/hwk_top.f) \
+export VERILOG_FILES := $(shell HWK_ROOT=$(HWK_ROOT) $(HWK_ROOT)/syn/flist.sh $(HWK_ROOT)/rtl/hwk_top.f) \
                        $(HWK_ROOT)/syn/fakeram_blackbox.sv
 export VERILOG_INCLUDE_DIRS = $(HWK_ROOT)/rtl/common
 export SDC_FILE = $(HWK_ROOT)/syn/constraint.sdc
@@ -45,3 +51,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# sign-off figures for syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(HWK_ROOT)/syn/signoff.tcl

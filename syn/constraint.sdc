@@ -3,31 +3,32 @@ current_design $::env(DESIGN_NAME)
 set core_period 1876
 set sample_period 61095
 
-# A unit synthesized alone names its core clock clk_i and may have no sample
-# clock. Its ports face other units rather than pads, so they get a smaller
-# io delay than the block's own ports.
+# port budgets in ps
+# A registered output must reach its port within output_budget of the clock
+# edge, and an input must reach its first register within input_budget,
+# setup included. The rest of the cycle belongs to the wire between units.
+# Every output holds for hold_budget after the edge, and every input may
+# change as early as hold_budget after the edge.
+set output_budget 300
+set input_budget 150
+set hold_budget 50
+
+# clocks
+# The whole block names its core clock clk_core_i, and a unit or cut module
+# names it clk_i. Only the block and the sample port have a sample clock.
 set core_clock_port [get_ports -quiet clk_core_i]
-set io_share 0.40
 if { [llength $core_clock_port] == 0 } {
   set core_clock_port [get_ports clk_i]
-  set io_share 0.20
 }
 set sample_clock_port [get_ports -quiet clk_sample_i]
 
-# clocks
 create_clock -name clk_core -period $core_period $core_clock_port
 if { [llength $sample_clock_port] > 0 } {
   create_clock -name clk_sample -period $sample_period $sample_clock_port
-
-  # The clocks are asynchronous, but the paths between them stay timed so that
-  # the gray pointer and fifo data crossings can carry a max delay below.
-  set_clock_groups -asynchronous -allow_paths \
-    -group [get_clocks clk_core] \
-    -group [get_clocks clk_sample]
 }
 
 # port groups
-set sample_inputs [get_ports -quiet {l1_i_i l1_q_i l2_i_i l2_q_i rst_sample_ni}]
+set sample_inputs [get_ports -quiet {l1_i_i* l1_q_i* l2_i_i* l2_q_i* rst_sample_ni}]
 set core_inputs {}
 foreach port [all_inputs -no_clocks] {
   if { [lsearch -exact $sample_inputs $port] < 0 } {
@@ -37,29 +38,54 @@ foreach port [all_inputs -no_clocks] {
 set core_outputs [all_outputs]
 
 # io delays
-set_input_delay -clock clk_core -max [expr {$io_share * $core_period}] $core_inputs
-set_input_delay -clock clk_core -min [expr {0.05 * $core_period}] $core_inputs
-set_output_delay -clock clk_core -max [expr {$io_share * $core_period}] $core_outputs
-set_output_delay -clock clk_core -min 0 $core_outputs
+set_input_delay -clock clk_core -max [expr {$core_period - $input_budget}] $core_inputs
+set_input_delay -clock clk_core -min $hold_budget $core_inputs
+set_output_delay -clock clk_core -max [expr {$core_period - $output_budget}] $core_outputs
+set_output_delay -clock clk_core -min [expr {-$hold_budget}] $core_outputs
 if { [llength $sample_inputs] > 0 } {
-  set_input_delay -clock clk_sample -max [expr {0.40 * $sample_period}] $sample_inputs
-  set_input_delay -clock clk_sample -min [expr {0.02 * $sample_period}] $sample_inputs
+  set_input_delay -clock clk_sample -max [expr {$sample_period - $input_budget}] $sample_inputs
+  set_input_delay -clock clk_sample -min $hold_budget $sample_inputs
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
-# clock crossings
-# Gray pointers must skew by less than one core period, or the receiver can
-# see two bits change at once, so crossings get a max delay and no false path.
-# The fifo words are read combinationally in the core domain and settle within
-# the same bound, before the pointer that exposes them has been synchronized.
+# sample port crossings
+# The two clocks are left related, not grouped as asynchronous, so that a
+# crossing missing from the list below fails setup instead of going untimed.
 if { [llength $sample_clock_port] > 0 } {
-  set_max_delay $core_period -ignore_clock_latency \
-    -from [get_clocks clk_sample] -to [get_clocks clk_core]
-  set_max_delay $core_period -ignore_clock_latency \
-    -from [get_clocks clk_core] -to [get_clocks clk_sample]
+  set fifo_write_syncs [get_cells -hierarchical {*u_capture.u_l?_fifo.u_rd_ptr_sync.meta_q*}]
+  set fifo_read_syncs [get_cells -hierarchical {*u_capture.u_l?_fifo.u_wr_ptr_sync.meta_q*}]
+  set fifo_words [get_cells -hierarchical {*u_capture.u_l?_fifo.mem_q*}]
 
-  # single-bit levels through hwk_sync2 need no bound
-  set_false_path -to [get_cells -hierarchical {*u_sample_run_sync.meta_q* *u_sample_up_sync.meta_q*}]
+  # The clocks have no phase relation, so a hold check between them means
+  # nothing. The receiving synchronizers take the place of the check.
+  set_false_path -hold -from [get_clocks clk_sample] -to [get_clocks clk_core]
+  set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_sample]
+
+  # Gray pointer bits must arrive within one core period of each other, or
+  # the synchronizer can catch two changing bits in one sample. A max delay
+  # bounds the skew where a false path would not. The paths are named by
+  # their synchronizers, because synthesis merges the top gray bit with the
+  # equal binary bit.
+  set_max_delay $core_period -ignore_clock_latency -from [get_clocks clk_sample] -to $fifo_read_syncs
+  set_max_delay $core_period -ignore_clock_latency -from [get_clocks clk_core] -to $fifo_write_syncs
+
+  # A fifo word is read combinationally in the core domain. It is written on
+  # the same sample edge as the pointer that exposes it, and that pointer
+  # takes two more core cycles through its synchronizer, so one core period
+  # bounds the word with margin.
+  set_max_delay $core_period -ignore_clock_latency -from $fifo_words -to [get_clocks clk_core]
+
+  # The sample reset state crosses as a level held for many sample cycles
+  # through a two-register synchronizer, and either value is safe in the
+  # cycle it changes.
+  set_false_path -from [get_clocks clk_sample] \
+    -to [get_cells -hierarchical {*u_capture.u_sample_up_sync.meta_q*}]
+
+  # The fifo write side is reset from the core reset through its own reset
+  # synchronizer on the sample clock, which asserts asynchronously and
+  # releases on a sample edge.
+  set_false_path -from [get_clocks clk_core] \
+    -to [get_cells -hierarchical {*u_capture.u_fifo_rst_sync.stage_q*}]
 }

@@ -129,3 +129,36 @@ check_setup -verbose > $::env(REPORTS_DIR)/timing_check_setup.rpt
 
 puts [exec cat $report_file]
 puts [exec cat $table_file]
+
+# outputs not driven straight from a register, through buffers and inverters at most
+# (the library flops have only an inverted output)
+proc output_driver { port } {
+  set path [find_timing_paths -path_delay max -to $port -corner WC]
+  if { [llength $path] == 0 } {
+    return constant
+  }
+  set points [get_property $path points]
+  if { [get_property [get_property [lindex $points 0] pin] is_port] } {
+    return port
+  }
+  foreach point [lrange $points 2 end] {
+    set pin [get_property $point pin]
+    if { [get_property $pin is_port] || [get_property $pin direction] != "output" } {
+      continue
+    }
+    set master [get_property [get_cells -of_objects $pin] ref_name]
+    if { ![string match BUF* $master] && ![string match INV* $master] } {
+      return logic
+    }
+  }
+  return register
+}
+
+set outputs_file [open $::env(REPORTS_DIR)/unregistered_outputs.txt w]
+foreach port [all_outputs] {
+  set driver [output_driver $port]
+  if { $driver == "logic" || $driver == "port" } {
+    puts $outputs_file "[get_full_name $port] $driver"
+  }
+}
+close $outputs_file

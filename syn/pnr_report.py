@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+import json
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+STEP_LOGS = ["1_2_yosys", "2_1_floorplan", "3_3_place_gp", "3_5_place_dp",
+             "4_1_cts", "5_1_grt", "5_2_route", "6_report"]
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text(errors="replace")
+
+
+def synth_cells(reports):
+    sections = re.split(r"^=== (\S+) ===$", read(reports / "synth_stat.txt"), flags=re.M)
+    if len(sections) != 3:
+        raise ReportError("synth_stat.txt must hold exactly one flattened module")
+    design, body = sections[1:]
+    match = re.search(r"^\s*(\d+)\s+\S+\s+cells$", body, re.M)
+    if not match:
+        raise ReportError("no cell count in synth_stat.txt")
+    return design, int(match.group(1))
+
+
+def placed_cells(logs):
+    path = logs / "3_5_place_dp.json"
+    try:
+        metrics = json.loads(read(path))
+    except json.JSONDecodeError as err:
+        raise ReportError(f"cannot parse {path}: {err}") from err
+    key = "detailedplace__design__instance__count__stdcell"
+    if key not in metrics:
+        raise ReportError(f"no {key} in {path}")
+    return int(metrics[key])
+
+
+def peak_memory_mb(logs):
+    peak = 0
+    for step in STEP_LOGS:
+        text = read(logs / f"{step}.log")
+        match = re.search(r"^Elapsed time: .*Peak memory: (\d+)KB\.$", text, re.M)
+        if not match:
+            raise ReportError(f"no peak memory line in {step}.log")
+        peak = max(peak, int(match.group(1)) // 1024)
+    return peak
+
+
+def drc_violations(logs):
+    text = read(logs / "5_2_route.log")
+    counts = re.findall(r"Number of violations = (\d+)\.?$", text, re.M)
+    if not counts or "Complete detail routing" not in text:
+        raise ReportError("detailed routing did not report its final violation count")
+    return int(counts[-1])
+
+
+def signoff(reports):
+    figures = {}
+    for number, line in enumerate(read(reports / "6_signoff.rpt").splitlines(), 1):
+        words = line.split()
+        try:
+            if len(words) == 2:
+                figures[words[0]] = float(words[1])
+            elif len(words) == 3:
+                figures[(words[0], words[1])] = float(words[2])
+            else:
+                raise ValueError
+        except ValueError as err:
+            raise ReportError(f"cannot parse 6_signoff.rpt line {number}: {line!r}") from err
+    return figures
+
+
+def figure(figures, key):
+    if key not in figures:
+        raise ReportError(f"no {key} in 6_signoff.rpt")
+    return figures[key]
+
+
+def run_report(work_home, nickname):
+    base = Path(work_home)
+    logs = base / "logs" / PLATFORM / nickname / "base"
+    reports = base / "reports" / PLATFORM / nickname / "base"
+    design, cells = synth_cells(reports)
+
+    figures = signoff(reports)
+    rows = [
+        ("design", design),
+        ("cells after synthesis", f"{cells:,}"),
+        ("cells after placement", f"{placed_cells(logs):,}"),
+        ("peak memory (MB)", f"{peak_memory_mb(logs):,}"),
+        ("area (um2)", f"{figure(figures, 'area_um2'):,.0f}"),
+        ("utilization (%)", f"{figure(figures, 'utilization_pct'):.1f}"),
+    ]
+    setup_wns = figure(figures, ("setup_wns_ps", "WC"))
+    setup_tns = figure(figures, ("setup_tns_ps", "WC"))
+    hold_wns = figure(figures, ("hold_wns_ps", "BC"))
+    other_worst = min(figure(figures, ("setup_wns_ps", "BC")), figure(figures, ("hold_wns_ps", "WC")))
+    unrouted = int(figure(figures, "unrouted_nets"))
+    drc = drc_violations(logs)
+    rows += [
+        ("setup WNS, slow corner (ps)", f"{setup_wns:.1f}"),
+        ("setup TNS, slow corner (ps)", f"{setup_tns:.1f}"),
+        ("hold WNS, fast corner (ps)", f"{hold_wns:.1f}"),
+        ("unrouted nets", f"{unrouted}"),
+        ("router DRC violations", f"{drc}"),
+        ("power, slow corner (mW)", f"{figure(figures, ('power_mw', 'WC')):.3f}"),
+        ("power, fast corner (mW)", f"{figure(figures, ('power_mw', 'BC')):.3f}"),
+    ]
+    met = min(setup_wns, hold_wns, other_worst) >= 0 and unrouted == 0 and drc == 0
+    rows.append(("sign-off", "met" if met else "missed"))
+
+    print(nickname)
+    for name, value in rows:
+        print(f"  {name:30s} {value}")
+    return met
+
+
+def main():
+    # exit 2 for a missing or unreadable report, 1 for a missed sign-off
+    if len(sys.argv) < 3:
+        print("usage: pnr_report.py WORK_HOME NICKNAME [NICKNAME ...]", file=sys.stderr)
+        return 2
+    status = 0
+    for nickname in sys.argv[2:]:
+        try:
+            if not run_report(sys.argv[1], nickname):
+                status = max(status, 1)
+        except ReportError as err:
+            print(f"{nickname}: {err}", file=sys.stderr)
+            status = 2
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
