@@ -65,17 +65,31 @@ module hwk_dma_top
     end
   end
 
+  // the merged answer is registered once more, which the bus allows
+  reg_rsp_t rsp_d;
+  reg_rsp_t rsp_q;
+
   always_comb begin
-    reg_rsp_o = '0;
+    rsp_d = '0;
     if (miss_rsp_q) begin
-      reg_rsp_o = '{ready: 1'b1, error: 1'b1, rdata: '0};
+      rsp_d = '{ready: 1'b1, error: 1'b1, rdata: '0};
     end
     for (int unsigned r = 0; r < NumRings; r++) begin
       if (ring_rsp_valid[r]) begin
-        reg_rsp_o = '{ready: 1'b1, error: ring_rsp_error[r], rdata: ring_rsp_rdata[r]};
+        rsp_d = '{ready: 1'b1, error: ring_rsp_error[r], rdata: ring_rsp_rdata[r]};
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
 
   // rings
   logic      [NumRings-1:0] can_pop;
@@ -140,6 +154,15 @@ module hwk_dma_top
   ring_e                      last_grant_q;
   logic                       bready_q;
 
+  logic      [NumEntries-1:0] entry_valid_d;
+  logic      [NumEntries-1:0] entry_aw_done_d;
+  ring_e     [NumEntries-1:0] entry_ring_d;
+  axi_addr_t [NumEntries-1:0] entry_addr_d;
+  record_t   [NumEntries-1:0] entry_data_d;
+  logic                       aw_ptr_d;
+  logic                       w_ptr_d;
+  logic      [     BeatW-1:0] beat_d;
+
   logic                       space;
   logic                       aw_fire;
   logic                       w_fire;
@@ -166,6 +189,48 @@ module hwk_dma_top
   assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
   assign w_done = w_fire && m_axi_wlast_o;
 
+  always_comb begin
+    entry_valid_d = entry_valid_q;
+    entry_aw_done_d = entry_aw_done_q;
+    entry_ring_d = entry_ring_q;
+    entry_addr_d = entry_addr_q;
+    aw_ptr_d = aw_ptr_q;
+    w_ptr_d = w_ptr_q;
+    beat_d = beat_q;
+
+    if (pop_pending_q) begin
+      entry_valid_d[alloc_ptr_q] = 1'b1;
+      entry_ring_d[alloc_ptr_q]  = pop_ring_q;
+      entry_addr_d[alloc_ptr_q]  = pop_addr[pop_ring_q];
+    end
+
+    if (aw_fire) begin
+      entry_aw_done_d[aw_ptr_q] = 1'b1;
+      aw_ptr_d = !aw_ptr_q;
+    end
+
+    if (w_fire) begin
+      beat_d = beat_q + 1'b1;
+    end
+    if (w_done) begin
+      entry_valid_d[w_ptr_q] = 1'b0;
+      entry_aw_done_d[w_ptr_q] = 1'b0;
+      w_ptr_d = !w_ptr_q;
+    end
+  end
+
+  // record data shifts down one beat per W transfer
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      entry_data_d[e] = entry_data_q[e];
+      if (pop_pending_q && (alloc_ptr_q == 1'(e))) begin
+        entry_data_d[e] = pop_data[pop_ring_q];
+      end else if (w_fire && (w_ptr_q == 1'(e))) begin
+        entry_data_d[e] = entry_data_q[e] >> AxiDataW;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q <= '0;
@@ -187,55 +252,65 @@ module hwk_dma_top
         pop_ring_q   <= grant;
         last_grant_q <= grant;
       end
-
       if (pop_pending_q) begin
-        entry_valid_q[alloc_ptr_q] <= 1'b1;
-        entry_ring_q[alloc_ptr_q] <= pop_ring_q;
-        entry_addr_q[alloc_ptr_q] <= pop_addr[pop_ring_q];
         alloc_ptr_q <= !alloc_ptr_q;
       end
-
-      if (aw_fire) begin
-        entry_aw_done_q[aw_ptr_q] <= 1'b1;
-        aw_ptr_q <= !aw_ptr_q;
-      end
-
-      if (w_fire) begin
-        beat_q <= beat_q + 1'b1;
-      end
-      if (w_done) begin
-        entry_valid_q[w_ptr_q] <= 1'b0;
-        entry_aw_done_q[w_ptr_q] <= 1'b0;
-        w_ptr_q <= !w_ptr_q;
-      end
+      entry_valid_q <= entry_valid_d;
+      entry_aw_done_q <= entry_aw_done_d;
+      entry_ring_q <= entry_ring_d;
+      entry_addr_q <= entry_addr_d;
+      aw_ptr_q <= aw_ptr_d;
+      w_ptr_q <= w_ptr_d;
+      beat_q <= beat_d;
     end
   end
 
-  // record data shifts down one beat per W transfer
   always_ff @(posedge clk_i) begin
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      if (pop_pending_q && (alloc_ptr_q == 1'(e))) begin
-        entry_data_q[e] <= pop_data[pop_ring_q];
-      end else if (w_fire && (w_ptr_q == 1'(e))) begin
-        entry_data_q[e] <= entry_data_q[e] >> AxiDataW;
-      end
+    entry_data_q <= entry_data_d;
+  end
+
+  // write channel outputs, registered from the next state so every handshake keeps its cycle
+  logic                     awvalid_q;
+  logic      [  AxiIdW-1:0] awid_q;
+  axi_addr_t                awaddr_q;
+  logic                     wvalid_q;
+  logic                     wlast_q;
+  logic      [AxiDataW-1:0] wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awvalid_q <= 1'b0;
+      awid_q <= '0;
+      awaddr_q <= '0;
+      wvalid_q <= 1'b0;
+      wlast_q <= 1'b0;
+    end else begin
+      awvalid_q <= entry_valid_d[aw_ptr_d] && !entry_aw_done_d[aw_ptr_d];
+      awid_q <= AxiIdW'(entry_ring_d[aw_ptr_d]);
+      awaddr_q <= entry_addr_d[aw_ptr_d];
+      wvalid_q <= entry_valid_d[w_ptr_d] && entry_aw_done_d[w_ptr_d];
+      wlast_q <= (32'(beat_d) == BeatsPerRecord - 1);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wdata_q <= entry_data_d[w_ptr_d][AxiDataW-1:0];
   end
 
   // write channels
-  assign m_axi_awid_o = AxiIdW'(entry_ring_q[aw_ptr_q]);
-  assign m_axi_awaddr_o = entry_addr_q[aw_ptr_q];
+  assign m_axi_awid_o = awid_q;
+  assign m_axi_awaddr_o = awaddr_q;
   assign m_axi_awlen_o = BurstLen;
   assign m_axi_awsize_o = BurstSize;
   assign m_axi_awburst_o = BurstIncr;
   assign m_axi_awcache_o = CacheBufferable;
   assign m_axi_awprot_o = '0;
-  assign m_axi_awvalid_o = entry_valid_q[aw_ptr_q] && !entry_aw_done_q[aw_ptr_q];
+  assign m_axi_awvalid_o = awvalid_q;
 
-  assign m_axi_wdata_o = entry_data_q[w_ptr_q][AxiDataW-1:0];
+  assign m_axi_wdata_o = wdata_q;
   assign m_axi_wstrb_o = '1;
-  assign m_axi_wlast_o = (32'(beat_q) == BeatsPerRecord - 1);
-  assign m_axi_wvalid_o = entry_valid_q[w_ptr_q] && entry_aw_done_q[w_ptr_q];
+  assign m_axi_wlast_o = wlast_q;
+  assign m_axi_wvalid_o = wvalid_q;
 
   // responses, one id per ring
   // the response is registered at the port, because the port's input delay leaves no room for
@@ -306,6 +381,11 @@ module hwk_dma_top
   `HWK_ASSERT(b_no_exokay_a, b_fire |-> (m_axi_bresp_i != RespExOkay), clk_i, rst_ni)
   `HWK_ASSERT(one_pop_a, !(pop[RingMeas] && pop[RingAcq]), clk_i, rst_ni)
   `HWK_ASSERT(one_response_a, $onehot0({miss_rsp_q, ring_rsp_valid}), clk_i, rst_ni)
+  `HWK_ASSERT(aw_mirror_a,
+              m_axi_awvalid_o == (entry_valid_q[aw_ptr_q] && !entry_aw_done_q[aw_ptr_q]), clk_i,
+              rst_ni)
+  `HWK_ASSERT(w_mirror_a, m_axi_wvalid_o == (entry_valid_q[w_ptr_q] && entry_aw_done_q[w_ptr_q]),
+              clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(aw_valid_known_a, m_axi_awvalid_o, clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(w_valid_known_a, m_axi_wvalid_o, clk_i, rst_ni)
 
