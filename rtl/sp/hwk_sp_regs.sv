@@ -30,47 +30,60 @@ module hwk_sp_regs
   logic                   enable_write;
   logic                   bin_access;
   logic                   unused_strobe;
+  reg_req_t               req_q;
 
   // partial strobes never get here
-  assign unused_strobe = ^reg_req_i.wstrb;
+  assign unused_strobe = ^req_q.wstrb;
 
-  assign bin_access = (reg_req_i.addr >= AddrHistBin) &&
-      (reg_req_i.addr < AddrHistBin + 16'(4 * NumBins));
-  assign view_bin_o = reg_req_i.addr[BinIndexW+1:2];
+  // Status clears act on the request at the port, so a clear and an event in
+  // the same cycle keep their rule. Everything else works on the registered
+  // request, because the decode, range check and bin view behind it do not
+  // fit the input budget. The bus allows the extra cycle.
+  assign clear_overflow = reg_req_i.valid && reg_req_i.write && (reg_req_i.addr == AddrSpStatus)
+      && reg_req_i.wdata[0];
+  assign clear_loss = reg_req_i.valid && reg_req_i.write && (reg_req_i.addr == AddrSpStatus)
+      && reg_req_i.wdata[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else begin
+      req_q <= reg_req_i;
+    end
+  end
+
+  assign bin_access = (req_q.addr >= AddrHistBin) && (req_q.addr < AddrHistBin + 16'(4 * NumBins));
+  assign view_bin_o = req_q.addr[BinIndexW+1:2];
 
   // decode
   always_comb begin
-    rsp = '{ready: reg_req_i.valid, error: 1'b0, rdata: '0};
-    clear_overflow = 1'b0;
-    clear_loss = 1'b0;
+    rsp = '{ready: req_q.valid, error: 1'b0, rdata: '0};
     window_write = 1'b0;
     enable_write = 1'b0;
-    if (reg_req_i.addr == AddrSpStatus) begin
+    if (req_q.addr == AddrSpStatus) begin
       rsp.rdata = {30'h0, loss_q, overflow_q};
-      clear_overflow = reg_req_i.valid && reg_req_i.write && reg_req_i.wdata[0];
-      clear_loss = reg_req_i.valid && reg_req_i.write && reg_req_i.wdata[1];
-    end else if (reg_req_i.addr == AddrHistWindow) begin
+    end else if (req_q.addr == AddrHistWindow) begin
       rsp.rdata = 32'(window_q);
-      if (reg_req_i.write) begin
-        if (reg_req_i.wdata < 32'(WindowMin) || reg_req_i.wdata > 32'(WindowMax)) begin
+      if (req_q.write) begin
+        if (req_q.wdata < 32'(WindowMin) || req_q.wdata > 32'(WindowMax)) begin
           rsp.error = 1'b1;
         end else begin
-          window_write = reg_req_i.valid;
+          window_write = req_q.valid;
         end
       end
-    end else if (reg_req_i.addr == AddrHistCtrl) begin
+    end else if (req_q.addr == AddrHistCtrl) begin
       rsp.rdata = {31'h0, enable_q};
-      enable_write = reg_req_i.valid && reg_req_i.write;
-    end else if (reg_req_i.addr == AddrHistSeq) begin
+      enable_write = req_q.valid && req_q.write;
+    end else if (req_q.addr == AddrHistSeq) begin
       rsp.rdata = hist_seq_i;
-      rsp.error = reg_req_i.write;
+      rsp.error = req_q.write;
     end else if (bin_access) begin
       rsp.rdata = 32'(view_count_i);
-      rsp.error = reg_req_i.write;
+      rsp.error = req_q.write;
     end else begin
       rsp.error = 1'b1;
     end
-    if (rsp.error || reg_req_i.write) begin
+    if (rsp.error || req_q.write) begin
       rsp.rdata = '0;
     end
   end
@@ -87,13 +100,13 @@ module hwk_sp_regs
       overflow_q <= (overflow_q && !clear_overflow) || overflow_event_i;
       loss_q <= (loss_q && !clear_loss) || loss_event_i || overflow_event_i;
       if (enable_write) begin
-        enable_q <= reg_req_i.wdata[0];
+        enable_q <= req_q.wdata[0];
       end
       if (window_write) begin
-        window_q <= reg_req_i.wdata[WindowW-1:0];
+        window_q <= req_q.wdata[WindowW-1:0];
       end
       rsp_q <= rsp;
-      if (!reg_req_i.valid) begin
+      if (!req_q.valid) begin
         rsp_q <= '0;
       end
     end
@@ -104,7 +117,7 @@ module hwk_sp_regs
   assign hist_enable_o = enable_q;
   assign hist_window_o = window_q;
 
-  `HWK_ASSERT(answer_once_a, reg_req_i.valid |=> reg_rsp_o.ready, clk_i, rst_ni)
+  `HWK_ASSERT(answer_once_a, reg_req_i.valid |=> ##1 reg_rsp_o.ready, clk_i, rst_ni)
   `HWK_ASSERT(no_overlap_a, reg_req_i.valid |-> !reg_rsp_o.ready, clk_i, rst_ni)
 
 endmodule

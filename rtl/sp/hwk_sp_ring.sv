@@ -64,6 +64,8 @@ module hwk_sp_ring
   // stream requests: one running, one waiting
   logic                       up_q;
   logic                       pend_valid_q;
+  logic                       pend_valid_d;
+  logic                       req_ready_q;
   ring_req_t                  pend_q;
   logic                       cur_active_q;
   ring_req_t                  cur_q;
@@ -84,16 +86,26 @@ module hwk_sp_ring
   logic [PrefetchCountW-1:0] prefetch_count;
   logic [              31:0] read_word;
 
-  assign ring_req_ready_o = up_q && !pend_valid_q;
+  assign ring_req_ready_o = req_ready_q;
   assign read_issue = cur_active_q && !pair_valid_i &&
       (32'(prefetch_count) + 32'(read_pending_q) < PrefetchWords);
   assign read_last = read_issue && (cur_word_q == '1);
   assign cur_load = pend_valid_q && (!cur_active_q || read_last);
   assign read_addr = {cur_q.ring_block, cur_word_q};
 
+  always_comb begin
+    pend_valid_d = pend_valid_q;
+    if (ring_req_valid_i && ring_req_ready_o) begin
+      pend_valid_d = 1'b1;
+    end else if (cur_load) begin
+      pend_valid_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       up_q <= 1'b0;
+      req_ready_q <= 1'b0;
       pend_valid_q <= 1'b0;
       pend_q <= '0;
       cur_active_q <= 1'b0;
@@ -103,11 +115,11 @@ module hwk_sp_ring
       read_band_q <= BandL1;
     end else begin
       up_q <= 1'b1;
-      if (ring_req_valid_i && ring_req_ready_o) begin
-        pend_valid_q <= 1'b1;
+      req_ready_q <= !pend_valid_d;
+      pend_valid_q <= pend_valid_d;
+      // loaded on ready alone, which keeps the valid input off the wide enable
+      if (ring_req_ready_o) begin
         pend_q <= ring_req_i;
-      end else if (cur_load) begin
-        pend_valid_q <= 1'b0;
       end
 
       if (cur_load) begin
@@ -204,6 +216,7 @@ module hwk_sp_ring
   `HWK_ASSERT(req_hold_a, ring_req_valid_i && !ring_req_ready_o |=> ring_req_valid_i && $stable
                           (ring_req_i), clk_i, rst_ni)
   `HWK_ASSERT(write_first_a, pair_valid_i |-> !read_issue, clk_i, rst_ni)
+  `HWK_ASSERT(ready_mirror_a, up_q |-> ring_req_ready_o != pend_valid_q, clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(ring_valid_known_a, ring_valid_o, clk_i, rst_ni)
 
 endmodule
