@@ -26,6 +26,8 @@ module hwk_snap_band
   carr_rate_t    if_rate_q;
   shift_t        shift_q;
   logic          invalid_q;
+  logic          held_q;
+  logic          capture_q;
   input_count_t  count_q;
   logic          take_first;
   logic          take;
@@ -46,11 +48,15 @@ module hwk_snap_band
       if_rate_q <= '0;
       shift_q   <= '0;
       invalid_q <= 1'b0;
+      held_q    <= 1'b0;
+      capture_q <= 1'b0;
       count_q   <= '0;
     end else if (release_i) begin
       state_q   <= BandIdle;
       start_q   <= '0;
       invalid_q <= 1'b0;
+      held_q    <= 1'b0;
+      capture_q <= 1'b0;
     end else begin
       case (state_q)
         BandIdle: begin
@@ -60,6 +66,7 @@ module hwk_snap_band
             if_rate_q <= if_rate_i;
             shift_q   <= shift_i;
             invalid_q <= 1'b0;
+            capture_q <= 1'b1;
           end
         end
         BandArmed: begin
@@ -77,7 +84,9 @@ module hwk_snap_band
         end
         BandDrain: begin
           if (word_valid_q && (word_addr_q == snap_addr_t'(SnapWords - 1))) begin
-            state_q <= BandHeld;
+            state_q   <= BandHeld;
+            held_q    <= 1'b1;
+            capture_q <= 1'b0;
           end
         end
         default: ;
@@ -353,12 +362,16 @@ module hwk_snap_band
   assign rd_data_o = ram_rdata;
 
   // status
-  assign status_o.valid = (state_q == BandHeld);
-  assign status_o.capturing = state_q inside {BandArmed, BandRun, BandDrain};
+  // state decodes are kept in their own registers so the status port is registered
+  assign status_o.valid = held_q;
+  assign status_o.capturing = capture_q;
   assign status_o.invalid = invalid_q;
   assign status_o.start = start_q;
 
   `HWK_ASSERT(start_when_idle_a, start_i |-> (state_q == BandIdle), clk_i, rst_ni)
+  `HWK_ASSERT(held_mirror_a, held_q == (state_q == BandHeld), clk_i, rst_ni)
+  `HWK_ASSERT(capture_mirror_a, capture_q == (state_q inside {BandArmed, BandRun, BandDrain}),
+              clk_i, rst_ni)
   `HWK_ASSERT(read_not_while_writing_a, rd_en_i |-> !word_valid_q, clk_i, rst_ni)
   `HWK_ASSERT(read_not_capturing_a, rd_en_i |-> !status_o.capturing, clk_i, rst_ni)
   `HWK_ASSERT(stream_spacing_a, take |=> !stream_valid_i [* 3], clk_i, rst_ni)

@@ -23,6 +23,34 @@ module hwk_snap_top
     output reg_rsp_t                     reg_rsp_o
 );
 
+  // Stream, index and control inputs are registered at the port, because the
+  // 64-bit index compares behind them do not fit the input budget. The pair
+  // and its index are delayed together, and the bus allows the extra cycle.
+  logic                         stream_valid_q;
+  band_pair_t                   stream_q;
+  sample_index_t                sample_index_q;
+  logic                         sample_loss_q;
+  logic          [NumBands-1:0] search_busy_q;
+  reg_req_t                     reg_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_valid_q <= 1'b0;
+      stream_q <= '0;
+      sample_index_q <= '0;
+      sample_loss_q <= 1'b0;
+      search_busy_q <= '0;
+      reg_req_q <= '0;
+    end else begin
+      stream_valid_q <= stream_valid_i;
+      stream_q <= stream_i;
+      sample_index_q <= sample_index_i;
+      sample_loss_q <= sample_loss_i;
+      search_busy_q <= search_busy_i;
+      reg_req_q <= reg_req_i;
+    end
+  end
+
   logic          [NumBands-1:0] start;
   sample_index_t                start_sample;
   carr_rate_t    [NumBands-1:0] if_rate;
@@ -32,10 +60,10 @@ module hwk_snap_top
   hwk_snap_regs u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .reg_req_i        (reg_req_i),
+      .reg_req_i        (reg_req_q),
       .reg_rsp_o        (reg_rsp_o),
-      .sample_index_i   (sample_index_i),
-      .search_busy_i    (search_busy_i),
+      .sample_index_i   (sample_index_q),
+      .search_busy_i    (search_busy_q),
       .status_i         (status_o),
       .start_o          (start),
       .start_sample_o   (start_sample),
@@ -52,8 +80,8 @@ module hwk_snap_top
   snap_word_t [NumBands-1:0] band_rdata;
   logic       [NumBands-1:0] band_rd_en;
 
-  assign band_sample[BandL1] = stream_i.l1;
-  assign band_sample[BandL2] = stream_i.l2;
+  assign band_sample[BandL1] = stream_q.l1;
+  assign band_sample[BandL2] = stream_q.l2;
 
   for (genvar b = 0; b < NumBands; b++) begin : g_band
     assign band_rd_en[b] = rd_valid_i && (rd_req_i.band == band_e'(b));
@@ -66,10 +94,10 @@ module hwk_snap_top
         .if_rate_i     (if_rate[b]),
         .shift_i       (shift[b]),
         .release_i     (release_pulse),
-        .stream_valid_i(stream_valid_i),
+        .stream_valid_i(stream_valid_q),
         .sample_i      (band_sample[b]),
-        .sample_index_i(sample_index_i),
-        .sample_loss_i (sample_loss_i),
+        .sample_index_i(sample_index_q),
+        .sample_loss_i (sample_loss_q),
         .rd_en_i       (band_rd_en[b]),
         .rd_addr_i     (rd_req_i.addr),
         .rd_data_o     (band_rdata[b]),
