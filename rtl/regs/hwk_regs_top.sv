@@ -86,6 +86,7 @@ module hwk_regs_top
   logic         [         1:0] rresp_q;
   logic         [        31:0] rdata_q;
   reg_rsp_t                    target_rsp;
+  reg_rsp_t                    target_rsp_q;
 
   // local registers
   irq_vec_t                    irq_status_q;
@@ -220,6 +221,16 @@ module hwk_regs_top
     end
   end
 
+  // The selected answer is registered before use, because the input budget
+  // leaves no room for the select and the response logic in one cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_rsp_q <= '0;
+    end else begin
+      target_rsp_q <= target_rsp;
+    end
+  end
+
   // local registers, served in the cycle after issue
   assign local_access = issue_q && (kind_q == KindLocal);
 
@@ -311,10 +322,10 @@ module hwk_regs_top
     end else if (issue_q && (kind_q == KindError)) begin
       done = 1'b1;
       done_error = 1'b1;
-    end else if (busy_q && !issue_q && (kind_q == KindTarget) && target_rsp.ready) begin
+    end else if (busy_q && !issue_q && (kind_q == KindTarget) && target_rsp_q.ready) begin
       done = 1'b1;
-      done_error = target_rsp.error;
-      done_rdata = target_rsp.error ? '0 : target_rsp.rdata;
+      done_error = target_rsp_q.error;
+      done_rdata = target_rsp_q.error ? '0 : target_rsp_q.rdata;
     end
   end
 
