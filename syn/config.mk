@@ -54,3 +54,4 @@ export MACRO_PLACE_HALO = 2 2
 
 # sign-off figures for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(HWK_ROOT)/syn/signoff.tcl
+export POST_DETAIL_PLACE_TCL = $(HWK_ROOT)/syn/placed_cells.tcl

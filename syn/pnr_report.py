@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-import json
 import re
 import sys
 from pathlib import Path
@@ -30,27 +29,20 @@ def synth_cells(reports):
     return design, int(match.group(1))
 
 
-def placed_cells(logs):
-    path = logs / "3_5_place_dp.json"
-    try:
-        metrics = json.loads(read(path))
-    except json.JSONDecodeError as err:
-        raise ReportError(f"cannot parse {path}: {err}") from err
-    key = "detailedplace__design__instance__count__stdcell"
-    if key not in metrics:
-        raise ReportError(f"no {key} in {path}")
-    return int(metrics[key])
+def placed_cells(reports):
+    match = re.fullmatch(r"placed_cells (\d+)\n?", read(reports / "3_placed_cells.rpt"))
+    if not match:
+        raise ReportError("cannot parse 3_placed_cells.rpt")
+    return int(match.group(1))
 
 
 def peak_memory_mb(logs):
-    peak = 0
+    pattern = re.compile(r"^Elapsed time: .*Peak memory: (\d+)KB\.$", re.M)
     for step in STEP_LOGS:
-        text = read(logs / f"{step}.log")
-        match = re.search(r"^Elapsed time: .*Peak memory: (\d+)KB\.$", text, re.M)
-        if not match:
+        if not pattern.search(read(logs / f"{step}.log")):
             raise ReportError(f"no peak memory line in {step}.log")
-        peak = max(peak, int(match.group(1)) // 1024)
-    return peak
+    peaks = [int(match) for path in logs.glob("*.log") for match in pattern.findall(read(path))]
+    return max(peaks) // 1024
 
 
 def drc_violations(logs):
@@ -93,7 +85,7 @@ def run_report(work_home, nickname):
     rows = [
         ("design", design),
         ("cells after synthesis", f"{cells:,}"),
-        ("cells after placement", f"{placed_cells(logs):,}"),
+        ("cells after placement", f"{placed_cells(reports):,}"),
         ("peak memory (MB)", f"{peak_memory_mb(logs):,}"),
         ("area (um2)", f"{figure(figures, 'area_um2'):,.0f}"),
         ("utilization (%)", f"{figure(figures, 'utilization_pct'):.1f}"),
