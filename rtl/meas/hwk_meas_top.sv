@@ -299,7 +299,8 @@ module hwk_meas_top
     end
   end
 
-  assign rec_valid_o = stage2_valid_q && stage2_record_q;
+  // a record stage is always a valid stage, so the record flag alone drives the port
+  assign rec_valid_o = stage2_record_q;
   assign rec_o = record_t'(stage2_rec_q);
 
   // set completion
@@ -400,16 +401,31 @@ module hwk_meas_top
     end
   end
 
+  // the merged answer is registered once more, which the bus allows
+  reg_rsp_t rsp_d;
+  reg_rsp_t rsp_q;
+
   always_comb begin
-    reg_rsp_o = '0;
+    rsp_d = '0;
     if (epoch_rsp_valid) begin
-      reg_rsp_o = '{ready: 1'b1, error: epoch_rsp_error, rdata: epoch_rsp_rdata};
+      rsp_d = '{ready: 1'b1, error: epoch_rsp_error, rdata: epoch_rsp_rdata};
     end else if (local_rsp_valid_q) begin
-      reg_rsp_o = '{ready: 1'b1, error: local_rsp_error_q, rdata: local_rsp_rdata_q};
+      rsp_d = '{ready: 1'b1, error: local_rsp_error_q, rdata: local_rsp_rdata_q};
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
+
   `HWK_ASSERT(one_response_a, !(epoch_rsp_valid && local_rsp_valid_q), clk_i, rst_ni)
+  `HWK_ASSERT(record_in_valid_stage_a, stage2_record_q |-> stage2_valid_q, clk_i, rst_ni)
   `HWK_ASSERT(latch_port_free_a, !(latch_write && asm_issue), clk_i, rst_ni)
   `HWK_ASSERT(take_outside_assembly_a, epoch_take_i |-> !asm_active_q && !set_open_q, clk_i, rst_ni)
   `HWK_ASSERT(marker_matches_set_a, marker_valid_i |-> set_open_q && (marker_block_i == block_of(
