@@ -79,3 +79,18 @@ pnr: synth
 pnr-report:
 	syn/pnr_report.py $(BUILD)/syn $(FLOW_NICKNAME)
 
+# netlist checks on the whole block, after make synth
+.PHONY: netlist-reset netlist-top
+NETLIST = $(BUILD)/syn/results/asap7/hwk/base/1_2_yosys.v
+NETLIST_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+netlist-reset:
+	test -f $(NETLIST)
+	mkdir -p $(BUILD)/netlist
+	iverilog -g2012 -o $(BUILD)/netlist/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.sv \
+		dv/gate/hwk_fakeram_model.sv $(NETLIST) $(NETLIST_CELLS) > $(BUILD)/netlist/reset_build.log 2>&1
+	vvp -n $(BUILD)/netlist/reset.vvp > $(BUILD)/netlist/reset.log 2>&1
+	cat $(BUILD)/netlist/reset.log
+	grep -q '^TEST PASSED' $(BUILD)/netlist/reset.log
+	! grep -q '%Error' $(BUILD)/netlist/reset.log
