@@ -117,7 +117,19 @@ module hwk_sched_ctx
     ctl_addr = {ctl_chan_q, ctl_beat_q[0]};
   end
 
-  assign ctl_wr_ready_o = (ctl_job_q == CtlBackWrite) && ctl_last;
+  // registered from the next beat, so the ready keeps its cycle
+  logic ctl_wr_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_wr_ready_q <= 1'b0;
+    end else begin
+      ctl_wr_ready_q <= (ctl_job_q == CtlBackWrite) && !ctl_last &&
+          (32'(ctl_beat_q) + 1 == CtlWords - 1);
+    end
+  end
+
+  assign ctl_wr_ready_o = ctl_wr_ready_q;
   assign ctl_rd_ready_o = (ctl_grant == CtlBackRead);
   assign ctl_rd_rsp_valid_o = (ctl_job_q == CtlBackRead) && ctl_last;
   assign ctl_rd_rsp_o = {ctl_rdata, ctl_first_q};
@@ -246,7 +258,18 @@ module hwk_sched_ctx
     dyn_addr = {dyn_chan_q, dyn_word};
   end
 
-  assign wb_ready_o = (dyn_job_q == DynWriteBack) && dyn_last;
+  // registered from the next beat, so the ready keeps its cycle
+  logic wb_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_ready_q <= 1'b0;
+    end else begin
+      wb_ready_q <= (dyn_job_q == DynWriteBack) && !dyn_last && (32'(dyn_beat_q) + 1 == DynWords - 1);
+    end
+  end
+
+  assign wb_ready_o = wb_ready_q;
   assign wb_busy_o  = (dyn_job_q == DynWriteBack);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -318,6 +341,10 @@ module hwk_sched_ctx
   assign pf_ctl_o = pf_ctl_q;
   assign pf_dyn_o = pf_dyn_q;
 
+  `HWK_ASSERT(wr_ready_mirror_a, ctl_wr_ready_o == ((ctl_job_q == CtlBackWrite) && ctl_last),
+              clk_i, rst_ni)
+  `HWK_ASSERT(wb_ready_mirror_a, wb_ready_o == ((dyn_job_q == DynWriteBack) && dyn_last), clk_i,
+              rst_ni)
   `HWK_ASSERT(wb_chan_range_a, wb_valid_i |-> (32'(wb_i.chan) < NumChannels), clk_i, rst_ni)
   `HWK_ASSERT(wr_chan_range_a, ctl_wr_valid_i |-> (32'(ctl_wr_i.chan) < NumChannels), clk_i, rst_ni)
   `HWK_ASSERT(rd_chan_range_a, ctl_rd_valid_i |-> (32'(ctl_rd_chan_i) < NumChannels), clk_i, rst_ni)

@@ -101,6 +101,9 @@ module hwk_sched_top
   logic                         marker_due_q;
   logic                         epoch_take_q;
   logic                         snap_take_q;
+  logic                         offer_q;
+  logic                         visit_snap_q;
+  ctl_ctx_t                     install_ctl_q;
 
   // register file
   stage_cfg_t                   stg_cfg;
@@ -286,11 +289,17 @@ module hwk_sched_top
   assign inst_ctl = install_ctl(cfg_rdata, inst_gen_q, inst_chan_q);
   assign inst_dyn = install_dyn(cfg_rdata);
 
-  assign install_valid_o = (round_state_q == InstOffer);
-  assign install_o.chan = inst_chan_q;
-  assign install_o.gen = inst_gen_q;
+  // the offer's control context is written in the cycle before the offer and
+  // holds through it, so a plain register keeps it in step
+  always_ff @(posedge clk_i) begin
+    install_ctl_q <= inst_ctl;
+  end
+
+  assign install_valid_o = offer_q;
+  assign install_o.chan  = inst_chan_q;
+  assign install_o.gen   = inst_gen_q;
   assign install_o.block = next_round_q[BlockTagW-1:0];
-  assign install_o.ctl = inst_ctl;
+  assign install_o.ctl   = install_ctl_q;
 
   // round sequence
   logic round_done;
@@ -319,6 +328,7 @@ module hwk_sched_top
       snap_take_q <= 1'b0;
       inst_chan_q <= '0;
       inst_gen_q <= '0;
+      offer_q <= 1'b0;
     end else begin
       epoch_take_q <= 1'b0;
       snap_take_q  <= 1'b0;
@@ -371,12 +381,14 @@ module hwk_sched_top
         InstWrite: begin
           if (inst_done) begin
             round_state_q <= InstOffer;
+            offer_q <= 1'b1;
           end
         end
         InstOffer: begin
           if (install_ready_i) begin
             settle_q <= 2'(SettleCycles);
             round_state_q <= InstSettle;
+            offer_q <= 1'b0;
           end
         end
         InstSettle: begin
@@ -415,10 +427,12 @@ module hwk_sched_top
       visit_valid_q <= 1'b0;
       visit_marker_q <= 1'b0;
       visit_chan_q <= '0;
+      visit_snap_q <= 1'b0;
       marker_due_q <= 1'b0;
     end else begin
       if (round_state_q == RoundEpoch) begin
         marker_due_q <= epoch_hit;
+        visit_snap_q <= snap_hit && !visit_marker_q && is_l1(visit_chan_q);
       end
 
       case (pf_state_q)
@@ -432,6 +446,7 @@ module hwk_sched_top
             visit_valid_q  <= 1'b1;
             visit_marker_q <= 1'b1;
             visit_chan_q   <= '0;
+            visit_snap_q   <= 1'b0;
           end
         end
         PfWait: begin
@@ -445,6 +460,9 @@ module hwk_sched_top
             visit_valid_q <= 1'b1;
             visit_marker_q <= 1'b0;
             visit_chan_q <= pf_chan_q;
+            visit_snap_q <= ((round_state_q == RoundEpoch) ? snap_hit : round_snap_q) && is_l1(
+                pf_chan_q
+            );
             pf_state_q <= PfIdle;
           end
         end
@@ -463,7 +481,7 @@ module hwk_sched_top
   assign visit_o.block = round_q;
   assign visit_o.epoch_valid = round_epoch_q;
   assign visit_o.epoch_offset = round_offset_q;
-  assign visit_o.snap_valid = round_snap_q && !visit_marker_q && is_l1(visit_chan_q);
+  assign visit_o.snap_valid = visit_snap_q;
   assign visit_o.snap_offset = round_snap_offset_q;
   assign visit_o.ctl = pf_ctl;
   assign visit_o.dyn = pf_dyn;
@@ -593,6 +611,10 @@ module hwk_sched_top
               clk_i, rst_ni)
   `HWK_ASSERT(install_hold_a, install_valid_o && !install_ready_i |=> install_valid_o && $stable
                               (install_o), clk_i, rst_ni)
+  `HWK_ASSERT(offer_mirror_a, install_valid_o == (round_state_q == InstOffer), clk_i, rst_ni)
+  `HWK_ASSERT(offer_ctl_a, install_valid_o |-> install_o.ctl == inst_ctl, clk_i, rst_ni)
+  `HWK_ASSERT(visit_snap_mirror_a, visit_o.snap_valid == (round_snap_q && !visit_marker_q && is_l1(
+              visit_chan_q)), clk_i, rst_ni)
   `HWK_ASSERT(wb_expected_a, wb_hs |-> wb_pending_q[wb_chan] || wb_i.gen != gen_q[wb_chan], clk_i,
               rst_ni)
   `HWK_ASSERT_KNOWN(outputs_known_a, {visit_valid_o, install_valid_o, epoch_take_o, snap_take_o,
