@@ -277,3 +277,54 @@ Memories
 
 Arrays of 4,096 bits or less use ``hwk_ram_1r1w``. The single-port wrapper has
 a read latency of one cycle and no write mask.
+
+Unit boundaries
+---------------
+
+Every unit is laid out on its own with ``make pnr UNIT=name``, so its ports
+are timed against budgets rather than against the neighbouring unit. The
+budgets are the same for every unit and every port of the block, and are
+set in ``syn/constraint.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Budget
+     - Value
+     - Meaning
+   * - Output
+     - 300 ps
+     - clock edge to output port, at the slow corner
+   * - Input
+     - 150 ps
+     - input port to the first register, setup included, at the slow corner
+   * - Hold
+     - 50 ps
+     - an output holds this long after the clock edge, and an input may
+       change this early, at the fast corner
+
+The rest of the 1876 ps cycle is left to the wire between units. Outputs
+are therefore driven straight from registers, through buffers at most.
+``make synth UNIT=name`` writes every output that is not to
+``unregistered_outputs.txt`` among the flow's reports. The scheduler's
+control context read port is the exception. Its ``ctl_rd_ready_o`` is
+decoded in the cycle of the requests, because the port grants the back
+end's read against the install, prefetch and write requests of that same
+cycle, and its ``ctl_rd_rsp_valid_o`` and ``ctl_rd_rsp_o`` come from the
+context ram in the cycle of the last beat.
+
+A valid or ready output is registered from the next state of the logic
+behind it, so every handshake keeps its cycle. The merged register-bus
+answers of the DMA writer and the measurement unit are registered once
+more, which the register bus allows.
+
+Inputs whose logic does not fit the input budget are registered at the port
+where the interface allows a cycle of delay:
+
+* the snapshot decimator delays the sample stream, its index and the loss
+  flag together, and takes its register requests and the search busy flags
+  one cycle later,
+* the sample port decodes its histogram and window register requests one
+  cycle later, while its status clears still act on the request at the
+  port, so a clear and an event in the same cycle leave the flag set,
+* the register block registers the selected target answer before using it.
