@@ -75,6 +75,7 @@ package hwk_env_regs_pkg;
   localparam logic [15:0] RegHoCtrl = 16'h0A20;
   localparam logic [15:0] RegHoThr = 16'h0A24;
   localparam logic [15:0] RegLockCodeCount = 16'h0A28;
+  localparam logic [15:0] RegLockIqExtra = 16'h0A2C;
   localparam logic [15:0] RegHoStatus = 16'h0A80;
 
   // snapshot decimator
