@@ -94,7 +94,7 @@ pnr-report:
 	syn/pnr_report.py $(BUILD)/syn $(FLOW_NICKNAME)
 
 # netlist checks on the whole block, after make synth
-.PHONY: netlist-reset netlist-top
+.PHONY: netlist-reset
 NETLIST = $(BUILD)/syn/results/asap7/hwk/base/1_2_yosys.v
 NETLIST_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
