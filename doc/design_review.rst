@@ -244,3 +244,71 @@ Second review
      - ``corr/l2_take_unloaded_s20`` with takeovers where only the verify
        arm was loaded. Found in the design trial
        ``l2_handover/design_trials_38db_s411``, which has not been repeated.
+
+Closure review
+--------------
+
+The budgets of the time-shared back end and of the layout runs were read
+against the plan once the first whole-block synthesis had been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR1
+     - An aided L1 entry needs about 22 products and an L2 handover entry
+       about 26, which one shared multiplier cannot issue in 16 slots.
+     - impossible throughput
+     - Two shared multipliers with a fixed slot table per entry kind, and
+       the handover magnitudes on the CORDIC. The loop filter, control
+       context and 60/77 split now share two multipliers (tracking
+       specification, "Issue slots"), and the lock unit issues its
+       products into one multiplier in 16 slots. The CORDIC is not yet
+       shared.
+     - ``top/dump_round`` with aided dumps and ten L2 channels in CL search
+       at the true clock ratio (5145 of 5280 cycles), and
+       ``be_smoke/smoke_burst_slow`` and ``smoke_burst_fast`` for the rate.
+   * - CR2
+     - With state read at entry start and written about 100 cycles later, an
+       epoch token right behind its own channel's dump read the old lock,
+       C/N0 and slip state, so a slip on that dump reached the record one
+       epoch late.
+     - data corruption
+     - Entries retire in order and the token takes the state that its
+       channel's dump wrote. A separate per-channel scoreboard is not built
+       (known issue).
+     - ``be_model/same_chan_slip_s7`` and ``same_chan_aid_s8`` (one
+       channel's dump and epoch token back to back with a slip on the dump,
+       alone and mixed with aiding writes), and DR3's
+       ``loops/epoch_before_dump_s11``.
+   * - CR3
+     - A 50,000-cell cap counted after synthesis grows 10 to 30% in placement
+       and repair, to about the 18 GB that fills a machine.
+     - layout fails
+     - Each layout run is capped at 40,000 synthesized cells.
+     - ``syn/pnr_report.py`` prints cells after synthesis and after
+       placement and the peak memory of each run. Only the register block
+       has a complete run (1,892 and 2,625 cells, 1,714 MB).
+   * - CR4
+     - The FFT engine, correlator and acquisition controller are each far
+       past 40,000 cells, and the plan named cuts for the FFT alone.
+     - layout fails
+     - Cuts at registered feed-forward points: the FFT engine in six parts,
+       the correlator in four and the acquisition controller in three, each
+       under 34,000 cells, with the added latency in each unit's
+       specification.
+     - The parts' cell counts in the README. No part has been laid out.
+   * - CR5
+     - A port budget given only as "registered outputs" left no numbers for
+       the SDC.
+     - missed requirement
+     - Numeric budgets in ``syn/constraint.sdc`` (300 ps for an output,
+       150 ps of input setup, 50 ps of hold), with separate minimum and
+       maximum delays on every port.
+     - The SDC and the per-run timing reports. The budgets do not yet
+       allow for a unit's own clock-tree latency (known issue).
