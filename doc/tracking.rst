@@ -590,10 +590,12 @@ The queue takes one entry per cycle and holds 96 entries, more than the 40
 dumps, 40 epoch tokens and the markers that can be in the back end at once.
 The dump buffer holds one dump per channel, because a channel has at most one
 dump in the back end. The back end starts one entry every 16 cycles and keeps
-up to eight entries in flight.
+up to twelve entries in flight. A dump takes 120 to 140 cycles from dispatch
+to retirement, longer than the 128 cycles that eight entries would cover at
+the entry rate, so twelve are kept to leave room for a slow scheduler.
 
 A dump spends about 55 cycles in the discriminators, the lock unit's latency,
-up to 7 cycles waiting for the loop filter's slot, 25 cycles in the loop
+up to 15 cycles waiting for the loop filter's slot, 25 cycles in the loop
 filters and then its control-context updates. Each
 update is a read, a merge of 2 to 8 cycles and a write. The control-context
 engine holds two updates and reads the context of the second while the first
@@ -615,6 +617,6 @@ engine for about 15 cycles and any other dump for about 10, so the back end
 takes one entry every 16 cycles for as long as the scheduler answers a read
 within the merge of the update before it and finishes a write within 3 cycles.
 In the back-end bench a burst of 40 dumps, half of them aided L1 dumps, takes
-about 740 cycles (the queue's spacing plus the pipeline latency), both with a
+737 to 752 cycles (the queue's spacing plus the pipeline latency), both with a
 scheduler that answers at once and with one that answers a read after 1 to 4
 cycles and holds off reads and writes a quarter of the time.

@@ -108,6 +108,13 @@ module hwk_be_ctx_buf
   end
 
   // one pointer per step
+  function automatic logic [RobPtrW-1:0] advance(logic [RobPtrW-1:0] ptr, logic step);
+    if (!step) begin
+      return ptr;
+    end
+    return (32'(ptr) == RobDepth - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q  <= '0;
@@ -116,11 +123,11 @@ module hwk_be_ctx_buf
       issue_ptr_q  <= '0;
       done_ptr_q   <= '0;
     end else begin
-      write_ptr_q  <= write_ptr_q + RobPtrW'(entry_dump_i);
-      lock_ptr_q   <= lock_ptr_q + RobPtrW'(lock_send_i);
-      filter_ptr_q <= filter_ptr_q + RobPtrW'(filter_issue_i);
-      issue_ptr_q  <= issue_ptr_q + RobPtrW'(issue_pop_i);
-      done_ptr_q   <= done_ptr_q + RobPtrW'(done_pop_i);
+      write_ptr_q  <= advance(write_ptr_q, entry_dump_i);
+      lock_ptr_q   <= advance(lock_ptr_q, lock_send_i);
+      filter_ptr_q <= advance(filter_ptr_q, filter_issue_i);
+      issue_ptr_q  <= advance(issue_ptr_q, issue_pop_i);
+      done_ptr_q   <= advance(done_ptr_q, done_pop_i);
     end
   end
 

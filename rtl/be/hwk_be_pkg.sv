@@ -59,8 +59,8 @@ package hwk_be_pkg;
   localparam logic [RegAddrW-1:0] LockBase = 16'h0A00;
 
   // dumps between dispatch and completion
-  localparam int unsigned RobDepth = 8;
-  localparam int unsigned RobPtrW = 3;
+  localparam int unsigned RobDepth = 12;
+  localparam int unsigned RobPtrW = $clog2(RobDepth);
   localparam int unsigned RobCountW = $clog2(RobDepth + 1);
 
   typedef struct packed {
