@@ -329,7 +329,8 @@ module tb_be_model;
         a);
   endtask
 
-  // channel whose phase steps every ten dumps, for the slip of a same-channel run
+  // Channel whose phase steps every ten dumps, for the slip of a same-channel run. It is kept
+  // free of drift and of prompt spikes so that it reaches pll on every seed.
   int step_chan = -1;
 
   // prompts that drift in phase from dump to dump, with noise, so the locks and loops move
@@ -337,7 +338,7 @@ module tb_be_model;
     acc_t a;
     real  phase;
     real  amp;
-    phase = (c % 3 == 0) ? 0.37 * real'(n) + 0.1 * real'(c) :
+    phase = (c % 3 == 0 && c != step_chan) ? 0.37 * real'(n) + 0.1 * real'(c) :
         0.05 + 0.001 * real'($urandom_range(0, 100));
     if (c < NumL1Channels && (n / 20) % 2 == 1) phase = phase + 3.14159265;
     if (c == 2 && n > 120) phase = phase + 0.9;
@@ -352,7 +353,7 @@ module tb_be_model;
         a[arm][slot].q = 32'($rtoi(amp * scale * $sin(phase)) + $urandom_range(0, 40000) - 20000);
       end
     end
-    if ($urandom_range(0, 9) == 0) a[ArmPrompt][SlotCm].i = $urandom();
+    if (c != step_chan && $urandom_range(0, 9) == 0) a[ArmPrompt][SlotCm].i = $urandom();
     return a;
   endfunction
 
