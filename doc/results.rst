@@ -146,8 +146,22 @@ pipelined multipliers under the slot tables of the tracking specification
 with one multiplier. The discriminator's CORDIC, its cross and dot products
 and the queue, context buffer and reorder buffer are still separate per
 function. A shared CORDIC was not built, because a circulating pass clashes
-with the next dump's vectors unless an arbiter adds latency that the
-eight-entry reorder buffer cannot absorb.
+with the next dump's vectors unless an arbiter adds latency.
+
+The slot waits of the shared multipliers lengthen a dump's path from
+dispatch to retirement to 119 to 138 cycles, so the reorder and context
+buffers hold twelve entries. With eight, a 40-dump burst took 762 cycles on
+one seed against the bench's limit of 760. The context buffer of twelve
+entries is built from flops and grew from about 15,800 to 34,400 generic
+gates. A RAM behind the wrapper, or sixteen entries with cheaper pointers,
+was not tried.
+
+``be_model/model_s11`` fails ``marker_margin_a``. The bench pushes 24 entries
+in 175 cycles and four round markers within 144 cycles, and at one entry
+every 16 cycles the first of those markers cannot retire before the fourth
+arrives. The specification allows one epoch round per 10 ms, so the bench is
+far outside the specified marker rate. The marker FIFO keeps its depth of
+four.
 
 The ordering rules for entries of one channel hold because entries retire in
 order and the scheduler's interlock allows one dump per channel in flight.
