@@ -9,7 +9,7 @@ waived_file=$root/dv/mutants/waived.txt
 equivalent_file=$root/dv/mutants/equivalent.txt
 jobs=${JOBS:-4}
 # the bench flags come from the makefile, so the compiler cache serves the mutants too
-flags=${HWK_VERILATOR_FLAGS:-$(make -s -C "$root" verilator-flags)}
+flags=$(make -s --no-print-directory -C "$root" verilator-flags)
 [ -n "$flags" ] || { echo "no verilator flags from the makefile"; exit 1; }
 mkdir -p "$build"
 
