@@ -252,8 +252,12 @@ Benches
 Coverage
 --------
 
-``make test`` builds every CI bench once with Verilator line, branch and
-user coverage and runs each CI test once. Each run writes its own coverage
+``make test`` builds every CI unit bench once with Verilator line, branch
+and user coverage and runs each CI test once. The top-level benches named in
+``NOCOV_BENCHES`` of the Makefile build without coverage, because with it
+gcc did not finish their largest generated files within an hour, so
+``make coverage`` fails on their runs and is not part of ``make ci`` until
+their instrumentation is reduced. Each run writes its own coverage
 file (``build/cov/ci/<bench>.<run>.dat``). ``make coverage`` merges them with
 ``verilator_coverage`` into ``build/cov/merged.dat`` and an lcov file, and
 reports line and branch coverage for each unit (a folder of ``rtl``) and for
@@ -275,8 +279,8 @@ target fails when any of these holds:
 - a cover point is not hit or not elaborated and is not listed,
 - an exclusion matches nothing.
 
-The mutant builds use the same Verilator flags, so the compiler cache serves
-them from the CI benches.
+The mutant builds use the unit benches' Verilator flags, so the compiler
+cache serves them from the CI benches.
 
 Cover points
 ~~~~~~~~~~~~
