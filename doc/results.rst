@@ -156,7 +156,9 @@ entries is built from flops and grew from about 15,800 to 34,400 generic
 gates. A RAM behind the wrapper, or sixteen entries with cheaper pointers,
 was not tried.
 
-``be_model/model_s11`` fails ``marker_margin_a``. The bench pushes 24 entries
+``be_model/model_s11`` failed ``marker_margin_a`` with the earlier lock unit
+and passes on the merged tree, most likely because the lock unit's timing changed
+which dumps the bench sends. The bench can push 24 entries
 in 175 cycles and four round markers within 144 cycles, and at one entry
 every 16 cycles the first of those markers cannot retire before the fourth
 arrives. The specification allows one epoch round per 10 ms, so the bench is

@@ -263,8 +263,11 @@ benches built in 4,183 CPU-s, and gcc had not finished the largest generated
 files of the four top-level benches after more than 50 CPU-minutes each, so
 those benches now build without coverage. The run on the final tree reused
 the unit benches' objects from the compiler cache, which `.ci/run` keeps in
-`/var/tmp/hwk-ccache` outside the clone, and its figures were not complete
-when this release was made. The previous release's run without coverage took
+`/var/tmp/hwk-ccache` outside the clone: lint and elab passed, bench builds
+took 2,401 CPU-s (the four top-level benches 503 to 603 CPU-s each, cold),
+the 183 CI runs 2,661 CPU-s with 183 passed and 0 failed, and `make formal`
+59 CPU-s with 6 of 6 proofs passing. Its mutant stage had not finished when
+this release was made. The previous release's run without coverage took
 29.7 minutes in a fresh clone with an empty cache (bench builds 4,857
 CPU-s).
 
@@ -284,9 +287,10 @@ reported and do not fail `make test`.
   16 cycles, grew the back end by about 14% of its generic gates, mostly in
   the flop-based context buffer.
 - The back end's 40-dump burst leaves 8 cycles under the bench's limit of
-  760 (752 worst). `be_model/model_s11` trips `marker_margin_a` because the
-  bench pushes four round markers in 144 cycles, far above the specified
-  marker rate; neither the bench nor the marker FIFO was changed.
+  760 (752 worst). `be_model/model_s11` can push four round markers in 144
+  cycles, far above the specified marker rate. It tripped `marker_margin_a`
+  with the earlier lock unit and passes on the merged tree, most likely
+  because the lock unit's timing changed which dumps the bench sends.
 - Layout: only the register block was routed, and it misses setup by
   99.1 ps on a path fixed since. The DMA writer stopped in clock-tree
   synthesis, and no other unit or part was laid out. This was the first
