@@ -246,7 +246,7 @@ record with the model.
 | Line and branch coverage of the RTL, unit benches alone (22 of 26 CI benches, before the last merges) | 99.3% of lines (4,072 of 4,100), 98.8% of branches (2,758 of 2,791), every unit above 90% except `rtl/top`, which only the top-level benches reach (not measured) | `make test`, `make coverage` |
 | Cover points of the test plan (`dv/cov`, 130 points and a 256-bin dump-offset covergroup) | 77 hit on the unit benches, 9 listed with reasons in `dv/cov/shortfalls.txt`, 44 (every SLVERR rule, every interrupt cause, the top-level resets) only in the top-level benches, which build without coverage | `make coverage` |
 | Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels) | every proof passes, unbounded (abc pdr) or by k-induction of depth 3 to 4 | `make formal` |
-| Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 40 rows | 40 rows in `dv/mutants/mutants.tsv` across 14 units; the rows of each reworked unit were run by their units' own tests on their branches (be, disc, loop: M02, M12 and M19 killed, M04 equivalent; lock: M28 and M42 to M45 killed; acq: M37, M38 and M41 killed, M39 and M40 equivalent); the whole table was not run on the merged tree before this release | `make mutants` |
+| Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 41 rows across 14 units | 36 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` |
 
 Each proved property is also a concurrent assertion in its RTL module, so
 the unit's Verilator tests check it too. Mutant M04 is proved equivalent by
@@ -266,8 +266,10 @@ the unit benches' objects from the compiler cache, which `.ci/run` keeps in
 `/var/tmp/hwk-ccache` outside the clone: lint and elab passed, bench builds
 took 2,401 CPU-s (the four top-level benches 503 to 603 CPU-s each, cold),
 the 183 CI runs 2,661 CPU-s with 183 passed and 0 failed, and `make formal`
-59 CPU-s with 6 of 6 proofs passing. Its mutant stage had not finished when
-this release was made. The previous release's run without coverage took
+59 CPU-s with 6 of 6 proofs passing, and the mutants 41 of 41 rows. The
+whole run took 18.2 minutes and 108 CPU-minutes. A run with an empty cache
+needs the unit benches' 4,183 CPU-s of builds on top, about 175
+CPU-minutes in all. The previous release's run without coverage took
 29.7 minutes in a fresh clone with an empty cache (bench builds 4,857
 CPU-s).
 
