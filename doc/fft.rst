@@ -589,7 +589,10 @@ Memories
 A bank is two ``hwk_ram_sp`` of 256 × 32, one for each half of its addresses,
 so that it maps to two 256 × 32 macros instead of one 2048-entry macro. A
 delay line held in a single-port RAM writes two words to one entry on odd
-cycles and reads the oldest entry on even cycles. The twiddle tables are
+cycles and reads the oldest entry on even cycles. The second word of the
+entry is kept in a register of 128 bits for one cycle. Every RAM of the
+engine is read only in the cycle after its read, so every one clears
+``HoldRead``. The twiddle tables are
 constant logic, and no twiddle is stored in RAM.
 
 Area

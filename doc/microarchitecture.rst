@@ -279,6 +279,32 @@ Memories
 Arrays of 4,096 bits or less use ``hwk_ram_1r1w``. The single-port wrapper has
 a read latency of one cycle and no write mask.
 
+.. list-table:: Parameters of ``hwk_ram_sp``
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Depth``
+     - 2048
+     - words
+   * - ``Width``
+     - 32
+     - bits per word
+   * - ``HoldRead``
+     - 1
+     - ``rdata_o`` keeps the last word read until the next read
+
+A macro drives its read port only in the cycle after a read and is undefined
+in every other cycle, writes included. With ``HoldRead`` set, the wrapper
+keeps the word in a register of ``Width`` flops and selects it while no read
+is pending, so ``rdata_o`` behaves like a flop array. A user may clear
+``HoldRead`` only if it takes ``rdata_o`` in the cycle after the read and
+never later. The simulation model then drives ``rdata_o`` to x in every
+other cycle, so a user that breaks the rule reads a wrong word in its tests.
+The FFT engine's input and reorder banks and delay lines, and the
+acquisition controller's code spectrum and accumulation buffers, clear it.
+
 Unit boundaries
 ---------------
 

@@ -243,8 +243,9 @@ module hwk_acq_power
     for (genvar l = 0; l < FftLanes; l++) begin : g_lane
       for (genvar h = 0; h < 2; h++) begin : g_half
         hwk_ram_sp #(
-            .Depth(HalfWords),
-            .Width(32)
+            .Depth   (HalfWords),
+            .Width   (32),
+            .HoldRead(1'b0)
         ) u_acc (
             .clk_i  (clk_i),
             .rst_ni (rst_ni),

@@ -2,9 +2,10 @@
 
 // single-port ram with one-cycle read latency and no write mask
 module hwk_ram_sp #(
-    parameter  int unsigned Depth = 2048,
-    parameter  int unsigned Width = 32,
-    localparam int unsigned AddrW = $clog2(Depth)
+    parameter  int unsigned Depth    = 2048,
+    parameter  int unsigned Width    = 32,
+    parameter  bit          HoldRead = 1'b1,
+    localparam int unsigned AddrW    = $clog2(Depth)
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -34,7 +35,6 @@ module hwk_ram_sp #(
   logic [Rows-1:0][PadW-1:0] row_rdata;
   logic read_q;
   logic [Width-1:0] macro_rdata;
-  logic [Width-1:0] hold_q;
 
   // address split
   if (Rows > 1) begin : g_row_sel
@@ -119,21 +119,31 @@ module hwk_ram_sp #(
 
   // The macros drive rd_out after every enabled cycle, writes included, and x
   // when idle. The last read word is held here so rdata_o behaves like the
-  // flop model below.
+  // flop model below, unless the user takes it only in the cycle after a read.
   assign macro_rdata = row_rdata[row_q][Width-1:0];
 
-  always_ff @(posedge clk_i) begin
-    if (read_q) begin
-      hold_q <= macro_rdata;
-    end
-  end
+  if (HoldRead) begin : g_hold
+    logic [Width-1:0] hold_q;
 
-  assign rdata_o = read_q ? macro_rdata : hold_q;
+    always_ff @(posedge clk_i) begin
+      if (read_q) begin
+        hold_q <= macro_rdata;
+      end
+    end
+
+    assign rdata_o = read_q ? macro_rdata : hold_q;
+  end else begin : g_no_hold
+    logic unused_read;
+
+    assign unused_read = read_q;
+    assign rdata_o = macro_rdata;
+  end
 
 `else
 
-  logic [Width-1:0] mem_q[Depth];
+  logic [Width-1:0] mem_q   [Depth];
   logic [Width-1:0] rdata_q;
+  logic             read_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i && we_i) begin
@@ -147,7 +157,17 @@ module hwk_ram_sp #(
     end
   end
 
-  assign rdata_o = rdata_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= en_i && !we_i;
+    end
+  end
+
+  // Without the hold the word is x outside the cycle after a read, as the
+  // macro drives it, so a user that takes it later sees a wrong word.
+  assign rdata_o = (HoldRead || read_q) ? rdata_q : 'x;
 
 `endif
 

@@ -27,8 +27,9 @@ module hwk_fft_bank
   // 512 entries would take a 2048-entry macro and leave three quarters unused.
   for (genvar h = 0; h < Halves; h++) begin : g_half
     hwk_ram_sp #(
-        .Depth(HalfDepth),
-        .Width($bits(fft_cplx_t))
+        .Depth   (HalfDepth),
+        .Width   ($bits(fft_cplx_t)),
+        .HoldRead(1'b0)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

@@ -42,6 +42,7 @@ module hwk_fft_delay #(
     logic [  AddrW-1:0] addr;
     logic [  Width-1:0] hold_q;
     logic [2*Width-1:0] rdata;
+    logic [  Width-1:0] second_q;
     logic [  Width-1:0] out_q;
 
     assign pair_next = (pair_q == AddrW'(Depth - 1)) ? '0 : pair_q + AddrW'(1);
@@ -60,8 +61,9 @@ module hwk_fft_delay #(
     end
 
     hwk_ram_sp #(
-        .Depth(Depth),
-        .Width(2 * Width)
+        .Depth   (Depth),
+        .Width   (2 * Width),
+        .HoldRead(1'b0)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -72,11 +74,14 @@ module hwk_fft_delay #(
         .rdata_o(rdata)
     );
 
+    // The ram word is valid only in the cycle after its read, so the second
+    // word of the pair is kept for one cycle here.
     always_ff @(posedge clk_i) begin
       if (!phase_q) begin
         hold_q <= data_i;
       end
-      out_q <= phase_q ? rdata[Width-1:0] : rdata[2*Width-1:Width];
+      second_q <= rdata[2*Width-1:Width];
+      out_q    <= phase_q ? rdata[Width-1:0] : second_q;
     end
 
     assign data_o = out_q;
