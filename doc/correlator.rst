@@ -90,9 +90,10 @@ cycles.
      - Work
    * - 0
      - carrier phases of both samples, aiding carries, prompt code phase,
-       arm edges and chip values, dump position
+       arm edges and chip values, dump position, table index with the
+       sample-index dither
    * - 1
-     - table index with the sample-index dither
+     - table index and samples taken by the datapath
    * - 2
      - carrier table lookup, sample levels
    * - 3 to 5

@@ -9,9 +9,8 @@ module hwk_corr_datapath
     input  logic                                                        lane_valid_i,
     input  logic                                                        lane_first_i,
     input  logic                                                        lane_last_i,
-    input  beat_t                                                       lane_beat_i,
     input  sample_duo_t                                                 lane_duo_i,
-    input  logic         [NumLanes-1:0][       15:0]                    lane_phase_i,
+    input  logic         [NumLanes-1:0][        7:0]                    lane_index_i,
     input  arm_replica_t [NumLanes-1:0]                                 lane_replica_i,
     input  logic         [NumLanes-1:0]                                 lane_after_i,
     output logic                                                        sums_valid_o,
@@ -75,15 +74,13 @@ module hwk_corr_datapath
     end
   end
 
-  // table index with the sample-index dither
+  // table index, dithered in the nco stage, and sample levels
   always_ff @(posedge clk_i) begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      index_q[l] <= 8'((lane_phase_i[l] + {8'h00, bit_reverse8({lane_beat_i, l[0]})}) >> 8);
-    end
-    level_i_q[1][0]   <= level_of(lane_duo_i.first.i);
-    level_i_q[1][1]   <= level_of(lane_duo_i.second.i);
-    level_q_q[1][0]   <= level_of(lane_duo_i.first.q);
-    level_q_q[1][1]   <= level_of(lane_duo_i.second.q);
+    index_q <= lane_index_i;
+    level_i_q[1][0] <= level_of(lane_duo_i.first.i);
+    level_i_q[1][1] <= level_of(lane_duo_i.second.i);
+    level_q_q[1][0] <= level_of(lane_duo_i.first.q);
+    level_q_q[1][1] <= level_of(lane_duo_i.second.q);
     level_i_q[MultIn] <= level_i_q[1];
     level_q_q[MultIn] <= level_q_q[1];
   end

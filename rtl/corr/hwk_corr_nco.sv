@@ -4,25 +4,24 @@ module hwk_corr_nco
   import hwk_pkg::*;
   import hwk_corr_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  lfsr_state_t                       lfsr_poly_i,
-    input  logic                              beat_i,
-    input  sample_duo_t                       duo_i,
-    input  visit_param_t                      setup_param_i,
-    input  run_state_t                        setup_state_i,
-    output logic                              lane_valid_o,
-    output logic                              lane_first_o,
-    output logic                              lane_last_o,
-    output beat_t                             lane_beat_o,
-    output sample_duo_t                       lane_duo_o,
-    output logic         [NumLanes-1:0][15:0] lane_phase_o,
-    output arm_replica_t [NumLanes-1:0]       lane_replica_o,
-    output logic         [NumLanes-1:0]       lane_after_o,
-    output logic                              end_valid_o,
-    output visit_end_t                        end_o,
-    output logic                              latch_valid_o,
-    output latch_t                            latch_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  lfsr_state_t                      lfsr_poly_i,
+    input  logic                             beat_i,
+    input  sample_duo_t                      duo_i,
+    input  visit_param_t                     setup_param_i,
+    input  run_state_t                       setup_state_i,
+    output logic                             lane_valid_o,
+    output logic                             lane_first_o,
+    output logic                             lane_last_o,
+    output sample_duo_t                      lane_duo_o,
+    output logic         [NumLanes-1:0][7:0] lane_index_o,
+    output arm_replica_t [NumLanes-1:0]      lane_replica_o,
+    output logic         [NumLanes-1:0]      lane_after_o,
+    output logic                             end_valid_o,
+    output visit_end_t                       end_o,
+    output logic                             latch_valid_o,
+    output latch_t                           latch_o
 );
 
   beat_t                       beat_q;
@@ -266,6 +265,11 @@ module hwk_corr_nco
     end
   end
 
+  // carrier table index with the sample-index dither
+  function automatic logic [7:0] table_index(logic [15:0] phase, logic [7:0] sample);
+    return 8'((phase + {8'h00, bit_reverse8(sample)}) >> 8);
+  endfunction
+
   // lanes to the datapath
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -281,10 +285,9 @@ module hwk_corr_nco
 
   always_ff @(posedge clk_i) begin
     if (beat_i) begin
-      lane_beat_o <= beat_q;
       lane_duo_o <= duo_i;
-      lane_phase_o[0] <= source.carr_frac[31:16];
-      lane_phase_o[1] <= carr_odd[31:16];
+      lane_index_o[0] <= table_index(source.carr_frac[31:16], {beat_q, 1'b0});
+      lane_index_o[1] <= table_index(carr_odd[31:16], {beat_q, 1'b1});
       lane_replica_o[0] <= lane0;
       lane_replica_o[1] <= lane1;
       lane_after_o <= {after_odd, after_even};

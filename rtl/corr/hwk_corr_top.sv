@@ -35,9 +35,8 @@ module hwk_corr_top
   logic                                                        lane_valid;
   logic                                                        lane_first;
   logic                                                        lane_last;
-  beat_t                                                       lane_beat;
   sample_duo_t                                                 lane_duo;
-  logic         [NumLanes-1:0][       15:0]                    lane_phase;
+  logic         [NumLanes-1:0][        7:0]                    lane_index;
   arm_replica_t [NumLanes-1:0]                                 lane_replica;
   logic         [NumLanes-1:0]                                 lane_after;
   logic                                                        end_valid;
@@ -84,9 +83,8 @@ module hwk_corr_top
       .lane_valid_o  (lane_valid),
       .lane_first_o  (lane_first),
       .lane_last_o   (lane_last),
-      .lane_beat_o   (lane_beat),
       .lane_duo_o    (lane_duo),
-      .lane_phase_o  (lane_phase),
+      .lane_index_o  (lane_index),
       .lane_replica_o(lane_replica),
       .lane_after_o  (lane_after),
       .end_valid_o   (end_valid),
@@ -101,9 +99,8 @@ module hwk_corr_top
       .lane_valid_i  (lane_valid),
       .lane_first_i  (lane_first),
       .lane_last_i   (lane_last),
-      .lane_beat_i   (lane_beat),
       .lane_duo_i    (lane_duo),
-      .lane_phase_i  (lane_phase),
+      .lane_index_i  (lane_index),
       .lane_replica_i(lane_replica),
       .lane_after_i  (lane_after),
       .sums_valid_o  (sums_valid),
