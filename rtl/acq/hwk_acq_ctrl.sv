@@ -65,7 +65,6 @@ module hwk_acq_ctrl
   prn_t                        find_prn_q;
   prn_t                        gen_prn_q;
   logic        [GenCountW-1:0] gen_count_q;
-  logic        [ CaLength-1:0] code_q;
   logic        [CodeFracW-1:0] code_frac_q;
   logic                        gen_start;
   logic                        gen_load;
@@ -73,6 +72,9 @@ module hwk_acq_ctrl
   logic                        gen_chip;
   gold_state_t                 gen_g1;
   gold_state_t                 gen_g2;
+  logic                        code_move;
+  gold_state_t                 code_g1;
+  gold_state_t                 code_g2;
 
   // sequencing
   prn_t                        prn_q;
@@ -246,13 +248,15 @@ module hwk_acq_ctrl
     endcase
   end
 
+  // The code frame steps the generator through its load port, and a load
+  // outside the code frame starts it at chip 0.
   hwk_code_ca_gen u_ca_gen (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .load_i    (gen_load),
+      .load_i    (gen_load || code_move),
       .load_prn_i(gen_prn_q),
-      .load_g1_i ('1),
-      .load_g2_i ('1),
+      .load_g1_i (code_move ? code_g1 : '1),
+      .load_g2_i (code_move ? code_g2 : '1),
       .step_i    (gen_step),
       .chip_o    (gen_chip),
       .g1_o      (gen_g1),
@@ -285,21 +289,34 @@ module hwk_acq_ctrl
     end
   end
 
-  // code register, rotated by one or two chips per word while the code frame is fed
+  // code chips, one or two per word while the code frame is fed
+  // The load runs the generator through its whole period of 1023 chips, which
+  // brings it back to chip 0 for the code frame and keeps the search timing.
+  // The frame then advances 1023 chips in all.
   logic [CodeFracW:0] code_sum;
   logic [1:0] code_advance;
+  ca_taps_t code_taps;
+  gold_state_t [2:0] ahead_g1;
+  gold_state_t [2:0] ahead_g2;
+  logic [2:0] code_head;
 
   assign code_sum = {1'b0, code_frac_q} + (CodeFracW + 1)'(CodeStep);
   assign code_advance = code_sum[CodeFracW] ? 2'd2 : 2'd1;
+  assign code_move = (main_q == MainCode);
+  assign code_taps = ca_taps(gen_prn_q);
 
-  always_ff @(posedge clk_i) begin
-    if (gen_step) begin
-      code_q <= {gen_chip, code_q[CaLength-1:1]};
-    end else if (main_q == MainCode) begin
-      code_q <= (code_advance == 2'd2) ? {code_q[1:0], code_q[CaLength-1:2]} :
-          {code_q[0], code_q[CaLength-1:1]};
-    end
-  end
+  assign ahead_g1[0] = gen_g1;
+  assign ahead_g2[0] = gen_g2;
+  assign ahead_g1[1] = g1_step(gen_g1);
+  assign ahead_g2[1] = g2_step(gen_g2);
+  assign ahead_g1[2] = g1_step(ahead_g1[1]);
+  assign ahead_g2[2] = g2_step(ahead_g2[1]);
+  assign code_head[0] = gen_chip;
+  assign code_head[1] = ca_chip(ahead_g1[1][GoldW-1], ahead_g2[1], code_taps);
+  assign code_head[2] = ca_chip(ahead_g1[2][GoldW-1], ahead_g2[2], code_taps);
+
+  assign code_g1 = ahead_g1[code_advance];
+  assign code_g2 = ahead_g2[code_advance];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,9 +330,6 @@ module hwk_acq_ctrl
 
   // chips of the four lanes
   logic [FftLanes-1:0] lane_chips;
-  logic [2:0] code_head;
-
-  assign code_head = code_q[2:0];
 
   always_comb begin
     for (int unsigned l = 0; l < FftLanes; l++) begin
@@ -558,6 +572,12 @@ module hwk_acq_ctrl
   `HWK_ASSERT(group_done_bounded_a, main_q == MainWait |-> group_done_q <= group_fed_q, clk_i,
               rst_ni)
   `HWK_ASSERT(code_ready_before_feed_a, main_q == MainCode |-> gen_q != GenRun, clk_i, rst_ni)
+  `HWK_ASSERT(code_owns_gen_a, code_move |-> !gen_load && !gen_step, clk_i, rst_ni)
+  `HWK_ASSERT(code_from_chip0_a,
+              main_q != MainCode && main_d == MainCode |-> gen_g1 == '1 && gen_g2 == '1, clk_i,
+              rst_ni)
+  `HWK_ASSERT(code_whole_period_a, code_move && word_last |-> code_g1 == '1 && code_g2 == '1,
+              clk_i, rst_ni)
   `HWK_ASSERT(cm_one_prn_a, main_q == MainSetup |-> $onehot(req_i.prns), clk_i, rst_ni)
   `HWK_ASSERT(cm_code_ready_a, cm_code_frame |-> cm_ready, clk_i, rst_ni)
   `HWK_ASSERT(records_bounded_a, records_q <= prns_started_q, clk_i, rst_ni)
