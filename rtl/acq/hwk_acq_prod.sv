@@ -64,6 +64,8 @@ module hwk_acq_prod
   logic [FftLanes-1:0][1:0] clip;
   logic inv_done_q;
   round_t round_add;
+  shift_t shift_q;
+  bin_t bin_count_q;
 
   assign tag = acq_tag_t'(fft_meta_i.tag);
   assign out_tag = acq_tag_t'(side_q[Latency-1].meta.tag);
@@ -79,30 +81,45 @@ module hwk_acq_prod
     end
   end
 
+  // The search settings hold for the whole search, so they are taken through a
+  // register to keep the ports off the arithmetic.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_q <= '0;
+      bin_count_q <= '0;
+    end else begin
+      shift_q <= prod_shift_i;
+      bin_count_q <= bin_count_i;
+    end
+  end
+
   // conjugated code spectrum
   function automatic fft_data_t negate_sat(fft_data_t value);
     return (value == fft_data_t'(-32768)) ? fft_data_t'(32767) : -value;
   endfunction
 
+  // The spectrum is stored as it arrives and conjugated as it is read, which
+  // keeps the input port straight on the ram.
   always_comb begin
     for (int unsigned l = 0; l < FftLanes; l++) begin
-      conj[l].re = fft_data_i[l].re;
-      conj[l].im = negate_sat(fft_data_i[l].im);
+      conj[l].re = spectrum[l].re;
+      conj[l].im = negate_sat(spectrum[l].im);
     end
   end
 
 
   for (genvar l = 0; l < FftLanes; l++) begin : g_bank
     hwk_ram_sp #(
-        .Depth(FftWords),
-        .Width(2 * FftDataW)
+        .Depth   (FftWords),
+        .Width   (2 * FftDataW),
+        .HoldRead(1'b0)
     ) u_spectrum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .en_i   (code_frame || signal_frame),
         .we_i   (code_frame),
         .addr_i (word),
-        .wdata_i(conj[l]),
+        .wdata_i(fft_data_i[l]),
         .rdata_o(spectrum[l])
     );
   end
@@ -132,7 +149,7 @@ module hwk_acq_prod
       end else if (code_frame && fft_first_i && tag.first_ms) begin
         flags_q.prod_sat <= 1'b0;
       end
-      if (inv_done_o && out_tag.last_ms && out_tag.bin == bin_count_i - 1'b1) begin
+      if (inv_done_o && out_tag.last_ms && out_tag.bin == bin_count_q - 1'b1) begin
         flags_done_q <= flags_q;
         prn_done_q   <= prn_q;
       end
@@ -168,8 +185,8 @@ module hwk_acq_prod
   // k2 = fi (cr + ci), so that re = k0 - k2 and im = k0 + k1, exact in SumW bits.
   for (genvar l = 0; l < FftLanes; l++) begin : g_lane
     assign pre[l][0] = pre_t'(fwd_q[l].re) + pre_t'(fwd_q[l].im);
-    assign pre[l][1] = pre_t'(spectrum[l].im) - pre_t'(spectrum[l].re);
-    assign pre[l][2] = pre_t'(spectrum[l].re) + pre_t'(spectrum[l].im);
+    assign pre[l][1] = pre_t'(conj[l].im) - pre_t'(conj[l].re);
+    assign pre[l][2] = pre_t'(conj[l].re) + pre_t'(conj[l].im);
 
     hwk_corr_mult #(
         .AW(PreW),
@@ -177,7 +194,7 @@ module hwk_acq_prod
     ) u_mul_sum (
         .clk_i(clk_i),
         .a_i  (pre[l][0]),
-        .b_i  (spectrum[l].re),
+        .b_i  (conj[l].re),
         .p_o  (product[l][0])
     );
 
@@ -203,7 +220,7 @@ module hwk_acq_prod
   end
 
   // complex sum, rounding constant, shift and clip
-  assign round_add = (prod_shift_i == '0) ? '0 : round_t'(1) <<< (prod_shift_i - 1'b1);
+  assign round_add = (shift_q == '0) ? '0 : round_t'(1) <<< (shift_q - 1'b1);
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < FftLanes; l++) begin
@@ -219,7 +236,7 @@ module hwk_acq_prod
     for (int unsigned l = 0; l < FftLanes; l++) begin
       for (int unsigned c = 0; c < 2; c++) begin
         round_t shifted;
-        shifted = round_q[l][c] >>> prod_shift_i;
+        shifted = round_q[l][c] >>> shift_q;
         clip[l][c] = (shifted > round_t'(32767)) || (shifted < -round_t'(32768));
       end
     end
@@ -229,8 +246,8 @@ module hwk_acq_prod
     for (int unsigned l = 0; l < FftLanes; l++) begin
       round_t shifted_re;
       round_t shifted_im;
-      shifted_re = round_q[l][0] >>> prod_shift_i;
-      shifted_im = round_q[l][1] >>> prod_shift_i;
+      shifted_re = round_q[l][0] >>> shift_q;
+      shifted_im = round_q[l][1] >>> shift_q;
       data_q[l].re <= clip[l][0] ? (shifted_re[RoundW-1] ? fft_data_t'(-32768) : fft_data_t'(32767))
           : fft_data_t'(shifted_re);
       data_q[l].im <= clip[l][1] ? (shifted_im[RoundW-1] ? fft_data_t'(-32768) : fft_data_t'(32767))
