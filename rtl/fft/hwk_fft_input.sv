@@ -27,6 +27,9 @@ module hwk_fft_input
   fft_meta_t    in_meta_q;
   fft_word_t    in_data_q;
   word_index_t  in_count_q;
+  logic         count_zero_q;
+  logic         count_last_q;
+  logic         in_start;
   frame_id_t    next_id_q;
   frame_ctl_t   in_ctl;
 
@@ -41,27 +44,35 @@ module hwk_fft_input
   shift_count_t shift_count;
 
   // schedule and id sampled with word 0
+  // The control and metadata registers load on every cycle, because the buffer
+  // and the record take them only with the first word. The word count runs one
+  // cycle behind the port, so the input valid drives only the first-word flag.
   assign in_ctl.id      = next_id_q;
   assign in_ctl.inverse = in_meta_i.inverse;
   assign in_ctl.shift   = in_meta_i.inverse ? sched_inv_i : sched_fwd_i;
+  assign in_start       = in_valid_q ? count_last_q : count_zero_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-      in_first_q <= 1'b0;
-      in_ctl_q   <= '0;
-      in_meta_q  <= '0;
-      in_count_q <= '0;
-      next_id_q  <= '0;
+      in_valid_q   <= 1'b0;
+      in_first_q   <= 1'b0;
+      in_ctl_q     <= '0;
+      in_meta_q    <= '0;
+      in_count_q   <= '0;
+      count_zero_q <= 1'b1;
+      count_last_q <= 1'b0;
+      next_id_q    <= '0;
     end else begin
       in_valid_q <= in_valid_i;
-      in_first_q <= in_valid_i && (in_count_q == '0);
-      if (in_valid_i) begin
-        in_count_q <= in_count_q + word_index_t'(1);
+      in_first_q <= in_valid_i && in_start;
+      in_ctl_q   <= in_ctl;
+      in_meta_q  <= in_meta_i;
+      if (in_valid_q) begin
+        in_count_q   <= in_count_q + word_index_t'(1);
+        count_zero_q <= count_last_q;
+        count_last_q <= (in_count_q == word_index_t'(FftWords - 2));
       end
-      if (in_valid_i && (in_count_q == '0)) begin
-        in_ctl_q  <= in_ctl;
-        in_meta_q <= in_meta_i;
+      if (in_first_q) begin
         next_id_q <= next_id_q + frame_id_t'(1);
       end
     end
@@ -130,7 +141,11 @@ module hwk_fft_input
   assign exp_record_o        = exp_record_q;
 
   // a started frame must continue on every cycle until its last word
-  `HWK_ASSERT(input_contract_a, (in_count_q != '0) |-> in_valid_i, clk_i, rst_ni)
+  `HWK_ASSERT(input_contract_a, !in_start |-> in_valid_i, clk_i, rst_ni)
+  `HWK_ASSERT(
+      count_flags_a,
+      count_zero_q == (in_count_q == '0) && count_last_q == (in_count_q == word_index_t'(FftWords - 1)),
+      clk_i, rst_ni)
   `HWK_ASSERT(buf_first_a, buf_first |-> buf_valid && (buf_index == '0), clk_i, rst_ni)
 
 endmodule
