@@ -38,10 +38,35 @@ module hwk_acq_search
   word_index_t                      pass_word;
   logic        [FftLanes-1:0][31:0] pass_sums;
 
+  // search settings
+  // They hold for the whole search, so they are taken through registers to
+  // keep the ports off the alignment and peak arithmetic.
+  bin_t                             bin_count_q;
+  carr_rate_t                       first_rate_q;
+  carr_rate_t                       step_q;
+  logic                             cm_q;
+  cm_width_t                        cm_width_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bin_count_q  <= '0;
+      first_rate_q <= '0;
+      step_q       <= '0;
+      cm_q         <= 1'b0;
+      cm_width_q   <= '0;
+    end else begin
+      bin_count_q  <= bin_count_i;
+      first_rate_q <= first_rate_i;
+      step_q       <= step_i;
+      cm_q         <= cm_i;
+      cm_width_q   <= cm_width_i;
+    end
+  end
+
   hwk_acq_power u_power (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .bin_count_i (bin_count_i),
+      .bin_count_i (bin_count_q),
       .fft_valid_i (fft_valid_i),
       .fft_first_i (fft_first_i),
       .fft_meta_i  (fft_meta_i),
@@ -68,10 +93,10 @@ module hwk_acq_search
   hwk_acq_peak u_peak (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .first_rate_i(first_rate_i),
-      .step_i      (step_i),
-      .cm_i        (cm_i),
-      .cm_width_i  (cm_width_i),
+      .first_rate_i(first_rate_q),
+      .step_i      (step_q),
+      .cm_i        (cm_q),
+      .cm_width_i  (cm_width_q),
       .sum_valid_i (sum_valid),
       .sum_first_i (sum_first),
       .sum_last_i  (sum_last),
