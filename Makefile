@@ -79,6 +79,16 @@ tb:
 clean:
 	rm -rf $(BUILD)
 
+# cells, flops and area of each submodule, one level of hierarchy kept, by yosys with the
+# asap7 slow-corner cells; UNIT names one unit or cut part, and without it every unit but the
+# back end is run
+SUBMODULE_UNITS := sp corr sched snap acq fft meas dma regs
+
+.PHONY: submodules
+submodules:
+	mkdir -p $(BUILD)/submodules
+	SUBMODULES_OUT=$(BUILD)/submodules syn/submodules.py $(or $(UNIT),$(SUBMODULE_UNITS))
+
 # synthesis and layout with the openroad flow scripts in $(FLOW_HOME), run in build/syn
 .PHONY: synth pnr pnr-report
 FLOW_CORES ?= 4

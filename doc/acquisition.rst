@@ -62,7 +62,8 @@ x_i = ±1 and x_q = 0 at phase zero, because the code frame takes the same
 path.
 
 The code frame goes through a forward frame with schedule S_f. Its output
-X_c[k] and block exponent E_c are kept. The stored spectrum is the conjugate
+X_c[k] and block exponent E_c are kept, and the multiply below uses the
+conjugate
 
     C[k] = Re X_c[k] + j·sat16(-Im X_c[k])
 
@@ -951,7 +952,14 @@ forms each complex product from three real products, k0 = Re C (Re F + Im F),
 k1 = Re F (Im C - Re C) and k2 = Im F (Re C + Im C), as Re = k0 - k2 and
 Im = k0 + k1, which is exact in 33 bits and gives the same sums as four
 products. The code
-spectrum is four 512 x 32 RAMs, one per lane. Each accumulation buffer is
+spectrum is four 512 x 32 RAMs, one per lane. They keep X_c as it arrives,
+and the conjugate is formed as a word is read, so the FFT output reaches the
+RAMs through no logic. The product shift, the bin count, the first bin's rate,
+the bin step and the CM window hold for a whole search, and the product and
+search parts take them through registers. The chips of a code frame come
+from the C/A generator as the frame is fed, one or two per word. After its
+load the generator runs its whole period of 1023 chips, which brings it back
+to chip 0 before the code frame starts. Each accumulation buffer is
 eight 256 x 32 RAMs (four lanes, two halves). The halves are separate because
 a frame reads its first words while the frame before it still writes its last
 two words into the same buffer.

@@ -614,9 +614,10 @@ commutator in flops, it gave 190,231 cells, 47,442 um2 with 36 macros, and
 +351.7 ps. The fast corner shows -2.0 ps of hold slack into the RAM macros'
 data pins with ideal clocks, as it did before.
 
-The parts are measured one at a time with Yosys and the ASAP7 slow-corner
-libraries (``syn/parts_fft.sh``: ``read_slang``, ``synth -flatten``,
-``dfflibmap``, ``abc -D 1876``, ``stat``). The same script gives 122,200
+The parts are measured with Yosys and the ASAP7 slow-corner libraries
+(``make submodules UNIT=fft``, which keeps the parts as modules and flattens
+each of them, with the same ``read_slang``, ``synth``, ``dfflibmap``, ``abc -D
+1876`` and ``stat`` steps as ``syn/parts_fft.sh``). The same script gives 122,200
 cells for the whole engine before the cut, where the flow gave 150,388. A
 layout run takes at most 40,000 cells after synthesis.
 
@@ -628,32 +629,32 @@ layout run takes at most 40,000 cells after synthesis.
      - Flops
      - Macros
    * - ``hwk_fft_input``
-     - 6,050
-     - 1,525
+     - 4,406
+     - 1,011
      - 17
    * - ``hwk_fft_pair0``
-     - 26,480
+     - 26,243
      - 4,307
      - 4
    * - ``hwk_fft_pair1``
-     - 26,863
+     - 26,576
      - 5,421
      - 3
    * - ``hwk_fft_pair2``
-     - 27,617
+     - 27,486
      - 8,139
      - 1
    * - ``hwk_fft_pair3``
-     - 23,955
+     - 23,997
      - 5,511
      - 0
    * - ``hwk_fft_output``
-     - 12,516
-     - 3,434
+     - 11,082
+     - 2,918
      - 16
    * - total
-     - 123,481
-     - 28,337
+     - 119,790
+     - 27,307
      - 41
 
 The cells include the macros. Each pair holds one even stage with its three
@@ -692,15 +693,15 @@ first stage. With the arithmetic used before, the same parts counted
 constants and unused record bits no longer cross the part boundaries. The
 fraction bits add 390 cells and two macros.
 
-The largest group of cells that hold nothing of their own is the read hold
-register of ``hwk_ram_sp``, which keeps the last read word of every macro
-and selects it while no read is pending. In a synthesis that keeps the
+The read hold register of ``hwk_ram_sp`` kept the last read word of every
+macro and selected it while no read was pending. In a synthesis that kept the
 hierarchy, before the cut, the 39 wrappers took about 8,600 cells, 2,855 of
-them flops. The
-banks of both buffers sample every read in the cycle after it and never use
-the held word, and a delay line needs only the second word of an entry one
-cycle later (128 bits instead of 256), so a wrapper without the register
-would save most of these cells.
+them flops. The engine now clears ``HoldRead`` on every RAM, which took the
+parts from 123,481 cells and 28,337 flops to 119,790 cells and 27,307 flops,
+nearly all of it in the banks of the input and reorder buffers. The flattened
+delay lines gain little, because synthesis had already found that their read
+cycles alternate with the writes and kept only the upper half of the hold
+register, which the line's own 128-bit register now replaces.
 
 The table below gives simple-gate counts from a Yosys synthesis that keeps
 the module hierarchy (``syn/hier_fft.ys``), before and after the multiplier

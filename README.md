@@ -182,20 +182,26 @@ placement, ideal clocks). Rows marked "earlier SDC" gave unit ports 20% of
 the period as io delay. The present SDC gives every port the layout budgets
 (300 ps for an output, 150 ps of setup for an input), which registered
 inputs and outputs need, and the rows marked "present SDC" use it. Each row
-names the RTL it was run on. Part sizes without a flow run come from yosys
-with the ASAP7 slow-corner cells (`syn/parts_fft.sh` for the FFT parts, a
-mapping of the same kind for the correlator and acquisition parts).
+names the RTL it was run on. The area includes the RAM macros.
 
 | Unit or part | RTL, constraints | Cells | Area (um2) | RAM macros | Worst setup slack at 533 MHz |
 |---|---|---|---|---|---|
 | `hwk_be_top` (with the earlier `hwk_lock_top`) | shared multipliers, earlier SDC | 211,614 | 44,391 | 8 | +111.0 ps |
 | `hwk_lock_top` | this release, earlier SDC | 32,734 | 10,352 | 4 | +3.1 ps |
 | `hwk_corr_top` (four parts) | this release before the keep attributes, earlier SDC | 105,944 | 14,718 | | +168.5 ps |
-| `hwk_corr_front`, `_nco`, `_datapath`, `_merge` | this release, yosys | 24,516, 30,340, 18,256, 29,903 | | | not run |
-| `hwk_acq_feed`, `_prod`, `_search` | this release, yosys | 31,692, 28,257, 21,697 | | | not run |
+| `hwk_corr_front` | this release, present SDC | 28,992 | 3,765 | | missed: -956.6 ps |
+| `hwk_corr_nco` | this release, present SDC | 32,854 | 4,426 | | missed: -1,161.4 ps (-1,126.7 ps before the table index moved into it) |
+| `hwk_corr_datapath` | this release, present SDC | 26,041 | 3,202 | | +84.3 ps (-382.3 ps before the index moved) |
+| `hwk_corr_merge` | this release, present SDC | 27,818 | 4,280 | | missed: -535.2 ps |
+| `hwk_acq_feed` | this release, present SDC | 27,175 | 6,950 | 2 | missed: -778.5 ps |
+| `hwk_acq_prod` | this release, present SDC | 31,274 | 17,461 | 4 | missed: -213.0 ps (-1,018.2 ps before its settings registers) |
+| `hwk_acq_search` | this release, present SDC | 21,692 | 8,647 | 16 | missed: -485.7 ps (-825.7 ps before its settings registers) |
 | `hwk_fft_pair0` | this release, earlier SDC | 33,363 | 10,865 | 4 | +410.7 ps |
 | `hwk_fft_pair2` | this release, earlier SDC | 33,319 | 7,213 | 1 | +397.7 ps |
-| `hwk_fft_input`, `_pair1`, `_pair3`, `_output` | this release, yosys | 6,050, 26,863, 23,955, 12,516 | | 17, 3, 0, 16 | not run |
+| `hwk_fft_input` | this release, present SDC | 4,848 | 7,743 | 17 | +10.7 ps (-194.6 ps before the input change) |
+| `hwk_fft_pair1` | this release, present SDC | 32,159 | 9,399 | 3 | missed: -940.9 ps |
+| `hwk_fft_pair3` | this release, present SDC | 28,934 | 4,571 | | missed: -919.1 ps |
+| `hwk_fft_output` | this release, present SDC | 14,064 | 7,694 | 16 | missed: -578.5 ps |
 | `hwk_sched_top` | this release, present SDC | | | | missed: -1,532 ps |
 | `hwk_meas_top` | this release, present SDC | | | | missed: -505 ps |
 | `hwk_snap_top` | this release, present SDC | 10,979 | | | missed: -123 ps |
@@ -212,6 +218,121 @@ its next-state logic. At the fast corner with ideal clocks, paths into RAM
 macro pins show -2.0 to -2.3 ps of hold slack. The whole block was not
 synthesized again, because its synthesis did not finish on the loaded
 machine within the hour it was given.
+
+Of the cut parts, `hwk_fft_input` and `hwk_corr_datapath` meet 533 MHz with
+the present SDC. Every path that the other parts' timing reports list starts
+at an input port and runs through logic to the first register, past the
+150 ps input budget:
+
+- `hwk_corr_front`: `lfsr_poly_i` and `jump_row_i` into the setup chain and
+  the jump unit, and the visit handshake into the ring request and queue
+  room.
+- `hwk_corr_nco`: the setup parameters and state, which the first beat of a
+  visit takes straight into the NCO and arm recurrences.
+- `hwk_corr_merge`: the end-of-visit fields and partial sums into the 32-bit
+  finish sums, and the ready inputs into the queue pops.
+- `hwk_acq_feed`: register requests into the register block and the CM
+  setup, and `l1_if_rate_i` into the Doppler centre.
+- `hwk_acq_prod`: frame metadata into the code exponent, PRN and flags.
+- `hwk_acq_search`: frame metadata and the first-word flag into the
+  alignment shift and the flush sequence of the power stage.
+- `hwk_fft_pair1`, `hwk_fft_pair3`, `hwk_fft_output`: frame valid and word
+  index into the commutator and butterflies of the part's first stage.
+
+Each needs registers at its inputs. In the FFT engine a register stage at
+the input of every pair and of the output part adds five cycles, which the
+pad line of `hwk_fft_input` can give back to keep the latency of exactly
+four frames. The NCO part would need a copy of the 1,201-bit parameters and
+959-bit state, and the merge and acquisition parts a cycle more in their
+handshakes.
+
+### Cells by submodule
+
+`make submodules` synthesizes every unit but the back end with yosys and the
+ASAP7 slow-corner cells (`read_slang`, `synth`, `dfflibmap`, `abc -D 1876`,
+as `syn/parts_fft.sh` does), with the unit's own submodules kept as modules
+and everything below them flattened. The area is that of the standard cells
+only, without the RAM macros. The flow's `make synth` counts 1.2 to 1.3
+times these cells for the cut parts, and 1.6 times for `hwk_corr_datapath`.
+On the RTL before the read hold was cleared and the code register removed,
+the same target gave the acquisition controller 70,701 cells and 11,854
+flops (feed 26,245, products 25,010, search 19,446), and `syn/parts_fft.sh`
+gave the FFT parts 123,481 cells and 28,337 flops.
+
+| Unit | Submodule (instance) | Cells | Flops | Area (um2) | RAM macros |
+|---|---|---|---|---|---|
+| `hwk_corr_top` | `hwk_corr_datapath` (`u_datapath`) | 16,578 | 2,381 | 2,339 |  |
+|  | `hwk_corr_front` (`u_front`) | 22,328 | 3,455 | 3,172 |  |
+|  | `hwk_corr_merge` (`u_merge`) | 22,119 | 6,132 | 3,837 |  |
+|  | `hwk_corr_nco` (`u_nco`) | 26,420 | 4,476 | 3,913 |  |
+|  | total | 87,445 | 16,444 | 13,260 |  |
+| `hwk_acq_top` | `hwk_acq_feed` (`u_feed`) | 21,180 | 4,507 | 3,434 | 2 |
+|  | `hwk_acq_prod` (`u_prod`) | 24,686 | 2,355 | 3,475 | 4 |
+|  | `hwk_acq_search` (`u_search`) | 18,064 | 3,475 | 2,808 | 16 |
+|  | total | 63,930 | 10,337 | 9,717 | 22 |
+| `hwk_fft_top` | `hwk_fft_input` (`u_input`) | 4,406 | 1,011 | 681 | 17 |
+|  | `hwk_fft_output` (`u_output`) | 11,082 | 2,918 | 1,911 | 16 |
+|  | `hwk_fft_pair0` (`u_pair0`) | 26,243 | 4,307 | 4,039 | 4 |
+|  | `hwk_fft_pair1` (`u_pair1`) | 26,576 | 5,421 | 4,363 | 3 |
+|  | `hwk_fft_pair2` (`u_pair2`) | 27,486 | 8,139 | 5,189 | 1 |
+|  | `hwk_fft_pair3` (`u_pair3`) | 23,997 | 5,511 | 4,144 |  |
+|  | total | 119,790 | 27,307 | 20,326 | 41 |
+| `hwk_sp_top` | `hwk_sp_capture` (`u_capture`) | 979 | 251 | 159 |  |
+|  | `hwk_sp_hist` (`u_hist`) | 13,960 | 3,283 | 2,299 |  |
+|  | `hwk_sp_regs` (`u_regs`) | 392 | 112 | 65 |  |
+|  | `hwk_sp_ring` (`u_ring`) | 1,984 | 411 | 296 | 8 |
+|  | own logic | 71 | 19 | 11 |  |
+|  | total | 17,386 | 4,076 | 2,830 | 8 |
+| `hwk_sched_top` | `hwk_ram_sp` (`u_cfg_ram`) | 1,168 | 389 | 210 | 2 |
+|  | `hwk_sched_compare` (`u_compare`) | 879 | 164 | 141 |  |
+|  | `hwk_sched_ctx` (`u_ctx`) | 11,161 | 2,341 | 1,695 | 2 |
+|  | `hwk_sched_regs` (`u_regs`) | 6,665 | 1,289 | 963 |  |
+|  | `hwk_sched_start` (`u_start`) | 1,171 | 114 | 144 |  |
+|  | own logic | 5,389 | 1,031 | 796 |  |
+|  | total | 26,433 | 5,328 | 3,949 | 4 |
+| `hwk_snap_top` | `hwk_snap_band` (`g_band[0].u_band`) | 3,639 | 599 | 539 | 5 |
+|  | `hwk_snap_band` (`g_band[1].u_band`) | 3,655 | 599 | 539 | 5 |
+|  | `hwk_snap_regs` (`u_regs`) | 1,376 | 293 | 208 |  |
+|  | own logic | 410 | 171 | 78 |  |
+|  | total | 9,080 | 1,662 | 1,364 | 10 |
+| `hwk_meas_top` | `hwk_meas_epoch` (`u_epoch`) | 2,060 | 370 | 306 |  |
+|  | `hwk_ram_1r1w` (`u_field_ram`) | 18,237 | 4,100 | 2,792 |  |
+|  | `hwk_ram_sp` (`u_latch_ram`) | 706 | 235 | 127 | 1 |
+|  | `hwk_ram_sp` (`u_view_ram`) | 1,540 | 513 | 277 | 2 |
+|  | own logic | 6,925 | 1,636 | 1,125 |  |
+|  | total | 29,468 | 6,854 | 4,627 | 3 |
+| `hwk_dma_top` | `hwk_dma_ring` (`g_ring[0].u_ring`) | 3,113 | 763 | 509 | 2 |
+|  | `hwk_dma_ring` (`g_ring[1].u_ring`) | 3,002 | 754 | 498 | 2 |
+|  | own logic | 5,046 | 1,265 | 848 |  |
+|  | total | 11,161 | 2,782 | 1,855 | 4 |
+| `hwk_regs_top` | no submodules | 1,285 | 301 | 210 |  |
+
+The correlator's NCO part holds the five arms, each of which steps its code
+generator at both places of a chip edge for both samples of a beat, and the
+carrier, aiding and code recurrences. The front holds the setup chain of
+generator positions and the GF(2) jump unit. The datapath holds eight
+rotation multipliers with one carrier table per lane, because the two samples of a
+beat have their own phases, and the wipe-off and lane sums of five arms. The
+merge part's 6,132 flops are its finish sums and its entry, dump-sum and
+write-back queues, each under the 4,096 bits that the flow maps to a macro.
+
+The acquisition feed part holds the wipe-off, with four carrier tables and 16
+multipliers because the four samples of a word have their own phases, the
+register block, the CM setup with its dividers, the record register and the
+sequencer. The chips of a code frame are generated as the frame is fed, so
+no register holds the code. The product part is the 12 multipliers of the
+conjugate products beside the four spectrum RAMs (2048 x 39 macros). The search part
+holds the squares, the alignment shifters and the peak search, whose second
+pass waits four words (512 flops) until the first pass's peak is known.
+
+In the FFT engine each pair holds one even stage with three general
+multipliers, about 15,000 of its cells. `hwk_fft_pair2` has the most flops,
+because the commutator and lane delay of stage 6 (2,048 bits each) stay
+below the macro threshold. The input and reorder buffers and every delay
+line of 4,096 bits or more are macros, and none of them has a read hold
+register. The largest groups outside these three units are the sample
+port's level histograms (13,960 cells in counters) and the measurement
+unit's 40-entry field store of 4,100 flops (`hwk_ram_1r1w`).
 
 ### Layout
 
@@ -335,8 +456,14 @@ reported and do not fail `make test`.
 - FFT: the off-bin tone meets -60 dB by 0.09 dB, and the worst of 40 random
   off-bin tones reaches -59.1 dB. Only bin 137.37 is in CI. The reset
   schedules are tied for best, not uniquely best.
-- The RAM wrapper's read hold register costs about 8,600 cells in the FFT
-  engine and holds nothing the engine uses.
+- Cut parts miss 533 MHz with the present SDC on paths from their input
+  ports: `hwk_corr_nco` by 1,161 ps, `hwk_corr_front` by 957 ps,
+  `hwk_fft_pair1` and `hwk_fft_pair3` by 941 and 919 ps, `hwk_acq_feed` by
+  779 ps, `hwk_fft_output` by 579 ps, `hwk_corr_merge` by 535 ps,
+  `hwk_acq_search` by 486 ps and `hwk_acq_prod` by 213 ps. They need registered inputs. `hwk_fft_pair0` and
+  `hwk_fft_pair2` were not run with it.
+- The users of `hwk_ram_sp` outside the FFT engine and the acquisition
+  buffers keep the read hold register, because their reads were not checked.
 - Formal proofs run at reduced sizes (async FIFO of 4 entries, DMA FIFO of 4
   records), the scheduler proof assumes its correlator and back-end
   neighbours, and the back end's queue, the FFT's frame pairing and the DMA
@@ -394,6 +521,7 @@ Python 3 with NumPy, and ccache when it is installed.
 | `make accept` | the long runs in `dv/tests/accept/*.list` |
 | `make tb TB=name` | builds one bench |
 | `make synth` | synthesizes `hwk_top`, or a unit or part with `UNIT=name` |
+| `make submodules` | cells, flops and area of each submodule of every unit but the back end (or of `UNIT=name`), from yosys with one level of hierarchy kept and the ASAP7 slow-corner cells |
 | `make pnr UNIT=name` | synthesis, placement, clock tree, routing and fill of one unit or part, then the report of `syn/pnr_report.py` |
 | `make netlist-reset` | after `make synth`, runs the whole block's netlist from X in Icarus through reset and checks every control output it names |
 
