@@ -414,8 +414,11 @@ id, direction and the frame's schedule). No block stalls.
      - ``hwk_fft_inbuf``
      - 515
    * - Pad line
-     - ``hwk_fft_delay``
-     - 108
+     - ``hwk_fft_delay`` and a register
+     - 103
+   * - Input registers of the four pairs and the output part
+     - ``hwk_fft_pair``, ``hwk_fft_output``
+     - 5
    * - Stage 1
      - ``hwk_fft_stage_odd``
      - 2
@@ -545,8 +548,13 @@ A frame passes from part to part as its word, valid, first, word index and
 control record (id, direction and schedule). The input part also sends the
 two record writes to the output part, and each pair sends the clipping
 reports of its two stages. Every link runs forward. Each cut lies at the
-registers that already end a stage, so the cuts add no latency, and every
-output port of every part is driven by a flop.
+registers that already end a stage, and every output port of every part is
+driven by a flop. Each pair and the output part also register their inputs
+(the frame, the records and the clipping reports), because the first stage of
+a part would otherwise take the frame valid and word index from the port
+through its commutator into its butterflies, far past the 150 ps input
+budget. The five cycles come out of the pad line, so the latency stays at
+exactly four frames.
 
 Memories
 ~~~~~~~~
@@ -564,8 +572,8 @@ Memories
      - 2 frames of 2048 samples × 32 bits
      - eight banks (``hwk_fft_bank``) of 512 × 32
    * - Pad line
-     - 108 words × 128 bits
-     - ``hwk_ram_sp`` of 54 × 256, alternate cycles
+     - 102 words × 128 bits
+     - ``hwk_ram_sp`` of 51 × 256, alternate cycles
    * - Stage 2 commutator and stage 2 lane delay
      - 256 words × 128 bits each
      - ``hwk_ram_sp`` of 128 × 256 each, alternate cycles

@@ -98,15 +98,25 @@ module hwk_fft_input
   );
 
   // pad to exactly four frame times
+  // The ram line takes an even delay, so the odd pad ends in a register.
+  fft_word_t pad_data;
+  fft_word_t pad_data_q;
+
   hwk_fft_delay #(
       .Width($bits(fft_word_t)),
-      .Delay(PadDelay)
+      .Delay(PadDelay - 1)
   ) u_pad (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i(buf_data),
-      .data_o(out_data_o)
+      .data_o(pad_data)
   );
+
+  always_ff @(posedge clk_i) begin
+    pad_data_q <= pad_data;
+  end
+
+  assign out_data_o = pad_data_q;
 
   hwk_fft_frame_delay #(
       .Delay(PadDelay)

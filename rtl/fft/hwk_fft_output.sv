@@ -56,10 +56,53 @@ module hwk_fft_output
   fft_word_t                  out_data_q;
   logic                       unused_ord;
 
-  assign stage_valid[0] = in_valid_i;
-  assign stage_first[0] = in_first_i;
-  assign stage_index[0] = in_index_i;
-  assign stage_ctl[0]   = in_ctl_i;
+  // input register, so that the ports reach flops within their budget
+  logic                       in_valid_q;
+  logic                       in_first_q;
+  word_index_t                in_index_q;
+  frame_ctl_t                 in_ctl_q;
+  fft_word_t                  in_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_first_q <= 1'b0;
+      in_index_q <= '0;
+      in_ctl_q   <= '0;
+    end else begin
+      in_valid_q <= in_valid_i;
+      in_first_q <= in_first_i;
+      in_index_q <= in_index_i;
+      in_ctl_q   <= in_ctl_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_data_q <= in_data_i;
+  end
+
+  // The records and the early stages' clipping reports are registered too. Each
+  // is used hundreds of cycles after it arrives, so the cycle does not matter.
+  meta_record_t                   meta_record_q;
+  exp_record_t                    exp_record_q;
+  sat_report_t  [EarlyStages-1:0] sat_in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_record_q <= '0;
+      exp_record_q  <= '0;
+      sat_in_q      <= '0;
+    end else begin
+      meta_record_q <= meta_record_i;
+      exp_record_q  <= exp_record_i;
+      sat_in_q      <= sat_i;
+    end
+  end
+
+  assign stage_valid[0] = in_valid_q;
+  assign stage_first[0] = in_first_q;
+  assign stage_index[0] = in_index_q;
+  assign stage_ctl[0]   = in_ctl_q;
 
   hwk_fft_stage_odd #(
       .Stage(FirstStage),
@@ -71,7 +114,7 @@ module hwk_fft_output
       .in_first_i (stage_first[0]),
       .in_index_i (stage_index[0]),
       .in_ctl_i   (stage_ctl[0]),
-      .in_data_i  (in_data_i),
+      .in_data_i  (in_data_q),
       .out_valid_o(stage_valid[1]),
       .out_first_o(stage_first[1]),
       .out_index_o(stage_index[1]),
@@ -128,7 +171,7 @@ module hwk_fft_output
     end
   end
 
-  assign sat_all = {own_sat_q, sat_i};
+  assign sat_all = {own_sat_q, sat_in_q};
 
   // frame records
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,11 +180,11 @@ module hwk_fft_output
       exp_q  <= '0;
       sat_q  <= '0;
     end else begin
-      if (meta_record_i.valid) begin
-        meta_q[meta_record_i.id] <= meta_record_i.meta;
+      if (meta_record_q.valid) begin
+        meta_q[meta_record_q.id] <= meta_record_q.meta;
       end
-      if (exp_record_i.valid) begin
-        exp_q[exp_record_i.id] <= exp_record_i.exponent;
+      if (exp_record_q.valid) begin
+        exp_q[exp_record_q.id] <= exp_record_q.exponent;
       end
       for (int id = 0; id < FrameIds; id++) begin
         for (int s = 1; s <= FftStages; s++) begin
@@ -149,7 +192,7 @@ module hwk_fft_output
             sat_q[id] <= 1'b1;
           end
         end
-        if (meta_record_i.valid && (meta_record_i.id == frame_id_t'(id))) begin
+        if (meta_record_q.valid && (meta_record_q.id == frame_id_t'(id))) begin
           sat_q[id] <= 1'b0;
         end
       end

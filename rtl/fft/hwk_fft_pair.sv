@@ -23,6 +23,11 @@ module hwk_fft_pair
     output sat_report_t [PairStages-1:0] sat_o
 );
 
+  logic                         in_valid_q;
+  logic                         in_first_q;
+  word_index_t                  in_index_q;
+  frame_ctl_t                   in_ctl_q;
+  fft_word_t                    in_data_q;
   logic                         mid_valid;
   logic                         mid_first;
   word_index_t                  mid_index;
@@ -31,17 +36,36 @@ module hwk_fft_pair
   logic        [PairStages-1:0] stage_sat;
   sat_report_t [PairStages-1:0] sat_q;
 
+  // input register, so that the ports reach flops within their budget
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_first_q <= 1'b0;
+      in_index_q <= '0;
+      in_ctl_q   <= '0;
+    end else begin
+      in_valid_q <= in_valid_i;
+      in_first_q <= in_first_i;
+      in_index_q <= in_index_i;
+      in_ctl_q   <= in_ctl_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_data_q <= in_data_i;
+  end
+
   hwk_fft_stage_odd #(
       .Stage(Stage),
       .Delay(stage_delay(Stage))
   ) u_odd (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_i),
-      .in_first_i (in_first_i),
-      .in_index_i (in_index_i),
-      .in_ctl_i   (in_ctl_i),
-      .in_data_i  (in_data_i),
+      .in_valid_i (in_valid_q),
+      .in_first_i (in_first_q),
+      .in_index_i (in_index_q),
+      .in_ctl_i   (in_ctl_q),
+      .in_data_i  (in_data_q),
       .out_valid_o(mid_valid),
       .out_first_o(mid_first),
       .out_index_o(mid_index),

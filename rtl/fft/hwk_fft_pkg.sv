@@ -79,10 +79,12 @@ package hwk_fft_pkg;
     return total;
   endfunction
 
-  // The input port, the input buffer, the stages, the reorder buffer and the
-  // output register leave this much of the four frame times to the pad line.
+  // The input port, the input buffer, the input registers of the four pairs
+  // and the output part, the stages, the reorder buffer and the output register
+  // leave this much of the four frame times to the pad line.
+  localparam int unsigned PartInputLatency = FftPairs;
   localparam int unsigned PadDelay =
-      FftLatency - 2 - InBufLatency - stages_latency() - ReorderLatency;
+      FftLatency - 2 - InBufLatency - PartInputLatency - stages_latency() - ReorderLatency;
 
   // arithmetic
   localparam int unsigned WideW = 34;
