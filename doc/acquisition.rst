@@ -956,7 +956,8 @@ spectrum is four 512 x 32 RAMs, one per lane. They keep X_c as it arrives,
 and the conjugate is formed as a word is read, so the FFT output reaches the
 RAMs through no logic. The product shift, the bin count, the first bin's rate,
 the bin step and the CM window hold for a whole search, and the product and
-search parts take them through registers. The chips of a code frame come
+search parts take them through registers. The search part also registers the
+FFT output before the power stage. The chips of a code frame come
 from the C/A generator as the frame is fed, one or two per word. After its
 load the generator runs its whole period of 1023 chips, which brings it back
 to chip 0 before the code frame starts. Each accumulation buffer is

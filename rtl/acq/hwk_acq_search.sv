@@ -63,16 +63,44 @@ module hwk_acq_search
     end
   end
 
+  // fft output, registered so that the ports reach flops within their budget
+  logic      fft_valid_q;
+  logic      fft_first_q;
+  fft_meta_t fft_meta_q;
+  fft_exp_t  fft_exp_q;
+  logic      fft_sat_q;
+  fft_word_t fft_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fft_valid_q <= 1'b0;
+      fft_first_q <= 1'b0;
+      fft_meta_q  <= '0;
+      fft_exp_q   <= '0;
+      fft_sat_q   <= 1'b0;
+    end else begin
+      fft_valid_q <= fft_valid_i;
+      fft_first_q <= fft_first_i;
+      fft_meta_q  <= fft_meta_i;
+      fft_exp_q   <= fft_exp_i;
+      fft_sat_q   <= fft_sat_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fft_data_q <= fft_data_i;
+  end
+
   hwk_acq_power u_power (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .bin_count_i (bin_count_q),
-      .fft_valid_i (fft_valid_i),
-      .fft_first_i (fft_first_i),
-      .fft_meta_i  (fft_meta_i),
-      .fft_exp_i   (fft_exp_i),
-      .fft_sat_i   (fft_sat_i),
-      .fft_data_i  (fft_data_i),
+      .fft_valid_i (fft_valid_q),
+      .fft_first_i (fft_first_q),
+      .fft_meta_i  (fft_meta_q),
+      .fft_exp_i   (fft_exp_q),
+      .fft_sat_i   (fft_sat_q),
+      .fft_data_i  (fft_data_q),
       .sum_valid_o (sum_valid),
       .sum_first_o (sum_first),
       .sum_last_o  (sum_last),
