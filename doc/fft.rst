@@ -694,6 +694,9 @@ macros of both, with ideal clocks.
      - 1
      - +397.7
 
+With the present SDC, which gives an input 150 ps to reach its first
+register, and with the registered part inputs, every part meets 533 MHz in
+``make synth``: ``hwk_fft_input`` by 10.7 ps and the other five by 114.8 ps.
 The flow counts 1.21 to 1.26 times the cells of the Yosys script. In both
 parts the worst path runs from the input ports into the butterflies of the
 first stage. With the arithmetic used before, the same parts counted

@@ -195,13 +195,13 @@ names the RTL it was run on. The area includes the RAM macros.
 | `hwk_corr_merge` | this release, present SDC | 27,818 | 4,280 | | missed: -535.2 ps |
 | `hwk_acq_feed` | this release, present SDC | 27,175 | 6,950 | 2 | missed: -778.5 ps |
 | `hwk_acq_prod` | this release, present SDC | 31,274 | 17,461 | 4 | missed: -213.0 ps (-1,018.2 ps before its settings registers) |
-| `hwk_acq_search` | this release, present SDC | 21,692 | 8,647 | 16 | missed: -485.7 ps (-825.7 ps before its settings registers) |
-| `hwk_fft_pair0` | this release, earlier SDC | 33,363 | 10,865 | 4 | +410.7 ps |
-| `hwk_fft_pair2` | this release, earlier SDC | 33,319 | 7,213 | 1 | +397.7 ps |
-| `hwk_fft_input` | this release, present SDC | 4,848 | 7,743 | 17 | +10.7 ps (-194.6 ps before the input change) |
-| `hwk_fft_pair1` | this release, present SDC | 32,159 | 9,399 | 3 | missed: -940.9 ps |
-| `hwk_fft_pair3` | this release, present SDC | 28,934 | 4,571 | | missed: -919.1 ps |
-| `hwk_fft_output` | this release, present SDC | 14,064 | 7,694 | 16 | missed: -578.5 ps |
+| `hwk_acq_search` | this release, present SDC | 21,613 | 8,678 | 16 | +114.8 ps (-825.7 ps before its input registers) |
+| `hwk_fft_pair0` | this release, present SDC | 33,053 | 10,869 | 4 | +114.8 ps |
+| `hwk_fft_pair2` | this release, present SDC | 32,948 | 7,213 | 1 | +114.8 ps |
+| `hwk_fft_input` | this release, present SDC | 4,921 | 7,784 | 17 | +10.7 ps (-194.6 ps before its counter change) |
+| `hwk_fft_pair1` | this release, present SDC | 32,168 | 9,432 | 3 | +114.8 ps (-940.9 ps before its input registers) |
+| `hwk_fft_pair3` | this release, present SDC | 29,247 | 4,634 | | +114.8 ps (-919.1 ps before its input registers) |
+| `hwk_fft_output` | this release, present SDC | 14,314 | 7,777 | 16 | +114.8 ps (-578.5 ps before its input registers) |
 | `hwk_sched_top` | this release, present SDC | | | | missed: -1,532 ps |
 | `hwk_meas_top` | this release, present SDC | | | | missed: -505 ps |
 | `hwk_snap_top` | this release, present SDC | 10,979 | | | missed: -123 ps |
@@ -219,8 +219,10 @@ macro pins show -2.0 to -2.3 ps of hold slack. The whole block was not
 synthesized again, because its synthesis did not finish on the loaded
 machine within the hour it was given.
 
-Of the cut parts, `hwk_fft_input` and `hwk_corr_datapath` meet 533 MHz with
-the present SDC. Every path that the other parts' timing reports list starts
+With the present SDC every part of the FFT engine, `hwk_acq_search` and
+`hwk_corr_datapath` meet 533 MHz. The FFT pairs, the FFT output part and the
+search part register their inputs, and the FFT engine takes the five cycles
+out of its pad line. Every path that the other parts' timing reports list starts
 at an input port and runs through logic to the first register, past the
 150 ps input budget:
 
@@ -234,17 +236,13 @@ at an input port and runs through logic to the first register, past the
 - `hwk_acq_feed`: register requests into the register block and the CM
   setup, and `l1_if_rate_i` into the Doppler centre.
 - `hwk_acq_prod`: frame metadata into the code exponent, PRN and flags.
-- `hwk_acq_search`: frame metadata and the first-word flag into the
-  alignment shift and the flush sequence of the power stage.
-- `hwk_fft_pair1`, `hwk_fft_pair3`, `hwk_fft_output`: frame valid and word
-  index into the commutator and butterflies of the part's first stage.
 
-Each needs registers at its inputs. In the FFT engine a register stage at
-the input of every pair and of the output part adds five cycles, which the
-pad line of `hwk_fft_input` can give back to keep the latency of exactly
-four frames. The NCO part would need a copy of the 1,201-bit parameters and
-959-bit state, and the merge and acquisition parts a cycle more in their
-handshakes.
+The NCO part would need a register copy of the 1,201-bit setup parameters
+and 959-bit state, the merge part a cycle more before its finish sums, and
+the feed part a registered register request, which moves every status read
+by a cycle. The product part's flags are cleared and set from the same
+frame stream, so registering its inputs changes which of two back-to-back
+frames a late clip counts against.
 
 ### Cells by submodule
 
@@ -252,7 +250,7 @@ handshakes.
 ASAP7 slow-corner cells (`read_slang`, `synth`, `dfflibmap`, `abc -D 1876`,
 as `syn/parts_fft.sh` does), with the unit's own submodules kept as modules
 and everything below them flattened. The area is that of the standard cells
-only, without the RAM macros. The flow's `make synth` counts 1.2 to 1.3
+only, without the RAM macros. The flow's `make synth` counts 1.1 to 1.3
 times these cells for the cut parts, and 1.6 times for `hwk_corr_datapath`.
 On the RTL before the read hold was cleared and the code register removed,
 the same target gave the acquisition controller 70,701 cells and 11,854
@@ -458,10 +456,8 @@ reported and do not fail `make test`.
   schedules are tied for best, not uniquely best.
 - Cut parts miss 533 MHz with the present SDC on paths from their input
   ports: `hwk_corr_nco` by 1,161 ps, `hwk_corr_front` by 957 ps,
-  `hwk_fft_pair1` and `hwk_fft_pair3` by 941 and 919 ps, `hwk_acq_feed` by
-  779 ps, `hwk_fft_output` by 579 ps, `hwk_corr_merge` by 535 ps,
-  `hwk_acq_search` by 486 ps and `hwk_acq_prod` by 213 ps. They need registered inputs. `hwk_fft_pair0` and
-  `hwk_fft_pair2` were not run with it.
+  `hwk_acq_feed` by 779 ps, `hwk_corr_merge` by 535 ps and `hwk_acq_prod` by
+  213 ps. They need registered inputs, which changes their handshake timing.
 - The users of `hwk_ram_sp` outside the FFT engine and the acquisition
   buffers keep the read hold register, because their reads were not checked.
 - Formal proofs run at reduced sizes (async FIFO of 4 entries, DMA FIFO of 4
