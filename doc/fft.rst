@@ -637,32 +637,32 @@ layout run takes at most 40,000 cells after synthesis.
      - Flops
      - Macros
    * - ``hwk_fft_input``
-     - 4,406
-     - 1,011
+     - 4,648
+     - 1,139
      - 17
    * - ``hwk_fft_pair0``
-     - 26,243
-     - 4,307
+     - 26,433
+     - 4,452
      - 4
    * - ``hwk_fft_pair1``
-     - 26,576
-     - 5,421
+     - 26,701
+     - 5,567
      - 3
    * - ``hwk_fft_pair2``
-     - 27,486
-     - 8,139
+     - 27,763
+     - 8,285
      - 1
    * - ``hwk_fft_pair3``
-     - 23,997
-     - 5,511
+     - 24,150
+     - 5,657
      - 0
    * - ``hwk_fft_output``
-     - 11,082
-     - 2,918
+     - 11,278
+     - 3,119
      - 16
    * - total
-     - 119,790
-     - 27,307
+     - 120,973
+     - 28,219
      - 41
 
 The cells include the macros. Each pair holds one even stage with its three
@@ -707,9 +707,11 @@ fraction bits add 390 cells and two macros.
 The read hold register of ``hwk_ram_sp`` kept the last read word of every
 macro and selected it while no read was pending. In a synthesis that kept the
 hierarchy, before the cut, the 39 wrappers took about 8,600 cells, 2,855 of
-them flops. The engine now clears ``HoldRead`` on every RAM, which took the
-parts from 123,481 cells and 28,337 flops to 119,790 cells and 27,307 flops,
-nearly all of it in the banks of the input and reorder buffers. The flattened
+them flops. The engine clears ``HoldRead`` on every RAM, which took the
+parts from 123,481 cells and 28,337 flops to 120,032 cells and 27,305 flops,
+nearly all of it in the banks of the input and reorder buffers. The input
+registers of the pairs and the output part then added 913 flops, which the
+table above includes. The flattened
 delay lines gain little, because synthesis had already found that their read
 cycles alternate with the writes and kept only the upper half of the hold
 register, which the line's own 128-bit register now replaces.

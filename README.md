@@ -264,17 +264,17 @@ gave the FFT parts 123,481 cells and 28,337 flops.
 |  | `hwk_corr_merge` (`u_merge`) | 22,119 | 6,132 | 3,837 |  |
 |  | `hwk_corr_nco` (`u_nco`) | 26,420 | 4,476 | 3,913 |  |
 |  | total | 87,445 | 16,444 | 13,260 |  |
-| `hwk_acq_top` | `hwk_acq_feed` (`u_feed`) | 21,180 | 4,507 | 3,434 | 2 |
+| `hwk_acq_top` | `hwk_acq_feed` (`u_feed`) | 21,253 | 4,507 | 3,438 | 2 |
 |  | `hwk_acq_prod` (`u_prod`) | 24,686 | 2,355 | 3,475 | 4 |
-|  | `hwk_acq_search` (`u_search`) | 18,064 | 3,475 | 2,808 | 16 |
-|  | total | 63,930 | 10,337 | 9,717 | 22 |
-| `hwk_fft_top` | `hwk_fft_input` (`u_input`) | 4,406 | 1,011 | 681 | 17 |
-|  | `hwk_fft_output` (`u_output`) | 11,082 | 2,918 | 1,911 | 16 |
-|  | `hwk_fft_pair0` (`u_pair0`) | 26,243 | 4,307 | 4,039 | 4 |
-|  | `hwk_fft_pair1` (`u_pair1`) | 26,576 | 5,421 | 4,363 | 3 |
-|  | `hwk_fft_pair2` (`u_pair2`) | 27,486 | 8,139 | 5,189 | 1 |
-|  | `hwk_fft_pair3` (`u_pair3`) | 23,997 | 5,511 | 4,144 |  |
-|  | total | 119,790 | 27,307 | 20,326 | 41 |
+|  | `hwk_acq_search` (`u_search`) | 18,259 | 3,628 | 2,865 | 16 |
+|  | total | 64,198 | 10,490 | 9,778 | 22 |
+| `hwk_fft_top` | `hwk_fft_input` (`u_input`) | 4,648 | 1,139 | 736 | 17 |
+|  | `hwk_fft_output` (`u_output`) | 11,278 | 3,119 | 1,992 | 16 |
+|  | `hwk_fft_pair0` (`u_pair0`) | 26,433 | 4,452 | 4,094 | 4 |
+|  | `hwk_fft_pair1` (`u_pair1`) | 26,701 | 5,567 | 4,415 | 3 |
+|  | `hwk_fft_pair2` (`u_pair2`) | 27,763 | 8,285 | 5,248 | 1 |
+|  | `hwk_fft_pair3` (`u_pair3`) | 24,150 | 5,657 | 4,198 |  |
+|  | total | 120,973 | 28,219 | 20,682 | 41 |
 | `hwk_sp_top` | `hwk_sp_capture` (`u_capture`) | 979 | 251 | 159 |  |
 |  | `hwk_sp_hist` (`u_hist`) | 13,960 | 3,283 | 2,299 |  |
 |  | `hwk_sp_regs` (`u_regs`) | 392 | 112 | 65 |  |
