@@ -132,10 +132,39 @@ An earlier probe of 24 random one-line faults of the engine is not kept and
 is not part of any figure. Its loop-bound cases were read again against the
 present engine, and every loop and constant index was found in range.
 
-The largest group of FFT cells that hold nothing of their own is the read
-hold register of ``hwk_ram_sp``, about 8,600 cells including 2,855 flops in
-the engine. The buffer banks never use the held word and the delay lines need
-only 128 of its 256 bits. The wrapper serves every unit and was not changed.
+The read hold register of ``hwk_ram_sp`` took about 8,600 cells including
+2,855 flops of the engine in a synthesis that kept the hierarchy. The engine
+clears ``HoldRead`` on every RAM, and the part synthesis
+(``make submodules UNIT=fft``) fell from 123,481 to 120,032 cells, because
+flattening had already removed the half of each delay line's hold register
+that was never selected. The bench's nine CI runs that write their outputs
+(``+dump``) gave the same words, exponents and flags before and after, and a
+planted read of the stale word in a copy of the delay line failed the
+bench's random test (seed 1, 20 frames) with every output of its first frames
+wrong. The other users of the wrapper keep the
+hold, because their reads were not checked.
+
+With the present SDC every part of the engine meets 533 MHz after the pairs
+and the output part register their inputs. Before that, the first stage of
+each part took the frame valid and word index from its ports into the
+butterflies and missed by 579 to 941 ps.
+
+Cut parts
+---------
+
+The correlator's front, NCO and merge parts and the acquisition feed and
+product parts miss 533 MHz with the present SDC (``make synth UNIT=name``),
+by 213 to 1,161 ps, and every path listed in their timing reports starts at
+an input port. The NCO part takes the setup parameters and state (2,160 bits)
+into its recurrences on the first beat of a visit, so a fix needs a register
+copy of them or a cut that moves the first-beat selection into the front.
+The front's worst path starts at ``lfsr_poly_i``, a register value, and its
+handshake paths reach about -290 ps. The merge part adds the end-of-visit
+sums to the partial sums as they arrive, the feed part decodes register
+requests straight from the bus, and the product part clears and sets its
+flags from the arriving frame. Registering these inputs moves a handshake,
+a status read or a flag update by a cycle, which the benches would have to
+be checked against, and it was not done.
 
 Back end
 --------
