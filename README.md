@@ -458,6 +458,9 @@ reported and do not fail `make test`.
   ports: `hwk_corr_nco` by 1,161 ps, `hwk_corr_front` by 957 ps,
   `hwk_acq_feed` by 779 ps, `hwk_corr_merge` by 535 ps and `hwk_acq_prod` by
   213 ps. They need registered inputs, which changes their handshake timing.
+  `hwk_acq_feed` also drives `req_o` from a flop that has internal loads,
+  and that output misses its 300 ps budget by 79.7 ps (a timing query on the
+  `make synth UNIT=acq_feed` netlist with the input paths left out).
 - The users of `hwk_ram_sp` outside the FFT engine and the acquisition
   buffers keep the read hold register, because their reads were not checked.
 - Formal proofs run at reduced sizes (async FIFO of 4 entries, DMA FIFO of 4
