@@ -414,8 +414,11 @@ id, direction and the frame's schedule). No block stalls.
      - ``hwk_fft_inbuf``
      - 515
    * - Pad line
-     - ``hwk_fft_delay``
-     - 108
+     - ``hwk_fft_delay`` and a register
+     - 103
+   * - Input registers of the four pairs and the output part
+     - ``hwk_fft_pair``, ``hwk_fft_output``
+     - 5
    * - Stage 1
      - ``hwk_fft_stage_odd``
      - 2
@@ -545,8 +548,13 @@ A frame passes from part to part as its word, valid, first, word index and
 control record (id, direction and schedule). The input part also sends the
 two record writes to the output part, and each pair sends the clipping
 reports of its two stages. Every link runs forward. Each cut lies at the
-registers that already end a stage, so the cuts add no latency, and every
-output port of every part is driven by a flop.
+registers that already end a stage, and every output port of every part is
+driven by a flop. Each pair and the output part also register their inputs
+(the frame, the records and the clipping reports), because the first stage of
+a part would otherwise take the frame valid and word index from the port
+through its commutator into its butterflies, far past the 150 ps input
+budget. The five cycles come out of the pad line, so the latency stays at
+exactly four frames.
 
 Memories
 ~~~~~~~~
@@ -564,8 +572,8 @@ Memories
      - 2 frames of 2048 samples × 32 bits
      - eight banks (``hwk_fft_bank``) of 512 × 32
    * - Pad line
-     - 108 words × 128 bits
-     - ``hwk_ram_sp`` of 54 × 256, alternate cycles
+     - 102 words × 128 bits
+     - ``hwk_ram_sp`` of 51 × 256, alternate cycles
    * - Stage 2 commutator and stage 2 lane delay
      - 256 words × 128 bits each
      - ``hwk_ram_sp`` of 128 × 256 each, alternate cycles
@@ -589,7 +597,10 @@ Memories
 A bank is two ``hwk_ram_sp`` of 256 × 32, one for each half of its addresses,
 so that it maps to two 256 × 32 macros instead of one 2048-entry macro. A
 delay line held in a single-port RAM writes two words to one entry on odd
-cycles and reads the oldest entry on even cycles. The twiddle tables are
+cycles and reads the oldest entry on even cycles. The second word of the
+entry is kept in a register of 128 bits for one cycle. Every RAM of the
+engine is read only in the cycle after its read, so every one clears
+``HoldRead``. The twiddle tables are
 constant logic, and no twiddle is stored in RAM.
 
 Area
@@ -611,9 +622,10 @@ commutator in flops, it gave 190,231 cells, 47,442 um2 with 36 macros, and
 +351.7 ps. The fast corner shows -2.0 ps of hold slack into the RAM macros'
 data pins with ideal clocks, as it did before.
 
-The parts are measured one at a time with Yosys and the ASAP7 slow-corner
-libraries (``syn/parts_fft.sh``: ``read_slang``, ``synth -flatten``,
-``dfflibmap``, ``abc -D 1876``, ``stat``). The same script gives 122,200
+The parts are measured with Yosys and the ASAP7 slow-corner libraries
+(``make submodules UNIT=fft``, which keeps the parts as modules and flattens
+each of them, with the same ``read_slang``, ``synth``, ``dfflibmap``, ``abc -D
+1876`` and ``stat`` steps as ``syn/parts_fft.sh``). The same script gives 122,200
 cells for the whole engine before the cut, where the flow gave 150,388. A
 layout run takes at most 40,000 cells after synthesis.
 
@@ -625,32 +637,32 @@ layout run takes at most 40,000 cells after synthesis.
      - Flops
      - Macros
    * - ``hwk_fft_input``
-     - 6,050
-     - 1,525
+     - 4,648
+     - 1,139
      - 17
    * - ``hwk_fft_pair0``
-     - 26,480
-     - 4,307
+     - 26,433
+     - 4,452
      - 4
    * - ``hwk_fft_pair1``
-     - 26,863
-     - 5,421
+     - 26,701
+     - 5,567
      - 3
    * - ``hwk_fft_pair2``
-     - 27,617
-     - 8,139
+     - 27,763
+     - 8,285
      - 1
    * - ``hwk_fft_pair3``
-     - 23,955
-     - 5,511
+     - 24,150
+     - 5,657
      - 0
    * - ``hwk_fft_output``
-     - 12,516
-     - 3,434
+     - 11,278
+     - 3,119
      - 16
    * - total
-     - 123,481
-     - 28,337
+     - 120,973
+     - 28,219
      - 41
 
 The cells include the macros. Each pair holds one even stage with its three
@@ -682,6 +694,9 @@ macros of both, with ideal clocks.
      - 1
      - +397.7
 
+With the present SDC, which gives an input 150 ps to reach its first
+register, and with the registered part inputs, every part meets 533 MHz in
+``make synth``: ``hwk_fft_input`` by 10.7 ps and the other five by 114.8 ps.
 The flow counts 1.21 to 1.26 times the cells of the Yosys script. In both
 parts the worst path runs from the input ports into the butterflies of the
 first stage. With the arithmetic used before, the same parts counted
@@ -689,15 +704,17 @@ first stage. With the arithmetic used before, the same parts counted
 constants and unused record bits no longer cross the part boundaries. The
 fraction bits add 390 cells and two macros.
 
-The largest group of cells that hold nothing of their own is the read hold
-register of ``hwk_ram_sp``, which keeps the last read word of every macro
-and selects it while no read is pending. In a synthesis that keeps the
+The read hold register of ``hwk_ram_sp`` kept the last read word of every
+macro and selected it while no read was pending. In a synthesis that kept the
 hierarchy, before the cut, the 39 wrappers took about 8,600 cells, 2,855 of
-them flops. The
-banks of both buffers sample every read in the cycle after it and never use
-the held word, and a delay line needs only the second word of an entry one
-cycle later (128 bits instead of 256), so a wrapper without the register
-would save most of these cells.
+them flops. The engine clears ``HoldRead`` on every RAM, which took the
+parts from 123,481 cells and 28,337 flops to 120,032 cells and 27,305 flops,
+nearly all of it in the banks of the input and reorder buffers. The input
+registers of the pairs and the output part then added 913 flops, which the
+table above includes. The flattened
+delay lines gain little, because synthesis had already found that their read
+cycles alternate with the writes and kept only the upper half of the hold
+register, which the line's own 128-bit register now replaces.
 
 The table below gives simple-gate counts from a Yosys synthesis that keeps
 the module hierarchy (``syn/hier_fft.ys``), before and after the multiplier

@@ -38,16 +38,69 @@ module hwk_acq_search
   word_index_t                      pass_word;
   logic        [FftLanes-1:0][31:0] pass_sums;
 
+  // search settings
+  // They hold for the whole search, so they are taken through registers to
+  // keep the ports off the alignment and peak arithmetic.
+  bin_t                             bin_count_q;
+  carr_rate_t                       first_rate_q;
+  carr_rate_t                       step_q;
+  logic                             cm_q;
+  cm_width_t                        cm_width_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bin_count_q  <= '0;
+      first_rate_q <= '0;
+      step_q       <= '0;
+      cm_q         <= 1'b0;
+      cm_width_q   <= '0;
+    end else begin
+      bin_count_q  <= bin_count_i;
+      first_rate_q <= first_rate_i;
+      step_q       <= step_i;
+      cm_q         <= cm_i;
+      cm_width_q   <= cm_width_i;
+    end
+  end
+
+  // fft output, registered so that the ports reach flops within their budget
+  logic      fft_valid_q;
+  logic      fft_first_q;
+  fft_meta_t fft_meta_q;
+  fft_exp_t  fft_exp_q;
+  logic      fft_sat_q;
+  fft_word_t fft_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fft_valid_q <= 1'b0;
+      fft_first_q <= 1'b0;
+      fft_meta_q  <= '0;
+      fft_exp_q   <= '0;
+      fft_sat_q   <= 1'b0;
+    end else begin
+      fft_valid_q <= fft_valid_i;
+      fft_first_q <= fft_first_i;
+      fft_meta_q  <= fft_meta_i;
+      fft_exp_q   <= fft_exp_i;
+      fft_sat_q   <= fft_sat_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fft_data_q <= fft_data_i;
+  end
+
   hwk_acq_power u_power (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .bin_count_i (bin_count_i),
-      .fft_valid_i (fft_valid_i),
-      .fft_first_i (fft_first_i),
-      .fft_meta_i  (fft_meta_i),
-      .fft_exp_i   (fft_exp_i),
-      .fft_sat_i   (fft_sat_i),
-      .fft_data_i  (fft_data_i),
+      .bin_count_i (bin_count_q),
+      .fft_valid_i (fft_valid_q),
+      .fft_first_i (fft_first_q),
+      .fft_meta_i  (fft_meta_q),
+      .fft_exp_i   (fft_exp_q),
+      .fft_sat_i   (fft_sat_q),
+      .fft_data_i  (fft_data_q),
       .sum_valid_o (sum_valid),
       .sum_first_o (sum_first),
       .sum_last_o  (sum_last),
@@ -68,10 +121,10 @@ module hwk_acq_search
   hwk_acq_peak u_peak (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .first_rate_i(first_rate_i),
-      .step_i      (step_i),
-      .cm_i        (cm_i),
-      .cm_width_i  (cm_width_i),
+      .first_rate_i(first_rate_q),
+      .step_i      (step_q),
+      .cm_i        (cm_q),
+      .cm_width_i  (cm_width_q),
       .sum_valid_i (sum_valid),
       .sum_first_i (sum_first),
       .sum_last_i  (sum_last),
