@@ -21,96 +21,118 @@ module hwk_disc_cordic
   typedef logic signed [CordicW-1:0] work_t;
 
   localparam logic [AngleW-1:0] AngleRound = 24'd128;
-  localparam int unsigned HalfW = CordicW / 2;
-  localparam int unsigned HighW = CordicW - HalfW;
-  localparam int unsigned Stages = 2 * CordicIters;
+  localparam int unsigned Laps = CordicIters / CordicUnits;
+  localparam int unsigned LapW = $clog2(Laps);
 
-  // an add split at half width, with the low half done and the carry and high operands held
   typedef struct packed {
-    logic [HalfW-1:0] low;
-    logic             carry;
-    logic [HighW-1:0] a;
-    logic [HighW-1:0] b;
-  } half_sum_t;
+    logic [LapW-1:0]   lap;
+    work_t             x;
+    work_t             y;
+    logic [AngleW-1:0] z;
+    logic [TagW-1:0]   tag;
+  } pass_t;
 
-  function automatic half_sum_t add_low(work_t a, work_t b, logic carry_in);
-    half_sum_t sum;
-    {sum.carry, sum.low} = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]} + (HalfW + 1)'(carry_in);
-    sum.a = a[CordicW-1:HalfW];
-    sum.b = b[CordicW-1:HalfW];
-    return sum;
-  endfunction
-
-  function automatic work_t add_high(half_sum_t sum);
-    return {sum.a + sum.b + HighW'(sum.carry), sum.low};
-  endfunction
-
-  logic [Stages:0] valid_q;
-  work_t x_q[CordicIters+1];
-  work_t y_q[CordicIters+1];
-  logic [AngleW-1:0] z_q[CordicIters+1];
-  logic [TagW-1:0] tag_q[CordicIters+1];
-  half_sum_t x_half_q[CordicIters];
-  half_sum_t y_half_q[CordicIters];
-  logic [AngleW-1:0] z_half_q[CordicIters];
-  logic [TagW-1:0] tag_half_q[CordicIters];
+  // Passes circulate CordicUnits stages Laps times. A pass that enters holds the first stage
+  // every CordicUnits cycles, so no other pass may enter CordicUnits, 2 CordicUnits or
+  // 3 CordicUnits cycles after it. Four passes in consecutive cycles always meet that.
+  logic [CordicUnits-1:0] valid_q;
+  pass_t stage_q[CordicUnits];
+  pass_t step[CordicUnits];
+  pass_t entry;
+  logic back;
+  logic final_valid_q;
+  work_t final_x_q;
+  logic [AngleW-1:0] final_z_q;
+  logic [TagW-1:0] final_tag_q;
   logic out_valid_q;
   disc_t angle_q;
   mag_t mag_q;
   logic [TagW-1:0] out_tag_q;
 
+  // one iteration per unit, i = CordicUnits lap + u
+  for (genvar u = 0; u < CordicUnits; u++) begin : g_unit
+    work_t x_shift;
+    work_t y_shift;
+    logic [AngleW-1:0] angle;
+
+    always_comb begin
+      x_shift = stage_q[u].x;
+      y_shift = stage_q[u].y;
+      angle   = '0;
+      for (int unsigned lap = 0; lap < Laps; lap++) begin
+        if (32'(stage_q[u].lap) == lap) begin
+          x_shift = stage_q[u].x >>> (CordicUnits * lap + u);
+          y_shift = stage_q[u].y >>> (CordicUnits * lap + u);
+          angle   = AtanTable[CordicUnits*lap+u];
+        end
+      end
+    end
+
+    always_comb begin
+      step[u] = stage_q[u];
+      if (!stage_q[u].y[CordicW-1]) begin
+        step[u].x = stage_q[u].x + y_shift;
+        step[u].y = stage_q[u].y - x_shift;
+        step[u].z = stage_q[u].z + angle;
+      end else begin
+        step[u].x = stage_q[u].x - y_shift;
+        step[u].y = stage_q[u].y + x_shift;
+        step[u].z = stage_q[u].z - angle;
+      end
+    end
+  end
+
+  assign back = valid_q[CordicUnits-1] && (stage_q[CordicUnits-1].lap != LapW'(Laps - 1));
+
+  // pre-rotation into the right half-plane
+  always_comb begin
+    entry = '0;
+    entry.tag = tag_i;
+    if (x_i[VecW-1]) begin
+      entry.x = -(CordicW'(x_i) <<< 2);
+      entry.y = -(CordicW'(y_i) <<< 2);
+      entry.z = AngleW'(1) << (AngleW - 1);
+    end else begin
+      entry.x = CordicW'(x_i) <<< 2;
+      entry.y = CordicW'(y_i) <<< 2;
+      entry.z = '0;
+    end
+  end
+
+  // ring valid bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      final_valid_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
-      valid_q <= {valid_q[Stages-1:0], valid_i};
-      out_valid_q <= valid_q[Stages];
+      valid_q <= {valid_q[CordicUnits-2:0], valid_i || back};
+      final_valid_q <= valid_q[CordicUnits-1] && !back;
+      out_valid_q <= final_valid_q;
     end
   end
 
-  // pre-rotation into the right half-plane
+  // ring data
   always_ff @(posedge clk_i) begin
-    if (x_i[VecW-1]) begin
-      x_q[0] <= -(CordicW'(x_i) <<< 2);
-      y_q[0] <= -(CordicW'(y_i) <<< 2);
-      z_q[0] <= AngleW'(1) << (AngleW - 1);
+    if (valid_i) begin
+      stage_q[0] <= entry;
     end else begin
-      x_q[0] <= CordicW'(x_i) <<< 2;
-      y_q[0] <= CordicW'(y_i) <<< 2;
-      z_q[0] <= '0;
+      stage_q[0] <= step[CordicUnits-1];
+      stage_q[0].lap <= step[CordicUnits-1].lap + 1'b1;
     end
-    tag_q[0] <= tag_i;
-  end
-
-  // iterations over two stages each, the 38-bit adds split with the carry registered
-  for (genvar i = 0; i < CordicIters; i++) begin : g_iter
-    always_ff @(posedge clk_i) begin
-      if (!y_q[i][CordicW-1]) begin
-        x_half_q[i] <= add_low(x_q[i], y_q[i] >>> i, 1'b0);
-        y_half_q[i] <= add_low(y_q[i], ~(x_q[i] >>> i), 1'b1);
-        z_half_q[i] <= z_q[i] + AtanTable[i];
-      end else begin
-        x_half_q[i] <= add_low(x_q[i], ~(y_q[i] >>> i), 1'b1);
-        y_half_q[i] <= add_low(y_q[i], x_q[i] >>> i, 1'b0);
-        z_half_q[i] <= z_q[i] - AtanTable[i];
-      end
-      tag_half_q[i] <= tag_q[i];
+    for (int unsigned u = 1; u < CordicUnits; u++) begin
+      stage_q[u] <= step[u-1];
     end
-
-    always_ff @(posedge clk_i) begin
-      x_q[i+1]   <= add_high(x_half_q[i]);
-      y_q[i+1]   <= add_high(y_half_q[i]);
-      z_q[i+1]   <= z_half_q[i];
-      tag_q[i+1] <= tag_half_q[i];
-    end
+    final_x_q   <= step[CordicUnits-1].x;
+    final_z_q   <= step[CordicUnits-1].z;
+    final_tag_q <= step[CordicUnits-1].tag;
   end
 
   // round the angle to 2^-16 cycle
   always_ff @(posedge clk_i) begin
-    angle_q <= $signed(DiscW'((z_q[CordicIters] + AngleRound) >> (AngleW - DiscW)));
-    mag_q <= mag_t'(x_q[CordicIters]);
-    out_tag_q <= tag_q[CordicIters];
+    angle_q   <= $signed(DiscW'((final_z_q + AngleRound) >> (AngleW - DiscW)));
+    mag_q     <= mag_t'(final_x_q);
+    out_tag_q <= final_tag_q;
   end
 
   assign valid_o = out_valid_q;
@@ -118,7 +140,7 @@ module hwk_disc_cordic
   assign mag_o   = mag_q;
   assign tag_o   = out_tag_q;
 
-  `HWK_ASSERT_KNOWN(valid_known_a, valid_q, clk_i, rst_ni)
+  `HWK_ASSERT(ring_slot_free_a, valid_i |-> !back, clk_i, rst_ni)
   `HWK_ASSERT(mag_positive_a, out_valid_q |-> !mag_q[MagW-1], clk_i, rst_ni)
 
 endmodule

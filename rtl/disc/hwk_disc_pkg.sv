@@ -4,6 +4,7 @@ package hwk_disc_pkg;
   localparam int unsigned CordicW = 38;
   localparam int unsigned AngleW = 24;
   localparam int unsigned CordicIters = 16;
+  localparam int unsigned CordicUnits = 4;
   localparam int unsigned MagW = CordicW;
   localparam int unsigned SumW = MagW + 2;
   localparam int unsigned QuotW = 16;

@@ -19,72 +19,97 @@ module hwk_disc_quot
 
   typedef logic [SumW-1:0] sum_t;
 
-  logic [QuotW:0] valid_q;
-  sum_t rem_q[QuotW+1];
-  sum_t den_q[QuotW+1];
-  logic [QuotW-1:0] quot_q[QuotW+1];
-  logic neg_q[QuotW+1];
-  logic [TagW-1:0] tag_q[QuotW+1];
+  localparam int unsigned CountW = $clog2(QuotW + 1);
+
+  // One subtract stage is used once per quotient bit, so a division takes QuotW cycles and a
+  // new one may start in the cycle of the last step.
+  logic [CountW-1:0] count_q;
+  logic last_q;
   logic out_valid_q;
+  sum_t rem_q;
+  sum_t den_q;
+  logic [QuotW-2:0] quot_q;
+  logic neg_q;
+  logic zero_q;
+  logic [TagW-1:0] tag_q;
+  logic [QuotW-1:0] final_quot_q;
+  logic final_neg_q;
+  logic final_zero_q;
+  logic [TagW-1:0] final_tag_q;
   disc_t ratio_q;
   logic [TagW-1:0] out_tag_q;
 
+  logic take;
+  sum_t left;
+  logic last;
+
+  assign take = (rem_q >= den_q);
+  assign left = take ? rem_q - den_q : rem_q;
+  assign last = (count_q == CountW'(1));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      count_q <= '0;
+      last_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
-      valid_q <= {valid_q[QuotW-1:0], valid_i};
-      out_valid_q <= valid_q[QuotW];
+      if (valid_i) begin
+        count_q <= CountW'(QuotW);
+      end else if (count_q != '0) begin
+        count_q <= count_q - 1'b1;
+      end
+      last_q <= last;
+      out_valid_q <= last_q;
     end
   end
 
   // difference and sum of the envelopes
   always_ff @(posedge clk_i) begin
-    neg_q[0] <= (late_i > early_i);
-    rem_q[0] <= (late_i > early_i) ? sum_t'(late_i) - sum_t'(early_i) : sum_t'(early_i) - sum_t'(late_i);
-    den_q[0] <= sum_t'(early_i) + sum_t'(late_i);
-    quot_q[0] <= '0;
-    tag_q[0] <= tag_i;
+    if (valid_i) begin
+      neg_q <= (late_i > early_i);
+      rem_q  <= (late_i > early_i) ? sum_t'(late_i) - sum_t'(early_i) :
+          sum_t'(early_i) - sum_t'(late_i);
+      den_q <= sum_t'(early_i) + sum_t'(late_i);
+      zero_q <= (early_i == '0) && (late_i == '0);
+      quot_q <= '0;
+      tag_q <= tag_i;
+    end else if (count_q != '0) begin
+      rem_q  <= left << 1;
+      quot_q <= {quot_q[QuotW-3:0], take};
+    end
   end
 
-  // restoring division, one quotient bit per stage from the top
-  for (genvar k = 0; k < QuotW; k++) begin : g_step
-    logic take;
-    sum_t left;
-
-    assign take = (rem_q[k] >= den_q[k]);
-    assign left = take ? rem_q[k] - den_q[k] : rem_q[k];
-
-    always_ff @(posedge clk_i) begin
-      rem_q[k+1]  <= left << 1;
-      den_q[k+1]  <= den_q[k];
-      quot_q[k+1] <= {quot_q[k][QuotW-2:0], take};
-      neg_q[k+1]  <= neg_q[k];
-      tag_q[k+1]  <= tag_q[k];
+  // restoring division, one quotient bit per cycle from the top
+  always_ff @(posedge clk_i) begin
+    if (last) begin
+      final_quot_q <= {quot_q, take};
+      final_neg_q  <= neg_q;
+      final_zero_q <= zero_q;
+      final_tag_q  <= tag_q;
     end
   end
 
   // a ratio of exactly one saturates
-  logic [QuotW-1:0] quot_final;
   disc_t magnitude;
 
-  assign quot_final = quot_q[QuotW];
-  assign magnitude  = quot_final[QuotW-1] ? disc_t'(16'h7FFF) : disc_t'(quot_final);
+  assign magnitude = final_quot_q[QuotW-1] ? disc_t'(16'h7FFF) : disc_t'(final_quot_q);
 
   always_ff @(posedge clk_i) begin
-    if (den_q[QuotW] == '0) begin
-      ratio_q <= '0;
-    end else begin
-      ratio_q <= neg_q[QuotW] ? -magnitude : magnitude;
+    if (last_q) begin
+      if (final_zero_q) begin
+        ratio_q <= '0;
+      end else begin
+        ratio_q <= final_neg_q ? -magnitude : magnitude;
+      end
+      out_tag_q <= final_tag_q;
     end
-    out_tag_q <= tag_q[QuotW];
   end
 
   assign valid_o = out_valid_q;
   assign ratio_o = ratio_q;
   assign tag_o   = out_tag_q;
 
-  `HWK_ASSERT_KNOWN(valid_known_a, valid_q, clk_i, rst_ni)
+  `HWK_ASSERT_KNOWN(count_known_a, count_q, clk_i, rst_ni)
+  `HWK_ASSERT(one_division_a, valid_i |-> (count_q <= CountW'(1)), clk_i, rst_ni)
 
 endmodule

@@ -28,6 +28,10 @@ module hwk_disc_top
   localparam int unsigned ProductW = 2 * NormW;
   localparam int unsigned MulLatency = 3;
   localparam int unsigned NumVectors = 4;
+  localparam int unsigned Spacing = 16;
+  localparam int unsigned CordicLatency = 18;
+  localparam int unsigned QuotLatency = 18;
+  localparam int unsigned OutLatency = 54;
   localparam int unsigned SlotW = 2;
   localparam int unsigned CordicTagW = SlotW + 1 + TagW;
 
@@ -68,7 +72,7 @@ module hwk_disc_top
   endfunction
 
   // operands, the vectors and tags held until the next dump
-  logic [MulLatency+5:0] valid_q;
+  logic [OutLatency-1:0] valid_q;
   logic costas_q;
   logic prev_valid_q;
   logic [TagW-1:0] tag_q;
@@ -83,7 +87,7 @@ module hwk_disc_top
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[MulLatency+4:0], valid_i};
+      valid_q <= {valid_q[OutLatency-2:0], valid_i};
     end
   end
 
@@ -149,78 +153,67 @@ module hwk_disc_top
     cur_q_q  <= norm_t'(cur3_q.q >>> shift_q);
   end
 
-  // cross and dot products
-  product_t ac;
-  product_t bd;
-  product_t ad;
-  product_t bc;
-  logic [NumVectors-1:0] product_valid;
+  // cross and dot products on one multiplier, in the order ac, bd, ad, bc
+  localparam int unsigned ProductStart = 4;
+  localparam int unsigned DotDone = ProductStart + MulLatency + 2;
+  localparam int unsigned CrossDone = DotDone + 2;
+
+  logic product_issue;
+  norm_t product_a;
+  norm_t product_b;
+  logic product_valid;
+  product_t product;
+
+  assign product_issue = |valid_q[ProductStart+NumVectors-2:ProductStart-1];
+
+  always_comb begin
+    product_a = prev_i_q;
+    product_b = cur_i_q;
+    if (valid_q[ProductStart]) begin
+      product_a = prev_q_q;
+      product_b = cur_q_q;
+    end else if (valid_q[ProductStart+1]) begin
+      product_b = cur_q_q;
+    end else if (valid_q[ProductStart+2]) begin
+      product_a = prev_q_q;
+    end
+  end
 
   hwk_loop_mul #(
       .AW(NormW),
       .BW(NormW)
-  ) u_mul_ac (
+  ) u_mul (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(valid_q[3]),
-      .a_i    (prev_i_q),
-      .b_i    (cur_i_q),
-      .valid_o(product_valid[0]),
-      .p_o    (ac)
+      .valid_i(product_issue),
+      .a_i    (product_a),
+      .b_i    (product_b),
+      .valid_o(product_valid),
+      .p_o    (product)
   );
 
-  hwk_loop_mul #(
-      .AW(NormW),
-      .BW(NormW)
-  ) u_mul_bd (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_q[3]),
-      .a_i    (prev_q_q),
-      .b_i    (cur_q_q),
-      .valid_o(product_valid[1]),
-      .p_o    (bd)
-  );
-
-  hwk_loop_mul #(
-      .AW(NormW),
-      .BW(NormW)
-  ) u_mul_ad (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_q[3]),
-      .a_i    (prev_i_q),
-      .b_i    (cur_q_q),
-      .valid_o(product_valid[2]),
-      .p_o    (ad)
-  );
-
-  hwk_loop_mul #(
-      .AW(NormW),
-      .BW(NormW)
-  ) u_mul_bc (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_q[3]),
-      .a_i    (prev_q_q),
-      .b_i    (cur_i_q),
-      .valid_o(product_valid[3]),
-      .p_o    (bc)
-  );
-
-  // dot and cross sums
+  // dot and cross sums, each from a product held one cycle
+  product_t first_q;
   vec_t dot_q;
   vec_t cross_q;
 
   always_ff @(posedge clk_i) begin
-    dot_q   <= vec_t'(ac) + vec_t'(bd);
-    cross_q <= vec_t'(ad) - vec_t'(bc);
+    first_q <= product;
+    if (valid_q[DotDone-2]) begin
+      dot_q <= vec_t'(first_q) + vec_t'(product);
+    end
+    if (valid_q[CrossDone-2]) begin
+      cross_q <= vec_t'(first_q) - vec_t'(product);
+    end
   end
 
-  // The envelopes go into the cordic straight from the inputs, one and two cycles after the
-  // dump, so that the quotient runs while the products form. The carrier and frequency vectors
-  // follow once the products are in.
-  localparam int unsigned Ready = MulLatency + 5;
+  // The four vectors go into the cordic in consecutive cycles, which its ring always accepts,
+  // and the frequency vector goes last, as soon as the products are in.
+  localparam int unsigned Ready = CrossDone;
+  localparam int unsigned IssueFreq = Ready;
+  localparam int unsigned IssuePrompt = Ready - 1;
+  localparam int unsigned IssueLate = Ready - 2;
+  localparam int unsigned IssueEarly = Ready - 3;
 
   vector_t freq_vector;
   vector_t issue_vector;
@@ -241,16 +234,16 @@ module hwk_disc_top
     issue_valid  = 1'b1;
     issue_slot   = VecEarly;
     issue_vector = early_q;
-    if (valid_q[1]) begin
+    if (valid_q[IssueLate-1]) begin
       issue_slot   = VecLate;
       issue_vector = late_q;
-    end else if (valid_q[Ready-1]) begin
-      issue_slot   = VecFreq;
-      issue_vector = freq_vector;
-    end else if (valid_q[Ready]) begin
+    end else if (valid_q[IssuePrompt-1]) begin
       issue_slot   = VecPrompt;
       issue_vector = carrier_q;
-    end else if (!valid_q[0]) begin
+    end else if (valid_q[IssueFreq-1]) begin
+      issue_slot   = VecFreq;
+      issue_vector = freq_vector;
+    end else if (!valid_q[IssueEarly-1]) begin
       issue_valid = 1'b0;
     end
   end
@@ -279,7 +272,7 @@ module hwk_disc_top
 
   assign cordic_slot = vec_slot_e'(cordic_tag[CordicTagW-1:TagW+1]);
 
-  // collect the results, which stay until the quotient of the same dump is out
+  // collect the results
   disc_t phase_q;
   disc_t freq_q;
   mag_t  early_mag_q;
@@ -304,6 +297,8 @@ module hwk_disc_top
   localparam int unsigned QuotTagW = TagW;
 
   logic [QuotTagW-1:0] quot_tag;
+  logic quot_out_valid;
+  disc_t quot_ratio;
 
   hwk_disc_quot #(
       .TagW(QuotTagW)
@@ -314,16 +309,37 @@ module hwk_disc_top
       .early_i(early_mag_q),
       .late_i (cordic_mag),
       .tag_i  (cordic_tag[TagW-1:0]),
-      .valid_o(valid_o),
-      .ratio_o(code_err_o),
+      .valid_o(quot_out_valid),
+      .ratio_o(quot_ratio),
       .tag_o  (quot_tag)
   );
 
-  assign phase_err_o = phase_q;
-  assign freq_err_o = freq_q;
+  // The errors leave at the same latency as with an unrolled cordic, so the timing of the back
+  // end is unchanged. The angles are held from just before the next dump's angles arrive.
+  localparam int unsigned QuotDone = IssueLate + CordicLatency + QuotLatency;
+  localparam int unsigned Capture = IssuePrompt + CordicLatency + Spacing - 1;
+
+  disc_t phase_out_q;
+  disc_t freq_out_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[Capture-1]) begin
+      phase_out_q <= phase_q;
+      freq_out_q  <= freq_q;
+    end
+  end
+
+  assign valid_o = valid_q[OutLatency-1];
+  assign phase_err_o = phase_out_q;
+  assign code_err_o = quot_ratio;
+  assign freq_err_o = freq_out_q;
   assign tag_o = quot_tag;
 
-  `HWK_ASSERT(spacing_a, valid_i |-> (valid_q[Ready:0] == '0), clk_i, rst_ni)
-  `HWK_ASSERT(products_aligned_a, product_valid == {NumVectors{valid_q[Ready-2]}}, clk_i, rst_ni)
+  `HWK_ASSERT(spacing_a, valid_i |-> (valid_q[Spacing-2:0] == '0), clk_i, rst_ni)
+  `HWK_ASSERT(
+      products_aligned_a,
+      product_valid == |valid_q[ProductStart+MulLatency+NumVectors-2:ProductStart+MulLatency-1],
+      clk_i, rst_ni)
+  `HWK_ASSERT(quot_done_a, quot_out_valid == valid_q[QuotDone-1], clk_i, rst_ni)
 
 endmodule

@@ -152,8 +152,21 @@ module tb_disc_cordic;
     end
   end
 
+  // a pass may not enter 4, 8 or 12 cycles after another, while it holds the ring's first stage
+  longint unsigned issued[$];
+
+  function automatic bit ring_busy(longint unsigned now);
+    foreach (issued[k]) begin
+      if ((now - issued[k]) inside {4, 8, 12}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic send(longint x, longint y);
     @(negedge clk);
+    while (ring_busy(cycle)) @(negedge clk);
+    issued.push_back(cycle);
+    if (issued.size() > 12) void'(issued.pop_front());
     in_valid = 1'b1;
     x_in = vec_t'(x);
     y_in = vec_t'(y);

@@ -88,6 +88,8 @@ module tb_disc_quot;
     sent.push_back('{e: e, l: l});
     @(negedge clk);
     in_valid = 1'b0;
+    // one division every 16 cycles at most
+    repeat (14) @(negedge clk);
     if ($urandom_range(0, 7) == 0) repeat ($urandom_range(1, 3)) @(negedge clk);
   endtask
 
