@@ -20,6 +20,7 @@ module hwk_be_ctx_buf
     input  ho_report_t               ho_report_i,
     input  logic                     done_pop_i,
     output dump_ctx_t                lock_ctx_o,
+    output logic                     filter_fetched_o,
     output dump_ctx_t                filter_ctx_o,
     output dump_ctx_t                issue_ctx_o,
     output dump_ctx_t                done_ctx_o
@@ -27,13 +28,13 @@ module hwk_be_ctx_buf
 
   // Each group of fields is written by one step, so every stored bit has one write port, and
   // each step reads only the fields it uses. The previous prompt is read at dispatch and is not
-  // kept. The cl arms are a group of their own to keep every array within 4,096 bits.
+  // kept.
   typedef struct packed {
-    accel_t     accel;
-    wide_t      freq;
-    wide_t      code;
-    carr_rate_t rate;
-  } kept_state_t;
+    accel_t                  accel;
+    wide_t                   freq;
+    wide_t                   code;
+    iq_t [NumSearchArms-1:0] arms;
+  } filter_part_t;
 
   typedef struct packed {
     channel_t    chan;
@@ -46,7 +47,6 @@ module hwk_be_ctx_buf
     dump_tag_t   tag;
     iq_t         prompt;
     logic        cl_first;
-    kept_state_t state;
   } entry_part_t;
 
   typedef struct packed {
@@ -61,8 +61,9 @@ module hwk_be_ctx_buf
     ho_report_t report;
   } ho_part_t;
 
+  localparam int unsigned FilterPartW = $bits(filter_part_t);
+
   entry_part_t entry_q[RobDepth];
-  iq_t [NumSearchArms-1:0] arms_q[RobDepth];
   disc_part_t disc_q[RobDepth];
   lock_out_t lock_q[RobDepth];
   ho_part_t ho_q[RobDepth];
@@ -84,17 +85,8 @@ module hwk_be_ctx_buf
           length: entry_ctx_i.length,
           tag: entry_ctx_i.tag,
           prompt: entry_ctx_i.prompt,
-          cl_first: entry_ctx_i.cl_first,
-          state: '{
-              accel: entry_ctx_i.state.accel,
-              freq: entry_ctx_i.state.freq,
-              code: entry_ctx_i.state.code,
-              rate: entry_ctx_i.state.rate
-          }
+          cl_first: entry_ctx_i.cl_first
       };
-    end
-    if (entry_dump_i) begin
-      arms_q[write_ptr_q] <= entry_ctx_i.cl_arms;
     end
     if (lock_send_i) begin
       disc_q[lock_ptr_q] <= disc_i;
@@ -104,6 +96,77 @@ module hwk_be_ctx_buf
     end
     if (issue_pop_i) begin
       ho_q[issue_ptr_q] <= '{mode_valid: ho_mode_valid_i, mode: ho_mode_i, report: ho_report_i};
+    end
+  end
+
+  // loop state and cl arms, read by the loop-filter step only
+  // The step's word is fetched into the ram output ahead of its use, in the cycle of the
+  // previous filter start when the entry is there. Reads take the port first, and a write waits
+  // for a free cycle, because the dispatched state and arms stay on entry_ctx_i until the next
+  // dispatch.
+  logic ram_en;
+  logic ram_we;
+  logic [RobPtrW-1:0] ram_addr;
+  filter_part_t ram_wdata;
+  filter_part_t ram_rdata;
+  logic write_wait_q;
+  logic [RobPtrW-1:0] write_addr_q;
+  logic [RobPtrW:0] stored_q;
+  logic fetched_q;
+  logic fetch;
+  logic [RobPtrW-1:0] fetch_addr;
+  logic store;
+  logic [RobPtrW-1:0] store_addr;
+
+  always_comb begin
+    fetch = 1'b0;
+    fetch_addr = filter_ptr_q;
+    if (filter_issue_i) begin
+      fetch = (32'(stored_q) >= 2);
+      fetch_addr = advance(filter_ptr_q, 1'b1);
+    end else if (!fetched_q) begin
+      fetch = (stored_q != '0);
+    end
+  end
+
+  assign store = (entry_dump_i || write_wait_q) && !fetch;
+  assign store_addr = write_wait_q ? write_addr_q : write_ptr_q;
+  assign ram_en = fetch || store;
+  assign ram_we = !fetch;
+  assign ram_addr = fetch ? fetch_addr : store_addr;
+  assign ram_wdata = '{
+          accel: entry_ctx_i.state.accel,
+          freq: entry_ctx_i.state.freq,
+          code: entry_ctx_i.state.code,
+          arms: entry_ctx_i.cl_arms
+      };
+
+  hwk_ram_sp #(
+      .Depth(RobDepth),
+      .Width(FilterPartW)
+  ) u_filter_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_wait_q <= 1'b0;
+      write_addr_q <= '0;
+      stored_q <= '0;
+      fetched_q <= 1'b0;
+    end else begin
+      write_wait_q <= (entry_dump_i || write_wait_q) && !store;
+      if (entry_dump_i) begin
+        write_addr_q <= write_ptr_q;
+      end
+      stored_q  <= stored_q + (RobPtrW + 1)'(store) - (RobPtrW + 1)'(filter_issue_i);
+      fetched_q <= fetch || (fetched_q && !filter_issue_i);
     end
   end
 
@@ -160,11 +223,11 @@ module hwk_be_ctx_buf
     filter_ctx_o.length = filter_entry.length;
     filter_ctx_o.tag.period = filter_entry.tag.period;
     filter_ctx_o.prompt = filter_entry.prompt;
-    filter_ctx_o.cl_arms = arms_q[filter_ptr_q];
+    filter_ctx_o.cl_arms = ram_rdata.arms;
     filter_ctx_o.cl_first = filter_entry.cl_first;
-    filter_ctx_o.state.accel = filter_entry.state.accel;
-    filter_ctx_o.state.freq = filter_entry.state.freq;
-    filter_ctx_o.state.code = filter_entry.state.code;
+    filter_ctx_o.state.accel = ram_rdata.accel;
+    filter_ctx_o.state.freq = ram_rdata.freq;
+    filter_ctx_o.state.code = ram_rdata.code;
     filter_ctx_o.phase_err = filter_disc.phase_err;
     filter_ctx_o.code_err = filter_disc.code_err;
     filter_ctx_o.freq_err = filter_disc.freq_err;
@@ -203,16 +266,17 @@ module hwk_be_ctx_buf
     done_ctx_o.chan = done_entry.chan;
     done_ctx_o.hold = done_entry.hold;
     done_ctx_o.prompt = done_entry.prompt;
-    done_ctx_o.state.accel = done_entry.state.accel;
-    done_ctx_o.state.freq = done_entry.state.freq;
-    done_ctx_o.state.code = done_entry.state.code;
-    done_ctx_o.state.rate = done_entry.state.rate;
     done_ctx_o.lock = done_lock;
     done_ctx_o.ho_mode_valid = done_ho.mode_valid;
     done_ctx_o.ho_mode = done_ho.mode;
     done_ctx_o.handover = done_ho.report;
   end
 
+  assign filter_fetched_o = fetched_q;
+
+  `HWK_ASSERT(write_wait_once_a, entry_dump_i |-> !write_wait_q, clk_i, rst_ni)
+  `HWK_ASSERT(stored_bound_a, 32'(stored_q) <= RobDepth, clk_i, rst_ni)
+  `HWK_ASSERT(filter_fetched_a, filter_issue_i |-> fetched_q, clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(pointers_known_a, {write_ptr_q, lock_ptr_q, filter_ptr_q, issue_ptr_q,
                                        done_ptr_q}, clk_i, rst_ni)
 

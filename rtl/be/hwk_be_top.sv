@@ -96,6 +96,7 @@ module hwk_be_top
   );
 
   // loop state, written by completions and installs, read at dispatch
+  dump_ctx_t done_ctx;
   logic state_en;
   logic state_we;
   channel_t state_addr;
@@ -109,20 +110,74 @@ module hwk_be_top
   channel_t inst_state_addr;
   loop_state_t inst_state_wdata;
 
+  // The previous prompt and the loop integrators are kept apart, so that a held dump rewrites
+  // only its previous prompt.
+  typedef struct packed {
+    logic prev_valid;
+    iq_t  prev;
+  } prev_state_t;
+
+  typedef struct packed {
+    accel_t     accel;
+    wide_t      freq;
+    wide_t      code;
+    carr_rate_t rate;
+  } kept_state_t;
+
+  logic state_held;
+  logic kept_we;
+  prev_state_t prev_wdata;
+  prev_state_t prev_rdata;
+  kept_state_t kept_wdata;
+  kept_state_t kept_rdata;
+
+  assign prev_wdata = '{prev_valid: state_wdata.prev_valid, prev: state_wdata.prev};
+  assign kept_wdata = '{
+          accel: state_wdata.accel,
+          freq: state_wdata.freq,
+          code: state_wdata.code,
+          rate: state_wdata.rate
+      };
+  assign kept_we = state_we && !state_held;
+
+  always_comb begin
+    state_rdata = '0;
+    state_rdata.prev_valid = prev_rdata.prev_valid;
+    state_rdata.prev = prev_rdata.prev;
+    state_rdata.accel = kept_rdata.accel;
+    state_rdata.freq = kept_rdata.freq;
+    state_rdata.code = kept_rdata.code;
+    state_rdata.rate = kept_rdata.rate;
+  end
+
   hwk_ram_sp #(
       .Depth(NumChannels),
-      .Width(LoopStateW)
-  ) u_loop_state (
+      .Width($bits(prev_state_t))
+  ) u_prev_state (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (state_en),
       .we_i   (state_we),
       .addr_i (state_addr),
-      .wdata_i(state_wdata),
-      .rdata_o(state_rdata)
+      .wdata_i(prev_wdata),
+      .rdata_o(prev_rdata)
+  );
+
+  hwk_ram_sp #(
+      .Depth(NumChannels),
+      .Width($bits(kept_state_t))
+  ) u_loop_state (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (state_en && (kept_we || !state_we)),
+      .we_i   (kept_we),
+      .addr_i (state_addr),
+      .wdata_i(kept_wdata),
+      .rdata_o(kept_rdata)
   );
 
   always_comb begin
+    state_held = 1'b0;
     if (inst_state_en) begin
       state_en = 1'b1;
       state_we = inst_state_we;
@@ -131,6 +186,7 @@ module hwk_be_top
     end else if (done_state_we) begin
       state_en = 1'b1;
       state_we = 1'b1;
+      state_held = done_ctx.hold;
       state_addr = done_state_addr;
       state_wdata = done_state_wdata;
     end else begin
@@ -256,7 +312,6 @@ module hwk_be_top
   loop_result_t result_head;
   ho_out_t ho_head;
   dump_ctx_t issue_ctx;
-  dump_ctx_t done_ctx;
   logic [RobCountW+1:0] track_count;
   logic [RobCountW-1:0] ho_count;
 

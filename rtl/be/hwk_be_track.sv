@@ -50,29 +50,31 @@ module hwk_be_track
   channel_t disc_head_chan;
   dump_ctx_t lock_ctx;
   dump_ctx_t filter_ctx;
+  logic filter_fetched;
   ho_report_t ho_report;
 
   // record fields in the specified order
   assign ho_report = '{hyp: ho_o.status.hyp, pass: ho_o.status.pass, state: ho_o.status.phase};
 
   hwk_be_ctx_buf u_ctx_buf (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .entry_dump_i   (entry_dump_i),
-      .entry_ctx_i    (entry_ctx_i),
-      .lock_send_i    (lock_send),
-      .disc_i         (disc_head),
-      .filter_issue_i (filter_issue),
-      .lock_i         (lock_head),
-      .issue_pop_i    (issue_pop_i),
-      .ho_mode_valid_i(ho_o.mode_valid),
-      .ho_mode_i      (ho_o.mode),
-      .ho_report_i    (ho_report),
-      .done_pop_i     (done_pop_i),
-      .lock_ctx_o     (lock_ctx),
-      .filter_ctx_o   (filter_ctx),
-      .issue_ctx_o    (issue_ctx_o),
-      .done_ctx_o     (done_ctx_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .entry_dump_i    (entry_dump_i),
+      .entry_ctx_i     (entry_ctx_i),
+      .lock_send_i     (lock_send),
+      .disc_i          (disc_head),
+      .filter_issue_i  (filter_issue),
+      .lock_i          (lock_head),
+      .issue_pop_i     (issue_pop_i),
+      .ho_mode_valid_i (ho_o.mode_valid),
+      .ho_mode_i       (ho_o.mode),
+      .ho_report_i     (ho_report),
+      .done_pop_i      (done_pop_i),
+      .lock_ctx_o      (lock_ctx),
+      .filter_fetched_o(filter_fetched),
+      .filter_ctx_o    (filter_ctx),
+      .issue_ctx_o     (issue_ctx_o),
+      .done_ctx_o      (done_ctx_o)
   );
 
   // discriminators
@@ -199,9 +201,9 @@ module hwk_be_track
   logic ho_sent_q;
   logic filter_ready;
 
-  assign ho_send = lock_fifo_valid && !ho_sent_q;
-  assign filter_issue = lock_fifo_valid && (ho_sent_q || ho_in_ready) && filter_ready
-      && SlotsFilter[slot_i];
+  assign ho_send = lock_fifo_valid && filter_fetched && !ho_sent_q;
+  assign filter_issue = lock_fifo_valid && filter_fetched && (ho_sent_q || ho_in_ready)
+      && filter_ready && SlotsFilter[slot_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -44,8 +44,6 @@ package hwk_loop_pkg;
     carr_rate_t rate;
   } loop_state_t;
 
-  localparam int unsigned LoopStateW = $bits(loop_state_t);
-
   // carrier aiding of the code rate
   localparam int unsigned AidScaleW = 23;
   localparam logic [AidScaleW-1:0] AidScaleL1 = 23'd2788940;
