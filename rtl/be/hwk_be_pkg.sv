@@ -63,6 +63,10 @@ package hwk_be_pkg;
   localparam int unsigned RobPtrW = $clog2(RobDepth);
   localparam int unsigned RobCountW = $clog2(RobDepth + 1);
 
+  // loop results and handover changes waiting for their updates
+  localparam int unsigned ResultDepth = 4;
+  localparam int unsigned HoDepth = ResultDepth + 1;
+
   typedef struct packed {
     be_entry_kind_e kind;
     channel_t       chan;

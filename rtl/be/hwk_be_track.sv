@@ -37,6 +37,8 @@ module hwk_be_track
 );
 
   localparam int unsigned DiscResultW = 3 * DiscW;
+  localparam int unsigned ResultCountW = $clog2(ResultDepth + 1);
+  localparam int unsigned HoFifoCountW = $clog2(HoDepth + 1);
   localparam int unsigned DiscFifoW = DiscResultW + ChannelW;
 
   // dump contexts, with one pointer per step
@@ -46,7 +48,7 @@ module hwk_be_track
   logic [DiscResultW-1:0] disc_head;
   logic [RobCountW-1:0] disc_count;
   logic [RobCountW-1:0] lock_count;
-  logic [RobCountW-1:0] result_count;
+  logic [ResultCountW-1:0] result_count;
   channel_t disc_head_chan;
   dump_ctx_t lock_ctx;
   dump_ctx_t filter_ctx;
@@ -201,9 +203,24 @@ module hwk_be_track
   logic ho_sent_q;
   logic filter_ready;
 
+  // A filter starts only when the result fifo has room for it and for the results still in the
+  // filter. The handover fifo then needs one place more for the dump sent ahead of its filter.
+  logic [1:0] filter_flight_q;
+  logic result_room;
+
+  assign result_room = (32'(result_count) + 32'(filter_flight_q) < ResultDepth);
   assign ho_send = lock_fifo_valid && filter_fetched && !ho_sent_q;
   assign filter_issue = lock_fifo_valid && filter_fetched && (ho_sent_q || ho_in_ready)
-      && filter_ready && SlotsFilter[slot_i];
+      && filter_ready && result_room && SlotsFilter[slot_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filter_flight_q <= '0;
+    end else begin
+      filter_flight_q <= filter_flight_q + 2'(filter_issue) - 2'(filter_valid);
+    end
+  end
+
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,7 +280,7 @@ module hwk_be_track
 
   hwk_fifo_sync #(
       .Width($bits(loop_result_t)),
-      .Depth(RobDepth)
+      .Depth(ResultDepth)
   ) u_result_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -279,11 +296,11 @@ module hwk_be_track
   // handover changes, one per dump in queue order
   logic ho_fifo_ready;
   logic ho_fifo_valid;
-  logic [RobCountW-1:0] ho_count;
+  logic [HoFifoCountW-1:0] ho_count;
 
   hwk_fifo_sync #(
       .Width($bits(ho_out_t)),
-      .Depth(RobDepth)
+      .Depth(HoDepth)
   ) u_ho_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -299,12 +316,13 @@ module hwk_be_track
   assign result_valid_o = result_fifo_valid && ho_fifo_valid;
   assign in_flight_o = (RobCountW + 2)'(disc_count) + (RobCountW + 2)'(lock_count)
       + (RobCountW + 2)'(result_count);
-  assign ho_count_o = ho_count;
+  assign ho_count_o = RobCountW'(ho_count);
 
   `HWK_ASSERT(disc_space_a, disc_valid |-> disc_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(lock_space_a, lock_out_valid |-> lock_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(result_space_a, filter_valid |-> result_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(ho_space_a, ho_out_valid |-> ho_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(filter_flight_a, filter_flight_q != 2'd3, clk_i, rst_ni)
   `HWK_ASSERT(ho_order_a, issue_pop_i |-> ho_fifo_valid && (ho_o.chan == issue_ctx_o.chan), clk_i,
               rst_ni)
   `HWK_ASSERT(disc_order_a, lock_send |-> (disc_head_chan == lock_ctx.chan), clk_i, rst_ni)
