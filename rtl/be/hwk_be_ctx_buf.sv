@@ -6,24 +6,31 @@ module hwk_be_ctx_buf
   import hwk_lock_pkg::*;
   import hwk_be_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     entry_dump_i,
-    input  dump_ctx_t                entry_ctx_i,
-    input  logic                     lock_send_i,
-    input  logic       [3*DiscW-1:0] disc_i,
-    input  logic                     filter_issue_i,
-    input  lock_out_t                lock_i,
-    input  logic                     issue_pop_i,
-    input  logic                     ho_mode_valid_i,
-    input  chan_mode_e               ho_mode_i,
-    input  ho_report_t               ho_report_i,
-    input  logic                     done_pop_i,
-    output dump_ctx_t                lock_ctx_o,
-    output logic                     filter_fetched_o,
-    output dump_ctx_t                filter_ctx_o,
-    output dump_ctx_t                issue_ctx_o,
-    output dump_ctx_t                done_ctx_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      entry_dump_i,
+    input  dump_ctx_t                 entry_ctx_i,
+    input  logic                      disc_valid_i,
+    input  logic        [3*DiscW-1:0] disc_i,
+    input  logic                      lock_send_i,
+    input  logic                      lock_valid_i,
+    input  lock_out_t                 lock_i,
+    input  logic                      filter_issue_i,
+    input  logic                      issue_pop_i,
+    input  logic                      ho_mode_valid_i,
+    input  chan_mode_e                ho_mode_i,
+    input  ho_report_t                ho_report_i,
+    input  logic                      done_pop_i,
+    output dump_ctx_t                 lock_ctx_o,
+    output channel_t                  disc_chan_o,
+    output disc_t                     lock_phase_err_o,
+    output disc_t                     lock_code_err_o,
+    output channel_t                  filter_lock_chan_o,
+    output lock_flags_t               filter_flags_o,
+    output logic                      filter_fetched_o,
+    output dump_ctx_t                 filter_ctx_o,
+    output dump_ctx_t                 issue_ctx_o,
+    output dump_ctx_t                 done_ctx_o
 );
 
   // Each group of fields is written by one step, so every stored bit has one write port, and
@@ -68,6 +75,8 @@ module hwk_be_ctx_buf
   lock_out_t lock_q[RobDepth];
   ho_part_t ho_q[RobDepth];
   logic [RobPtrW-1:0] write_ptr_q;
+  logic [RobPtrW-1:0] disc_ptr_q;
+  logic [RobPtrW-1:0] lock_out_ptr_q;
   logic [RobPtrW-1:0] lock_ptr_q;
   logic [RobPtrW-1:0] filter_ptr_q;
   logic [RobPtrW-1:0] issue_ptr_q;
@@ -88,11 +97,11 @@ module hwk_be_ctx_buf
           cl_first: entry_ctx_i.cl_first
       };
     end
-    if (lock_send_i) begin
-      disc_q[lock_ptr_q] <= disc_i;
+    if (disc_valid_i) begin
+      disc_q[disc_ptr_q] <= disc_i;
     end
-    if (filter_issue_i) begin
-      lock_q[filter_ptr_q] <= lock_i;
+    if (lock_valid_i) begin
+      lock_q[lock_out_ptr_q] <= lock_i;
     end
     if (issue_pop_i) begin
       ho_q[issue_ptr_q] <= '{mode_valid: ho_mode_valid_i, mode: ho_mode_i, report: ho_report_i};
@@ -180,17 +189,21 @@ module hwk_be_ctx_buf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q  <= '0;
-      lock_ptr_q   <= '0;
+      write_ptr_q <= '0;
+      disc_ptr_q <= '0;
+      lock_out_ptr_q <= '0;
+      lock_ptr_q <= '0;
       filter_ptr_q <= '0;
-      issue_ptr_q  <= '0;
-      done_ptr_q   <= '0;
+      issue_ptr_q <= '0;
+      done_ptr_q <= '0;
     end else begin
-      write_ptr_q  <= advance(write_ptr_q, entry_dump_i);
-      lock_ptr_q   <= advance(lock_ptr_q, lock_send_i);
+      write_ptr_q <= advance(write_ptr_q, entry_dump_i);
+      disc_ptr_q <= advance(disc_ptr_q, disc_valid_i);
+      lock_out_ptr_q <= advance(lock_out_ptr_q, lock_valid_i);
+      lock_ptr_q <= advance(lock_ptr_q, lock_send_i);
       filter_ptr_q <= advance(filter_ptr_q, filter_issue_i);
-      issue_ptr_q  <= advance(issue_ptr_q, issue_pop_i);
-      done_ptr_q   <= advance(done_ptr_q, done_pop_i);
+      issue_ptr_q <= advance(issue_ptr_q, issue_pop_i);
+      done_ptr_q <= advance(done_ptr_q, done_pop_i);
     end
   end
 
@@ -207,12 +220,24 @@ module hwk_be_ctx_buf
     lock_ctx_o.prompt = lock_entry.prompt;
   end
 
+  assign disc_chan_o = entry_q[disc_ptr_q].chan;
+  disc_part_t lock_disc;
+
+  assign lock_disc = disc_q[lock_ptr_q];
+  assign lock_phase_err_o = lock_disc.phase_err;
+  assign lock_code_err_o = lock_disc.code_err;
+
   // loop-filter step
   entry_part_t filter_entry;
   disc_part_t  filter_disc;
 
   assign filter_entry = entry_q[filter_ptr_q];
   assign filter_disc  = disc_q[filter_ptr_q];
+  lock_out_t filter_lock;
+
+  assign filter_lock = lock_q[filter_ptr_q];
+  assign filter_lock_chan_o = filter_lock.chan;
+  assign filter_flags_o = filter_lock.flags;
 
   always_comb begin
     filter_ctx_o = '0;
@@ -277,7 +302,7 @@ module hwk_be_ctx_buf
   `HWK_ASSERT(write_wait_once_a, entry_dump_i |-> !write_wait_q, clk_i, rst_ni)
   `HWK_ASSERT(stored_bound_a, 32'(stored_q) <= RobDepth, clk_i, rst_ni)
   `HWK_ASSERT(filter_fetched_a, filter_issue_i |-> fetched_q, clk_i, rst_ni)
-  `HWK_ASSERT_KNOWN(pointers_known_a, {write_ptr_q, lock_ptr_q, filter_ptr_q, issue_ptr_q,
-                                       done_ptr_q}, clk_i, rst_ni)
+  `HWK_ASSERT_KNOWN(pointers_known_a, {write_ptr_q, disc_ptr_q, lock_out_ptr_q, lock_ptr_q,
+                                       filter_ptr_q, issue_ptr_q, done_ptr_q}, clk_i, rst_ni)
 
 endmodule

@@ -36,56 +36,65 @@ module hwk_be_track
     output logic         [  RobCountW-1:0] ho_count_o
 );
 
-  localparam int unsigned DiscResultW = 3 * DiscW;
   localparam int unsigned ResultCountW = $clog2(ResultDepth + 1);
   localparam int unsigned HoFifoCountW = $clog2(HoDepth + 1);
-  localparam int unsigned DiscFifoW = DiscResultW + ChannelW;
 
   // dump contexts, with one pointer per step
   logic lock_send;
   logic filter_issue;
-  lock_out_t lock_head;
-  logic [DiscResultW-1:0] disc_head;
+  channel_t lock_head_chan;
+  lock_flags_t lock_head_flags;
+  disc_t lock_phase_err;
+  disc_t lock_code_err;
   logic [RobCountW-1:0] disc_count;
   logic [RobCountW-1:0] lock_count;
   logic [ResultCountW-1:0] result_count;
-  channel_t disc_head_chan;
   dump_ctx_t lock_ctx;
   dump_ctx_t filter_ctx;
   logic filter_fetched;
   ho_report_t ho_report;
 
-  // record fields in the specified order
-  assign ho_report = '{hyp: ho_o.status.hyp, pass: ho_o.status.pass, state: ho_o.status.phase};
-
-  hwk_be_ctx_buf u_ctx_buf (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .entry_dump_i    (entry_dump_i),
-      .entry_ctx_i     (entry_ctx_i),
-      .lock_send_i     (lock_send),
-      .disc_i          (disc_head),
-      .filter_issue_i  (filter_issue),
-      .lock_i          (lock_head),
-      .issue_pop_i     (issue_pop_i),
-      .ho_mode_valid_i (ho_o.mode_valid),
-      .ho_mode_i       (ho_o.mode),
-      .ho_report_i     (ho_report),
-      .done_pop_i      (done_pop_i),
-      .lock_ctx_o      (lock_ctx),
-      .filter_fetched_o(filter_fetched),
-      .filter_ctx_o    (filter_ctx),
-      .issue_ctx_o     (issue_ctx_o),
-      .done_ctx_o      (done_ctx_o)
-  );
-
-  // discriminators
   logic disc_valid;
   disc_t disc_phase;
   disc_t disc_code;
   disc_t disc_freq;
+  logic lock_out_valid;
+  lock_out_t lock_out;
+  channel_t entry_at_disc;
+
+  // record fields in the specified order
+  assign ho_report = '{hyp: ho_o.status.hyp, pass: ho_o.status.pass, state: ho_o.status.phase};
+
+  hwk_be_ctx_buf u_ctx_buf (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .entry_dump_i      (entry_dump_i),
+      .entry_ctx_i       (entry_ctx_i),
+      .disc_valid_i      (disc_valid),
+      .disc_i            ({disc_phase, disc_code, disc_freq}),
+      .lock_send_i       (lock_send),
+      .lock_valid_i      (lock_out_valid),
+      .lock_i            (lock_out),
+      .filter_issue_i    (filter_issue),
+      .issue_pop_i       (issue_pop_i),
+      .ho_mode_valid_i   (ho_o.mode_valid),
+      .ho_mode_i         (ho_o.mode),
+      .ho_report_i       (ho_report),
+      .done_pop_i        (done_pop_i),
+      .lock_ctx_o        (lock_ctx),
+      .disc_chan_o       (entry_at_disc),
+      .lock_phase_err_o  (lock_phase_err),
+      .lock_code_err_o   (lock_code_err),
+      .filter_lock_chan_o(lock_head_chan),
+      .filter_flags_o    (lock_head_flags),
+      .filter_fetched_o  (filter_fetched),
+      .filter_ctx_o      (filter_ctx),
+      .issue_ctx_o       (issue_ctx_o),
+      .done_ctx_o        (done_ctx_o)
+  );
+
+  // discriminators, whose results go straight into the context buffer
   channel_t disc_chan;
-  logic disc_fifo_ready;
   logic disc_fifo_valid;
 
   hwk_disc_top #(
@@ -108,27 +117,19 @@ module hwk_be_track
       .tag_o(disc_chan)
   );
 
-  hwk_fifo_sync #(
-      .Width(DiscFifoW),
-      .Depth(RobDepth)
-  ) u_disc_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (disc_valid),
-      .in_ready_o (disc_fifo_ready),
-      .in_data_i  ({disc_phase, disc_code, disc_freq, disc_chan}),
-      .out_valid_o(disc_fifo_valid),
-      .out_ready_i(lock_send),
-      .out_data_o ({disc_head, disc_head_chan}),
-      .count_o    (disc_count)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disc_count <= '0;
+    end else begin
+      disc_count <= disc_count + RobCountW'(disc_valid) - RobCountW'(lock_send);
+    end
+  end
+
+  assign disc_fifo_valid = (disc_count != '0);
 
   // lock unit
   lock_in_t lock_in;
   logic lock_in_ready;
-  logic lock_out_valid;
-  lock_out_t lock_out;
-  logic lock_fifo_ready;
   logic lock_fifo_valid;
 
   assign lock_send = disc_fifo_valid && lock_in_ready;
@@ -141,8 +142,8 @@ module hwk_be_track
     lock_in.offset = lock_ctx.tag.offset;
     lock_in.period = lock_ctx.tag.period;
     lock_in.prompt = lock_ctx.prompt;
-    lock_in.phase_err = $signed(disc_head[3*DiscW-1:2*DiscW]);
-    lock_in.code_err = $signed(disc_head[2*DiscW-1:DiscW]);
+    lock_in.phase_err = lock_phase_err;
+    lock_in.code_err = lock_code_err;
   end
 
   logic ho_in_ready;
@@ -174,20 +175,16 @@ module hwk_be_track
       .reg_rsp_o       (lock_rsp_o)
   );
 
-  hwk_fifo_sync #(
-      .Width($bits(lock_out_t)),
-      .Depth(RobDepth)
-  ) u_lock_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (lock_out_valid),
-      .in_ready_o (lock_fifo_ready),
-      .in_data_i  (lock_out),
-      .out_valid_o(lock_fifo_valid),
-      .out_ready_i(filter_issue),
-      .out_data_o (lock_head),
-      .count_o    (lock_count)
-  );
+  // lock outputs also go straight into the context buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_count <= '0;
+    end else begin
+      lock_count <= lock_count + RobCountW'(lock_out_valid) - RobCountW'(filter_issue);
+    end
+  end
+
+  assign lock_fifo_valid = (lock_count != '0);
 
   // loop filters
   logic [CoefSetW-1:0] set_index;
@@ -229,7 +226,7 @@ module hwk_be_track
       ho_sent_q <= (ho_sent_q || (ho_send && ho_in_ready)) && !filter_issue;
     end
   end
-  assign set_index = {filter_ctx.coef_set, lock_head.flags.state == LockPll};
+  assign set_index = {filter_ctx.coef_set, lock_head_flags.state == LockPll};
   assign code_held = (filter_ctx.mode == ModeClSearch) || (filter_ctx.mode == ModeClVerify);
 
   // the first cl dump after a takeover hides the half cycle that its own step removes
@@ -245,8 +242,8 @@ module hwk_be_track
     ho_in.chan = filter_ctx.chan;
     ho_in.mode = filter_ctx.mode;
     ho_in.period = filter_ctx.tag.period;
-    ho_in.code_lock = lock_head.flags.code_lock;
-    ho_in.state = lock_head.flags.state;
+    ho_in.code_lock = lock_head_flags.code_lock;
+    ho_in.state = lock_head_flags.state;
     ho_in.prompt = filter_ctx.prompt;
     ho_in.arms = filter_ctx.cl_arms;
   end
@@ -318,14 +315,14 @@ module hwk_be_track
       + (RobCountW + 2)'(result_count);
   assign ho_count_o = RobCountW'(ho_count);
 
-  `HWK_ASSERT(disc_space_a, disc_valid |-> disc_fifo_ready, clk_i, rst_ni)
-  `HWK_ASSERT(lock_space_a, lock_out_valid |-> lock_fifo_ready, clk_i, rst_ni)
+  `HWK_ASSERT(disc_space_a, disc_valid |-> (32'(disc_count) < RobDepth), clk_i, rst_ni)
+  `HWK_ASSERT(lock_space_a, lock_out_valid |-> (32'(lock_count) < RobDepth), clk_i, rst_ni)
+  `HWK_ASSERT(disc_tag_a, disc_valid |-> (disc_chan == entry_at_disc), clk_i, rst_ni)
   `HWK_ASSERT(result_space_a, filter_valid |-> result_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(ho_space_a, ho_out_valid |-> ho_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(filter_flight_a, filter_flight_q != 2'd3, clk_i, rst_ni)
   `HWK_ASSERT(ho_order_a, issue_pop_i |-> ho_fifo_valid && (ho_o.chan == issue_ctx_o.chan), clk_i,
               rst_ni)
-  `HWK_ASSERT(disc_order_a, lock_send |-> (disc_head_chan == lock_ctx.chan), clk_i, rst_ni)
-  `HWK_ASSERT(lock_order_a, filter_issue |-> (lock_head.chan == filter_ctx.chan), clk_i, rst_ni)
+  `HWK_ASSERT(lock_order_a, filter_issue |-> (lock_head_chan == filter_ctx.chan), clk_i, rst_ni)
 
 endmodule

@@ -26,6 +26,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'split_quot
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*'entry_ctx_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*_entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*'issue_lock'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*'lock_disc'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_ctx_buf.sv" -match "*'filter_lock'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_track.sv" -match "*'lock_head_flags'*"
 // shared products are 64 bits wide, and each user keeps the bits its operand ranges can reach
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/loop/hwk_loop_*.sv" -match "*'mul_*_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/loop/hwk_loop_filter.sv" -match "*'value'*"
