@@ -55,8 +55,7 @@ The input is pre-rotated into the right half-plane and scaled by four::
     else:      x0 =  4x,  y0 =  4y,  z0 = 0
 
 x, y and z are then carried at 38, 38 and 24 bits. Sixteen iterations
-i = 0 to 15 follow, each over two pipeline stages (the low 19 bits of x and y
-in the first, the high 19 bits with the registered carry in the second)::
+i = 0 to 15 follow::
 
     if y_i >= 0:  x' = x + (y >>> i),  y' = y - (x >>> i),  z' = z + T_i
     else:         x' = x - (y >>> i),  y' = y + (x >>> i),  z' = z - T_i
@@ -109,6 +108,14 @@ The outputs are::
     angle = wrap_16((z_16 + 128) >>> 8)        in 2^-16 cycle
     m     = x_16                               38 bits, non-negative
 
+The iterations run on four stages that form a ring, one iteration per stage
+and cycle. A vector enters the first stage and goes round the ring four
+times, and stage u performs iteration i = 4 lap + u on lap 0 to 3. The angle
+and magnitude leave 18 cycles after the vector enters. A vector in flight
+holds the first stage every fourth cycle, so no vector may enter 4, 8 or 12
+cycles after another. Four vectors that enter in consecutive cycles meet this
+rule for any spacing of at least 16 cycles between their groups.
+
 The magnitude is not compensated for the CORDIC gain (about 1.6468) and
 carries the factor 4 of the pre-scaling. Both cancel in the code
 discriminator, which is the only user of m. Against ``$atan2`` the angle is
@@ -149,10 +156,11 @@ Code
 
 The early and late envelopes are the CORDIC magnitudes of (I_E, Q_E) and
 (I_L, Q_L), written |E| and |L|. With n = |E| - |L| and d = |E| + |L| (40
-bits), a 16-stage shift-subtract divider forms q = floor(|n| 2^15 / d). It
-starts from the remainder |n| and at each stage k = 0 to 15 sets bit 15-k of q
-when the remainder is at least d, subtracts d if so, and doubles the
-remainder. Then::
+bits), a shift-subtract divider forms q = floor(|n| 2^15 / d). It starts
+from the remainder |n| and at each step k = 0 to 15 sets bit 15-k of q when
+the remainder is at least d, subtracts d if so, and doubles the remainder.
+The divider has one subtract stage and takes one step per cycle, so it starts
+at most one division every 16 cycles. Then::
 
     e_c = 0                          if d = 0
     e_c = min(q, 32767)              if n >= 0
@@ -180,7 +188,8 @@ with bitlen(M) the position of the highest set bit plus one. Then::
     dot   = a u + b v
     cross = a v - b u
 
-both 33 bits. In the Costas modes the CORDIC input is (|dot|, cross t) with
+both 33 bits. The four products share one pipelined 16 x 16 multiplier and
+are formed in the order a u, b v, a v, b u. In the Costas modes the CORDIC input is (|dot|, cross t) with
 t = +1 when dot >= 0 and -1 otherwise. In CL mode it is (dot, cross). e_f is
 the CORDIC angle. The first dump after an install has no previous prompt, and
 its e_f is zero.
@@ -188,10 +197,34 @@ its e_f is zero.
 Order of CORDIC use
 ~~~~~~~~~~~~~~~~~~~
 
-Each dump issues four vectors into the CORDIC. E and L go in one and two
-cycles after the dump enters the discriminators, so that the division of the
-code discriminator overlaps the cross and dot products. The frequency vector
-follows eight cycles after the dump and the carrier vector one cycle later.
+Each dump issues its four vectors into the CORDIC in consecutive cycles,
+with the frequency vector last, as soon as its products are formed. The
+errors of a dump leave the discriminators 54 cycles after the dump enters
+them. Cycles in the table are counted from the dump's entry, and a new dump
+can enter every 16 cycles.
+
+.. list-table:: Discriminator schedule
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 1 to 3
+     - prompt magnitudes, common shift, normalized prompts
+   * - 4 to 7
+     - products a u, b v, a v, b u issued
+   * - 9, 11
+     - dot and cross ready
+   * - 8, 9, 10, 11
+     - E, L, carrier and frequency vectors enter the CORDIC
+   * - 26 to 29
+     - their angles and magnitudes leave the CORDIC
+   * - 27 to 45
+     - division of the code discriminator
+   * - 43
+     - carrier and frequency errors held for the output
+   * - 54
+     - e_p, e_c and e_f leave the discriminators
+
 Only the timing inside the back end depends on this order, never a result.
 
 Loop filters
@@ -611,6 +644,19 @@ earlier entry is left in the back end. A channel's loop state is read once,
 when its dump is dispatched, and written once, when the dump retires. The
 next dump of the channel cannot be dispatched before that, because the
 scheduler holds the channel until the release.
+
+The loop state (A, W and Z) and the CL-slot arms of the dumps in flight are
+kept in a RAM of twelve words. The word of the dump that is next for the
+loop filter is read ahead, in the cycle in which the dump before it starts
+its filter, and a dump starts its filter only once its word has been read.
+A held dump writes back only its previous prompt, so its A, W and Z stay as
+they are in the channel's loop state.
+
+The loop results wait for their updates in a FIFO of four entries and the
+handover sequencer's outputs in a FIFO of five. A loop filter starts only
+when the result FIFO has room for its result and for the results still in
+the filter. A dump is passed to the handover sequencer at most one dump
+ahead of the filter, so the handover FIFO cannot overflow either.
 
 With the scheduler's two-beat context writes, an aided L1 dump occupies the
 engine for about 15 cycles and any other dump for about 10, so the back end
