@@ -143,18 +143,116 @@ Back end
 The loop filter, the control-context updates and the 60/77 split share two
 pipelined multipliers under the slot tables of the tracking specification
 ("Issue slots"), and the lock unit processes each dump as a 16-slot entry
-with one multiplier. The discriminator's CORDIC, its cross and dot products
-and the queue, context buffer and reorder buffer are still separate per
-function. A shared CORDIC was not built, because a circulating pass clashes
-with the next dump's vectors unless an arbiter adds latency.
+with one multiplier. The discriminators have one CORDIC of four iteration
+stages, which every vector goes round four times, a divider with one
+subtract stage, and one multiplier for the four products of the frequency
+discriminator (tracking specification, "Order of CORDIC use"). Their errors
+leave 54 cycles after the dump enters, as they did with the unrolled CORDIC,
+so the rest of the back end keeps its cycle timing. The loop state and
+CL-slot arms of the dumps in flight are held in a RAM of twelve words that is
+read ahead of the loop-filter step. The discriminator and lock results are
+written straight into the context buffer, and the loop results and handover
+outputs wait in FIFOs of four and five entries.
+
+The table gives the cells of each part of ``hwk_be_top`` from
+``syn/parts_be.sh`` (yosys with the ASAP7 slow-corner cells, hierarchy kept,
+each row the sum of its submodules). The first column is the RTL before
+these changes and the second the present RTL.
+
+.. list-table:: Back-end cells by part, yosys
+   :header-rows: 1
+
+   * - Part
+     - Before
+     - Present
+   * - Queue, marker FIFO, dump buffer
+     - 9,720
+     - 9,715
+   * - Context buffer
+     - 39,358
+     - 16,903
+   * - Discriminators
+     - 26,733
+     - 10,651
+   * - Lock unit
+     - 27,224
+     - 27,299
+   * - Loop filter
+     - 8,986
+     - 8,986
+   * - Result and handover FIFOs
+     - 19,302
+     - 7,405
+   * - Discriminator and lock FIFOs
+     - 4,644
+     - 0
+   * - Dump path control
+     - 1,762
+     - 1,828
+   * - Shared multipliers
+     - 12,208
+     - 11,954
+   * - Control-context engine
+     - 10,527
+     - 10,528
+   * - Channel settings and report fields
+     - 5,879
+     - 5,875
+   * - Register block
+     - 5,786
+     - 5,947
+   * - Install
+     - 3,927
+     - 3,879
+   * - Completion
+     - 2,228
+     - 2,228
+   * - Aiding split
+     - 1,698
+     - 1,688
+   * - Reorder buffer
+     - 887
+     - 892
+   * - Loop state RAMs
+     - 680
+     - 685
+   * - Top level
+     - 1,684
+     - 1,686
+   * - Total
+     - 183,233
+     - 128,149
+
+The flow's figures for the whole unit are in the README ("Synthesis"), and
+the flow counts about 16% more cells than this table. The largest remaining
+parts are the lock unit, the context buffer's flop fields (settings, tag,
+prompt, discriminator and lock results of twelve entries with four read
+ports), the two shared multipliers, the control-context engine, the entry
+queue of 96 entries in flops, the loop filter and the register block.
+
+A cut into two layout parts would put the arithmetic (discriminators, loop
+filter, shared multipliers and aiding split, 33,279 cells in this count) in
+one part and the sequencer with its state (queue, context buffer, lock unit,
+control-context engine, completion, install, channel settings, registers and
+the FIFOs, 94,870 cells) in the other. The discriminator and filter outputs
+are registered already. The filter's operands and the requests to the shared
+multipliers come from the sequencer without a register, so the cut adds one
+register stage to each, and one cycle to every product, which moves every
+entry of the slot tables by one. The sequencer part stays far over 40,000
+cells. It needs the queue and the rest of the context buffer in RAM behind
+the wrapper with a read-ahead word per step, the coefficient sets in a RAM
+read ahead of the filter, and a smaller lock unit. None of this was built.
+
+The paths between registers have +49.5 ps of slack in the present
+synthesis and -128.5 ps before these changes, both in the lock unit's bit-sync
+histogram. These two figures come from an OpenSTA query on the netlist of
+``make synth UNIT=be`` for paths that start and end at a register or RAM
+macro, which is not part of the make target.
 
 The slot waits of the shared multipliers lengthen a dump's path from
 dispatch to retirement to 119 to 138 cycles, so the reorder and context
 buffers hold twelve entries. With eight, a 40-dump burst took 762 cycles on
-one seed against the bench's limit of 760. The context buffer of twelve
-entries is built from flops and grew from about 15,800 to 34,400 generic
-gates. A RAM behind the wrapper, or sixteen entries with cheaper pointers,
-was not tried.
+one seed against the bench's limit of 760.
 
 ``be_model/model_s11`` failed ``marker_margin_a`` with the earlier lock unit
 and passes on the merged tree, most likely because the lock unit's timing changed

@@ -188,7 +188,8 @@ mapping of the same kind for the correlator and acquisition parts).
 
 | Unit or part | RTL, constraints | Cells | Area (um2) | RAM macros | Worst setup slack at 533 MHz |
 |---|---|---|---|---|---|
-| `hwk_be_top` (with the earlier `hwk_lock_top`) | shared multipliers, earlier SDC | 211,614 | 44,391 | 8 | +111.0 ps |
+| `hwk_be_top` | this release, present SDC | 148,848 | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |
+| `hwk_be_top` | this release before the circulating CORDIC and the context RAM, present SDC | 212,606 | 43,747 | 9 | missed: -653.0 ps on paths from or to ports, -128.5 ps between registers in `hwk_lock_hist` |
 | `hwk_lock_top` | this release, earlier SDC | 32,734 | 10,352 | 4 | +3.1 ps |
 | `hwk_corr_top` (four parts) | this release before the keep attributes, earlier SDC | 105,944 | 14,718 | | +168.5 ps |
 | `hwk_corr_front`, `_nco`, `_datapath`, `_merge` | this release, yosys | 24,516, 30,340, 18,256, 29,903 | | | not run |
