@@ -314,8 +314,8 @@ module hwk_disc_top
       .tag_o  (quot_tag)
   );
 
-  // The errors leave at the same latency as with an unrolled cordic, so the timing of the back
-  // end is unchanged. The angles are held from just before the next dump's angles arrive.
+  // The errors leave OutLatency cycles after the dump, which the back end's slot timing is
+  // built around. The angles are held from just before the next dump's angles arrive.
   localparam int unsigned QuotDone = IssueLate + CordicLatency + QuotLatency;
   localparam int unsigned Capture = IssuePrompt + CordicLatency + Spacing - 1;
 
