@@ -8,9 +8,9 @@ HWK_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 	--x-assign unique --x-initial unique -O2 -j 2 --output-groups 0 +incdir+rtl/common \
 	+incdir+dv/env
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/cov/bench.vlt
-# With coverage on, gcc spent over 50 CPU-minutes on single generated files of these benches and
-# had not finished, so they build without it until their instrumentation is cut down.
-NOCOV_BENCHES := top loops loops_l1 loops_l2 acq_track l2_handover
+# the top-level benches leave the units that their own benches measure uninstrumented
+TOP_BENCHES := top loops loops_l1 loops_l2 acq_track l2_handover
+TOP_COVERAGE_FLAGS := $(COVERAGE_FLAGS) dv/cov/top.vlt
 # not VERILATOR_TEST_FLAGS, which the verilator script itself appends to every call
 export HWK_VERILATOR_FLAGS
 
@@ -27,7 +27,7 @@ endif
 all: lint test elab
 
 # checks run in this order, mutants last
-CI_CHECKS := lint elab test formal
+CI_CHECKS := lint elab test coverage formal
 
 ci: $(CI_CHECKS) mutants
 
@@ -71,7 +71,7 @@ verilator-flags:
 # one test bench: make tb TB=name
 tb:
 	mkdir -p $(BUILD)/tests/$(TB)
-	HWK_ROOT=. verilator $(HWK_VERILATOR_FLAGS) $(if $(filter $(TB),$(NOCOV_BENCHES)),,$(COVERAGE_FLAGS)) \
+	HWK_ROOT=. verilator $(HWK_VERILATOR_FLAGS) $(if $(filter $(TB),$(TOP_BENCHES)),$(TOP_COVERAGE_FLAGS),$(COVERAGE_FLAGS)) \
 		-Mdir $(BUILD)/tests/$(TB)/obj \
 		-f dv/tests/$(TB).f --top-module tb_$(TB) -o $(BUILD)/tests/$(TB)/sim \
 		> $(BUILD)/tests/$(TB)/build.log 2>&1

@@ -14,6 +14,7 @@ ENTRY = re.compile(r"^C '(.*)' (\d+)$")
 FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
 LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
 MODULE = re.compile(r"^module\s+(\w+)")
+PROCESS = re.compile(r"^\s*(always|always_ff|always_comb|always_latch)\b", re.MULTILINE)
 COVERGROUP = re.compile(r"^\s*covergroup\s+(\w+)")
 COVERPOINT = re.compile(r"^\s*(\w+)\s*:\s*coverpoint\b.*\{\s*bins\s+(\w+)\s*\[\]\s*=\s*\{\[\s*(\d+)\s*:\s*"
                         r"(\w+)\s*-\s*1\s*\]\}")
@@ -214,6 +215,13 @@ def main():
         if unit not in totals:
             problems.append(f"unit {unit} has no coverage points")
 
+    # a file left out of every bench's instrumentation would drop out of the totals unseen
+    measured = {path for (_, path, _) in line_hits}
+    for source in sorted((ROOT / "rtl").rglob("*.sv")):
+        path = source.relative_to(ROOT).as_posix()
+        if path not in measured and PROCESS.search(source.read_text()):
+            problems.append(f"{path} has processes and no line points in any run")
+
     def percent(hit, total):
         return 100.0 * hit / total if total else 0.0
 
@@ -239,8 +247,14 @@ def main():
                                 f"{options.shortfalls.name}")
         print(f"{unit:<10} {lines_hit:>6}/{lines:<6} {line_pct:>6.1f}% {branches_hit:>6}/{branches:<6} "
               f"{branch_pct:>7.1f}%  {result}")
+    whole_result = "met"
+    whole_pct = (("lines", percent(whole[1], whole[0])), ("branches", percent(whole[3], whole[2])))
+    for name, value in whole_pct:
+        if value < TARGET:
+            whole_result = "below"
+            problems.append(f"whole RTL: {name} at {value:.1f}%, below {TARGET:.0f}%")
     print(f"{'all':<10} {whole[1]:>6}/{whole[0]:<6} {percent(whole[1], whole[0]):>6.1f}% "
-          f"{whole[3]:>6}/{whole[2]:<6} {percent(whole[3], whole[2]):>7.1f}%")
+          f"{whole[3]:>6}/{whole[2]:<6} {percent(whole[3], whole[2]):>7.1f}%  {whole_result}")
     print()
 
     print("Exclusions")

@@ -9,18 +9,14 @@ out=$build/cov
 command -v verilator_coverage > /dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
 ls "$data"/*.dat > /dev/null 2>&1 || { echo "no coverage files in $data, run make test first"; exit 1; }
 
-# every CI run leaves one coverage file, unless it is a known issue that stopped early
+# every CI run leaves one coverage file, known issues included
 missing=0
 runs=0
 while read -r bench name _; do
   runs=$((runs + 1))
   [ -s "$data/$bench.$name.dat" ] && continue
-  if grep -qE "^$bench/$name( |$)" "$root/dv/tests/known_issues.list"; then
-    echo "no coverage file from $bench/$name, a known issue"
-  else
-    echo "no coverage file from $bench/$name"
-    missing=$((missing + 1))
-  fi
+  echo "no coverage file from $bench/$name"
+  missing=$((missing + 1))
 done < <(grep -vhE '^\s*(#|$)' "$root"/dv/tests/ci/*.list)
 echo "coverage files: $(ls "$data"/*.dat | wc -l) of $runs CI runs"
 verilator_coverage -write "$out/merged.dat" "$data"/*.dat || { echo "merge failed"; exit 1; }
