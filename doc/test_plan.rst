@@ -252,20 +252,31 @@ Benches
 Coverage
 --------
 
-``make test`` builds every CI unit bench once with Verilator line, branch
-and user coverage and runs each CI test once. The top-level benches named in
-``NOCOV_BENCHES`` of the Makefile build without coverage, because with it
-gcc did not finish their largest generated files within an hour, so
-``make coverage`` fails on their runs and is not part of ``make ci`` until
-their instrumentation is reduced. Each run writes its own coverage
-file (``build/cov/ci/<bench>.<run>.dat``). ``make coverage`` merges them with
-``verilator_coverage`` into ``build/cov/merged.dat`` and an lcov file, and
-reports line and branch coverage for each unit (a folder of ``rtl``) and for
-the whole RTL, against 90% of lines and 90% of branches. Lines are the source
-lines of Verilator's line points, and branches are the arms of ``if`` and
-``?:`` and the case items. Continuous assignments carry no line points, so
-only their conditional operators are counted. Points of the same source
-position are merged over instances, benches and runs.
+``make test`` builds every CI bench once with Verilator line, branch and
+user coverage and runs each CI test once. Each run writes its own coverage
+file (``build/cov/ci/<bench>.<run>.dat``). ``make coverage`` runs in
+``make ci`` after ``make test`` and reads the files of that run. It merges
+them with ``verilator_coverage`` into ``build/cov/merged.dat`` and an lcov
+file, and reports line and branch coverage for each unit (a folder of
+``rtl``) and for the whole RTL, against 90% of lines and 90% of branches.
+Lines are the source lines of Verilator's line points, and branches are the
+arms of ``if`` and ``?:`` and the case items. Continuous assignments carry no
+line points, so only their conditional operators are counted. Points of the
+same source position are merged over instances, benches and runs.
+
+The top-level benches (``TOP_BENCHES`` in the Makefile) add
+``dv/cov/top.vlt``, which turns off line and branch coverage of the FFT
+engine, correlator, acquisition controller, back end, lock unit,
+discriminators, loop filters and common blocks. Those units take their
+figures from their own benches. With every unit instrumented, ``tb_top``
+has about 14,200 coverage points (7,800 of them in the FFT engine) set up in
+one generated function, and gcc had not finished such files after
+50 CPU-minutes. With ``dv/cov/top.vlt`` it has about 1,200. The top-level
+benches keep line and branch coverage of
+``rtl/top``, the register block, DMA writer, measurement unit, scheduler,
+sample port, snapshot decimator and code generators, and every cover point.
+A source file with a process that no run instruments fails the check, so a
+unit turned off in the top-level benches cannot drop out of the totals.
 
 Code left out of the measurement is listed in ``dv/cov/exclusions.txt``, one
 rule per line with its reason. A unit below 90% or a cover point that no CI
@@ -273,14 +284,91 @@ run hits must be listed in ``dv/cov/shortfalls.txt`` with its reason. The
 target fails when any of these holds:
 
 - there is no coverage file, or a line of the merged file cannot be read,
-- a CI run left no coverage file and is not a known issue,
-- a unit of ``rtl`` has no coverage points,
+- a CI run left no coverage file, known issues included,
+- a unit of ``rtl`` has no coverage points, or a file of ``rtl`` with a
+  process has no line points,
 - a unit is below 90% of lines or branches and is not listed,
 - a cover point is not hit or not elaborated and is not listed,
 - an exclusion matches nothing.
 
 The mutant builds use the unit benches' Verilator flags, so the compiler
 cache serves them from the CI benches.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+``make test`` and ``make coverage`` on 183 CI runs, every run passing and
+every run leaving its coverage file. The check passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+   * - ``acq``
+     - 459 of 475 (96.6%)
+     - 425 of 445 (95.5%)
+   * - ``be``
+     - 347 of 347 (100.0%)
+     - 244 of 248 (98.4%)
+   * - ``code``
+     - 27 of 27 (100.0%)
+     - 10 of 10 (100.0%)
+   * - ``common``
+     - 22 of 22 (100.0%)
+     - 38 of 38 (100.0%)
+   * - ``corr``
+     - 1,154 of 1,154 (100.0%)
+     - 490 of 490 (100.0%)
+   * - ``disc``
+     - 88 of 88 (100.0%)
+     - 46 of 46 (100.0%)
+   * - ``dma``
+     - 82 of 83 (98.8%)
+     - 95 of 96 (99.0%)
+   * - ``fft``
+     - 780 of 780 (100.0%)
+     - 667 of 672 (99.3%)
+   * - ``lock``
+     - 625 of 642 (97.4%)
+     - 370 of 384 (96.4%)
+   * - ``loop``
+     - 81 of 83 (97.6%)
+     - 69 of 70 (98.6%)
+   * - ``meas``
+     - 75 of 76 (98.7%)
+     - 101 of 102 (99.0%)
+   * - ``regs``
+     - 88 of 88 (100.0%)
+     - 72 of 72 (100.0%)
+   * - ``sched``
+     - 281 of 281 (100.0%)
+     - 202 of 202 (100.0%)
+   * - ``snap``
+     - 104 of 106 (98.1%)
+     - 104 of 106 (98.1%)
+   * - ``sp``
+     - 64 of 64 (100.0%)
+     - 66 of 66 (100.0%)
+   * - ``top``
+     - 13 of 13 (100.0%)
+     - no branches
+   * - whole RTL
+     - 4,290 of 4,329 (99.1%)
+     - 2,999 of 3,047 (98.4%)
+
+Of the 130 cover points, 109 are hit, including all 256 bins of
+``dump_offsets_cg``. The other 21 are listed in ``dv/cov/shortfalls.txt``:
+the handover's mode changes in the correlator and back end, which only
+``make accept`` reaches, a commit of a mode code above CL, which
+``STG_MODE`` refuses, and 12 top-level points that no CI run reaches. Those
+are the SLVERR answers of the sample port (write and read), the measurement
+unit (write and read) and the DMA writer (read), the refused writes of
+``EPOCH_START_HI``, of each ring's ``CTRL`` and of a ring's ``WR`` or
+``DROPS``, the acquisition-drop and acquisition DMA-error interrupt causes,
+and a core reset in a host access. No directed test for them is written yet.
 
 Cover points
 ~~~~~~~~~~~~

@@ -222,8 +222,9 @@ def main():
         if path not in measured and PROCESS.search(source.read_text()):
             problems.append(f"{path} has processes and no line points in any run")
 
+    # a unit without branches (rtl/top is wiring and one process) meets the branch target
     def percent(hit, total):
-        return 100.0 * hit / total if total else 0.0
+        return 100.0 * hit / total if total else 100.0
 
     print("Line and branch coverage of the RTL (target 90% of each)")
     print()

@@ -243,8 +243,8 @@ record with the model.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Line and branch coverage of the RTL, unit benches alone (22 of 26 CI benches, before the last merges) | 99.3% of lines (4,072 of 4,100), 98.8% of branches (2,758 of 2,791), every unit above 90% except `rtl/top`, which only the top-level benches reach (not measured) | `make test`, `make coverage` |
-| Cover points of the test plan (`dv/cov`, 130 points and a 256-bin dump-offset covergroup) | 77 hit on the unit benches, 9 listed with reasons in `dv/cov/shortfalls.txt`, 44 (every SLVERR rule, every interrupt cause, the top-level resets) only in the top-level benches, which build without coverage | `make coverage` |
+| Line and branch coverage of the RTL, all 26 CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches) | 99.1% of lines (4,290 of 4,329), 98.4% of branches (2,999 of 3,047), every unit at or above 95.5% of each | `make test`, `make coverage` |
+| Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 109 hit, 21 listed with reasons in `dv/cov/shortfalls.txt`: 11 register-block SLVERR rules and interrupt causes and a core reset in a host access that no CI run reaches, 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses | `make test`, `make coverage` |
 | Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels) | every proof passes, unbounded (abc pdr) or by k-induction of depth 3 to 4 | `make formal` |
 | Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 41 rows across 14 units | 36 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` |
 
@@ -341,12 +341,13 @@ reported and do not fail `make test`.
   records), the scheduler proof assumes its correlator and back-end
   neighbours, and the back end's queue, the FFT's frame pairing and the DMA
   writer's burst side are not proved.
-- `make coverage` is not in CI. With coverage on, gcc had not finished
-  single generated files of the top-level benches after 50 CPU-minutes, so
-  `top`, `loops`, `acq_track` and `l2_handover` build without it, and the
-  top-level cover points (SLVERR rules, interrupt causes, resets) and
-  `rtl/top` are not measured. The instrumentation of the FFT engine (about
-  15,500 of the points in a top-level bench) is the first thing to cut.
+- The top-level benches measure lines and branches of `rtl/top`, the
+  register block, DMA writer, measurement unit, scheduler, sample port,
+  snapshot decimator and code generators only (`dv/cov/top.vlt`). The FFT
+  engine, correlator, acquisition controller, back end, lock unit,
+  discriminators, loop filters and common blocks take their figures from
+  their own benches, so a line of theirs that only a top-level run reaches
+  counts as missed.
 - Cover points that only `make accept` reaches (correlator and back-end mode
   changes of the handover) are listed in `dv/cov/shortfalls.txt`.
 - After a takeover's period adjustment with the prompt on composite chips 0
@@ -376,8 +377,8 @@ reported and do not fail `make test`.
 
 ## Building and testing
 
-The test command is `make ci` (lint, elab, test, formal and mutants in
-that order), which `.ci/run` calls after installing what it
+The test command is `make ci` (lint, elab, test, coverage, formal and
+mutants in that order), which `.ci/run` calls after installing what it
 needs. The tools are Verilator 5 with `verilator_coverage`, slang, Verible,
 Yosys with `read_slang`, SymbiYosys with yices, bitwuzla and ABC, eqy,
 Python 3 with NumPy, and ccache when it is installed.
@@ -387,8 +388,8 @@ Python 3 with NumPy, and ccache when it is installed.
 | `make lint` | checks the generated register package against `sw/include/hwk_regs.h`, runs Verilator `-Wall` and slang on `rtl/hwk_top.f` (waivers with reasons in `rtl/lint/`), and `verible-verilog-format --verify` on every RTL file |
 | `make lint-fft` | the same two linters on the FFT engine alone |
 | `make elab` | Yosys reads the whole design, then checks for latches, combinational loops, multiple drivers and undriven nets |
-| `make test` | builds every bench in `dv/tests/ci/*.list` once, the unit benches with line, branch and user coverage of the RTL (the top-level benches in `NOCOV_BENCHES` without), and runs each line on its fixed seed, printing each build's and each run's seconds and CPU seconds and their totals |
-| `make coverage` | not in CI (see known issues): merges the coverage of the last `make test` and checks every unit against 90% of lines and branches and every cover point of `dv/cov`, with exclusions and shortfalls listed with reasons in `dv/cov/exclusions.txt` and `dv/cov/shortfalls.txt` |
+| `make test` | builds every bench in `dv/tests/ci/*.list` once with line, branch and user coverage of the RTL (the top-level benches in `TOP_BENCHES` with the units of `dv/cov/top.vlt` left to their own benches), and runs each line on its fixed seed, printing each build's and each run's seconds and CPU seconds and their totals |
+| `make coverage` | merges the coverage files of the last `make test` and checks every unit and the whole RTL against 90% of lines and branches and every cover point of `dv/cov`, with exclusions and shortfalls listed with reasons in `dv/cov/exclusions.txt` and `dv/cov/shortfalls.txt`; it fails on a CI run with no coverage file and on a line it cannot read |
 | `make formal` | the SymbiYosys proofs in `dv/formal/proofs.list`; an undecided or timed-out proof fails |
 | `make mutants` | applies the mutation table's rows of the units listed in `dv/mutants/units.txt` to copies of `rtl/` and runs the named test |
 | `make accept` | the long runs in `dv/tests/accept/*.list` |
