@@ -17,6 +17,7 @@ cat dv/tests/$suite/*.list > "$list"
 build_one() {
   bench=$1
   mkdir -p "$BUILD/tests/$bench"
+  rm -f "$BUILD/tests/$bench/sim"
   TIMEFORMAT='%R %U %S'
   if { time make -s tb TB="$bench" BUILD="$BUILD" > /dev/null 2>&1; } 2> "$BUILD/tests/$bench/build.time"
   then
@@ -39,6 +40,10 @@ run_one() {
   set -- $line
   bench=$1; name=$2; shift 2
   log="$BUILD/tests/$bench/$name.log"
+  # a binary left by an earlier or orphaned build must not stand in for a failed one
+  if grep -qx "build failed: $bench" "$BUILD/build_failures.txt"; then
+    echo "FAIL $bench/$name (build failed)"; return
+  fi
   if [ ! -x "$BUILD/tests/$bench/sim" ]; then
     echo "FAIL $bench/$name (no binary)"; return
   fi
