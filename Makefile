@@ -10,7 +10,7 @@ HWK_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/cov/bench.vlt
 # With coverage on, gcc spent over 50 CPU-minutes on single generated files of these benches and
 # had not finished, so they build without it until their instrumentation is cut down.
-NOCOV_BENCHES := top loops loops_l1 loops_l2 acq_track l2_handover
+NOCOV_BENCHES := top loops loops_l1 loops_l2 acq_track l2_handover gate_test
 # not VERILATOR_TEST_FLAGS, which the verilator script itself appends to every call
 export HWK_VERILATOR_FLAGS
 
@@ -99,7 +99,7 @@ pnr-report:
 	syn/pnr_report.py $(BUILD)/syn $(FLOW_NICKNAME)
 
 # netlist checks on the whole block, after make synth
-.PHONY: netlist-reset
+.PHONY: netlist-reset netlist-test
 NETLIST = $(BUILD)/syn/results/asap7/hwk/base/1_2_yosys.v
 NETLIST_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -113,3 +113,15 @@ netlist-reset:
 	cat $(BUILD)/netlist/reset.log
 	grep -q '^TEST PASSED' $(BUILD)/netlist/reset.log
 	! grep -q '%Error' $(BUILD)/netlist/reset.log
+
+# the port-level test of dv/gate/tb_gate_test.sv on the netlist, in Verilator with the cell models
+netlist-test:
+	test -f $(NETLIST)
+	mkdir -p $(BUILD)/netlist
+	HWK_ROOT=. verilator $(HWK_VERILATOR_FLAGS) --timescale 1ps/1ps -Mdir $(BUILD)/netlist/test_obj \
+		rtl/pkg/hwk_pkg.sv -f dv/gate/gate_env.f dv/gate/tb_gate_test.sv dv/gate/hwk_fakeram_model.sv \
+		$(NETLIST) $(NETLIST_CELLS) --top-module tb_gate_test -o $(BUILD)/netlist/test_sim \
+		> $(BUILD)/netlist/test_build.log 2>&1
+	$(BUILD)/netlist/test_sim +verilator+rand+reset+2 +seed=1 > $(BUILD)/netlist/test.log 2>&1
+	cat $(BUILD)/netlist/test.log
+	grep -q '^TEST PASSED' $(BUILD)/netlist/test.log
