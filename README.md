@@ -202,16 +202,21 @@ mapping of the same kind for the correlator and acquisition parts).
 | `hwk_dma_top` | this release before its last output change, present SDC | 16,721 | | 4 | missed: -151 ps |
 | `hwk_sp_top` | before the sample-loss change, earlier SDC | 19,911 | 29,834 | | +585.2 ps |
 | `hwk_regs_top` | earlier SDC | 1,878 | 246 | | +1,173.5 ps |
-| `hwk_top`, whole block | before the CM search and every later change, earlier SDC | 713,796 | 240,813 | 94 | missed: -66.0 ps |
+| `hwk_top`, whole block | this release, present SDC | 646,217 | 236,313 | 101 | missed: -225.2 ps |
 
 With the present SDC the misses of the small units are input paths: the
 scheduler's context read requests into its read ready and its register path,
 the measurement unit's `round_i` into the epoch logic, the snapshot
 decimator's `rd_req_i` into its RAM, and the DMA writer's ready inputs into
 its next-state logic. At the fast corner with ideal clocks, paths into RAM
-macro pins show -2.0 to -2.3 ps of hold slack. The whole block was not
-synthesized again, because its synthesis did not finish on the loaded
-machine within the hour it was given.
+macro pins show -2.0 to -2.3 ps of hold slack. The whole block misses on
+1,213 endpoints (TNS -212,866 ps): 1,140 in the DMA writer, where
+`m_axi_wready_i` and `m_axi_awready_i` reach its entry, data and pointer
+registers through 4 to 9 levels (-225.2 ps worst), 67 in the register block
+from the AXI4-Lite valid inputs (-36.3 ps), and 6 in the lock unit, from
+the read data of its code and state RAMs through 36 to 38 levels into the
+bit-sync rank register (-41.4 ps). Yosys took 65 minutes for the whole
+block on the loaded machine, with a peak of 3.5 GB.
 
 ### Layout
 
@@ -232,6 +237,38 @@ the DMA writer). Registered outputs then miss the 300 ps output budget, and
 inputs need hold buffers to cover the gap between the 50 ps hold budget and
 the fast-corner tree delay. The SDC has to model that latency before the
 other layouts can close.
+
+### Netlist checks
+
+Both checks take the netlist of the last `make synth` (`1_2_yosys.v`, before
+placement) with the flow's ASAP7 cell models and the behavioural RAM models
+in `dv/gate`.
+
+`make netlist-reset` runs the whole block in Icarus from X through both
+resets and looks at 17 control outputs on the falling edge of each of the
+64 core cycles after the core reset ends. These are the AXI4-Lite ready,
+valid and response signals, the AXI4 write address channel, the write
+valid, last and strobes, `m_axi_bready_o` and `irq_o`. On this release every
+one of them was known in every cycle. The write data has no reset, so it
+stays unknown and is only reported. The build took 4 minutes and the run 12
+minutes on the loaded machine.
+
+`make netlist-test` runs `dv/gate/tb_gate_test.sv`, which drives `hwk_top`
+through its ports only. It stages and commits one closed-loop C/A channel
+on a 45 dB-Hz signal from the front-end model, sets the epoch period to
+163,680 samples with the first epoch three blocks after the channel's start
+block, and runs the sample clock at 16.368 MHz. The first record that the
+DMA writer puts in the ring is compared word for word with the record that
+the reference model builds from the same samples. Sample index 0 is found
+from the ports, because only the index count is visible there. The bench
+stops the sample clock, reads `SAMPLE_INDEX`, and opens one 16-sample
+histogram window during the stop, which counts the captured samples that
+the index does not include yet. On the RTL (`make tb TB=gate_test`, seed 1)
+the record was bit exact after 42,824 core cycles in 1.5 CPU-s, and seeds 2
+to 5 passed too. The bench is in no CI list, because its build is one more
+top-level bench build of about 8 CPU-minutes. On the netlist, Verilator
+(with `--timing` and the same cell models) was still reading the design
+after 15 CPU-minutes and 6.8 GB, so the netlist run has no result yet.
 
 ## Verification
 
