@@ -265,10 +265,12 @@ stops the sample clock, reads `SAMPLE_INDEX`, and opens one 16-sample
 histogram window during the stop, which counts the captured samples that
 the index does not include yet. On the RTL (`make tb TB=gate_test`, seed 1)
 the record was bit exact after 42,824 core cycles in 1.5 CPU-s, and seeds 2
-to 5 passed too. The bench is in no CI list, because its build is one more
-top-level bench build of about 8 CPU-minutes. On the netlist, Verilator
-(with `--timing` and the same cell models) was still reading the design
-after 15 CPU-minutes and 6.8 GB, so the netlist run has no result yet.
+to 5 passed too. The bench is in no CI list, because it is one more
+top-level bench build (5 minutes with two compile jobs). On the netlist,
+Verilator (`--timing`, the same cell models) had written no C++ after 57
+CPU-minutes at 6.8 GB and was stopped, so the netlist run has no result.
+Icarus ran the reset check at under two core cycles per CPU-second, which
+puts the 42,824 cycles of this test above 6 CPU-hours.
 
 ## Verification
 
