@@ -7,8 +7,8 @@ epochs, updates from the block after the dump, the exact 60/77 aiding and the
 truth of the testbench generator, ionospheric term included. The correlator is
 ideal apart from the CM slot's early and late arms, which also take the CL
 chips beside each CM chip. --sampled sums the early and late arms over the
-samples with the specified code dither, and --quantized gives the L1 arms the
-generator's 4-bit samples.
+samples with the specified code dither, --quantized gives the L1 arms the
+generator's 4-bit samples and --quantized-l2 does the same for the CM arms.
 """
 
 import argparse
@@ -348,6 +348,7 @@ def run(params, l2_sets, args):
     l1.quantized = args.quantized
     l2 = Channel(truth2, Loop((l2_sets, l2_sets), 20, args.l2_early, L2_CYCLES_PER_CHIP),
                  COMPOSITE_LENGTH, arms[1])
+    l2.quantized = args.quantized_l2
 
     start1 = BLOCK * params["l1_block"]
     start2 = BLOCK * params["l2_block"]
@@ -543,6 +544,8 @@ def main():
                         help="early and late arms summed over the samples with the code dither")
     parser.add_argument("--quantized", action="store_true",
                         help="with --sampled, L1 samples at the generator's 4-bit levels")
+    parser.add_argument("--quantized-l2", action="store_true",
+                        help="with --sampled, L2 samples at the generator's 4-bit levels")
     parser.add_argument("--trace", action="store_true", help="print every epoch and L2 dump")
     args = parser.parse_args()
 
