@@ -277,6 +277,26 @@
     end
   endfunction
 
+  // +trace_l2 prints every model dump of each L2 channel with its lock output
+  function automatic void trace_trial_dumps(ref int traced[NumL1Channels]);
+    /*verilator no_inline_task*/
+    foreach (trial_l2_cfg[pair]) begin
+      int chan;
+      chan = int'(trial_l2_cfg[pair].chan);
+      for (; traced[pair] < dump_infos[chan].size(); traced[pair]++) begin
+        hwk_model_be_pkg::dump_info_t info;
+        info = dump_infos[chan][traced[pair]];
+        $display("%s prompt %0d %0d, handover %0d pass %0d", $sformatf(
+                 "pair %0d dump %0d block %0d mode %0d: e_p %0d e_c %0d state %0d pl %0d cl %0d cn0 %0.2f",
+                 pair, traced[pair], info.effective_block, info.lock_in.mode, info.phase_err,
+                 info.code_err, info.lock_out.flags.state, info.lock_out.flags.phase_lock,
+                 info.lock_out.flags.code_lock, real'(info.lock_out.cn0) / 256.0),
+                 info.lock_in.prompt.i, info.lock_in.prompt.q, be.state[chan].ho.state,
+                 be.state[chan].ho.pass);
+      end
+    end
+  endfunction
+
   // Several satellites hand over at once through the top, each with an L1 channel and an aided
   // L2 channel, and every dump, latch, status read and record is compared with the model.
   task automatic test_design_trials();
@@ -295,6 +315,7 @@
     bit     done;
     bit     staged;
     bit     reported[NumL1Channels];
+    int     traced[NumL1Channels];
     logic [31:0] value;
 
     if (!$value$plusargs("pairs=%d", pairs)) pairs = 5;
@@ -330,10 +351,12 @@
                   + longint'(rng.below(256)), EpochPeriod);
 
     reported = '{default: 1'b0};
+    traced = '{default: 0};
     done = 1'b0;
     while (!done) begin
       wait_cycles(20000);
       keep_up();
+      if ($test$plusargs("trace_l2")) trace_trial_dumps(traced);
       host.read_value(RegMeasWr, value);
       expect_write(RegMeasRd, value, RespOkay, "MEAS_RD");
       open = 0;
