@@ -1048,9 +1048,10 @@ discriminators are ideal (Costas phase, the FLL's phase change and
 early-minus-late over a triangular correlation), except that the CM slot's
 early and late arms also take the CL chips beside each CM chip. With
 ``--sampled`` it sums the early and late arms over the samples with the
-specified code dither, and with ``--quantized`` the L1 arms take the
-generator's 4-bit samples. It always leaves out the carrier table and the
-integer widths of the loop filters.
+specified code dither, with ``--quantized`` the L1 arms take the
+generator's 4-bit samples, and with ``--quantized-l2`` the CM arms do too.
+It always leaves out the carrier table and the integer widths of the loop
+filters.
 
 The CM slot's early arm spends e1 of each CM chip on the CL chip before it,
 and the late arm spends e1 on the CL chip after it. Summed over a CM period
@@ -1186,12 +1187,64 @@ reproduces the run's own residual figures. The CM code error swings from
 +0.0009 chip before the window to -0.0021 chip at the fourth epoch of the
 window and back to -0.0004 chip at its end, so the run misses the code
 target by 0.00008 chip. Every dump, latch and record matches the model bit
-for bit. The loop model does not quantize the L2 arms, and its CM code error
-is 0.0007 chip below the RTL's. At this rate the model with its default
+for bit. Without ``--quantized-l2`` the loop model leaves the L2 samples
+unquantized, and its CM code error is 0.0007 chip below the RTL's. With
+``--quantized-l2`` the CM arms also take the generator's 4-bit samples, and
+the model gives 0.00196 chip at the fourth epoch (0.00086 rms), within
+0.00012 chip of the RTL, so the gap comes from the quantization of the
+noise-free L2 input. At this rate the model with its default
 truth (no ``--log``) gives 0.0035 chip for the L1 code, because the
 quantization error of the clean 4-bit samples changes as the code slides
 against the carrier. The run's own truth gives 0.00096 chip, as in the RTL.
 The run took 1,812 CPU-s.
+
+``tec_iono_fast_dll_s16`` keeps the signal, the ionospheric rate and the
+ten-dump window of ``tec_iono_fast_s16`` and changes two host settings,
+chosen with the loop model (``--sampled --quantized --quantized-l2``). The
+CM code loop runs at D1 574 and D2 367 (K1 0.2 and K2 0.02 per dump), and
+the window starts after 35 L2 dumps instead of 20. The lower gains pass less
+of the CL chips' disturbance and of the quantization error into the code
+phase, and the loop needs the extra dumps to absorb the start error and the
+divergence rate. In the model no epoch from the 35th to the 80th L2 dump has
+a CM code error above 0.0011 chip, so the result does not depend on which CL
+periods fall in the window. The injected divergence still changes by 0.0259
+chip over the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (worst epoch, rms in parentheses)
+     - Target
+     - Model (``--log``)
+     - RTL
+   * - L1 carrier (cycle)
+     - 0.001
+     - 0.000047
+     - 0.000051 (0.000021)
+   * - L1 code (chip)
+     - 0.002
+     - 0.0010 (0.00037)
+     - 0.0011 (0.00039)
+   * - CM carrier (cycle)
+     - 0.001
+     - 0.000026
+     - 0.00011 (0.000056)
+   * - CM code (chip)
+     - 0.002
+     - 0.0011 (0.00043)
+     - 0.0010 (0.00039)
+   * - Divergence residual (chip)
+     -
+     - 0.0022 (0.0012)
+     - 0.0021 (0.0010)
+
+Between the first and the last epoch of the window the injected divergence
+grows by 0.02458 chip and the recovered divergence by 0.02329 chip. The
+worst residual (-0.0021 chip, when the injected change has reached 0.0181
+chip and the recovered change 0.0161 chip) falls at the 15th epoch, the
+epoch of the worst L1 code error (-0.0011 chip). The CM code error is
+largest at the first epoch of the window (-0.0010 chip). Every dump, latch
+and record matches the model bit for bit. The run took 2,434 CPU-s.
 
 C1 and D1 use shift 13, and C2 and D2 shift 20. A model row is reproduced
 from the run's log, for example::
@@ -1431,7 +1484,9 @@ in ``dv/tests/known_issues.list``.
      - The CM code error reaches 0.0021 chip against 0.002 at one epoch of
        the window, while every other figure meets its target and every
        record matches the model (see "Dual-frequency loops"). The loop
-       model gives 0.0014 chip, and the difference was not traced.
+       model gives 0.0020 chip at the same epoch once it also quantizes the
+       L2 samples. ``tec_iono_fast_dll_s16`` meets the targets with a
+       slower CM code loop and a later window.
    * - ``loops_l2/l2_code_bias_cl_s15``
      - The CL channel with arms at 0.5 chip misses 0.002 chip at the first
        two of four delays (-0.00239 and -0.00180 chip) and matches the model
