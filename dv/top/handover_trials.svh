@@ -277,9 +277,32 @@
     end
   endfunction
 
-  // +trace_l2 prints every model dump of each L2 channel with its lock output
-  function automatic void trace_trial_dumps(ref int traced[NumL1Channels]);
+  // +trace_l2 prints every model dump of each L2 channel with its lock output, and +trace_l1
+  // every dump of each L1 channel with its carrier rate and the true Doppler
+  function automatic void trace_trial_dumps(ref int traced[NumL1Channels],
+                                            ref int traced_l1[NumL1Channels]);
     /*verilator no_inline_task*/
+    if ($test$plusargs("trace_l1")) begin
+      foreach (trial_l1_cfg[pair]) begin
+        int chan;
+        chan = int'(trial_l1_cfg[pair].chan);
+        for (; traced_l1[pair] < dump_infos[chan].size(); traced_l1[pair]++) begin
+          hwk_model_be_pkg::dump_info_t info;
+          real seconds;
+          info = dump_infos[chan][traced_l1[pair]];
+          seconds = real'(256 * longint'(info.effective_block) + sample_offset) / SampleRateHz;
+          $display("%s doppler %0.2f Hz, true %0.2f Hz", $sformatf(
+                   "pair %0d L1 dump %0d block %0d: e_p %0d e_f %0d state %0d pl %0d cl %0d bs %0d cn0 %0.2f",
+                   pair, traced_l1[pair], info.effective_block, info.phase_err, info.freq_err,
+                   info.lock_out.flags.state, info.lock_out.flags.phase_lock,
+                   info.lock_out.flags.code_lock, info.lock_out.flags.bit_sync,
+                   real'(info.lock_out.cn0) / 256.0),
+                   real'(info.rates.carr_rate) * SampleRateHz / 4294967296.0 - IfL1Hz,
+                   trial_l1[pair].doppler_hz + trial_l1[pair].doppler_rate_hz_s * seconds);
+        end
+      end
+    end
+    if (!$test$plusargs("trace_l2")) return;
     foreach (trial_l2_cfg[pair]) begin
       int chan;
       chan = int'(trial_l2_cfg[pair].chan);
@@ -316,6 +339,7 @@
     bit     staged;
     bit     reported[NumL1Channels];
     int     traced[NumL1Channels];
+    int     traced_l1[NumL1Channels];
     logic [31:0] value;
 
     if (!$value$plusargs("pairs=%d", pairs)) pairs = 5;
@@ -352,11 +376,12 @@
 
     reported = '{default: 1'b0};
     traced = '{default: 0};
+    traced_l1 = '{default: 0};
     done = 1'b0;
     while (!done) begin
       wait_cycles(20000);
       keep_up();
-      if ($test$plusargs("trace_l2")) trace_trial_dumps(traced);
+      trace_trial_dumps(traced, traced_l1);
       host.read_value(RegMeasWr, value);
       expect_write(RegMeasRd, value, RespOkay, "MEAS_RD");
       open = 0;
