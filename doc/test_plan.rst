@@ -822,11 +822,11 @@ pass 1 about 60 dumps and 2,100 CPU-s.
      - 1,196
      - +0.035
    * - ``pair_38db_s507``
-     - stopped
-     - none after 1,419 CPU-s
-     -
-     - 1,419
-     -
+     - passes
+     - 25 in pass 0 (25), second search run
+     - 68
+     - 1,907
+     - +0.042
    * - ``pair_38db_s508``
      - passes
      - 70 in pass 0 (70)
@@ -839,7 +839,31 @@ pass 1 about 60 dumps and 2,100 CPU-s.
      - 35
      - 1,196
      - -0.060
-   * - ``pair_38db_s510`` to ``s520``
+   * - ``pair_38db_s510``
+     - passes
+     - 0 in pass 0 (0)
+     - 47
+     - 1,339
+     - -0.071
+   * - ``pair_38db_s511``
+     - running
+     -
+     -
+     -
+     -
+   * - ``pair_38db_s512``
+     - passes
+     - 8 in pass 0 (8)
+     - 35
+     - 902
+     - -0.005
+   * - ``pair_38db_s513``
+     - running
+     -
+     -
+     -
+     -
+   * - ``pair_38db_s514`` to ``s520``
      - not run
      -
      -
@@ -847,14 +871,31 @@ pass 1 about 60 dumps and 2,100 CPU-s.
      -
 
 In ``pair_38db_s503`` pass 0 started at sample 4,546,361, and the channel
-lost lock during the search, which ended the pass without a result. The
-same pass started again 1.42 s later, and the run reached the trial's
-bound of 100 dumps in that search. Every dump, write-back, latch, record
-and status read matched the model. Why the channel lost lock was not
-examined. ``pair_38db_s507`` was stopped after 1,419 CPU-s, when a pass-0
-trial would have ended, and its trial had not ended. Of the eight trials
-that ended, seven verified the true class (six in pass 0, one in pass 1),
-one ended open, and no wrong class was verified.
+lost lock in it, which ended the pass without a result. The same pass
+started again 1.42 s later, and the run reached the trial's bound of 100
+dumps in that search. Every dump, write-back, latch, record and status read
+matched the model. A rerun with ``+trace_l2 +trace_l1``, which prints the
+model's dumps of both channels, shows the cause. The L1 channel of the pair
+tracks 1 ms dumps at 38 dB-Hz without bit sync, mostly in ``LockFll``, and
+its carrier rate moves by tens of hertz about the true Doppler from dump
+to dump. The L2 channel is aided by 60/77 of that rate. Over the 11th L2
+dump of the search (blocks 29,268 to 30,547) the aiding error adds up to
+-0.45 L2 cycle, with one L1 dump 114 Hz off, while over the earlier dumps
+of the search it stays within 0.07 cycle. The Costas phase error of that
+dump is +0.247 cycle, and the loop settles half a cycle away. The filtered phase-lock
+indicator reads cos(2 phi), so it stays below its fraction for the next 10
+dumps, which is the ``off`` count of ``LOCK_PLL_COUNT`` in this bench. The
+lock state falls to ``LockFll`` at the first verify dump, and that ends the
+pass ("Failure and loss of lock" in the lock and sync specification). Code
+lock holds throughout.
+
+``pair_38db_s507`` shows the same pattern. Its first search run of pass 0
+(E0 at sample 2,525,776) ended without a result, and the second (E0 at
+sample 13,328,660) verified the true class. Its log holds no trace, so the
+cause of that loss of lock was not checked. Of the 11 trials that ended,
+10 verified the true class (9 in pass 0, 1 in pass 1), one ended open, and
+no wrong class was verified. ``s507``, ``s510`` and ``s512`` ran on the
+present RTL.
 ``pair_38db_s501`` to ``s503`` ran before the figure line was printed
 from one format literal, so their logs show it as a number, and their
 outcome is read from the trial lines above it.
