@@ -123,7 +123,7 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | Steady-state errors at zero Doppler rate | 0.001 cycle, 0.002 chip | 0.000081 cycle mean, 0.0011 chip rms | `make accept`, `loops_l1/steady_rate0_s5` |
 | Code bias across sub-sample delays, zero code Doppler, 1/16-sample steps | 0.002 chip | 0.0013 chip worst | `make accept`, `loops_l1/code_bias_low_s6`, `loops_l1/code_bias_high_s6` |
 | C/N0 error, whole tracking chain, at 35, 40, 45 and 50 dB-Hz | 1 dB | 0.56, 0.80, 0.86 and 0.69 dB | `make accept`, `loops_l1/cn0_35_s7` to `loops_l1/cn0_50_s10` |
-| C/N0 error, 35 to 50 dB-Hz, lock unit alone | 1 dB | 0.59 dB worst window | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
+| C/N0 error, 35 to 50 dB-Hz, lock unit alone | 1 dB | 0.59 dB worst window with 20 ms dumps (80 windows), 0.81 dB with 1 ms dumps (160 windows), on this release's RTL | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
 | Phase-lock indicator on both bands with the prompt shift per dump length (`LOCK_IQ_EXTRA` x2 = 3), 50 and 85 dB-Hz | same indicator on both bands | C/A and L2 in phase lock on 40 of 40 settled dumps at both levels (L2 on 0 of 40 with x2 = 0) | `make test`, `lock/iq_band_s1` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
