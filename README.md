@@ -155,7 +155,7 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | FFT error vector magnitude, correlation products (inverse) | -60 dB | -67.7 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -73.1 dB worst | `make test`, `fft/evm_tone_on` |
 | FFT error vector magnitude, tone between bins (bin 137.37), all-ones schedule | -60 dB | -60.09 dB worst (-56.1 dB with the earlier rounding) | `make test`, `fft/evm_tone_off` |
-| FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles | `make accept`, `fft/throughput_s11` |
+| FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles, repeated on this release's RTL | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
 | Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,964,609 cycles | `make accept`, `acq_smoke/budget` |
