@@ -529,8 +529,8 @@ acceptance figure without simulating the design.
    * - ``trials_38db_s200``
      - accept
      - 20 model-only trials at 38 dB-Hz, V = 4
-     - 20 of 20 found, 2 of them in pass 1, no wrong class verified (12.5
-       minutes of CPU)
+     - 20 of 20 found, 2 of them in pass 1, no wrong class verified (367
+       CPU-s on the present model)
    * - ``handover_s1``
      - accept
      - 50 dB-Hz, V = 2, true class 7
@@ -846,11 +846,11 @@ pass 1 about 60 dumps and 2,100 CPU-s.
      - 1,339
      - -0.071
    * - ``pair_38db_s511``
-     - running
-     -
-     -
-     -
-     -
+     - passes
+     - 42 in pass 0 (42), second search run
+     - 99
+     - 2,554
+     - +0.010
    * - ``pair_38db_s512``
      - passes
      - 8 in pass 0 (8)
@@ -863,7 +863,13 @@ pass 1 about 60 dumps and 2,100 CPU-s.
      -
      -
      -
-   * - ``pair_38db_s514`` to ``s520``
+   * - ``pair_38db_s514``
+     - running
+     -
+     -
+     -
+     -
+   * - ``pair_38db_s515`` to ``s520``
      - not run
      -
      -
@@ -889,12 +895,13 @@ lock state falls to ``LockFll`` at the first verify dump, and that ends the
 pass ("Failure and loss of lock" in the lock and sync specification). Code
 lock holds throughout.
 
-``pair_38db_s507`` shows the same pattern. Its first search run of pass 0
-(E0 at sample 2,525,776) ended without a result, and the second (E0 at
-sample 13,328,660) verified the true class. Its log holds no trace, so the
-cause of that loss of lock was not checked. Of the 11 trials that ended,
-10 verified the true class (9 in pass 0, 1 in pass 1), one ended open, and
-no wrong class was verified. ``s507``, ``s510`` and ``s512`` ran on the
+``pair_38db_s507`` and ``pair_38db_s511`` show the same pattern. The first
+search run of pass 0 ended without a result in each, and the second (E0 at
+sample 13,328,660 and 23,365,779) verified the true class, in ``s511`` one
+dump before the bound of 100. Their logs hold no trace, so the cause of
+those losses of lock was not checked. Of the 12 trials that ended, 11
+verified the true class (10 in pass 0, 1 in pass 1), one ended open, and no
+wrong class was verified. ``s507`` and ``s510`` to ``s512`` ran on the
 present RTL.
 ``pair_38db_s501`` to ``s503`` ran before the figure line was printed
 from one format literal, so their logs show it as a number, and their
