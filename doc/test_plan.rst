@@ -617,8 +617,8 @@ acceptance figure without simulating the design.
    * - ``trials_38db_s200``
      - accept
      - 20 model-only trials at 38 dB-Hz, V = 4
-     - 20 of 20 found, 2 of them in pass 1, no wrong class verified (12.5
-       minutes of CPU)
+     - 20 of 20 found, 2 of them in pass 1, no wrong class verified (367
+       CPU-s on the present model)
    * - ``handover_s1``
      - accept
      - 50 dB-Hz, V = 2, true class 7
@@ -910,11 +910,11 @@ pass 1 about 60 dumps and 2,100 CPU-s.
      - 1,196
      - +0.035
    * - ``pair_38db_s507``
-     - stopped
-     - none after 1,419 CPU-s
-     -
-     - 1,419
-     -
+     - passes
+     - 25 in pass 0 (25), second search run
+     - 68
+     - 1,907
+     - +0.042
    * - ``pair_38db_s508``
      - passes
      - 70 in pass 0 (70)
@@ -927,7 +927,37 @@ pass 1 about 60 dumps and 2,100 CPU-s.
      - 35
      - 1,196
      - -0.060
-   * - ``pair_38db_s510`` to ``s520``
+   * - ``pair_38db_s510``
+     - passes
+     - 0 in pass 0 (0)
+     - 47
+     - 1,339
+     - -0.071
+   * - ``pair_38db_s511``
+     - passes
+     - 42 in pass 0 (42), second search run
+     - 99
+     - 2,554
+     - +0.010
+   * - ``pair_38db_s512``
+     - passes
+     - 8 in pass 0 (8)
+     - 35
+     - 902
+     - -0.005
+   * - ``pair_38db_s513``
+     - running
+     -
+     -
+     -
+     -
+   * - ``pair_38db_s514``
+     - running
+     -
+     -
+     -
+     -
+   * - ``pair_38db_s515`` to ``s520``
      - not run
      -
      -
@@ -935,14 +965,32 @@ pass 1 about 60 dumps and 2,100 CPU-s.
      -
 
 In ``pair_38db_s503`` pass 0 started at sample 4,546,361, and the channel
-lost lock during the search, which ended the pass without a result. The
-same pass started again 1.42 s later, and the run reached the trial's
-bound of 100 dumps in that search. Every dump, write-back, latch, record
-and status read matched the model. Why the channel lost lock was not
-examined. ``pair_38db_s507`` was stopped after 1,419 CPU-s, when a pass-0
-trial would have ended, and its trial had not ended. Of the eight trials
-that ended, seven verified the true class (six in pass 0, one in pass 1),
-one ended open, and no wrong class was verified.
+lost lock in it, which ended the pass without a result. The same pass
+started again 1.42 s later, and the run reached the trial's bound of 100
+dumps in that search. Every dump, write-back, latch, record and status read
+matched the model. A rerun with ``+trace_l2 +trace_l1``, which prints the
+model's dumps of both channels, shows the cause. The L1 channel of the pair
+tracks 1 ms dumps at 38 dB-Hz without bit sync, mostly in ``LockFll``, and
+its carrier rate moves by tens of hertz about the true Doppler from dump
+to dump. The L2 channel is aided by 60/77 of that rate. Over the 11th L2
+dump of the search (blocks 29,268 to 30,547) the aiding error adds up to
+-0.45 L2 cycle, with one L1 dump 114 Hz off, while over the earlier dumps
+of the search it stays within 0.07 cycle. The Costas phase error of that
+dump is +0.247 cycle, and the loop settles half a cycle away. The filtered phase-lock
+indicator reads cos(2 phi), so it stays below its fraction for the next 10
+dumps, which is the ``off`` count of ``LOCK_PLL_COUNT`` in this bench. The
+lock state falls to ``LockFll`` at the first verify dump, and that ends the
+pass ("Failure and loss of lock" in the lock and sync specification). Code
+lock holds throughout.
+
+``pair_38db_s507`` and ``pair_38db_s511`` show the same pattern. The first
+search run of pass 0 ended without a result in each, and the second (E0 at
+sample 13,328,660 and 23,365,779) verified the true class, in ``s511`` one
+dump before the bound of 100. Their logs hold no trace, so the cause of
+those losses of lock was not checked. Of the 12 trials that ended, 11
+verified the true class (10 in pass 0, 1 in pass 1), one ended open, and no
+wrong class was verified. ``s507`` and ``s510`` to ``s512`` ran on the
+present RTL.
 ``pair_38db_s501`` to ``s503`` ran before the figure line was printed
 from one format literal, so their logs show it as a number, and their
 outcome is read from the trial lines above it.
@@ -1136,9 +1184,10 @@ discriminators are ideal (Costas phase, the FLL's phase change and
 early-minus-late over a triangular correlation), except that the CM slot's
 early and late arms also take the CL chips beside each CM chip. With
 ``--sampled`` it sums the early and late arms over the samples with the
-specified code dither, and with ``--quantized`` the L1 arms take the
-generator's 4-bit samples. It always leaves out the carrier table and the
-integer widths of the loop filters.
+specified code dither, with ``--quantized`` the L1 arms take the
+generator's 4-bit samples, and with ``--quantized-l2`` the CM arms do too.
+It always leaves out the carrier table and the integer widths of the loop
+filters.
 
 The CM slot's early arm spends e1 of each CM chip on the CL chip before it,
 and the late arm spends e1 on the CL chip after it. Summed over a CM period
@@ -1274,12 +1323,64 @@ reproduces the run's own residual figures. The CM code error swings from
 +0.0009 chip before the window to -0.0021 chip at the fourth epoch of the
 window and back to -0.0004 chip at its end, so the run misses the code
 target by 0.00008 chip. Every dump, latch and record matches the model bit
-for bit. The loop model does not quantize the L2 arms, and its CM code error
-is 0.0007 chip below the RTL's. At this rate the model with its default
+for bit. Without ``--quantized-l2`` the loop model leaves the L2 samples
+unquantized, and its CM code error is 0.0007 chip below the RTL's. With
+``--quantized-l2`` the CM arms also take the generator's 4-bit samples, and
+the model gives 0.00196 chip at the fourth epoch (0.00086 rms), within
+0.00012 chip of the RTL, so the gap comes from the quantization of the
+noise-free L2 input. At this rate the model with its default
 truth (no ``--log``) gives 0.0035 chip for the L1 code, because the
 quantization error of the clean 4-bit samples changes as the code slides
 against the carrier. The run's own truth gives 0.00096 chip, as in the RTL.
 The run took 1,812 CPU-s.
+
+``tec_iono_fast_dll_s16`` keeps the signal, the ionospheric rate and the
+ten-dump window of ``tec_iono_fast_s16`` and changes two host settings,
+chosen with the loop model (``--sampled --quantized --quantized-l2``). The
+CM code loop runs at D1 574 and D2 367 (K1 0.2 and K2 0.02 per dump), and
+the window starts after 35 L2 dumps instead of 20. The lower gains pass less
+of the CL chips' disturbance and of the quantization error into the code
+phase, and the loop needs the extra dumps to absorb the start error and the
+divergence rate. In the model no epoch from the 35th to the 80th L2 dump has
+a CM code error above 0.0011 chip, so the result does not depend on which CL
+periods fall in the window. The injected divergence still changes by 0.0259
+chip over the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (worst epoch, rms in parentheses)
+     - Target
+     - Model (``--log``)
+     - RTL
+   * - L1 carrier (cycle)
+     - 0.001
+     - 0.000047
+     - 0.000051 (0.000021)
+   * - L1 code (chip)
+     - 0.002
+     - 0.0010 (0.00037)
+     - 0.0011 (0.00039)
+   * - CM carrier (cycle)
+     - 0.001
+     - 0.000026
+     - 0.00011 (0.000056)
+   * - CM code (chip)
+     - 0.002
+     - 0.0011 (0.00043)
+     - 0.0010 (0.00039)
+   * - Divergence residual (chip)
+     -
+     - 0.0022 (0.0012)
+     - 0.0021 (0.0010)
+
+Between the first and the last epoch of the window the injected divergence
+grows by 0.02458 chip and the recovered divergence by 0.02329 chip. The
+worst residual (-0.0021 chip, when the injected change has reached 0.0181
+chip and the recovered change 0.0161 chip) falls at the 15th epoch, the
+epoch of the worst L1 code error (-0.0011 chip). The CM code error is
+largest at the first epoch of the window (-0.0010 chip). Every dump, latch
+and record matches the model bit for bit. The run took 2,434 CPU-s.
 
 C1 and D1 use shift 13, and C2 and D2 shift 20. A model row is reproduced
 from the run's log, for example::
@@ -1519,7 +1620,9 @@ in ``dv/tests/known_issues.list``.
      - The CM code error reaches 0.0021 chip against 0.002 at one epoch of
        the window, while every other figure meets its target and every
        record matches the model (see "Dual-frequency loops"). The loop
-       model gives 0.0014 chip, and the difference was not traced.
+       model gives 0.0020 chip at the same epoch once it also quantizes the
+       L2 samples. ``tec_iono_fast_dll_s16`` meets the targets with a
+       slower CM code loop and a later window.
    * - ``loops_l2/l2_code_bias_cl_s15``
      - The CL channel with arms at 0.5 chip misses 0.002 chip at the first
        two of four delays (-0.00239 and -0.00180 chip) and matches the model

@@ -123,7 +123,7 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | Steady-state errors at zero Doppler rate | 0.001 cycle, 0.002 chip | 0.000081 cycle mean, 0.0011 chip rms | `make accept`, `loops_l1/steady_rate0_s5` |
 | Code bias across sub-sample delays, zero code Doppler, 1/16-sample steps | 0.002 chip | 0.0013 chip worst | `make accept`, `loops_l1/code_bias_low_s6`, `loops_l1/code_bias_high_s6` |
 | C/N0 error, whole tracking chain, at 35, 40, 45 and 50 dB-Hz | 1 dB | 0.56, 0.80, 0.86 and 0.69 dB | `make accept`, `loops_l1/cn0_35_s7` to `loops_l1/cn0_50_s10` |
-| C/N0 error, 35 to 50 dB-Hz, lock unit alone | 1 dB | 0.59 dB worst window | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
+| C/N0 error, 35 to 50 dB-Hz, lock unit alone | 1 dB | 0.59 dB worst window with 20 ms dumps (80 windows), 0.81 dB with 1 ms dumps (160 windows), on this release's RTL | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
 | Phase-lock indicator on both bands with the prompt shift per dump length (`LOCK_IQ_EXTRA` x2 = 3), 50 and 85 dB-Hz | same indicator on both bands | C/A and L2 in phase lock on 40 of 40 settled dumps at both levels (L2 on 0 of 40 with x2 = 0) | `make test`, `lock/iq_band_s1` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
@@ -135,6 +135,8 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0011 chip rms (0.0017 worst), injected change 0.0026 chip over the window, all records bit exact | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Noise-free dual-frequency run, 5 Hz/s, fast ionospheric term (injected divergence change 0.0259 chip over the window), settings of `tec_l1_code_s16` | 0.001 cycle, 0.002 chip | missed: CM code 0.002083 chip worst (0.00092 rms); L1 carrier 0.000036 cycle, L1 code 0.00096 chip, CM carrier 0.000085 cycle worst; every record bit exact | `make accept`, `loops_l2/tec_iono_fast_s16` |
 | Same run, recovered divergence change against the injected change over the window | follows the injected term | 0.02386 against 0.02458 chip, residual 0.0017 chip worst (0.00082 rms) | `make accept`, `loops_l2/tec_iono_fast_s16` |
+| Same signal and window length, CM code loop K1 0.2 and K2 0.02 per dump chosen with the loop model, window after 35 L2 dumps | 0.001 cycle, 0.002 chip | L1 carrier 0.000051 cycle, L1 code 0.0011 chip, CM carrier 0.00011 cycle, CM code 0.0010 chip, worst epochs (rms 0.000021, 0.00039, 0.000056, 0.00039), every record bit exact, on this release's RTL | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
+| Same run, recovered divergence change against the injected change over the window | follows the injected term | 0.02329 against 0.02458 chip, residual 0.0021 chip worst (0.0010 rms) at the epoch of the worst L1 code error | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 with the default L1 code loop (K1 0.125 per ms) | 0.001 cycle, 0.002 chip | missed: 0.000077 cycle rms (0.00016 worst), 0.0012 chip rms (0.0027 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00014 worst), 0.00084 chip rms (0.0019 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0015 chip rms (0.0037 worst), injected change 0.0026 chip over the window | `make accept`, `loops_l2/tec_narrow_s16` |
@@ -153,12 +155,12 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | FFT error vector magnitude, correlation products (inverse) | -60 dB | -67.7 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -73.1 dB worst | `make test`, `fft/evm_tone_on` |
 | FFT error vector magnitude, tone between bins (bin 137.37), all-ones schedule | -60 dB | -60.09 dB worst (-56.1 dB with the earlier rounding) | `make test`, `fft/evm_tone_off` |
-| FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles | `make accept`, `fft/throughput_s11` |
+| FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles, repeated on this release's RTL | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
 | Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,964,609 cycles | `make accept`, `acq_smoke/budget` |
-| CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified | `make accept`, `l2_handover/trials_38db_s200` |
-| CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 and aided L2 started on the signal's code, Doppler and phase), every result compared with the model | 18 of 20, no wrong class verified | partial: 8 of 20 trials ended, 7 verified the true class (6 in pass 0, 1 in pass 1), 1 found none within its 100-dump limit, no wrong class verified, every trial bit exact; 12 trials not run or not ended | `make accept`, `l2_handover/pair_38db_s501` to `s509` |
+| CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified, repeated on this release's model | `make accept`, `l2_handover/trials_38db_s200` |
+| CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 and aided L2 started on the signal's code, Doppler and phase), every result compared with the model | 18 of 20, no wrong class verified | partial: 12 of 20 trials ended, 11 verified the true class (10 in pass 0, 1 in pass 1), 1 found none within its 100-dump limit after an aiding error lost lock in pass 0, no wrong class verified, every trial bit exact, 8 trials not run or not ended (`s507` and `s510` to `s512` on this release's RTL) | `make accept`, `l2_handover/pair_38db_s501` to `s514` |
 | CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes: class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip, 43 dumps, 85 records and 42 status reads bit exact, repeated after the takeover's lagging-sample change | `make accept`, `l2_handover/handover_s1` |
 | Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes: class 74 in pass 0, takeover into period 22, CL code within 0.056 chip, 36 dumps, 72 records and 35 status reads bit exact, repeated after the takeover's lagging-sample change | `make accept`, `l2_handover/handover_class74_s2` |
 | Same, CL code blanked over the true class's search period | wrong class fails verification | passes: wrong class 30 (true 40) failed verification, pass 1 verified class 62 (the true class at its E0), CL code within 0.096 chip, 57 dumps, 114 records and 56 status reads bit exact, repeated after the takeover's lagging-sample change | `make accept`, `l2_handover/handover_planted_s3` |
