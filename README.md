@@ -111,8 +111,6 @@ model, and the rows were not repeated. The analysis behind the misses is in
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Figure | Target | Measured | Measured by |
-|---|---|---|---|
 | Correlator engine time, 40 channels, true core-to-sample clock ratio | under 70% | 61.4% | `make test`, `top/engine_load` |
 | Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round | `make test`, `top/dump_round` |
 | Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 737 to 752 cycles over seeds 5 and 11 to 16, against the bench's limit of 760 | `make test`, `be_smoke/smoke_burst_slow`, `smoke_burst_slow_s11` to `s16` |
