@@ -24,11 +24,6 @@ export VERILOG_FILES := $(shell HWK_ROOT=$(HWK_ROOT) $(HWK_ROOT)/syn/flist.sh $(
 export VERILOG_INCLUDE_DIRS = $(HWK_ROOT)/rtl/common
 export SDC_FILE = $(HWK_ROOT)/syn/constraint.sdc
 
-# modelled clock insertion delay of each run in ps, the source latency of
-# the ports' virtual clock in syn/constraint.sdc; a run without its own
-# figure takes the default until its first clock tree is measured
-HWK_CLOCK_LATENCY_DEFAULT = 300
-export HWK_CLOCK_LATENCY ?= $(or $(HWK_CLOCK_LATENCY_$(UNIT)),$(HWK_CLOCK_LATENCY_DEFAULT))
 export ABC_CLOCK_PERIOD_IN_PS = 1876
 
 # synthesis

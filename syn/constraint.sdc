@@ -27,24 +27,27 @@ if { [llength $sample_clock_port] > 0 } {
   create_clock -name clk_sample -period $sample_period $sample_clock_port
 }
 
-# clock latency
+# port reference
 # The block's clock tree brings the core clock to the registers of every
 # unit at one insertion delay, and the neighbouring units' registers that
-# drive and take this unit's ports run on that same clock. A port budget is
-# therefore measured from the clock at the registers, not at the clock port.
-# The ports are timed against a virtual clock whose source latency is the
-# unit's modelled insertion delay, clock_latency. Before the clock tree is
-# built the real clock carries the same delay as an ideal latency, which the
-# flow replaces with the built tree's delay, and syn/pnr_report.py fails a
-# run whose built tree differs from the model by more than its tolerance.
-# HWK_CLOCK_LATENCY, in ps, is set per unit in syn/config.mk.
-set clock_latency 0
-if { [info exists ::env(HWK_CLOCK_LATENCY)] } {
-  set clock_latency $::env(HWK_CLOCK_LATENCY)
+# drive and take this unit's ports run on that same tree. A port budget is
+# therefore measured from the clock at a register of the unit, named by
+# -reference_pin, and not from the clock port. A fixed latency on a virtual
+# clock cannot stand for the tree, because the tree at the fast corner is
+# about half its delay at the slow corner. A figure taken from the slow tree
+# would make every output hold far past the fast tree and would time the
+# inputs at the fast corner later than they can change.
+# Before the tree is built the reference pin and the registers share the
+# ideal clock, and afterwards each corner takes the pin's own propagated
+# arrival. syn/pnr_report.py fails a run whose reference pin is more than
+# its tolerance from the mean insertion delay of the registers.
+array set register_clock_pins {}
+foreach pin [all_registers -clock clk_core -edge_triggered -clock_pins] {
+  if { ![string match fake* [get_property [get_cells -of_objects $pin] ref_name]] } {
+    set register_clock_pins([get_full_name $pin]) $pin
+  }
 }
-create_clock -name vclk_core -period $core_period
-set_clock_latency -source $clock_latency [get_clocks vclk_core]
-set_clock_latency $clock_latency [get_clocks clk_core]
+set reference_pin $register_clock_pins([lindex [lsort [array names register_clock_pins]] 0])
 
 # port groups
 set sample_inputs [get_ports -quiet {l1_i_i* l1_q_i* l2_i_i* l2_q_i* rst_sample_ni}]
@@ -57,10 +60,13 @@ foreach port [all_inputs -no_clocks] {
 set core_outputs [all_outputs]
 
 # io delays
-set_input_delay -clock vclk_core -max [expr {$core_period - $input_budget}] $core_inputs
-set_input_delay -clock vclk_core -min $hold_budget $core_inputs
-set_output_delay -clock vclk_core -max [expr {$core_period - $output_budget}] $core_outputs
-set_output_delay -clock vclk_core -min [expr {-$hold_budget}] $core_outputs
+set_input_delay -clock clk_core -reference_pin $reference_pin -max \
+  [expr {$core_period - $input_budget}] $core_inputs
+set_input_delay -clock clk_core -reference_pin $reference_pin -min $hold_budget $core_inputs
+set_output_delay -clock clk_core -reference_pin $reference_pin -max \
+  [expr {$core_period - $output_budget}] $core_outputs
+set_output_delay -clock clk_core -reference_pin $reference_pin -min \
+  [expr {-$hold_budget}] $core_outputs
 if { [llength $sample_inputs] > 0 } {
   set_input_delay -clock clk_sample -max [expr {$sample_period - $input_budget}] $sample_inputs
   set_input_delay -clock clk_sample -min $hold_budget $sample_inputs

@@ -4,6 +4,9 @@ import sys
 from pathlib import Path
 
 PLATFORM = "asap7"
+# The port delays are measured from the reference pin's clock, so a
+# reference further than this from the registers' mean shifts every port.
+REFERENCE_TOLERANCE_PS = 50.0
 STEP_LOGS = ["1_2_yosys", "2_1_floorplan", "3_3_place_gp", "3_5_place_dp",
              "4_1_cts", "5_1_grt", "5_2_route", "6_report"]
 
@@ -105,7 +108,25 @@ def run_report(work_home, nickname):
         ("power, slow corner (mW)", f"{figure(figures, ('power_mw', 'WC')):.3f}"),
         ("power, fast corner (mW)", f"{figure(figures, ('power_mw', 'BC')):.3f}"),
     ]
-    met = min(setup_wns, hold_wns, other_worst) >= 0 and unrouted == 0 and drc == 0
+
+    sinks = int(figure(figures, "clock_sinks"))
+    if sinks == 0:
+        raise ReportError("no register clock pins in 6_signoff.rpt")
+    tree_met = True
+    for corner, label in (("WC", "slow"), ("BC", "fast")):
+        low = figure(figures, ("insertion_min_ps", corner))
+        mean = figure(figures, ("insertion_mean_ps", corner))
+        high = figure(figures, ("insertion_max_ps", corner))
+        reference = figure(figures, ("reference_insertion_ps", corner))
+        offset = reference - mean
+        rows += [
+            (f"clock insertion, {label} (ps)", f"min {low:.1f}, mean {mean:.1f}, max {high:.1f} over {sinks:,} registers"),
+            (f"port reference, {label} (ps)", f"{reference:.1f} ({offset:+.1f} from the mean)"),
+        ]
+        if abs(offset) > REFERENCE_TOLERANCE_PS:
+            tree_met = False
+    met = (min(setup_wns, hold_wns, other_worst) >= 0 and unrouted == 0 and drc == 0
+           and tree_met)
     rows.append(("sign-off", "met" if met else "missed"))
 
     print(nickname)

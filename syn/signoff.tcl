@@ -20,6 +20,40 @@ foreach corner $::env(CORNERS) {
   puts $report [format "power_mw %s %.3f" $corner [expr {1000.0 * [corner_power $corner]}]]
 }
 
+# clock insertion delay
+# Arrivals at the register clock pins are taken late for the slow corner and
+# early for the fast one. The reference pin of the port delays is read back
+# from the run's own SDC.
+set insertion(WC) {}
+set insertion(BC) {}
+foreach pin [all_registers -clock clk_core -edge_triggered -clock_pins] {
+  if { [string match fake* [get_property [get_cells -of_objects $pin] ref_name]] } {
+    continue
+  }
+  lappend insertion(WC) [get_property $pin arrival_max_rise]
+  lappend insertion(BC) [get_property $pin arrival_min_rise]
+}
+puts $report "clock_sinks [llength $insertion(WC)]"
+foreach corner {WC BC} {
+  set delays [lsort -real $insertion($corner)]
+  set total 0.0
+  foreach delay $delays {
+    set total [expr {$total + $delay}]
+  }
+  puts $report [format "insertion_min_ps %s %.1f" $corner [lindex $delays 0]]
+  puts $report [format "insertion_mean_ps %s %.1f" $corner [expr {$total / [llength $delays]}]]
+  puts $report [format "insertion_max_ps %s %.1f" $corner [lindex $delays end]]
+}
+
+set sdc_file [open $::env(RESULTS_DIR)/6_1_fill.sdc]
+set sdc_text [read $sdc_file]
+close $sdc_file
+if { [regexp -- {-reference_pin \[get_pins \{([^\}]+)\}\]} $sdc_text -> reference_name] } {
+  set reference_pin [get_pins $reference_name]
+  puts $report [format "reference_insertion_ps WC %.1f" [get_property $reference_pin arrival_max_rise]]
+  puts $report [format "reference_insertion_ps BC %.1f" [get_property $reference_pin arrival_min_rise]]
+}
+
 # Signal nets with two or more pins and no routed wire are counted here,
 # because the finish step itself reports only a routed or unrouted design.
 set unrouted 0
