@@ -564,7 +564,9 @@ pulses. The scheduler then latches every enabled L1 channel at s0 (latch kind
 ``capturing`` from the command until its last word is written, and then
 ``valid`` until the release. The acquisition controller reads a band only
 while it is valid, one word per cycle, and the data appears
-``SnapReadLatency`` (two) cycles after the request.
+``SnapReadLatency`` (three) cycles after the request. The request is
+registered at the decimator's port before it reaches either RAM, the RAM
+read takes the second cycle and the band select of the read data the third.
 
 The bands and the latches form one snapshot, which is held until the host
 releases it. A capture command is refused with SLVERR and sets the refusal
@@ -959,7 +961,7 @@ two words into the same buffer.
 Every output of the unit and of each of its three parts comes from a flop.
 The FFT input is registered after the choice between the wipe-off and the
 multiplier, and the snapshot read request leaves from a register, so the
-side band that meets the read data is three cycles deep. The register bus is
+side band that meets the read data is four cycles deep. The register bus is
 registered in both directions. The controller answers its own registers two
 cycles after a request, forwards an access to the decimator's range one cycle
 after it arrives, and passes the decimator's answer on one cycle later. The

@@ -418,7 +418,7 @@ package hwk_pkg;
   localparam int unsigned SnapSamples = SnapMs * SnapSamplesPerMs;
   localparam int unsigned SnapWords = SnapSamples / 4;
   localparam int unsigned SnapAddrW = 14;
-  localparam int unsigned SnapReadLatency = 2;
+  localparam int unsigned SnapReadLatency = 3;
 
   typedef logic [SnapAddrW-1:0] snap_addr_t;
   typedef sample_t [3:0] snap_word_t;

@@ -26,12 +26,16 @@ module hwk_snap_top
   // Stream, index and control inputs are registered at the port, because the
   // 64-bit index compares behind them do not fit the input budget. The pair
   // and its index are delayed together, and the bus allows the extra cycle.
+  // The read request is registered too, because its band select and address
+  // fan out to both rams, and SnapReadLatency counts the extra cycle.
   logic                         stream_valid_q;
   band_pair_t                   stream_q;
   sample_index_t                sample_index_q;
   logic                         sample_loss_q;
   logic          [NumBands-1:0] search_busy_q;
   reg_req_t                     reg_req_q;
+  logic                         rd_valid_q;
+  snap_rd_req_t                 rd_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -41,6 +45,8 @@ module hwk_snap_top
       sample_loss_q <= 1'b0;
       search_busy_q <= '0;
       reg_req_q <= '0;
+      rd_valid_q <= 1'b0;
+      rd_req_q <= '0;
     end else begin
       stream_valid_q <= stream_valid_i;
       stream_q <= stream_i;
@@ -48,6 +54,8 @@ module hwk_snap_top
       sample_loss_q <= sample_loss_i;
       search_busy_q <= search_busy_i;
       reg_req_q <= reg_req_i;
+      rd_valid_q <= rd_valid_i;
+      rd_req_q <= rd_req_i;
     end
   end
 
@@ -84,7 +92,7 @@ module hwk_snap_top
   assign band_sample[BandL2] = stream_q.l2;
 
   for (genvar b = 0; b < NumBands; b++) begin : g_band
-    assign band_rd_en[b] = rd_valid_i && (rd_req_i.band == band_e'(b));
+    assign band_rd_en[b] = rd_valid_q && (rd_req_q.band == band_e'(b));
 
     hwk_snap_band u_band (
         .clk_i         (clk_i),
@@ -99,13 +107,13 @@ module hwk_snap_top
         .sample_index_i(sample_index_q),
         .sample_loss_i (sample_loss_q),
         .rd_en_i       (band_rd_en[b]),
-        .rd_addr_i     (rd_req_i.addr),
+        .rd_addr_i     (rd_req_q.addr),
         .rd_data_o     (band_rdata[b]),
         .status_o      (status_o[b])
     );
   end
 
-  // read data, two cycles after the request
+  // read data, three cycles after the request
   band_e      rd_band_q;
   snap_word_t rd_data_q;
 
@@ -114,8 +122,8 @@ module hwk_snap_top
       rd_band_q <= BandL1;
       rd_data_q <= '0;
     end else begin
-      if (rd_valid_i) begin
-        rd_band_q <= rd_req_i.band;
+      if (rd_valid_q) begin
+        rd_band_q <= rd_req_q.band;
       end
       rd_data_q <= band_rdata[rd_band_q];
     end

@@ -377,14 +377,16 @@ module tb_acq_smoke #(
 
   // snapshot store stand-in
   snap_word_t snap_mem [2] [SnapWords];
-  snap_word_t snap_pipe[2];
+  snap_word_t snap_pipe[SnapReadLatency];
 
   always_ff @(posedge clk) begin
     snap_pipe[0] <= snap_rd_valid ? snap_mem[snap_rd_req.band][snap_rd_req.addr] : 'x;
-    snap_pipe[1] <= snap_pipe[0];
+    for (int unsigned k = 1; k < SnapReadLatency; k++) begin
+      snap_pipe[k] <= snap_pipe[k-1];
+    end
   end
 
-  assign snap_rd_data = snap_pipe[1];
+  assign snap_rd_data = snap_pipe[SnapReadLatency-1];
 
   // decimator registers answer with their own address
   always_ff @(posedge clk) begin

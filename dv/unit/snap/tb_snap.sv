@@ -292,15 +292,15 @@ module tb_snap;
     sum_im = 0.0;
     sum_abs = 0.0;
     rd_req.band = band_e'(band);
-    for (int w = 0; w < Words + 2; w++) begin
-      if (w >= 2) begin
-        if (rd_data != expect_words[band][w-2]) begin
+    for (int w = 0; w < Words + SnapReadLatency; w++) begin
+      if (w >= SnapReadLatency) begin
+        if (rd_data != expect_words[band][w-SnapReadLatency]) begin
           fail($sformatf(
                "band %0d word %0d: 0x%08h, expected 0x%08h",
                band,
-               w - 2,
+               w - SnapReadLatency,
                rd_data,
-               expect_words[band][w-2]
+               expect_words[band][w-SnapReadLatency]
                ));
         end
         word = rd_data;
@@ -560,7 +560,7 @@ module tb_snap;
     rd_valid = 1'b1;
     @(negedge clk);
     rd_valid = 1'b0;
-    @(negedge clk);
+    repeat (SnapReadLatency - 1) @(negedge clk);
     if (rd_data != expect_words[1][0]) fail("l2 word 0 after the l1 capture");
 
     // an l2 capture alone also holds the snapshot
