@@ -23,12 +23,14 @@ after every take. The period used is the value in force at the take, so a
 new period applies to the interval after the next epoch.
 
 A write that sets the enable, or a write of ``EPOCH_START_HI`` while enabled,
-is compared with ``round_i`` in a registered compare. If ``round_i`` changes
-between the compare and the decision, the compare is repeated, so the answer
-matches the round in force one cycle before the new epoch becomes visible. A
-round that starts in that last cycle is accepted. The scheduler samples
-``epoch_next_i`` two cycles after it starts a round, so it still takes that
-epoch. An epoch that is missed for another reason is dropped once ``round_i``
+is compared with ``round_i`` in a registered compare. ``round_i`` is
+registered at the port, so every compare sees the round one cycle late. If the
+registered round changes between the compare and the decision, the compare is
+repeated, so the answer matches the round in force two cycles before the new
+epoch becomes visible. A round that starts in either of those last two cycles
+is accepted. The scheduler samples ``epoch_next_i`` two cycles after it starts
+a round, one cycle after the new epoch becomes visible at the latest, so it
+still takes that epoch. An epoch that is missed for another reason is dropped once ``round_i``
 has passed its block, and the schedule moves on by one period, so it never
 stalls.
 

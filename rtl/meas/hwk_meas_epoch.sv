@@ -67,6 +67,11 @@ module hwk_meas_epoch
   logic                             rsp_error_q;
   logic          [            31:0] rsp_rdata_q;
 
+  // The round is registered at the port, because its 64-bit compares do not
+  // fit the input budget. Decisions then see the round one cycle late, which
+  // the scheduler's settle cycles cover.
+  block_t                           round_q;
+
   // schedule
   sample_index_t                    next_q;
   logic                             next_valid_q;
@@ -117,7 +122,15 @@ module hwk_meas_epoch
     endcase
   end
 
-  assign decide = (req_state_q == ReqDecide) && (round_i == round_seen_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_q <= '0;
+    end else begin
+      round_q <= round_i;
+    end
+  end
+
+  assign decide = (req_state_q == ReqDecide) && (round_q == round_seen_q);
   assign accept = decide && halves_greater(candidate_halves_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,15 +186,15 @@ module hwk_meas_epoch
         // the round may move on between the compare and the decision, so the
         // compare is repeated until it saw the round in force when applied
         ReqCompare: begin
-          round_seen_q <= round_i;
-          candidate_halves_q <= compare_halves(block_of(candidate_q), round_i);
+          round_seen_q <= round_q;
+          candidate_halves_q <= compare_halves(block_of(candidate_q), round_q);
           req_state_q <= ReqDecide;
         end
 
         ReqDecide: begin
           if (!decide) begin
-            round_seen_q <= round_i;
-            candidate_halves_q <= compare_halves(block_of(candidate_q), round_i);
+            round_seen_q <= round_q;
+            candidate_halves_q <= compare_halves(block_of(candidate_q), round_q);
           end else begin
             rsp_valid_q <= 1'b1;
             rsp_error_q <= !accept;
@@ -221,7 +234,7 @@ module hwk_meas_epoch
       stale_halves_q <= '0;
       stale_armed_q <= 1'b0;
     end else begin
-      stale_halves_q <= compare_halves(round_i, block_of(next_q));
+      stale_halves_q <= compare_halves(round_q, block_of(next_q));
       stale_armed_q  <= next_valid_q && !next_update;
 
       if (rebase_now) begin

@@ -150,15 +150,20 @@ module tb_epoch;
     end
   end
 
-  // decisions made in the very cycle a round starts
+  // decisions made in the cycle a round starts and in the cycle after, while
+  // the epoch unit still holds the old round
   int unsigned race_hits = 0;
   int unsigned race_accepts = 0;
+  int unsigned late_accepts = 0;
+  bit          advanced = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && u_epoch.decide && u_sched.round_advance) begin
       race_hits++;
       if (u_epoch.accept) race_accepts++;
     end
+    if (rst_n && u_epoch.decide && advanced && u_epoch.accept) late_accepts++;
+    advanced <= rst_n && u_sched.round_advance;
   end
 
   longint unsigned round_cycle;
@@ -215,7 +220,8 @@ module tb_epoch;
 
     $display("rebases accepted %0d refused %0d, decisions on a round start %0d (%0d accepted)",
              accepted, refused, race_hits, race_accepts);
-    if (accepted == 0 || refused == 0 || race_accepts == 0) begin
+    $display("rebases accepted one cycle after a round start %0d", late_accepts);
+    if (accepted == 0 || refused == 0 || race_accepts == 0 || late_accepts == 0) begin
       fail("sweep did not reach the round start");
     end
     $display("TEST PASSED tb_epoch seed %0d", seed);
