@@ -35,14 +35,13 @@ module hwk_sp_regs
   // partial strobes never get here
   assign unused_strobe = ^req_q.wstrb;
 
-  // Status clears act on the request at the port, so a clear and an event in
-  // the same cycle keep their rule. Everything else works on the registered
-  // request, because the decode, range check and bin view behind it do not
-  // fit the input budget. The bus allows the extra cycle.
-  assign clear_overflow = reg_req_i.valid && reg_req_i.write && (reg_req_i.addr == AddrSpStatus)
-      && reg_req_i.wdata[0];
-  assign clear_loss = reg_req_i.valid && reg_req_i.write && (reg_req_i.addr == AddrSpStatus)
-      && reg_req_i.wdata[1];
+  // Every access works on the registered request, because the decode, range
+  // check and bin view behind it do not fit the input budget. The bus allows
+  // the extra cycle. A status clear therefore meets the events of the cycle
+  // after the request arrives.
+  assign clear_overflow = req_q.valid && req_q.write && (req_q.addr == AddrSpStatus)
+      && req_q.wdata[0];
+  assign clear_loss = req_q.valid && req_q.write && (req_q.addr == AddrSpStatus) && req_q.wdata[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

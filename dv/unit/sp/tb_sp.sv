@@ -582,13 +582,15 @@ module tb_sp;
     reg_expect(1'b0, 16'h0400, 0, 0, 1'b0);
     @(negedge clk_core);
     reg_req = '{valid: 1'b1, write: 1'b1, addr: 16'h0400, wdata: 32'h3, wstrb: 4'hF};
+    @(negedge clk_core);
+    reg_req = '0;
+    // the clear acts on the registered request
     force u_dut.loss_event = 1'b1;
     force u_dut.overflow_event = 1'b1;
     @(negedge clk_core);
-    reg_req = '0;
     release u_dut.loss_event;
     release u_dut.overflow_event;
-    repeat (2) @(negedge clk_core);
+    @(negedge clk_core);
     reg_expect(1'b0, 16'h0400, 0, 3, 1'b0);
     if (!sample_loss) fail("sample_loss_o clear with SP_STATUS bit 1 set");
     reg_expect(1'b1, 16'h0400, 3, 0, 1'b0);
