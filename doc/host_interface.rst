@@ -98,7 +98,9 @@ when a record arrives and the read otherwise. A record
 is accepted or dropped in the cycle it arrives, so ``meas_rec_i`` and
 ``acq_rec_i`` must come from flops. A round-robin arbiter moves records from
 the FIFOs into a two-entry burst buffer. Each entry issues its AW and then its
-eight W beats.
+eight W beats. AW and W leave through output slices (``hwk_dma_slice``), each
+a register with one spare entry. The slice's ready toward the burst buffer is
+registered, so ``awready`` and ``wready`` reach only the slice's own registers.
 
 .. list-table:: AXI4 write master behaviour
    :header-rows: 1
@@ -108,7 +110,8 @@ eight W beats.
    * - AW and W order
      - W beats of a burst start only after its AW handshake. The AW of the
        next burst can be accepted while W beats of the previous burst are
-       still sent, so AW runs at most two bursts ahead of W.
+       still sent. A burst buffer entry is freed when the W slice takes its
+       last beat, so AW runs at most three bursts ahead of W.
    * - Outstanding bursts
      - At most four per ring, counted from the FIFO read to the B response.
        This bounds the AWs without a response to four per ID.
@@ -119,8 +122,8 @@ eight W beats.
      - ``bresp[1]`` set (SLVERR or DECERR) is an error. EXOKAY is not
        expected and is flagged by an assertion.
    * - Latency
-     - ``awvalid`` rises three cycles after the record arrives at an idle
-       writer, and the first W beat can follow one cycle after the AW
+     - ``awvalid`` rises four cycles after the record arrives at an idle
+       writer, and the first W beat can follow three cycles after the AW
        handshake.
    * - Throughput
      - One beat per cycle while ``wready`` is high, with no idle cycle

@@ -138,15 +138,18 @@ module hwk_dma_top
   assign irq_acq_err_o   = irq_err[RingAcq];
 
   // burst buffer
-  // entries fill in order, and an entry sends its W beats only after its AW
-  // handshake
+  // Entries fill in order. An entry hands its AW to the AW slice, and sends
+  // its W beats only after that AW has left the port.
   logic      [NumEntries-1:0] entry_valid_q;
   logic      [NumEntries-1:0] entry_aw_done_q;
+  logic      [NumEntries-1:0] entry_aw_sent_q;
   ring_e     [NumEntries-1:0] entry_ring_q;
   axi_addr_t [NumEntries-1:0] entry_addr_q;
   record_t   [NumEntries-1:0] entry_data_q;
   logic                       alloc_ptr_q;
   logic                       aw_ptr_q;
+  logic                       aw_sent_ptr_q;
+  logic                       aw_port_fire_q;
   logic                       w_ptr_q;
   logic      [     BeatW-1:0] beat_q;
   logic                       pop_pending_q;
@@ -156,14 +159,22 @@ module hwk_dma_top
 
   logic      [NumEntries-1:0] entry_valid_d;
   logic      [NumEntries-1:0] entry_aw_done_d;
+  logic      [NumEntries-1:0] entry_aw_sent_d;
   ring_e     [NumEntries-1:0] entry_ring_d;
   axi_addr_t [NumEntries-1:0] entry_addr_d;
   record_t   [NumEntries-1:0] entry_data_d;
   logic                       aw_ptr_d;
+  logic                       aw_sent_ptr_d;
   logic                       w_ptr_d;
   logic      [     BeatW-1:0] beat_d;
 
   logic                       space;
+  logic                       awvalid_q;
+  logic      [    AxiIdW-1:0] awid_q;
+  axi_addr_t                  awaddr_q;
+  logic                       wvalid_q;
+  logic                       wlast_q;
+  logic      [  AxiDataW-1:0] wdata_q;
   logic                       aw_fire;
   logic                       w_fire;
   logic                       w_done;
@@ -183,18 +194,24 @@ module hwk_dma_top
   end
 
   assign pop[RingMeas] = grant_valid && (grant == RingMeas);
-  assign pop[RingAcq] = grant_valid && (grant == RingAcq);
+  assign pop[RingAcq]  = grant_valid && (grant == RingAcq);
 
-  assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
-  assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
-  assign w_done = w_fire && m_axi_wlast_o;
+  // handshakes with the output slices
+  logic aw_slice_ready;
+  logic w_slice_ready;
+
+  assign aw_fire = awvalid_q && aw_slice_ready;
+  assign w_fire  = wvalid_q && w_slice_ready;
+  assign w_done  = w_fire && wlast_q;
 
   always_comb begin
     entry_valid_d = entry_valid_q;
     entry_aw_done_d = entry_aw_done_q;
+    entry_aw_sent_d = entry_aw_sent_q;
     entry_ring_d = entry_ring_q;
     entry_addr_d = entry_addr_q;
     aw_ptr_d = aw_ptr_q;
+    aw_sent_ptr_d = aw_sent_ptr_q;
     w_ptr_d = w_ptr_q;
     beat_d = beat_q;
 
@@ -209,12 +226,18 @@ module hwk_dma_top
       aw_ptr_d = !aw_ptr_q;
     end
 
+    if (aw_port_fire_q) begin
+      entry_aw_sent_d[aw_sent_ptr_q] = 1'b1;
+      aw_sent_ptr_d = !aw_sent_ptr_q;
+    end
+
     if (w_fire) begin
       beat_d = beat_q + 1'b1;
     end
     if (w_done) begin
       entry_valid_d[w_ptr_q] = 1'b0;
       entry_aw_done_d[w_ptr_q] = 1'b0;
+      entry_aw_sent_d[w_ptr_q] = 1'b0;
       w_ptr_d = !w_ptr_q;
     end
   end
@@ -235,10 +258,13 @@ module hwk_dma_top
     if (!rst_ni) begin
       entry_valid_q <= '0;
       entry_aw_done_q <= '0;
+      entry_aw_sent_q <= '0;
       entry_ring_q <= '{default: RingMeas};
       entry_addr_q <= '0;
       alloc_ptr_q <= 1'b0;
       aw_ptr_q <= 1'b0;
+      aw_sent_ptr_q <= 1'b0;
+      aw_port_fire_q <= 1'b0;
       w_ptr_q <= 1'b0;
       beat_q <= '0;
       pop_pending_q <= 1'b0;
@@ -257,9 +283,12 @@ module hwk_dma_top
       end
       entry_valid_q <= entry_valid_d;
       entry_aw_done_q <= entry_aw_done_d;
+      entry_aw_sent_q <= entry_aw_sent_d;
       entry_ring_q <= entry_ring_d;
       entry_addr_q <= entry_addr_d;
       aw_ptr_q <= aw_ptr_d;
+      aw_sent_ptr_q <= aw_sent_ptr_d;
+      aw_port_fire_q <= m_axi_awvalid_o && m_axi_awready_i;
       w_ptr_q <= w_ptr_d;
       beat_q <= beat_d;
     end
@@ -269,14 +298,7 @@ module hwk_dma_top
     entry_data_q <= entry_data_d;
   end
 
-  // write channel outputs, registered from the next state so every handshake keeps its cycle
-  logic                     awvalid_q;
-  logic      [  AxiIdW-1:0] awid_q;
-  axi_addr_t                awaddr_q;
-  logic                     wvalid_q;
-  logic                     wlast_q;
-  logic      [AxiDataW-1:0] wdata_q;
-
+  // slice inputs, registered from the next state so every handshake keeps its cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       awvalid_q <= 1'b0;
@@ -288,7 +310,7 @@ module hwk_dma_top
       awvalid_q <= entry_valid_d[aw_ptr_d] && !entry_aw_done_d[aw_ptr_d];
       awid_q <= AxiIdW'(entry_ring_d[aw_ptr_d]);
       awaddr_q <= entry_addr_d[aw_ptr_d];
-      wvalid_q <= entry_valid_d[w_ptr_d] && entry_aw_done_d[w_ptr_d];
+      wvalid_q <= entry_valid_d[w_ptr_d] && entry_aw_sent_d[w_ptr_d];
       wlast_q <= (32'(beat_d) == BeatsPerRecord - 1);
     end
   end
@@ -297,20 +319,42 @@ module hwk_dma_top
     wdata_q <= entry_data_d[w_ptr_d][AxiDataW-1:0];
   end
 
+  // output slices
+  // The slices keep the port's ready out of the burst buffer's next state.
+  // They add one cycle to AW and W, and AW can run one burst further ahead.
+  hwk_dma_slice #(
+      .Width(AxiIdW + AxiAddrW)
+  ) u_aw_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (awvalid_q),
+      .in_ready_o (aw_slice_ready),
+      .in_data_i  ({awid_q, awaddr_q}),
+      .out_valid_o(m_axi_awvalid_o),
+      .out_ready_i(m_axi_awready_i),
+      .out_data_o ({m_axi_awid_o, m_axi_awaddr_o})
+  );
+
+  hwk_dma_slice #(
+      .Width(AxiDataW + 1)
+  ) u_w_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wvalid_q),
+      .in_ready_o (w_slice_ready),
+      .in_data_i  ({wdata_q, wlast_q}),
+      .out_valid_o(m_axi_wvalid_o),
+      .out_ready_i(m_axi_wready_i),
+      .out_data_o ({m_axi_wdata_o, m_axi_wlast_o})
+  );
+
   // write channels
-  assign m_axi_awid_o = awid_q;
-  assign m_axi_awaddr_o = awaddr_q;
-  assign m_axi_awlen_o = BurstLen;
-  assign m_axi_awsize_o = BurstSize;
+  assign m_axi_awlen_o   = BurstLen;
+  assign m_axi_awsize_o  = BurstSize;
   assign m_axi_awburst_o = BurstIncr;
   assign m_axi_awcache_o = CacheBufferable;
-  assign m_axi_awprot_o = '0;
-  assign m_axi_awvalid_o = awvalid_q;
-
-  assign m_axi_wdata_o = wdata_q;
-  assign m_axi_wstrb_o = '1;
-  assign m_axi_wlast_o = wlast_q;
-  assign m_axi_wvalid_o = wvalid_q;
+  assign m_axi_awprot_o  = '0;
+  assign m_axi_wstrb_o   = '1;
 
   // responses, one id per ring
   // the response is registered at the port, because the port's input delay leaves no room for
@@ -336,16 +380,21 @@ module hwk_dma_top
   // protocol checks
   logic [BeatW-1:0] check_beat_q;
   logic [      2:0] aw_ahead_q;
+  logic             port_aw_fire;
+  logic             port_w_fire;
+
+  assign port_aw_fire = m_axi_awvalid_o && m_axi_awready_i;
+  assign port_w_fire  = m_axi_wvalid_o && m_axi_wready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_beat_q <= '0;
       aw_ahead_q   <= '0;
     end else begin
-      if (w_fire) begin
+      if (port_w_fire) begin
         check_beat_q <= check_beat_q + 1'b1;
       end
-      aw_ahead_q <= aw_ahead_q + 3'(aw_fire) - 3'(w_done);
+      aw_ahead_q <= aw_ahead_q + 3'(port_aw_fire) - 3'(port_w_fire && m_axi_wlast_o);
     end
   end
 
@@ -375,17 +424,16 @@ module hwk_dma_top
   `HWK_ASSERT(w_hold_a, w_wait |=> m_axi_wvalid_o && $stable(w_payload), clk_i, rst_ni)
   `HWK_ASSERT(wlast_on_beat8_a, m_axi_wvalid_o |-> (m_axi_wlast_o == w_last_due), clk_i, rst_ni)
   `HWK_ASSERT(w_after_aw_a, m_axi_wvalid_o |-> (aw_ahead_q != '0), clk_i, rst_ni)
-  `HWK_ASSERT(aw_ahead_bound_a, 32'(aw_ahead_q) <= NumEntries, clk_i, rst_ni)
+  `HWK_ASSERT(aw_ahead_bound_a, 32'(aw_ahead_q) <= NumEntries + 1, clk_i, rst_ni)
   `HWK_ASSERT(aw_aligned_a, m_axi_awvalid_o |-> (m_axi_awaddr_o[5:0] == '0), clk_i, rst_ni)
   `HWK_ASSERT(b_known_id_a, b_fire |-> (32'(m_axi_bid_i) < NumRings), clk_i, rst_ni)
   `HWK_ASSERT(b_no_exokay_a, b_fire |-> (m_axi_bresp_i != RespExOkay), clk_i, rst_ni)
   `HWK_ASSERT(one_pop_a, !(pop[RingMeas] && pop[RingAcq]), clk_i, rst_ni)
   `HWK_ASSERT(one_response_a, $onehot0({miss_rsp_q, ring_rsp_valid}), clk_i, rst_ni)
-  `HWK_ASSERT(aw_mirror_a,
-              m_axi_awvalid_o == (entry_valid_q[aw_ptr_q] && !entry_aw_done_q[aw_ptr_q]), clk_i,
-              rst_ni)
-  `HWK_ASSERT(w_mirror_a, m_axi_wvalid_o == (entry_valid_q[w_ptr_q] && entry_aw_done_q[w_ptr_q]),
+  `HWK_ASSERT(aw_mirror_a, awvalid_q == (entry_valid_q[aw_ptr_q] && !entry_aw_done_q[aw_ptr_q]),
               clk_i, rst_ni)
+  `HWK_ASSERT(w_mirror_a, wvalid_q == (entry_valid_q[w_ptr_q] && entry_aw_sent_q[w_ptr_q]), clk_i,
+              rst_ni)
   `HWK_ASSERT_KNOWN(aw_valid_known_a, m_axi_awvalid_o, clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(w_valid_known_a, m_axi_wvalid_o, clk_i, rst_ni)
 
