@@ -148,8 +148,11 @@ grant is not used for an access.
 their job, so the payload is taken from the held port and the data is in the
 RAM at the transfer. The generation of a write-back or a back-end write is
 compared with the channel's current generation in the grant cycle, and a
-stale transfer completes without writing. ``ctl_rd_ready_o`` is raised in the
-grant cycle, and ``ctl_rd_rsp_valid_o`` follows three cycles later.
+stale transfer completes without writing. A back-end read request is taken
+into a register whenever none is waiting there, so ``ctl_rd_ready_o`` comes
+from a flop and never depends on the request. The waiting request takes part
+in the priority from the next cycle on. The answer is registered as well, and
+``ctl_rd_rsp_valid_o`` rises four cycles after the grant.
 
 A prefetch needs at most one job per port per visit, and the back end can
 queue at most one job at a time, so a prefetch waits for no more than one
@@ -246,8 +249,10 @@ ring only after it takes the visit, and the margin of two blocks covers this.
 Register details
 ----------------
 
-``CHAN_STATUS`` writes are ignored without an error, and ``STG_COMMIT``
-reads as zero. A write with ``wstrb`` other than all ones is refused with
+The register request is registered at the scheduler's port and decoded in
+the next cycle, so every answer comes one cycle later than the decode alone
+would give. ``CHAN_STATUS`` writes are ignored without an error, and
+``STG_COMMIT`` reads as zero. A write with ``wstrb`` other than all ones is refused with
 SLVERR. Reserved bits of a written word are ignored.
 
 Verification

@@ -73,6 +73,10 @@ module hwk_sched_ctx
   ctx_word_t                ctl_rdata;
   ctl_job_e                 ctl_grant;
   logic                     ctl_last;
+  logic                     rd_pending_q;
+  channel_t                 rd_chan_q;
+  logic                     rd_rsp_valid_q;
+  ctl_ctx_t                 rd_rsp_q;
 
   always_comb begin
     ctl_grant = CtlIdle;
@@ -83,7 +87,7 @@ module hwk_sched_ctx
         ctl_grant = CtlPrefetch;
       end else if (ctl_wr_valid_i) begin
         ctl_grant = CtlBackWrite;
-      end else if (ctl_rd_valid_i) begin
+      end else if (rd_pending_q) begin
         ctl_grant = CtlBackRead;
       end
     end
@@ -130,9 +134,36 @@ module hwk_sched_ctx
   end
 
   assign ctl_wr_ready_o = ctl_wr_ready_q;
-  assign ctl_rd_ready_o = (ctl_grant == CtlBackRead);
-  assign ctl_rd_rsp_valid_o = (ctl_job_q == CtlBackRead) && ctl_last;
-  assign ctl_rd_rsp_o = {ctl_rdata, ctl_first_q};
+
+  // back-end reads
+  // A read request waits in a register until it is granted, and the answer
+  // leaves from a register one cycle after the second word is read. The port
+  // budgets leave no room for the grant or the RAM read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pending_q <= 1'b0;
+      rd_chan_q <= '0;
+      rd_rsp_valid_q <= 1'b0;
+    end else begin
+      if (ctl_grant == CtlBackRead) begin
+        rd_pending_q <= 1'b0;
+      end else if (ctl_rd_valid_i && !rd_pending_q) begin
+        rd_pending_q <= 1'b1;
+        rd_chan_q <= ctl_rd_chan_i;
+      end
+      rd_rsp_valid_q <= (ctl_job_q == CtlBackRead) && ctl_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((ctl_job_q == CtlBackRead) && ctl_last) begin
+      rd_rsp_q <= {ctl_rdata, ctl_first_q};
+    end
+  end
+
+  assign ctl_rd_ready_o = !rd_pending_q;
+  assign ctl_rd_rsp_valid_o = rd_rsp_valid_q;
+  assign ctl_rd_rsp_o = rd_rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,7 +184,7 @@ module hwk_sched_ctx
             ctl_chan_q <= ctl_wr_i.chan;
             ctl_drop_q <= (ctl_wr_i.gen != chan_gen_i[ctl_wr_i.chan]);
           end
-          CtlBackRead: ctl_chan_q <= ctl_rd_chan_i;
+          CtlBackRead: ctl_chan_q <= rd_chan_q;
           CtlIdle: ;
           default: ;
         endcase

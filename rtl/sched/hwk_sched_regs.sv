@@ -76,11 +76,23 @@ module hwk_sched_regs
   logic          [         4:0] jump_index;
   logic          [         5:0] status_index;
 
-  assign addr = reg_req_i.addr;
-  assign wdata = reg_req_i.wdata;
-  assign aligned = (addr[1:0] == 2'b00) && (!reg_req_i.write || reg_req_i.wstrb == 4'hF);
-  assign is_write = reg_req_i.valid && reg_req_i.write && !commit_busy_q;
-  assign is_read = reg_req_i.valid && !reg_req_i.write && !commit_busy_q;
+  // The request is registered before the decode, because the range checks
+  // behind it do not fit the input budget. The bus allows the extra cycle.
+  reg_req_t                     req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else begin
+      req_q <= reg_req_i;
+    end
+  end
+
+  assign addr = req_q.addr;
+  assign wdata = req_q.wdata;
+  assign aligned = (addr[1:0] == 2'b00) && (!req_q.write || req_q.wstrb == 4'hF);
+  assign is_write = req_q.valid && req_q.write && !commit_busy_q;
+  assign is_read = req_q.valid && !req_q.write && !commit_busy_q;
   assign in_jump = (addr >= AddrJumpRow) && (addr < AddrJumpRow + RegAddrW'(4 * LfsrW));
   assign in_status = (addr >= AddrChanStatus) &&
       (addr < AddrChanStatus + RegAddrW'(4 * NumChannels));
@@ -279,7 +291,7 @@ module hwk_sched_regs
   assign jump_rows_o = jump_q;
   assign l1_if_rate_o = if_rate_q;
 
-  `HWK_ASSERT(no_request_while_busy_a, commit_busy_q |-> !reg_req_i.valid, clk_i, rst_ni)
+  `HWK_ASSERT(no_request_while_busy_a, commit_busy_q |-> !req_q.valid, clk_i, rst_ni)
   `HWK_ASSERT(done_only_when_busy_a, commit_done_i |-> commit_busy_q, clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(rsp_known_a, {rsp_q.ready, rsp_q.error}, clk_i, rst_ni)
 
