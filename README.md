@@ -218,20 +218,34 @@ machine within the hour it was given.
 `make pnr UNIT=name` takes a unit (module `hwk_<name>_top`) or a part
 (module `hwk_<name>`) through the stock OpenROAD flow from `syn/config.mk`
 and `syn/constraint.sdc`, and `syn/pnr_report.py` prints the figures below.
-It fails on a missing or unreadable report and on a missed sign-off.
+It also prints the built clock tree's insertion delay (minimum, mean and
+maximum over the register clock pins) at both corners. It fails on a missing
+or unreadable report, on a missed sign-off and on a port reference pin more
+than 50 ps from the mean insertion delay.
 
 | Run | Result | Figures |
 |---|---|---|
-| `make pnr UNIT=regs` (before the target answer was registered) | routed and filled, timing missed | 1,892 cells after synthesis, 2,625 after placement, 1,714 MB peak, 364 um2, 45.0% utilization, setup WNS -99.1 ps and TNS -8,091 ps (slow), hold WNS +19.9 ps (fast), 0 unrouted nets, 0 router DRC violations, 0.222 mW slow, 0.347 mW fast |
-| `make pnr UNIT=dma` | stopped in clock-tree synthesis | 16,721 cells after synthesis, 17,375 after placement, 729 MB peak, setup WNS -397 ps at `m_axi_awaddr_o`, hold -313 ps on record inputs, hold repair stopped at its buffer limit after 4,127 buffers |
+| `make pnr UNIT=regs` (ports on a virtual clock with a fixed 300 ps latency) | stopped in clock-tree synthesis | 1,914 cells after synthesis, 2,671 after placement, 443 MB peak, setup WNS -83.6 ps after synthesis on input paths, -290.7 ps on inputs and hold WNS -215.0 ps on outputs when repair after the clock tree started, hold repair stopped at its buffer limit after 605 buffers |
+| `make pnr UNIT=sp` (before the status clears were registered) | stopped after synthesis | 19,844 cells, 29,861 um2, 8 RAM macros, setup WNS -142.8 ps from `reg_req_i` into the status clears |
+| `make pnr UNIT=sp` | stopped in global placement, unfinished | 19,941 cells after synthesis, 8 RAM macros, setup WNS +53.7 ps after synthesis |
+| `make pnr UNIT=snap` | stopped in global routing, unfinished | 11,039 cells after synthesis, 12,830 after placement, 1,144 MB peak, 35,084 um2 after synthesis, 10 RAM macros, setup WNS +19.6 ps after synthesis and -182.4 ps after clock-tree repair (recovery at the asynchronous resets), 530 hold buffers at RAM data pins |
+| `make pnr UNIT=regs` | stopped in detailed routing, unfinished | 1,914 cells after synthesis, 2,664 after placement, no hold violation after the clock tree, setup WNS -133.9 ps after clock-tree repair from `round_i` into `s_axil_rdata_o` |
 
-No other unit or part was laid out. The port budgets are measured from the
-ideal clock at the unit's clock port, so the unit's own clock-tree delay
-counts against them (about 140 ps in the register block and 300 to 400 ps in
-the DMA writer). Registered outputs then miss the 300 ps output budget, and
-inputs need hold buffers to cover the gap between the 50 ps hold budget and
-the fast-corner tree delay. The SDC has to model that latency before the
-other layouts can close.
+No unit was laid out whole, because every run was stopped unfinished on the
+loaded machine, and the scheduler, the measurement unit and the DMA writer
+were not laid out. The clock-tree check of `syn/pnr_report.py` has therefore
+not yet run on a finished layout. The ports are now timed from the clock at one
+register of the unit (`-reference_pin` in `syn/constraint.sdc`), so each
+corner takes that register's own tree delay. The virtual clock of the first
+row carried one slow-corner figure at both corners. It launched the inputs
+of the register block long after its small tree reached the registers, and
+it made every output hold far past the fast-corner tree. The register block
+also misses after synthesis on its own input paths (`s_axil_wvalid_i` into
+the read and write arbitration, `round_i` and `sample_index_i` into
+`s_axil_rdata_o`, `target_rsp_i` into its response register), which the
+present RTL does not register. The reset inputs are timed against the
+150 ps input budget, which the reset tree of the snapshot decimator does not
+meet.
 
 ## Verification
 
