@@ -229,12 +229,11 @@ than 50 ps from the mean insertion delay.
 | `make pnr UNIT=sp` (before the status clears were registered) | stopped after synthesis | 19,844 cells, 29,861 um2, 8 RAM macros, setup WNS -142.8 ps from `reg_req_i` into the status clears |
 | `make pnr UNIT=sp` | stopped in global placement, unfinished | 19,941 cells after synthesis, 8 RAM macros, setup WNS +53.7 ps after synthesis |
 | `make pnr UNIT=snap` | stopped in global routing, unfinished | 11,039 cells after synthesis, 12,830 after placement, 1,144 MB peak, 35,084 um2 after synthesis, 10 RAM macros, setup WNS +19.6 ps after synthesis and -182.4 ps after clock-tree repair (recovery at the asynchronous resets), 530 hold buffers at RAM data pins |
-| `make pnr UNIT=regs` | stopped in detailed routing, unfinished | 1,914 cells after synthesis, 2,664 after placement, no hold violation after the clock tree, setup WNS -133.9 ps after clock-tree repair from `round_i` into `s_axil_rdata_o` |
+| `make pnr UNIT=regs` | routed and filled, timing missed | 1,914 cells after synthesis, 2,664 after placement, 1,733 MB peak, 328 um2, 39.0% utilization, setup WNS -120.2 ps and TNS -8,614 ps (slow) from `round_i` into `s_axil_rdata_o`, hold WNS +10.2 ps (fast), 0 unrouted nets, 0 router DRC violations, 0.810 mW slow, 1.282 mW fast, clock insertion 127.7 / 130.8 / 134.7 ps (min, mean, max, slow) and 59.9 / 62.3 / 65.2 ps (fast), port reference -0.7 ps from the mean |
 
-No unit was laid out whole, because every run was stopped unfinished on the
-loaded machine, and the scheduler, the measurement unit and the DMA writer
-were not laid out. The clock-tree check of `syn/pnr_report.py` has therefore
-not yet run on a finished layout. The ports are now timed from the clock at one
+Only the register block was laid out whole. The other runs were stopped
+unfinished on the loaded machine, and the scheduler, the measurement unit and
+the DMA writer were not laid out. The ports are now timed from the clock at one
 register of the unit (`-reference_pin` in `syn/constraint.sdc`), so each
 corner takes that register's own tree delay. The virtual clock of the first
 row carried one slow-corner figure at both corners. It launched the inputs
