@@ -23,12 +23,14 @@ after every take. The period used is the value in force at the take, so a
 new period applies to the interval after the next epoch.
 
 A write that sets the enable, or a write of ``EPOCH_START_HI`` while enabled,
-is compared with ``round_i`` in a registered compare. If ``round_i`` changes
-between the compare and the decision, the compare is repeated, so the answer
-matches the round in force one cycle before the new epoch becomes visible. A
-round that starts in that last cycle is accepted. The scheduler samples
-``epoch_next_i`` two cycles after it starts a round, so it still takes that
-epoch. An epoch that is missed for another reason is dropped once ``round_i``
+is compared with ``round_i`` in a registered compare. ``round_i`` is
+registered at the port, so every compare sees the round one cycle late. If the
+registered round changes between the compare and the decision, the compare is
+repeated, so the answer matches the round in force two cycles before the new
+epoch becomes visible. A round that starts in either of those last two cycles
+is accepted. The scheduler samples ``epoch_next_i`` two cycles after it starts
+a round, one cycle after the new epoch becomes visible at the latest, so it
+still takes that epoch. An epoch that is missed for another reason is dropped once ``round_i``
 has passed its block, and the schedule moves on by one period, so it never
 stalls.
 
@@ -96,7 +98,9 @@ when a record arrives and the read otherwise. A record
 is accepted or dropped in the cycle it arrives, so ``meas_rec_i`` and
 ``acq_rec_i`` must come from flops. A round-robin arbiter moves records from
 the FIFOs into a two-entry burst buffer. Each entry issues its AW and then its
-eight W beats.
+eight W beats. AW and W leave through output slices (``hwk_dma_slice``), each
+a register with one spare entry. The slice's ready toward the burst buffer is
+registered, so ``awready`` and ``wready`` reach only the slice's own registers.
 
 .. list-table:: AXI4 write master behaviour
    :header-rows: 1
@@ -106,7 +110,8 @@ eight W beats.
    * - AW and W order
      - W beats of a burst start only after its AW handshake. The AW of the
        next burst can be accepted while W beats of the previous burst are
-       still sent, so AW runs at most two bursts ahead of W.
+       still sent. A burst buffer entry is freed when the W slice takes its
+       last beat, so AW runs at most three bursts ahead of W.
    * - Outstanding bursts
      - At most four per ring, counted from the FIFO read to the B response.
        This bounds the AWs without a response to four per ID.
@@ -117,8 +122,8 @@ eight W beats.
      - ``bresp[1]`` set (SLVERR or DECERR) is an error. EXOKAY is not
        expected and is flagged by an assertion.
    * - Latency
-     - ``awvalid`` rises three cycles after the record arrives at an idle
-       writer, and the first W beat can follow one cycle after the AW
+     - ``awvalid`` rises four cycles after the record arrives at an idle
+       writer, and the first W beat can follow three cycles after the AW
        handshake.
    * - Throughput
      - One beat per cycle while ``wready`` is high, with no idle cycle
