@@ -52,6 +52,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+# The macro placer leaves macros about two halos apart, and rows cut at the
+# halo alone left sub-micron row pieces between them and at the core edge,
+# whose cells detailed placement could not legalize. Rows are cut half a
+# micron wider than the halo, so no such piece remains.
+export MACRO_ROWS_HALO_X = 2.5
+export MACRO_ROWS_HALO_Y = 2.5
+# Cells that global placement leaves beside a macro may need to move further
+# than the default search of about 27 um to reach a free site.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {200 100}
 
 # sign-off figures for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(HWK_ROOT)/syn/signoff.tcl
