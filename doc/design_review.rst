@@ -266,10 +266,11 @@ against the plan once the first whole-block synthesis had been run.
      - impossible throughput
      - Two shared multipliers with a fixed slot table per entry kind, and
        the handover magnitudes on the CORDIC. The loop filter, control
-       context and 60/77 split now share two multipliers (tracking
-       specification, "Issue slots"), and the lock unit issues its
-       products into one multiplier in 16 slots. The CORDIC is not yet
-       shared.
+       context and 60/77 split share two multipliers (tracking
+       specification, "Issue slots"), the lock unit issues its products
+       into one multiplier in 16 slots, the CORDIC passes of a dump
+       circulate through one ring of four iteration stages, and the FLL
+       products share one multiplier.
      - ``top/dump_round`` with aided dumps and ten L2 channels in CL search
        at the true clock ratio (5145 of 5280 cycles), and
        ``be_smoke/smoke_burst_slow`` and ``smoke_burst_fast`` for the rate.
@@ -279,9 +280,9 @@ against the plan once the first whole-block synthesis had been run.
        C/N0 and slip state, so a slip on that dump reached the record one
        epoch late.
      - data corruption
-     - Entries retire in order and the token takes the state that its
-       channel's dump wrote. A separate per-channel scoreboard is not built
-       (known issue).
+     - Entries retire in order, a channel has at most one dump in the
+       back end because the scheduler holds it until the release, and the
+       token takes the state that its channel's dump wrote.
      - ``be_model/same_chan_slip_s7`` and ``same_chan_aid_s8`` (one
        channel's dump and epoch token back to back with a slip on the dump,
        alone and mixed with aiding writes), and DR3's
@@ -310,5 +311,7 @@ against the plan once the first whole-block synthesis had been run.
      - Numeric budgets in ``syn/constraint.sdc`` (300 ps for an output,
        150 ps of input setup, 50 ps of hold), with separate minimum and
        maximum delays on every port.
-     - The SDC and the per-run timing reports. The budgets do not yet
-       allow for a unit's own clock-tree latency (known issue).
+     - The SDC and the per-run timing reports. The budgets are measured
+       from the clock at one register of the unit (``-reference_pin``), and
+       ``syn/pnr_report.py`` fails a run whose reference register is more
+       than 50 ps from the mean insertion delay.
