@@ -308,7 +308,8 @@ Test cost
 A top-level L2 run needs about 3 s of CPU per millisecond of signal, so the
 L2 acceptance runs take 20 to 56 CPU-minutes each and none is in CI. The
 closed-loop CI runs take 110 to 173 CPU-s each and the acquisition runs of
-``tb_top`` and ``tb_acq_track`` 65 to 82 CPU-s, above the 60 s guide. Their
+``tb_top`` and ``tb_acq_track`` 65 to 85 CPU-s, above the 60 s guide
+(``top/host_errors`` took 85 CPU-s, nearly all of it the 20 ms capture). Their
 lengths are set by what they check (pull-in and bit sync over 20 ms data
 bits, an epoch after the phase step, two epochs 16 ms apart), and four core
 cycles per sample is the fastest ratio the sample port allows.

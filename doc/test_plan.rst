@@ -54,8 +54,12 @@ Benches
        commit for a future block on a tracking channel with late and double
        commits refused, records in a host ring through an AXI slave with
        backpressure and error responses, a full ring, resets of each domain
-       in mid-traffic with an access in the first cycle after each, and FIFO
-       overflow
+       in mid-traffic with an access in the first cycle after each, FIFO
+       overflow, and (``host_errors``) out-of-range and refused writes and
+       failing reads of the sample port, measurement and DMA ranges, an
+       acquisition record dropped on a disabled ring and one lost to an
+       error response with the resume after it, and a core reset while a
+       read and then a write is offered
    * - ``tb_top`` (``acq_*`` runs)
      - ``hwk_top``
      - An L1 capture of satellites at known code phase and Doppler, a search
@@ -359,16 +363,19 @@ every run leaving its coverage file. The check passes.
      - 4,290 of 4,329 (99.1%)
      - 2,999 of 3,047 (98.4%)
 
-Of the 130 cover points, 109 are hit, including all 256 bins of
-``dump_offsets_cg``. The other 21 are listed in ``dv/cov/shortfalls.txt``:
-the handover's mode changes in the correlator and back end, which only
-``make accept`` reaches, a commit of a mode code above CL, which
-``STG_MODE`` refuses, and 12 top-level points that no CI run reaches. Those
-are the SLVERR answers of the sample port (write and read), the measurement
-unit (write and read) and the DMA writer (read), the refused writes of
-``EPOCH_START_HI``, of each ring's ``CTRL`` and of a ring's ``WR`` or
-``DROPS``, the acquisition-drop and acquisition DMA-error interrupt causes,
-and a core reset in a host access. No directed test for them is written yet.
+Of the 130 cover points, 109 were hit in the last full run, including all
+256 bins of ``dump_offsets_cg``. Of the 21 then listed, 12 top-level points
+are now reached by ``top/host_errors``: the SLVERR answers of the sample
+port (write and read), the measurement unit (write and read) and the DMA
+writer (read), the refused writes of ``EPOCH_START_HI``, of each ring's
+``CTRL`` and of a ring's ``WR`` or ``DROPS``, the acquisition-drop and
+acquisition DMA-error interrupt causes, and a core reset in a host access.
+Every one of them is hit in that run's own coverage file, read with
+``dv/cov/cov_report.py``, and they are no longer listed. A full ``make test``
+and ``make coverage`` with the run has not been made. The 9 still listed in
+``dv/cov/shortfalls.txt`` are the handover's mode changes in the correlator
+and back end, which only ``make accept`` reaches, and a commit of a mode
+code above CL, which ``STG_MODE`` refuses.
 
 Cover points
 ~~~~~~~~~~~~

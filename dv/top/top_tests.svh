@@ -1242,6 +1242,7 @@
       "acq_search": test_acq_search();
       "acq_rules": test_acq_rules();
       "acq_resets": test_acq_resets();
+      "host_errors": test_host_errors();
       default: fail_now($sformatf("unknown test %s", test_name));
     endcase
   endtask
