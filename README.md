@@ -47,13 +47,17 @@ snapshots for cold-start acquisition. The RTL is SystemVerilog for ASAP7.
   L2 starts on any composite chip.
 - C/A Gold codes for PRN 1 to 37, the loadable 27-stage CM/CL LFSR with
   polynomial and reset states from registers, and the GF(2) jump unit.
-- Tracking back end at one queue entry every 16 cycles: pipelined CORDIC for
-  atan2 and magnitude, Costas and four-quadrant PLL discriminators,
+- Tracking back end at one queue entry every 16 cycles: one CORDIC for
+  atan2 and magnitude whose passes circulate through a ring of four
+  iteration stages, a divider of one step per cycle, Costas and
+  four-quadrant PLL discriminators,
   normalized early-minus-late, cross-dot FLL, FLL-assisted third-order PLL
   and carrier-aided DLL, exact 60/77 L1 aiding of L2 with the remainder
   carried, and control-context updates with effective blocks. The loop
   filter, the control-context updates and the 60/77 split share two
-  pipelined multipliers under fixed issue-slot tables.
+  pipelined multipliers under fixed issue-slot tables, the FLL products
+  share one, and the integrators and CL arms of the dumps in flight are
+  held in RAM.
 - Lock and sync, one 16-slot entry per dump on one shared multiplier with
   the channel's state read and written once: phase-lock indicator without
   division, prompt shift per dump length (`LOCK_IQ_EXTRA`), C/N0 from prompt
