@@ -953,11 +953,12 @@ k1 = Re F (Im C - Re C) and k2 = Im F (Re C + Im C), as Re = k0 - k2 and
 Im = k0 + k1, which is exact in 33 bits and gives the same sums as four
 products. The code
 spectrum is four 512 x 32 RAMs, one per lane. They keep X_c as it arrives,
-and the conjugate is formed as a word is read, so the FFT output reaches the
-RAMs through no logic. The product shift, the bin count, the first bin's rate,
-the bin step and the CM window hold for a whole search, and the product and
-search parts take them through registers. The search part also registers the
-FFT output before the power stage. The chips of a code frame come
+and the conjugate is formed as a word is read, so the registered FFT output
+reaches the RAMs through no logic. The product shift, the bin count, the first
+bin's rate, the bin step and the CM window hold for a whole search, and the
+product and search parts take them through registers. Both parts also register
+the FFT output before any logic, the product part ahead of its code spectrum
+and multiplier and the search part ahead of the power stage. The chips of a code frame come
 from the C/A generator as the frame is fed, one or two per word. After its
 load the generator runs its whole period of 1023 chips, which brings it back
 to chip 0 before the code frame starts. Each accumulation buffer is
@@ -976,7 +977,7 @@ search flags are registered from the controller's next state, so they change
 on the cycle of the start and of the end of a search. The done interrupt is a
 one-cycle pulse one cycle after the search ends.
 
-An inverse frame enters the engine eight cycles after its forward frame left
+An inverse frame enters the engine nine cycles after its forward frame left
 it. The power stage writes a sum eight cycles after the engine gave the
 inverse output, and the record leaves a few cycles after the second-peak pass
 of the PRN's last bin. Every multiplier has registered operands, an internal

@@ -66,17 +66,45 @@ module hwk_acq_prod
   round_t round_add;
   shift_t shift_q;
   bin_t bin_count_q;
+  logic in_valid_q;
+  logic in_first_q;
+  fft_meta_t in_meta_q;
+  fft_exp_t in_exp_q;
+  logic in_sat_q;
+  fft_word_t in_data_q;
 
-  assign tag = acq_tag_t'(fft_meta_i.tag);
+  // The FFT output is taken through a register before any logic, which delays the whole
+  // part by one cycle and keeps the ports within their input budget.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_first_q <= 1'b0;
+      in_meta_q  <= '0;
+      in_exp_q   <= '0;
+      in_sat_q   <= 1'b0;
+    end else begin
+      in_valid_q <= fft_valid_i;
+      in_first_q <= fft_first_i;
+      in_meta_q  <= fft_meta_i;
+      in_exp_q   <= fft_exp_i;
+      in_sat_q   <= fft_sat_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_data_q <= fft_data_i;
+  end
+
+  assign tag = acq_tag_t'(in_meta_q.tag);
   assign out_tag = acq_tag_t'(side_q[Latency-1].meta.tag);
-  assign code_frame = fft_valid_i && !fft_meta_i.inverse && tag.code;
-  assign signal_frame = fft_valid_i && !fft_meta_i.inverse && !tag.code;
-  assign word = fft_first_i ? '0 : word_q + 1'b1;
+  assign code_frame = in_valid_q && !in_meta_q.inverse && tag.code;
+  assign signal_frame = in_valid_q && !in_meta_q.inverse && !tag.code;
+  assign word = in_first_q ? '0 : word_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_q <= '0;
-    end else if (fft_valid_i) begin
+    end else if (in_valid_q) begin
       word_q <= word;
     end
   end
@@ -99,7 +127,7 @@ module hwk_acq_prod
   endfunction
 
   // The spectrum is stored as it arrives and conjugated as it is read, which
-  // keeps the input port straight on the ram.
+  // keeps the input register straight on the ram.
   always_comb begin
     for (int unsigned l = 0; l < FftLanes; l++) begin
       conj[l].re = spectrum[l].re;
@@ -119,7 +147,7 @@ module hwk_acq_prod
         .en_i   (code_frame || signal_frame),
         .we_i   (code_frame),
         .addr_i (word),
-        .wdata_i(fft_data_i[l]),
+        .wdata_i(in_data_q[l]),
         .rdata_o(spectrum[l])
     );
   end
@@ -133,20 +161,20 @@ module hwk_acq_prod
       flags_done_q <= '0;
       prn_done_q <= '0;
     end else begin
-      if (code_frame && fft_first_i) begin
-        code_exp_q <= fft_exp_i;
+      if (code_frame && in_first_q) begin
+        code_exp_q <= in_exp_q;
         prn_q <= tag.bin;
       end
 
       // a cm search has a code frame per item, and only the prn's first one clears the flags
-      if (code_frame && fft_first_i && tag.first_ms) begin
-        flags_q.fft_sat <= fft_sat_i;
-      end else if ((code_frame || signal_frame) && fft_sat_i) begin
+      if (code_frame && in_first_q && tag.first_ms) begin
+        flags_q.fft_sat <= in_sat_q;
+      end else if ((code_frame || signal_frame) && in_sat_q) begin
         flags_q.fft_sat <= 1'b1;
       end
       if (side_q[Latency-2].valid && |clip) begin
         flags_q.prod_sat <= 1'b1;
-      end else if (code_frame && fft_first_i && tag.first_ms) begin
+      end else if (code_frame && in_first_q && tag.first_ms) begin
         flags_q.prod_sat <= 1'b0;
       end
       if (inv_done_o && out_tag.last_ms && out_tag.bin == bin_count_q - 1'b1) begin
@@ -160,7 +188,7 @@ module hwk_acq_prod
   always_comb begin
     acq_tag_t inv_tag;
     inv_tag = tag;
-    inv_tag.exp_sum = exp_sum_t'(fft_exp_i) + exp_sum_t'(code_exp_q);
+    inv_tag.exp_sum = exp_sum_t'(in_exp_q) + exp_sum_t'(code_exp_q);
     side.valid = signal_frame;
     side.last = (word == word_index_t'(FftWords - 1));
     side.meta = '{inverse: 1'b1, tag: inv_tag};
@@ -178,7 +206,7 @@ module hwk_acq_prod
   end
 
   always_ff @(posedge clk_i) begin
-    fwd_q <= fft_data_i;
+    fwd_q <= in_data_q;
   end
 
   // Three real products serve the complex product: k0 = cr (fr + fi), k1 = fr (ci - cr) and
