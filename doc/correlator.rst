@@ -56,9 +56,14 @@ each is formed from the next state of its conditions, so neither adds a cycle.
 The front keeps its own count of waiting markers for ``visit_ready_o``, which
 also falls one cycle after the merge queues a marker.
 
+The front takes ``lfsr_poly_i`` and ``jump_row_i`` through a register before
+its setup stage, so a write of ``LFSR_POLY`` or ``JUMP_ROW`` reaches the setup
+stage one cycle after it reaches the NCO stage. This matters only to a write
+made while channels run, which already corrupts their codes.
+
 The longer setups are hidden behind the stream of the previous visit. With
 about two visits in three starting fresh on composite chip 0, 1 or 2, and no
-gaps at the ports, a visit takes 130.2 cycles on average
+gaps at the ports, a visit takes 130.3 cycles on average
 (``corr/l2_restart_rate_s16``).
 
 The beat counter marks beat 0 and beat 127 of each stream. On beat 0 every
@@ -106,11 +111,17 @@ cycles.
      - lane sums per arm, slot and side of the dump
    * - 9
      - 24-bit block partial sums
+   * - merge input
+     - partial sums and end-of-visit fields registered by the merge
    * - finish
      - 32-bit context sums, write-back and entries
 
 The finish step is one 32-bit add for each of the 20 accumulators, and the
-carry of the carrier phase is folded into ``carr_int`` there.
+carry of the carrier phase is folded into ``carr_int`` there. The merge
+registers every input except ``wb_ready_i`` and ``be_ready_i`` before any
+logic, so it runs one cycle behind its ports. The visit and ring request
+handshakes are delayed with the partial sums, which keeps a marker's count
+of the visits ahead of it the same.
 
 NCO recurrences
 ---------------
@@ -348,8 +359,8 @@ Hazards
    * - setup overwritten before its first beat
      - next visit accepted only after beat 0 of the current one
    * - partial sums of two visits meet in stage 9
-     - beat 0 restarts the sums, and the finish step captures them on the
-       last beat
+     - beat 0 restarts the sums, and the merge input register captures them
+       on the last beat
    * - back end or scheduler stalls
      - queue room reserved before the ring request, so the stream never waits
    * - marker overtakes entries, or a later visit overtakes a marker

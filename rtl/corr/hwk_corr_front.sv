@@ -27,28 +27,42 @@ module hwk_corr_front
   localparam int unsigned AccFreeW = $clog2(AccQueue + 1);
   localparam int unsigned WbFreeW = $clog2(WbQueue + 1);
 
-  logic                   accept;
-  logic                   start;
-  logic                   consume;
-  logic                   request_fire;
-  logic                   setup_done_next;
-  logic                   setup_busy_q;
-  logic                   setup_busy_d;
-  logic                   requested_q;
-  logic                   requested_d;
-  logic  [           1:0] marker_count_q;
-  logic  [           1:0] marker_count_d;
-  logic  [EntryFreeW-1:0] entry_free_q;
-  logic  [EntryFreeW-1:0] entry_free_d;
-  logic  [  AccFreeW-1:0] acc_free_q;
-  logic  [  AccFreeW-1:0] acc_free_d;
-  logic  [   WbFreeW-1:0] wb_free_q;
-  logic  [   WbFreeW-1:0] wb_free_d;
-  logic                   credit_ok_d;
-  beat_t                  beat_q;
-  logic                   first_q;
-  logic                   last_q;
-  logic  [           1:0] streams_q;
+  logic                         accept;
+  logic                         start;
+  logic                         consume;
+  logic                         request_fire;
+  logic                         setup_done_next;
+  logic                         setup_busy_q;
+  logic                         setup_busy_d;
+  logic                         requested_q;
+  logic                         requested_d;
+  logic        [           1:0] marker_count_q;
+  logic        [           1:0] marker_count_d;
+  logic        [EntryFreeW-1:0] entry_free_q;
+  logic        [EntryFreeW-1:0] entry_free_d;
+  logic        [  AccFreeW-1:0] acc_free_q;
+  logic        [  AccFreeW-1:0] acc_free_d;
+  logic        [   WbFreeW-1:0] wb_free_q;
+  logic        [   WbFreeW-1:0] wb_free_d;
+  logic                         credit_ok_d;
+  beat_t                        beat_q;
+  logic                         first_q;
+  logic                         last_q;
+  logic        [           1:0] streams_q;
+  lfsr_state_t                  lfsr_poly_q;
+  lfsr_state_t [     LfsrW-1:0] jump_row_q;
+
+  // The polynomial and the jump matrix are host settings that hold while channels run, so the
+  // setup stage takes them through a register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lfsr_poly_q <= '0;
+      jump_row_q  <= '0;
+    end else begin
+      lfsr_poly_q <= lfsr_poly_i;
+      jump_row_q  <= jump_row_i;
+    end
+  end
 
   assign accept = visit_valid_i && visit_ready_o;
   assign start = accept && !visit_i.marker;
@@ -72,8 +86,8 @@ module hwk_corr_front
   hwk_corr_setup u_setup (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .lfsr_poly_i(lfsr_poly_i),
-      .jump_row_i (jump_row_i),
+      .lfsr_poly_i(lfsr_poly_q),
+      .jump_row_i (jump_row_q),
       .start_i    (start),
       .visit_i    (visit_i),
       .consume_i  (consume),

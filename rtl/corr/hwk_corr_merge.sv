@@ -37,55 +37,95 @@ module hwk_corr_merge
   localparam int unsigned EntryCountW = $clog2(EntryDepth + 1);
   localparam int unsigned AccCountW = $clog2(AccDepth + 1);
 
-  logic                                                 accept;
-  logic                                                 request_fire;
-  logic         [         InflightW-1:0]                inflight_q;
+  logic                                                                    accept;
+  logic                                                                    request_fire;
+
+  // port registers
+  logic                                                                    accept_q;
+  logic                                                                    request_fire_q;
+  logic                                                                    marker_q;
+  channel_t                                                                marker_chan_q;
+  generation_t                                                             marker_gen_q;
+  block_t                                                                  marker_block_q;
+  logic                                                                    sums_valid_q;
+  part_t        [                   1:0][  NumArms-1:0][NumSlots-1:0][1:0] sums_q;
+  visit_end_t                                                              end_q;
+  logic         [         InflightW-1:0]                                   inflight_q;
 
   // markers
-  logic         [                   1:0]                marker_count_q;
-  be_entry_t    [                   1:0]                marker_entry_q;
-  be_entry_t    [                   1:0]                marker_entry_d;
-  logic         [                   1:0][InflightW-1:0] marker_wait_q;
-  logic         [                   1:0][InflightW-1:0] marker_wait_d;
-  logic                                                 marker_push;
+  logic         [                   1:0]                                   marker_count_q;
+  be_entry_t    [                   1:0]                                   marker_entry_q;
+  be_entry_t    [                   1:0]                                   marker_entry_d;
+  logic         [                   1:0][InflightW-1:0]                    marker_wait_q;
+  logic         [                   1:0][InflightW-1:0]                    marker_wait_d;
+  logic                                                                    marker_push;
 
   // finish
-  logic                                                 fin_valid_q;
-  acc_t                                                 fin_sum_q;
-  acc_t                                                 fin_rest_q;
-  cycle_count_t                                         fin_int_q;
-  writeback_t                                           wb_d;
-  logic         [                   1:0]                entries_planned;
+  logic                                                                    fin_valid_q;
+  acc_t                                                                    fin_sum_q;
+  acc_t                                                                    fin_rest_q;
+  cycle_count_t                                                            fin_int_q;
+  writeback_t                                                              wb_d;
+  logic         [                   1:0]                                   entries_planned;
 
   // queues
-  logic         [                   1:0]                push_pending_q;
-  be_entry_t    [                   1:0]                push_entry_q;
-  logic                                                 entry_push;
-  logic                                                 entry_ready;
-  logic         [            EntryW-1:0]                entry_push_data;
-  logic                                                 entry_valid;
-  logic         [            EntryW-1:0]                entry_pop_data;
-  be_entry_t                                            entry_head;
-  logic                                                 entry_pop;
-  logic                                                 acc_push;
-  logic                                                 acc_ready;
-  logic                                                 acc_valid;
-  logic         [      $bits(acc_t)-1:0]                acc_pop_data;
-  logic                                                 acc_pop;
-  logic                                                 wb_push;
-  logic                                                 wb_ready;
-  logic                                                 wb_head_valid;
-  logic         [$bits(writeback_t)-1:0]                wb_head;
-  logic                                                 wb_pop;
-  logic         [          WbCountW-1:0]                wb_count;
-  logic         [       EntryCountW-1:0]                entry_count;
-  logic         [         AccCountW-1:0]                acc_count;
-  logic                                                 be_load;
-  logic                                                 be_fire;
-  logic                                                 wb_fire;
+  logic         [                   1:0]                                   push_pending_q;
+  be_entry_t    [                   1:0]                                   push_entry_q;
+  logic                                                                    entry_push;
+  logic                                                                    entry_ready;
+  logic         [            EntryW-1:0]                                   entry_push_data;
+  logic                                                                    entry_valid;
+  logic         [            EntryW-1:0]                                   entry_pop_data;
+  be_entry_t                                                               entry_head;
+  logic                                                                    entry_pop;
+  logic                                                                    acc_push;
+  logic                                                                    acc_ready;
+  logic                                                                    acc_valid;
+  logic         [      $bits(acc_t)-1:0]                                   acc_pop_data;
+  logic                                                                    acc_pop;
+  logic                                                                    wb_push;
+  logic                                                                    wb_ready;
+  logic                                                                    wb_head_valid;
+  logic         [$bits(writeback_t)-1:0]                                   wb_head;
+  logic                                                                    wb_pop;
+  logic         [          WbCountW-1:0]                                   wb_count;
+  logic         [       EntryCountW-1:0]                                   entry_count;
+  logic         [         AccCountW-1:0]                                   acc_count;
+  logic                                                                    be_load;
+  logic                                                                    be_fire;
+  logic                                                                    wb_fire;
 
-  assign accept = visit_valid_i && visit_ready_i;
-  assign request_fire = ring_req_valid_i && ring_req_ready_i;
+  // Every input but the two ready inputs of the output registers is taken through a register
+  // before any logic, so the whole part runs one cycle behind its ports and the markers still
+  // count the same visits ahead of them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_q <= 1'b0;
+      request_fire_q <= 1'b0;
+      marker_q <= 1'b0;
+      marker_chan_q <= '0;
+      marker_gen_q <= '0;
+      marker_block_q <= '0;
+      sums_valid_q <= 1'b0;
+    end else begin
+      accept_q <= visit_valid_i && visit_ready_i;
+      request_fire_q <= ring_req_valid_i && ring_req_ready_i;
+      marker_q <= visit_i.marker;
+      marker_chan_q <= visit_i.chan;
+      marker_gen_q <= visit_i.ctl.gen;
+      marker_block_q <= visit_i.block;
+      sums_valid_q <= sums_valid_i;
+    end
+  end
+
+  // loaded on every cycle to keep sums_valid_i off a wide enable
+  always_ff @(posedge clk_i) begin
+    sums_q <= sums_i;
+    end_q  <= end_i;
+  end
+
+  assign accept = accept_q;
+  assign request_fire = request_fire_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,12 +149,12 @@ module hwk_corr_merge
       marker_entry_d[0] = marker_entry_d[1];
       marker_wait_d[0]  = marker_wait_d[1];
     end
-    if (accept && visit_i.marker) begin
+    if (accept && marker_q) begin
       marker_entry_d[marker_count_q-2'(marker_push)] = '{
           kind: EntryMarker,
-          chan: visit_i.chan,
-          gen: visit_i.ctl.gen,
-          block: visit_i.block,
+          chan: marker_chan_q,
+          gen: marker_gen_q,
+          block: marker_block_q,
           offset: '0,
           period: '0
       };
@@ -128,7 +168,7 @@ module hwk_corr_merge
       marker_entry_q <= '0;
       marker_wait_q  <= '0;
     end else begin
-      marker_count_q <= marker_count_q + 2'(accept && visit_i.marker) - 2'(marker_push);
+      marker_count_q <= marker_count_q + 2'(accept && marker_q) - 2'(marker_push);
       marker_entry_q <= marker_entry_d;
       marker_wait_q  <= marker_wait_d;
     end
@@ -139,43 +179,43 @@ module hwk_corr_merge
     if (!rst_ni) begin
       fin_valid_q <= 1'b0;
     end else begin
-      fin_valid_q <= sums_valid_i;
+      fin_valid_q <= sums_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sums_valid_i) begin
+    if (sums_valid_q) begin
       for (int unsigned a = 0; a < NumArms; a++) begin
         for (int unsigned s = 0; s < NumSlots; s++) begin
-          fin_sum_q[a][s].i  <= end_i.acc[a][s].i + AccW'(sums_i[0][a][s][0]);
-          fin_sum_q[a][s].q  <= end_i.acc[a][s].q + AccW'(sums_i[0][a][s][1]);
-          fin_rest_q[a][s].i <= AccW'(sums_i[1][a][s][0]);
-          fin_rest_q[a][s].q <= AccW'(sums_i[1][a][s][1]);
+          fin_sum_q[a][s].i  <= end_q.acc[a][s].i + AccW'(sums_q[0][a][s][0]);
+          fin_sum_q[a][s].q  <= end_q.acc[a][s].q + AccW'(sums_q[0][a][s][1]);
+          fin_rest_q[a][s].i <= AccW'(sums_q[1][a][s][0]);
+          fin_rest_q[a][s].q <= AccW'(sums_q[1][a][s][1]);
         end
       end
-      fin_int_q <= end_i.carr_lag + 32'(end_i.carr_carry);
+      fin_int_q <= end_q.carr_lag + 32'(end_q.carr_carry);
     end
   end
 
   // write-back in the correlator layout
   always_comb begin
     wb_d = '0;
-    wb_d.chan = end_i.chan;
-    wb_d.gen = end_i.gen;
-    wb_d.block = end_i.block;
-    wb_d.dumped = end_i.dumped;
+    wb_d.chan = end_q.chan;
+    wb_d.gen = end_q.gen;
+    wb_d.block = end_q.block;
+    wb_d.dumped = end_q.dumped;
     wb_d.dyn.fresh = 1'b0;
     wb_d.dyn.nco.carr_int = fin_int_q;
-    wb_d.dyn.nco.carr_frac = end_i.carr_frac;
-    wb_d.dyn.nco.aid_rem = end_i.rem_cur;
-    wb_d.dyn.nco.code_period = end_i.code_period;
-    wb_d.dyn.nco.code_chip = end_i.code_chip;
-    wb_d.dyn.nco.code_frac = end_i.code_frac;
-    wb_d.dyn.code_gen[GenBaseA+:LfsrW] = end_i.base_a;
-    wb_d.dyn.code_gen[GenBaseB+:LfsrW] = end_i.base_b;
-    wb_d.dyn.code_gen[GenSearch+:NumSearchArms*LfsrW] = end_i.search_b;
-    wb_d.dyn.code_gen[GenEpochFlag] = end_i.epoch_pend;
-    wb_d.dyn.acc = end_i.dumped ? fin_rest_q : fin_sum_q;
+    wb_d.dyn.nco.carr_frac = end_q.carr_frac;
+    wb_d.dyn.nco.aid_rem = end_q.rem_cur;
+    wb_d.dyn.nco.code_period = end_q.code_period;
+    wb_d.dyn.nco.code_chip = end_q.code_chip;
+    wb_d.dyn.nco.code_frac = end_q.code_frac;
+    wb_d.dyn.code_gen[GenBaseA+:LfsrW] = end_q.base_a;
+    wb_d.dyn.code_gen[GenBaseB+:LfsrW] = end_q.base_b;
+    wb_d.dyn.code_gen[GenSearch+:NumSearchArms*LfsrW] = end_q.search_b;
+    wb_d.dyn.code_gen[GenEpochFlag] = end_q.epoch_pend;
+    wb_d.dyn.acc = end_q.dumped ? fin_rest_q : fin_sum_q;
   end
 
   assign wb_push = fin_valid_q;
@@ -214,7 +254,7 @@ module hwk_corr_merge
   end
 
   // dump and epoch entries in sample order, the dump first on a tie
-  assign entries_planned = 2'(end_i.dumped) + 2'(end_i.epoch_valid);
+  assign entries_planned = 2'(end_q.dumped) + 2'(end_q.epoch_valid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,27 +272,27 @@ module hwk_corr_merge
       be_entry_t epoch_entry;
       dump_entry = '{
           kind: EntryDump,
-          chan: end_i.chan,
-          gen: end_i.gen,
-          block: end_i.block,
-          offset: end_i.dump_offset,
-          period: end_i.dump_period
+          chan: end_q.chan,
+          gen: end_q.gen,
+          block: end_q.block,
+          offset: end_q.dump_offset,
+          period: end_q.dump_period
       };
       epoch_entry = '{
           kind: EntryEpoch,
-          chan: end_i.chan,
-          gen: end_i.gen,
-          block: end_i.block,
-          offset: end_i.epoch_offset,
+          chan: end_q.chan,
+          gen: end_q.gen,
+          block: end_q.block,
+          offset: end_q.epoch_offset,
           period: '0
       };
-      if (end_i.dumped && end_i.epoch_valid) begin
-        if (end_i.dump_offset <= end_i.epoch_offset) begin
+      if (end_q.dumped && end_q.epoch_valid) begin
+        if (end_q.dump_offset <= end_q.epoch_offset) begin
           push_entry_q <= {epoch_entry, dump_entry};
         end else begin
           push_entry_q <= {dump_entry, epoch_entry};
         end
-      end else if (end_i.dumped) begin
+      end else if (end_q.dumped) begin
         push_entry_q <= {epoch_entry, dump_entry};
       end else begin
         push_entry_q <= {dump_entry, epoch_entry};
@@ -285,7 +325,7 @@ module hwk_corr_merge
   assign entry_head = be_entry_t'(entry_pop_data);
 
   // dump sums wait beside the entries, one per visit at most, and are queued at the finish
-  assign acc_push   = fin_valid_q && end_i.dumped;
+  assign acc_push   = fin_valid_q && end_q.dumped;
 
   hwk_fifo_sync #(
       .Width($bits(acc_t)),
@@ -332,7 +372,7 @@ module hwk_corr_merge
       marker_done_o <= 1'b0;
     end else begin
       entry_free_o <= 2'(be_fire) + (fin_valid_q ? 2'd2 - entries_planned : 2'd0);
-      acc_free_o <= 2'(be_fire && be_entry_o.kind == EntryDump) + 2'(fin_valid_q && !end_i.dumped);
+      acc_free_o <= 2'(be_fire && be_entry_o.kind == EntryDump) + 2'(fin_valid_q && !end_q.dumped);
       wb_free_o <= wb_fire;
       marker_done_o <= marker_push;
     end
@@ -348,8 +388,8 @@ module hwk_corr_merge
   `HWK_ASSERT(wb_hold_a, wb_valid_o && !wb_ready_i |=> wb_valid_o && $stable(wb_o), clk_i, rst_ni)
   `HWK_ASSERT(marker_not_overtaken_a,
               fin_valid_q |-> marker_count_q == '0 || marker_wait_q[0] != '0, clk_i, rst_ni)
-  `HWK_ASSERT(marker_room_a, accept && visit_i.marker |-> marker_count_q != 2'd2 || marker_push,
-              clk_i, rst_ni)
+  `HWK_ASSERT(marker_room_a, accept && marker_q |-> marker_count_q != 2'd2 || marker_push, clk_i,
+              rst_ni)
   `HWK_ASSERT(
       queue_sizes_a,
       32'(entry_count) + 32'(be_valid_o) <= EntryQueue && 32'(acc_count) + 32'(be_valid_o) <= AccQueue && 32'(wb_count) + 32'(wb_valid_o) <= WbQueue,
