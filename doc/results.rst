@@ -152,19 +152,28 @@ butterflies and missed by 579 to 941 ps.
 Cut parts
 ---------
 
-The correlator's front, NCO and merge parts and the acquisition feed and
-product parts miss 533 MHz with the present SDC (``make synth UNIT=name``),
-by 213 to 1,161 ps, and every path listed in their timing reports starts at
-an input port. The NCO part takes the setup parameters and state (2,160 bits)
+The correlator's front, NCO and merge parts and the acquisition feed part
+miss 533 MHz with the present SDC (``make synth UNIT=name``), by 173 to
+1,161 ps, and every path listed in their timing reports starts at an input
+port. The product part meets it (+114.8 ps, from -213.0 ps) since it takes
+the whole FFT output through a register and runs one cycle later. The merge
+part registers every input except its two ready inputs, which takes its
+finish step a cycle later and its worst slack from -535.2 to -172.5 ps, now
+on ``be_ready_i`` into the entry output register and the dump sum queue. The
+front registers ``lfsr_poly_i`` and ``jump_row_i``, which took its worst
+slack from -956.6 to -271.5 ps, now on the visit handshake into the ring
+request. The NCO part takes the setup parameters and state (2,160 bits)
 into its recurrences on the first beat of a visit, so a fix needs a register
 copy of them or a cut that moves the first-beat selection into the front.
-The front's worst path starts at ``lfsr_poly_i``, a register value, and its
-handshake paths reach about -290 ps. The merge part adds the end-of-visit
-sums to the partial sums as they arrive, the feed part decodes register
-requests straight from the bus, and the product part clears and sets its
-flags from the arriving frame. Registering these inputs moves a handshake,
-a status read or a flag update by a cycle, which the benches would have to
-be checked against, and it was not done.
+The feed part decodes register requests straight from the bus, and
+registering them moves every status read by a cycle. These were not
+changed. With the front, merge and product changes, the ``corr``,
+``corr_smoke``, ``acq_smoke`` and ``acq_engine`` benches and the top-level
+runs of the CI lists ``top`` and ``acq_top`` passed (``acq_engine`` built
+without coverage, because its coverage build had not compiled after
+25 minutes on the loaded machine). The merge returns queue room one cycle
+later, and the ``l2_restart_rate_s16`` visit time rose from 130.2 to
+130.3 cycles.
 
 Back end
 --------

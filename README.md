@@ -117,7 +117,7 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round | `make test`, `top/dump_round` |
 | Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 737 to 752 cycles over seeds 5 and 11 to 16, against the bench's limit of 760 | `make test`, `be_smoke/smoke_burst_slow`, `smoke_burst_slow_s11` to `s16` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
-| Visit time with fresh L2 starts on composite chips 0 to 2 on about two visits in three, no port gaps | at most 132 cycles | 130.2 cycles on average | `make test`, `corr/l2_restart_rate_s16` |
+| Visit time with fresh L2 starts on composite chips 0 to 2 on about two visits in three, no port gaps | at most 132 cycles | 130.3 cycles on average | `make test`, `corr/l2_restart_rate_s16` |
 | Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean | `make accept`, `loops_l1/steady_rate5_s4` |
 | Steady-state code error, same run | 0.002 chip | 0.00067 chip rms | `make accept`, `loops_l1/steady_rate5_s4` |
 | Steady-state errors at zero Doppler rate | 0.001 cycle, 0.002 chip | 0.000081 cycle mean, 0.0011 chip rms | `make accept`, `loops_l1/steady_rate0_s5` |
@@ -189,12 +189,12 @@ names the RTL it was run on. The area includes the RAM macros.
 | `hwk_be_top` (with the earlier `hwk_lock_top`) | shared multipliers, earlier SDC | 211,614 | 44,391 | 8 | +111.0 ps |
 | `hwk_lock_top` | this release, earlier SDC | 32,734 | 10,352 | 4 | +3.1 ps |
 | `hwk_corr_top` (four parts) | this release before the keep attributes, earlier SDC | 105,944 | 14,718 | | +168.5 ps |
-| `hwk_corr_front` | this release, present SDC | 28,992 | 3,765 | | missed: -956.6 ps |
+| `hwk_corr_front` | this release, present SDC | 30,244 | 4,089 | | missed: -271.5 ps (-956.6 ps before its polynomial and jump registers) |
 | `hwk_corr_nco` | this release, present SDC | 32,854 | 4,426 | | missed: -1,161.4 ps (-1,126.7 ps before the table index moved into it) |
 | `hwk_corr_datapath` | this release, present SDC | 26,041 | 3,202 | | +84.3 ps (-382.3 ps before the index moved) |
-| `hwk_corr_merge` | this release, present SDC | 27,818 | 4,280 | | missed: -535.2 ps |
+| `hwk_corr_merge` | this release, present SDC | 29,765 | 5,013 | | missed: -172.5 ps (-535.2 ps before its input registers) |
 | `hwk_acq_feed` | this release, present SDC | 27,175 | 6,950 | 2 | missed: -778.5 ps |
-| `hwk_acq_prod` | this release, present SDC | 31,274 | 17,461 | 4 | missed: -213.0 ps (-1,018.2 ps before its settings registers) |
+| `hwk_acq_prod` | this release, present SDC | 31,632 | 17,552 | 4 | +114.8 ps (-213.0 ps before its FFT input registers) |
 | `hwk_acq_search` | this release, present SDC | 21,613 | 8,678 | 16 | +114.8 ps (-825.7 ps before its input registers) |
 | `hwk_fft_pair0` | this release, present SDC | 33,053 | 10,869 | 4 | +114.8 ps |
 | `hwk_fft_pair2` | this release, present SDC | 32,948 | 7,213 | 1 | +114.8 ps |
@@ -219,30 +219,33 @@ macro pins show -2.0 to -2.3 ps of hold slack. The whole block was not
 synthesized again, because its synthesis did not finish on the loaded
 machine within the hour it was given.
 
-With the present SDC every part of the FFT engine, `hwk_acq_search` and
-`hwk_corr_datapath` meet 533 MHz. The FFT pairs, the FFT output part and the
-search part register their inputs, and the FFT engine takes the five cycles
-out of its pad line. Every path that the other parts' timing reports list starts
-at an input port and runs through logic to the first register, past the
-150 ps input budget:
+With the present SDC every part of the FFT engine, `hwk_acq_search`,
+`hwk_acq_prod` and `hwk_corr_datapath` meet 533 MHz. The FFT pairs, the FFT
+output part, the search part and the product part register their inputs, and
+the FFT engine takes the five cycles out of its pad line. Every path that
+the other parts' timing reports list starts at an input port and runs
+through logic to the first register, past the 150 ps input budget:
 
-- `hwk_corr_front`: `lfsr_poly_i` and `jump_row_i` into the setup chain and
-  the jump unit, and the visit handshake into the ring request and queue
-  room.
+- `hwk_corr_front`: the visit handshake into the ring request, the queue
+  room and the setup stage, and `ring_valid_i` into the beat count.
 - `hwk_corr_nco`: the setup parameters and state, which the first beat of a
   visit takes straight into the NCO and arm recurrences.
-- `hwk_corr_merge`: the end-of-visit fields and partial sums into the 32-bit
-  finish sums, and the ready inputs into the queue pops.
+- `hwk_corr_merge`: `be_ready_i` and `wb_ready_i` into the output registers
+  and the queue pops.
 - `hwk_acq_feed`: register requests into the register block and the CM
   setup, and `l1_if_rate_i` into the Doppler centre.
-- `hwk_acq_prod`: frame metadata into the code exponent, PRN and flags.
 
-The NCO part would need a register copy of the 1,201-bit setup parameters
-and 959-bit state, the merge part a cycle more before its finish sums, and
-the feed part a registered register request, which moves every status read
-by a cycle. The product part's flags are cleared and set from the same
-frame stream, so registering its inputs changes which of two back-to-back
-frames a late clip counts against.
+The front part takes `lfsr_poly_i` and `jump_row_i`, host settings that hold
+while channels run, through a register. The product part takes the whole FFT
+output through a register, so it runs one cycle later as a whole and its
+flags keep their order against the frame stream. The merge part registers
+every input except the two ready inputs, and its finish step comes one cycle
+later. Each ready input selects, in its own cycle, whether an output
+register of several hundred bits holds or loads, so its path can only be
+shortened with a second register behind each output. The NCO part would need
+a register copy of the 1,201-bit setup parameters and 959-bit state, and the
+feed part a registered register request, which moves every status read by a
+cycle.
 
 ### Cells by submodule
 
@@ -255,7 +258,9 @@ times these cells for the cut parts, and 1.6 times for `hwk_corr_datapath`.
 On the RTL before the read hold was cleared and the code register removed,
 the same target gave the acquisition controller 70,701 cells and 11,854
 flops (feed 26,245, products 25,010, search 19,446), and `syn/parts_fft.sh`
-gave the FFT parts 123,481 cells and 28,337 flops.
+gave the FFT parts 123,481 cells and 28,337 flops. The rows of
+`hwk_corr_front`, `hwk_corr_merge` and `hwk_acq_prod` predate their input
+registers.
 
 | Unit | Submodule (instance) | Cells | Flops | Area (um2) | RAM macros |
 |---|---|---|---|---|---|
@@ -455,9 +460,10 @@ reported and do not fail `make test`.
   off-bin tones reaches -59.1 dB. Only bin 137.37 is in CI. The reset
   schedules are tied for best, not uniquely best.
 - Cut parts miss 533 MHz with the present SDC on paths from their input
-  ports: `hwk_corr_nco` by 1,161 ps, `hwk_corr_front` by 957 ps,
-  `hwk_acq_feed` by 779 ps, `hwk_corr_merge` by 535 ps and `hwk_acq_prod` by
-  213 ps. They need registered inputs, which changes their handshake timing.
+  ports: `hwk_corr_nco` by 1,161 ps, `hwk_acq_feed` by 779 ps,
+  `hwk_corr_front` by 272 ps (visit handshake) and `hwk_corr_merge` by
+  173 ps (`be_ready_i` and `wb_ready_i`). They need registered inputs, which
+  changes their handshake timing.
   `hwk_acq_feed` also drives `req_o` from a flop that has internal loads,
   and that output misses its 300 ps budget by 79.7 ps (a timing query on the
   `make synth UNIT=acq_feed` netlist with the input paths left out).
