@@ -58,7 +58,7 @@ module hwk_fifo_sync #(
     end
   end
 
-  `HWK_ASSERT(no_push_when_full_a, in_valid_i && !in_ready_o |=> $stable(count_q) || pop, clk_i,
+  `HWK_ASSERT(no_push_when_full_a, in_valid_i && !in_ready_o && !pop |=> $stable(count_q), clk_i,
               rst_ni)
   `HWK_ASSERT(count_bound_a, 32'(count_q) <= Depth, clk_i, rst_ni)
   `HWK_ASSERT(out_hold_a, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o),
