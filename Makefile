@@ -160,13 +160,20 @@ $(GATE_NETLIST): $(NETLIST) syn/gate_netlist.tcl syn/fakeram_blackbox.sv
 	GATE_NETLIST_IN=$(NETLIST) GATE_NETLIST_OUT=$@ /usr/bin/time -v -o $(BUILD)/netlist/gates.time \
 		yosys -q -l $(BUILD)/netlist/gates.log -c syn/gate_netlist.tcl
 
-# the port-level test of dv/gate/tb_gate_test.sv on the gate netlist
+# The port-level test of dv/gate/tb_gate_test.sv on the gate netlist. The DFG optimizer is turned
+# off, which held Verilator at 7.5 GB on the whole block, where a build with it passed 8 GB. The C++
+# is compiled after Verilator has exited, because Verilator keeps its memory while --binary runs the
+# compiler.
+NETLIST_JOBS ?= 2
 netlist-test: netlist-cells netlist-unit $(GATE_NETLIST)
 	mkdir -p $(BUILD)/netlist
-	HWK_ROOT=. /usr/bin/time -v -o $(BUILD)/netlist/test_build.time verilator $(HWK_VERILATOR_FLAGS) \
+	HWK_ROOT=. /usr/bin/time -v -o $(BUILD)/netlist/test_build.time verilator \
+		$(filter-out --binary,$(HWK_VERILATOR_FLAGS)) --cc --exe --main -fno-dfg \
 		-Mdir $(BUILD)/netlist/test_obj rtl/pkg/hwk_pkg.sv -f dv/gate/gate_env.f dv/gate/tb_gate_test.sv \
 		dv/gate/hwk_fakeram_model.sv $(GATE_NETLIST) --top-module tb_gate_test -o $(BUILD)/netlist/test_sim \
 		> $(BUILD)/netlist/test_build.log 2>&1
+	/usr/bin/time -v -o $(BUILD)/netlist/test_cc.time $(MAKE) -C $(BUILD)/netlist/test_obj \
+		-f Vtb_gate_test.mk -j $(NETLIST_JOBS) > $(BUILD)/netlist/test_cc.log 2>&1
 	/usr/bin/time -v -o $(BUILD)/netlist/test.time $(BUILD)/netlist/test_sim +verilator+rand+reset+2 +seed=1 \
 		> $(BUILD)/netlist/test.log 2>&1
 	cat $(BUILD)/netlist/test.log

@@ -360,18 +360,18 @@ other layouts can close.
 
 ### Netlist checks
 
-Both checks take the netlist of the last `make synth` (`1_2_yosys.v`, before
-placement) with the flow's ASAP7 cell models and the behavioural RAM models
-in `dv/gate`.
+The netlist checks take the netlist of the last `make synth` (`1_2_yosys.v`,
+before placement) and the behavioural RAM models in `dv/gate`.
+`make NETLIST=<file>` points them at another netlist.
 
-`make netlist-reset` runs the whole block in Icarus from X through both
-resets and looks at 17 control outputs on the falling edge of each of the
-64 core cycles after the core reset ends. These are the AXI4-Lite ready,
-valid and response signals, the AXI4 write address channel, the write
-valid, last and strobes, `m_axi_bready_o` and `irq_o`. On this release every
-one of them was known in every cycle. The write data has no reset, so it
-stays unknown and is only reported. The build took 4 minutes and the run 12
-minutes on the loaded machine.
+`make netlist-reset` runs the whole block with the flow's ASAP7 cell models
+in Icarus from X through both resets and looks at 17 control outputs on the
+falling edge of each of the 64 core cycles after the core reset ends. These
+are the AXI4-Lite ready, valid and response signals, the AXI4 write address
+channel, the write valid, last and strobes, `m_axi_bready_o` and `irq_o`. On
+this release every one of them was known in every cycle. The write data has
+no reset, so it stays unknown and is only reported. The build took 4 minutes
+and the run 12 minutes on the loaded machine.
 
 `make netlist-test` runs `dv/gate/tb_gate_test.sv`, which drives `hwk_top`
 through its ports only. It stages and commits one closed-loop C/A channel
@@ -386,11 +386,50 @@ histogram window during the stop, which counts the captured samples that
 the index does not include yet. On the RTL (`make tb TB=gate_test`, seed 1)
 the record was bit exact after 42,824 core cycles in 1.5 CPU-s, and seeds 2
 to 5 passed too. The bench is in no CI list, because it is one more
-top-level bench build (5 minutes with two compile jobs). On the netlist,
-Verilator (`--timing`, the same cell models) had written no C++ after 57
-CPU-minutes at 6.8 GB and was stopped, so the netlist run has no result.
-Icarus ran the reset check at under two core cycles per CPU-second, which
-puts the 42,824 cycles of this test above 6 CPU-hours.
+top-level bench build (5 minutes with two compile jobs).
+
+Verilator does not finish the whole block with the cell models (no C++
+after 57 CPU-minutes at 6.8 GB), and Icarus runs it at under two core cycles
+per CPU-second. The test therefore runs on a gate netlist instead. Yosys
+(`syn/gate_netlist.tcl`) reads the functions of the slow-corner RVT Liberty
+files that the flow mapped to, keeps the RAM macros as blackboxes so that
+`dv/gate/hwk_fakeram_model.sv` supplies them, flattens the netlist and
+writes it as plain gates and flops. Verilator compiles that without cell
+models. Two smaller checks run first and must pass.
+
+- `make netlist-cells` compares every one of the 192 cells that yosys builds
+  from the Liberty functions with the flow's cell model in Icarus, over every
+  input combination in Gray code order and then on a random walk of 4,000
+  single input changes. No output differed, and a changed gate function and
+  a changed flop clear value, each planted in a copy of the yosys cells,
+  were both found. The set and reset of
+  `DFFASRHQNx1` are never low together in the walk, because the two models
+  resolve their simultaneous release differently. The netlist ties one of
+  the two high on every one of its 20,749 such flops.
+- `make netlist-unit` maps `hwk_fifo_sync` onto the same cells
+  (`syn/gate_unit.tcl`), rewrites it like the whole block and compares it
+  with its RTL in Verilator over 20,000 cycles with 47 asynchronous resets.
+  Every output matched. A reset value planted in a copy of the rewritten
+  unit was caught in the first cycles.
+
+The netlist that was checked was synthesized from the RTL of commit 35e621d.
+That RTL, built with this bench and the flags of `make tb`, passes it (seed
+1, bit exact after 42,824 core cycles, 1.3 CPU-s), so the netlist is
+expected to pass too.
+
+| Step of `make netlist-test` | CPU time | Peak memory | Result |
+| --- | --- | --- | --- |
+| Gate rewrite (yosys) | 377 s | 7.3 GB | 1,579,256 cells, 113,020 flops, 101 RAM macros |
+| Verilator build, first attempt | 569 s | 8.4 GB | ended by signal 15 from outside the run, no C++ written |
+| Verilator build with `-fno-dfg` | 844 s | 7.5 GB | 409 C++ files (917 MB) written, then ended by signal 15 in the C++ build |
+
+The netlist run of the test has no result. Both Verilator builds were ended
+from outside the run when the machine ran short of memory, at about 8 GB
+each. The C++ of the second build was then compiled by its generated
+makefile with three jobs, at about 100 s per file on the loaded machine,
+which puts the end of the build more than two hours out. `make
+netlist-test` now runs Verilator and the C++ build as separate steps, so
+the memory of the front end is released before the compiler starts.
 
 ## Verification
 
