@@ -58,14 +58,15 @@ module tb_gate_unit;
   // the storage has no reset, so the data is compared only while valid
   task automatic compare(int cycle);
     logic mismatch;
-    mismatch = {rtl_in_ready, rtl_out_valid, rtl_count} !== {gate_in_ready, gate_out_valid, gate_count};
+    mismatch = {rtl_in_ready, rtl_out_valid, rtl_count}
+        !== {gate_in_ready, gate_out_valid, gate_count};
     if (rtl_out_valid && rtl_out_data !== gate_out_data) mismatch = 1'b1;
     if (mismatch) begin
       if (errors < 10) begin
-        $display(
-            "cycle %0d: rtl ready %b valid %b data %h count %0d, gates ready %b valid %b data %h count %0d",
-            cycle, rtl_in_ready, rtl_out_valid, rtl_out_data, rtl_count, gate_in_ready,
-            gate_out_valid, gate_out_data, gate_count);
+        $display("cycle %0d: rtl ready %b valid %b data %h count %0d, %s", cycle, rtl_in_ready,
+                 rtl_out_valid, rtl_out_data, rtl_count,
+                 $sformatf("gates ready %b valid %b data %h count %0d", gate_in_ready,
+                           gate_out_valid, gate_out_data, gate_count));
       end
       errors++;
     end
