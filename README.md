@@ -398,24 +398,24 @@ writes it as plain gates and flops. Verilator compiles that without cell
 models. Two smaller checks run first and must pass.
 
 - `make netlist-cells` compares every one of the 192 cells that yosys builds
-  from the Liberty functions with the flow's cell model in Icarus, over every
-  input combination in Gray code order and then on a random walk of 4,000
-  single input changes. No output differed, and a changed gate function and
-  a changed flop clear value, each planted in a copy of the yosys cells,
-  were both found. The set and reset of
-  `DFFASRHQNx1` are never low together in the walk, because the two models
-  resolve their simultaneous release differently. The netlist ties one of
-  the two high on every one of its 20,749 such flops.
+  from the Liberty functions with the flow's cell model in Icarus, over
+  every input combination in Gray code order and then on a random walk of
+  4,000 single input changes. No output differed, and a changed gate
+  function and a changed flop clear value, each planted in a copy of the
+  yosys cells, were both found. The set and reset of `DFFASRHQNx1` are never
+  low together in the walk, because the two models resolve their
+  simultaneous release differently. The netlist ties one of the two high on
+  every one of its 20,749 such flops.
 - `make netlist-unit` maps `hwk_fifo_sync` onto the same cells
   (`syn/gate_unit.tcl`), rewrites it like the whole block and compares it
   with its RTL in Verilator over 20,000 cycles with 47 asynchronous resets.
-  Every output matched. A reset value planted in a copy of the rewritten
-  unit was caught in the first cycles.
+  Every output matched, the data while it was valid. A reset value planted
+  in a copy of the rewritten unit was caught in the first cycles.
 
 The netlist that was checked was synthesized from the RTL of commit 35e621d.
-That RTL, built with this bench and the flags of `make tb`, passes it (seed
-1, bit exact after 42,824 core cycles, 1.3 CPU-s), so the netlist is
-expected to pass too.
+That RTL, built with this bench and the Verilator flags of `make tb` less
+coverage, passes it (seed 1, bit exact after 42,824 core cycles, 1.3 CPU-s),
+so the netlist is expected to pass too.
 
 | Step of `make netlist-test` | CPU time | Peak memory | Result |
 | --- | --- | --- | --- |
@@ -424,12 +424,12 @@ expected to pass too.
 | Verilator build with `-fno-dfg` | 844 s | 7.5 GB | 409 C++ files (917 MB) written, then ended by signal 15 in the C++ build |
 
 The netlist run of the test has no result. Both Verilator builds were ended
-from outside the run when the machine ran short of memory, at about 8 GB
-each. The C++ of the second build was then compiled by its generated
-makefile with three jobs, at about 100 s per file on the loaded machine,
-which puts the end of the build more than two hours out. `make
-netlist-test` now runs Verilator and the C++ build as separate steps, so
-the memory of the front end is released before the compiler starts.
+from outside the run, at about 8 GB each, while less than 3 GB of the
+machine's memory was free. The C++ of the second build was then compiled by
+its generated makefile with three jobs, at about 100 s per file on the
+loaded machine, which puts the end of the build more than two hours out.
+`make netlist-test` now runs Verilator and the C++ build as separate steps,
+so the memory of the front end is released before the compiler starts.
 
 ## Verification
 
