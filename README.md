@@ -166,7 +166,7 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes: class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip, 43 dumps, 85 records and 42 status reads bit exact, repeated after the takeover's lagging-sample change | `make accept`, `l2_handover/handover_s1` |
 | Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes: class 74 in pass 0, takeover into period 22, CL code within 0.056 chip, 36 dumps, 72 records and 35 status reads bit exact, repeated after the takeover's lagging-sample change | `make accept`, `l2_handover/handover_class74_s2` |
 | Same, CL code blanked over the true class's search period | wrong class fails verification | passes: wrong class 30 (true 40) failed verification, pass 1 verified class 62 (the true class at its E0), CL code within 0.096 chip, 57 dumps, 114 records and 56 status reads bit exact, repeated after the takeover's lagging-sample change | `make accept`, `l2_handover/handover_planted_s3` |
-| CL handover through `hwk_top` at 38 dB-Hz, V = 4 | true class within two passes | true class 9 won pass 0 and failed verification, pass 1 verified the true class 34, CL code within 0.0002 chip, 74 dumps, 147 records and 73 status reads bit exact (before the bench's check became the acceptance rule; not run again) | `make accept`, `l2_handover/handover_38db_s4` |
+| CL handover through `hwk_top` at 38 dB-Hz, V = 4 | true class within two passes | passes on the present RTL: the true class 9 won pass 0 and was verified, CL code within 0.0704 composite chip, 42 dumps, 83 records and 41 status reads bit exact (on earlier RTL pass 0 failed its verification and pass 1 verified the true class) | `make accept`, `l2_handover/handover_38db_s4` |
 | CM search, 64-lag window from the registers, 3 bins, 4 segments, records bit exact against the bench model, with the bench FFT model and with the engine | true cell wins | passes | `make test`, `acq_smoke/cm_host`, `acq_engine/cm_host` |
 | CM search with the window and Doppler from an L1 latch after an L1 search, and the three source statuses | | passes | `make test`, `acq_smoke/cm_l1` |
 | Searched cell staged on an L1 channel, 9 bins of 250 Hz, 4 ms, 50 dB-Hz | lock and bit sync | passes, staged 17 Hz and 0.058 chip off, 1.2 Hz and 0.019 chip at the end | `make accept`, `acq_track/acq_track_s21` |
