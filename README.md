@@ -163,9 +163,9 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,964,609 cycles | `make accept`, `acq_smoke/budget` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified, repeated on this release's model | `make accept`, `l2_handover/trials_38db_s200` |
 | CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 and aided L2 started on the signal's code, Doppler and phase), every result compared with the model | 18 of 20, no wrong class verified | partial: 12 of 20 trials ended, 11 verified the true class (10 in pass 0, 1 in pass 1), 1 found none within its 100-dump limit after an aiding error lost lock in pass 0, no wrong class verified, every trial bit exact, 8 trials not run or not ended (`s507` and `s510` to `s512` on this release's RTL) | `make accept`, `l2_handover/pair_38db_s501` to `s514` |
-| CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes: class 7 in pass 0, CL prompt in phase after the half-cycle step, CL code within 0.035 chip, 43 dumps, 85 records and 42 status reads bit exact, repeated after the takeover's lagging-sample change | `make accept`, `l2_handover/handover_s1` |
+| CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes on the present RTL: class 7 in pass 0, CL code within 0.0449 composite chip, 35 dumps, 69 records and 34 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
 | Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes on the present RTL: class 74 in pass 0, CL code within 0.0728 composite chip, 38 dumps, 76 records and 37 status reads bit exact | `make accept`, `l2_handover/handover_class74_s2` |
-| Same, CL code blanked over the true class's search period | wrong class fails verification | passes: wrong class 30 (true 40) failed verification, pass 1 verified class 62 (the true class at its E0), CL code within 0.096 chip, 57 dumps, 114 records and 56 status reads bit exact, repeated after the takeover's lagging-sample change | `make accept`, `l2_handover/handover_planted_s3` |
+| Same, CL code blanked over the true class's search period | wrong class fails verification | passes on the present RTL: wrong class 30 (true 40) failed verification, pass 1 verified class 62 (the true class at its E0), CL code within 0.0964 composite chip, 57 dumps, 114 records and 56 status reads bit exact | `make accept`, `l2_handover/handover_planted_s3` |
 | CL handover through `hwk_top` at 38 dB-Hz, V = 4 | true class within two passes | passes on the present RTL: the true class 9 won pass 0 and was verified, CL code within 0.0704 composite chip, 42 dumps, 83 records and 41 status reads bit exact (on earlier RTL pass 0 failed its verification and pass 1 verified the true class) | `make accept`, `l2_handover/handover_38db_s4` |
 | CM search, 64-lag window from the registers, 3 bins, 4 segments, records bit exact against the bench model, with the bench FFT model and with the engine | true cell wins | passes | `make test`, `acq_smoke/cm_host`, `acq_engine/cm_host` |
 | CM search with the window and Doppler from an L1 latch after an L1 search, and the three source statuses | | passes | `make test`, `acq_smoke/cm_l1` |
