@@ -301,7 +301,7 @@ cache serves them from the CI benches.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-``make test`` and ``make coverage`` on 183 CI runs, every run passing and
+``make test`` and ``make coverage`` on 184 CI runs, every run passing and
 every run leaving its coverage file. The check passes.
 
 .. list-table::
@@ -312,29 +312,29 @@ every run leaving its coverage file. The check passes.
      - Lines hit
      - Branches hit
    * - ``acq``
-     - 459 of 475 (96.6%)
-     - 425 of 445 (95.5%)
+     - 464 of 480 (96.7%)
+     - 430 of 449 (95.8%)
    * - ``be``
-     - 347 of 347 (100.0%)
-     - 244 of 248 (98.4%)
+     - 363 of 363 (100.0%)
+     - 258 of 262 (98.5%)
    * - ``code``
      - 27 of 27 (100.0%)
      - 10 of 10 (100.0%)
    * - ``common``
-     - 22 of 22 (100.0%)
-     - 38 of 38 (100.0%)
+     - 23 of 23 (100.0%)
+     - 42 of 42 (100.0%)
    * - ``corr``
-     - 1,154 of 1,154 (100.0%)
-     - 490 of 490 (100.0%)
+     - 1,160 of 1,160 (100.0%)
+     - 494 of 494 (100.0%)
    * - ``disc``
-     - 88 of 88 (100.0%)
-     - 46 of 46 (100.0%)
+     - 92 of 92 (100.0%)
+     - 66 of 66 (100.0%)
    * - ``dma``
-     - 82 of 83 (98.8%)
-     - 95 of 96 (99.0%)
+     - 88 of 89 (98.9%)
+     - 107 of 108 (99.1%)
    * - ``fft``
-     - 780 of 780 (100.0%)
-     - 667 of 672 (99.3%)
+     - 790 of 790 (100.0%)
+     - 675 of 680 (99.3%)
    * - ``lock``
      - 625 of 642 (97.4%)
      - 370 of 384 (96.4%)
@@ -342,14 +342,14 @@ every run leaving its coverage file. The check passes.
      - 81 of 83 (97.6%)
      - 69 of 70 (98.6%)
    * - ``meas``
-     - 75 of 76 (98.7%)
-     - 101 of 102 (99.0%)
+     - 76 of 77 (98.7%)
+     - 103 of 104 (99.0%)
    * - ``regs``
      - 88 of 88 (100.0%)
      - 72 of 72 (100.0%)
    * - ``sched``
-     - 281 of 281 (100.0%)
-     - 202 of 202 (100.0%)
+     - 286 of 286 (100.0%)
+     - 210 of 210 (100.0%)
    * - ``snap``
      - 104 of 106 (98.1%)
      - 104 of 106 (98.1%)
@@ -360,22 +360,19 @@ every run leaving its coverage file. The check passes.
      - 13 of 13 (100.0%)
      - no branches
    * - whole RTL
-     - 4,290 of 4,329 (99.1%)
-     - 2,999 of 3,047 (98.4%)
+     - 4,344 of 4,383 (99.1%)
+     - 3,076 of 3,123 (98.5%)
 
-Of the 130 cover points, 109 were hit in the last full run, including all
-256 bins of ``dump_offsets_cg``. Of the 21 then listed, 12 top-level points
-are now reached by ``top/host_errors``: the SLVERR answers of the sample
-port (write and read), the measurement unit (write and read) and the DMA
-writer (read), the refused writes of ``EPOCH_START_HI``, of each ring's
+Of the 130 cover points, 121 are hit, including all 256 bins of
+``dump_offsets_cg``. The SLVERR answers of the sample port, measurement unit
+and DMA writer, the refused writes of ``EPOCH_START_HI``, of each ring's
 ``CTRL`` and of a ring's ``WR`` or ``DROPS``, the acquisition-drop and
-acquisition DMA-error interrupt causes, and a core reset in a host access.
-Every one of them is hit in that run's own coverage file, read with
-``dv/cov/cov_report.py``, and they are no longer listed. A full ``make test``
-and ``make coverage`` with the run has not been made. The 9 still listed in
-``dv/cov/shortfalls.txt`` are the handover's mode changes in the correlator
-and back end, which only ``make accept`` reaches, and a commit of a mode
-code above CL, which ``STG_MODE`` refuses.
+acquisition DMA-error causes and a core reset in a host access are reached
+by ``top/host_errors``. The 9 listed in ``dv/cov/shortfalls.txt`` are the
+handover's mode changes in the correlator and back end, which only
+``make accept`` reaches, and a commit of a mode code above CL, which
+``STG_MODE`` refuses. Of the 13 cover properties in the RTL, 12 are hit, and
+``hwk_lock_top.clear_while_held_c`` is not.
 
 Cover points
 ~~~~~~~~~~~~
