@@ -466,7 +466,7 @@ record with the model.
 | Line and branch coverage of the RTL, all 26 CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 184 CI runs | 99.1% of lines (4,344 of 4,383), 98.5% of branches (3,076 of 3,123), every unit at or above 95.8% of each | `make test`, `make coverage` |
 | Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. Of the 13 cover properties in the RTL, 12 are hit (`hwk_lock_top.clear_while_held_c` is not) | `make test`, `make coverage` |
 | Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels) | every proof passes, unbounded (abc pdr) or by k-induction of depth 3 to 4 | `make formal` |
-| Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 41 rows across 14 units | 36 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` |
+| Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 40 rows across 14 units | 35 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` |
 
 Each proved property is also a concurrent assertion in its RTL module, so
 the unit's Verilator tests check it too. Mutant M04 is proved equivalent by
