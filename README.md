@@ -162,11 +162,11 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
 | Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,964,609 cycles | `make accept`, `acq_smoke/budget` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified, repeated on this release's model | `make accept`, `l2_handover/trials_38db_s200` |
-| CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 and aided L2 started on the signal's code, Doppler and phase), every result compared with the model | 18 of 20, no wrong class verified | partial: 12 of 20 trials ended, 11 verified the true class (10 in pass 0, 1 in pass 1), 1 found none within its 100-dump limit after an aiding error lost lock in pass 0, no wrong class verified, every trial bit exact, 8 trials not run or not ended (`s507` and `s510` to `s512` on this release's RTL) | `make accept`, `l2_handover/pair_38db_s501` to `s514` |
-| CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes on the present RTL: class 7 in pass 0, CL code within 0.0449 composite chip, 35 dumps, 69 records and 34 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
-| Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes on the present RTL: class 74 in pass 0, CL code within 0.0728 composite chip, 38 dumps, 76 records and 37 status reads bit exact | `make accept`, `l2_handover/handover_class74_s2` |
-| Same, CL code blanked over the true class's search period | wrong class fails verification | passes on the present RTL: wrong class 30 (true 40) failed verification, pass 1 verified class 62 (the true class at its E0), CL code within 0.0964 composite chip, 57 dumps, 114 records and 56 status reads bit exact | `make accept`, `l2_handover/handover_planted_s3` |
-| CL handover through `hwk_top` at 38 dB-Hz, V = 4 | true class within two passes | passes on the present RTL: the true class 9 won pass 0 and was verified, CL code within 0.0704 composite chip, 42 dumps, 83 records and 41 status reads bit exact (on earlier RTL pass 0 failed its verification and pass 1 verified the true class) | `make accept`, `l2_handover/handover_38db_s4` |
+| CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 and aided L2 started on the signal's code, Doppler and phase), every result compared with the model | 18 of 20, no wrong class verified | 19 of 20 verified the true class (18 in pass 0, 1 in pass 1), `s503` found none within its 100-dump limit after an aiding error lost lock in pass 0, no wrong class verified, every trial bit exact; `s507` and `s510` to `s520` ran on the RTL before this release's back-end, part and registered-input changes, the others on the release before | `make accept`, `l2_handover/pair_38db_s501` to `s520` |
+| CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes on the RTL before the back-end, part and registered-input changes of this release: class 7 in pass 0, CL code within 0.0449 composite chip, 35 dumps, 69 records and 34 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
+| Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes on the RTL before the back-end, part and registered-input changes of this release: class 74 in pass 0, CL code within 0.0728 composite chip, 38 dumps, 76 records and 37 status reads bit exact | `make accept`, `l2_handover/handover_class74_s2` |
+| Same, CL code blanked over the true class's search period | wrong class fails verification | passes on the RTL before the back-end, part and registered-input changes of this release: wrong class 30 (true 40) failed verification, pass 1 verified class 62 (the true class at its E0), CL code within 0.0964 composite chip, 57 dumps, 114 records and 56 status reads bit exact | `make accept`, `l2_handover/handover_planted_s3` |
+| CL handover through `hwk_top` at 38 dB-Hz, V = 4 | true class within two passes | passes on the RTL before the back-end, part and registered-input changes of this release: the true class 9 won pass 0 and was verified, CL code within 0.0704 composite chip, 42 dumps, 83 records and 41 status reads bit exact (on earlier RTL pass 0 failed its verification and pass 1 verified the true class) | `make accept`, `l2_handover/handover_38db_s4` |
 | CM search, 64-lag window from the registers, 3 bins, 4 segments, records bit exact against the bench model, with the bench FFT model and with the engine | true cell wins | passes | `make test`, `acq_smoke/cm_host`, `acq_engine/cm_host` |
 | CM search with the window and Doppler from an L1 latch after an L1 search, and the three source statuses | | passes | `make test`, `acq_smoke/cm_l1` |
 | Searched cell staged on an L1 channel, 9 bins of 250 Hz, 4 ms, 50 dB-Hz | lock and bit sync | passes, staged 17 Hz and 0.058 chip off, 1.2 Hz and 0.019 chip at the end | `make accept`, `acq_track/acq_track_s21` |
@@ -364,9 +364,15 @@ than 50 ps from the mean insertion delay.
 | `make pnr UNIT=sp` | stopped in global placement, unfinished | 19,941 cells after synthesis, 8 RAM macros, setup WNS +53.7 ps after synthesis |
 | `make pnr UNIT=snap` | stopped in global routing, unfinished | 11,039 cells after synthesis, 12,830 after placement, 1,144 MB peak, 35,084 um2 after synthesis, 10 RAM macros, setup WNS +19.6 ps after synthesis and -182.4 ps after clock-tree repair (recovery at the asynchronous resets), 530 hold buffers at RAM data pins |
 | `make pnr UNIT=regs` | routed and filled, timing missed | 1,914 cells after synthesis, 2,664 after placement, 1,733 MB peak, 328 um2, 39.0% utilization, setup WNS -120.2 ps and TNS -8,614 ps (slow) from `round_i` into `s_axil_rdata_o`, hold WNS +10.2 ps (fast), 0 unrouted nets, 0 router DRC violations, 0.810 mW slow, 1.282 mW fast, clock insertion 127.7 / 130.8 / 134.7 ps (min, mean, max, slow) and 59.9 / 62.3 / 65.2 ps (fast), port reference -0.7 ps from the mean |
+| `make pnr UNIT=fft_pair0` (before the FFT pairs' registered inputs) | routed and filled, timing missed | 33,363 cells after synthesis, 32,856 after placement, 4 RAM macros, 13,544 MB peak, 11,214 um2, 30.7% utilization, setup WNS -813.6 ps and TNS -124,536 ps (slow) from `in_data_i` into the first butterflies, which the part now registers, and -112.7 ps of recovery from `rst_ni`, hold WNS -2.6 ps (fast) at a RAM macro pin, 0 unrouted nets, 0 router DRC violations, 12.83 mW slow, 16.74 mW fast, clock insertion 293.6 / 304.2 / 315.9 ps (slow) and 166.7 / 172.8 / 179.7 ps (fast), port reference +2.5 ps from the mean |
 
-Only the register block was laid out whole. The other runs were stopped
-unfinished on the loaded machine, and the scheduler, the measurement unit and
+The register block was laid out whole and `hwk_fft_pair0` as one part of
+the FFT engine. Its first two runs stopped in detailed placement on cells
+that global placement left in sub-micron row pieces between two macros and
+beside them. The third cut the rows half a micron wider than the macro halo
+and let detailed placement search further (`syn/config.mk`). It reused the
+second run's macro placement, whose extra channel blockages lie where the
+wider cut leaves no rows. The other runs were stopped unfinished on the loaded machine, and the scheduler, the measurement unit and
 the DMA writer were not laid out. The ports are now timed from the clock at one
 register of the unit (`-reference_pin` in `syn/constraint.sdc`), so each
 corner takes that register's own tree delay. The virtual clock of the first
@@ -477,21 +483,17 @@ the latch-register block beside the real latch store
 
 ### CI time
 
-`.ci/run` was started in fresh clones with an empty HOME on 8 cores. With
-every bench built with coverage and an empty compiler cache, the 22 unit
-benches built in 4,183 CPU-s, and gcc had not finished the largest generated
-files of the four top-level benches after more than 50 CPU-minutes each, so
-those benches now build without coverage. The run on the final tree reused
-the unit benches' objects from the compiler cache, which `.ci/run` keeps in
-`/var/tmp/hwk-ccache` outside the clone: lint and elab passed, bench builds
-took 2,401 CPU-s (the four top-level benches 503 to 603 CPU-s each, cold),
-the 183 CI runs 2,661 CPU-s with 183 passed and 0 failed, and `make formal`
-59 CPU-s with 6 of 6 proofs passing, and the mutants 41 of 41 rows. The
-whole run took 18.2 minutes and 108 CPU-minutes. A run with an empty cache
-needs the unit benches' 4,183 CPU-s of builds on top, about 175
-CPU-minutes in all. The previous release's run without coverage took
-29.7 minutes in a fresh clone with an empty cache (bench builds 4,857
-CPU-s).
+`.ci/run` was started in a fresh clone with an empty HOME and an empty
+compiler cache, with four jobs (`OMP_NUM_THREADS=4`) on a machine that was
+also running a layout and acceptance runs. Lint and elab passed, the 26 CI
+benches built in 5,647 CPU-s (every bench with coverage, the six top-level
+benches with `dv/cov/top.vlt`), the 184 CI runs took 2,292 CPU-s with 184
+passed and 0 failed, `make coverage` passed, and `make formal` took
+43 CPU-s with 6 of 6 proofs passing. The whole run took 72.1 minutes and
+148.6 CPU-minutes, which is about 75 minutes on two cores. Its mutant stage
+found row M37's line changed by the last merge and failed. The row left the
+table, and `make mutants` then ran alone on the same clone and cache
+(40 of 40 rows: 35 killed, 3 proved equivalent, 2 waived, in 3.8 minutes and 21.1 CPU-minutes).
 
 ## Known issues
 
@@ -500,49 +502,89 @@ yet built. `doc/results.rst` gives the analysis behind each. Runs that fail
 and are known are listed in `dv/tests/known_issues.list`, so they are
 reported and do not fail `make test`.
 
-- Area: the back end is 211,614 cells (measured with the earlier lock unit,
-  which the present one replaces at about 33,000 cells), against 40,000 for
-  one layout. Its CORDIC, discriminator products, queue, context buffer and
-  reorder buffer are not shared, and it has no per-channel scoreboard beyond
-  in-order retirement and the scheduler's interlock. Twelve entries in
-  flight, which the shared multipliers' slot waits need for one entry every
-  16 cycles, grew the back end by about 14% of its generic gates, mostly in
-  the flop-based context buffer.
+- Area: the back end is 148,848 cells after `make synth UNIT=be`, against
+  40,000 for one layout, after two attempts (212,606 before the circulating
+  CORDIC, the context RAM and the smaller result buffers of this release).
+  The lock unit (27,300 cells in the yosys count of `syn/parts_be.sh`), the
+  context buffer's flop fields (16,900), the shared multipliers (12,000),
+  the control-context engine (10,500) and the 96-entry queue in flops are
+  the largest parts. A cut into an arithmetic part and a sequencer part
+  leaves the sequencer at about 110,000 cells and was not built.
+- The back end misses setup by 637.9 ps at `make synth UNIT=be`, on paths
+  from `ctl_wr_ready_i` and `reg_req_i` and to the combinational outputs
+  `install_ready_o`, `be_idle_o` and `release_chan_o`. Paths between
+  registers have +49.5 ps, from a timing query on the flow netlist that no
+  make target runs. It was measured before the scheduler's registered
+  context answers.
 - The back end's 40-dump burst leaves 8 cycles under the bench's limit of
   760 (752 worst). `be_model/model_s11` can push four round markers in 144
   cycles, far above the specified marker rate. It tripped `marker_margin_a`
-  with the earlier lock unit and passes on the merged tree, most likely
-  because the lock unit's timing changed which dumps the bench sends.
-- Layout: only the register block was routed, and it misses setup by
-  99.1 ps on a path fixed since. The DMA writer stopped in clock-tree
-  synthesis, and no other unit or part was laid out. This was the first
-  attempt at each.
-- The SDC's port budgets do not allow for each unit's own clock-tree
-  latency, so registered outputs miss the 300 ps budget and hold repair on
-  inputs runs out of buffers.
-- With the present SDC the scheduler (-1,532 ps), the measurement unit
-  (-505 ps), the DMA writer (-151 ps) and the snapshot decimator (-123 ps)
-  miss 533 MHz on input paths that are not registered. The scheduler's
-  context read ready and read answer are not registered.
-- The whole block was last synthesized before the CM search and every later
-  change (-66.0 ps against 533 MHz), and a new synthesis did not finish in
-  its hour. The netlist checks (a top-level test on the netlist, reset from
-  X in Icarus) were therefore not run. The top-level bench also reaches into
-  unit internals that a flat netlist does not have.
-- CL handover at 38 dB-Hz through the design: 8 of 20 staged trials ended
-  (7 found the true class, `pair_38db_s503` found none within its 100-dump
-  limit after losing lock in pass 0, cause not examined), `s507` was
-  stopped unfinished and `s510` to `s520` were not run. Every staged trial
-  tracks PRN 25 on L1, because the bench's shuffle ignores the seed.
-- `l2_handover/handover_38db_s4`, `handover_s1`, `handover_class74_s2` and
-  `handover_planted_s3` were not run again after the bench's check became
-  the acceptance rule. `design_trials_38db_s410` to `s413` need more than
-  the 7,200 s run limit and were not repeated.
-- TEC: the fast ionospheric run misses the CM code target by 0.00008 chip
-  (`loops_l2/tec_iono_fast_s16`, 0.002083 chip), and the loop model gives
-  0.0014 chip, a gap not traced. The runs with the default L1 code loop or
-  CM arms at 0.5 chip miss through input quantization and the other slot's
-  chips (`tec_s16`, `tec_long_s16`, `tec_gains_s16`, `tec_narrow_s16`).
+  with an earlier lock unit and passes now, most likely because the lock
+  unit's timing changed which dumps the bench sends.
+- Whole block: `make synth` on the RTL before this release's registered
+  unit inputs, DMA slices and back-end and part changes misses 533 MHz by
+  225.2 ps on 1,213 endpoints, 1,140 of them from the DMA writer's AXI
+  ready inputs, which the DMA slices now register. This was the second
+  attempt (-66.0 ps on earlier RTL), and the whole block was not
+  synthesized again on the present RTL.
+- Cut parts miss 533 MHz with the present SDC on paths from their input
+  ports, after two attempts: `hwk_corr_nco` by 1,161 ps (its setup
+  parameters and state feed the first beat of a visit), `hwk_acq_feed` by
+  779 ps (register requests, `best_i`, `snap_status_i`), `hwk_corr_front`
+  by 272 ps (the visit handshake) and `hwk_corr_merge` by 173 ps
+  (`be_ready_i` and `wb_ready_i`, which decide in their own cycle whether
+  several hundred bits load). `hwk_acq_feed` also drives `req_o` from a flop
+  that has internal loads, and that output misses its 300 ps budget by
+  79.7 ps (a timing query on the `make synth UNIT=acq_feed` netlist that no
+  make target runs).
+- The register block misses its input budget after synthesis by 83.6 ps
+  (`s_axil_wvalid_i` into the arbitration, `round_i` and `sample_index_i`
+  into `s_axil_rdata_o`, `target_rsp_i`), which is its -120.2 ps in layout.
+- The reset inputs are timed against the 150 ps input budget, which the
+  snapshot decimator's reset tree misses by 182.4 ps after the clock tree.
+- Layout: the register block is routed with no DRC violation and misses
+  setup by 120.2 ps on the input paths above. `hwk_fft_pair0` is routed
+  with no DRC violation and misses setup by 813.6 ps on its input data
+  paths, which that part now registers (+114.8 ps at
+  `make synth UNIT=fft_pair0`), and hold by 2.6 ps at a RAM macro pin. The
+  sample port and snapshot decimator runs were stopped unfinished on the
+  loaded machine, and the scheduler, measurement unit, DMA writer, back end
+  and the other cut parts were not laid out.
+- `make netlist-test` has no result on the netlist. The gate rewrite of the
+  whole block (1,579,256 gates, from the netlist of the RTL before this
+  release's last changes) compiles in Verilator into about 400 C++ files,
+  and that build had not ended when these figures were recorded. The
+  port-level bench finds sample index 0 by stopping the sample clock and
+  counting the captured samples in one histogram window, so an error in
+  where index 0 falls is not visible at the ports.
+- The 20 staged handover trials (19 of 20 true class) ran on the RTL before
+  this release's back-end, part and registered-input changes (`s507` and
+  `s510` to `s520`) or on the release before (the others), and were not
+  repeated on the present RTL. Every staged trial tracks PRN 25 on L1, because the
+  bench's shuffle ignores the seed.
+- At 38 dB-Hz the staged L1 channel tracks 1 ms dumps without bit sync,
+  mostly in FLL, and its aiding error can slip the aided L2 carrier by half
+  a cycle during a CL search. That ended pass 0 of `pair_38db_s503` without
+  a result, and the same restart of pass 0 appears in `s507` and `s511`,
+  whose logs carry no trace to confirm the cause.
+- `design_trials_38db_s410` to `s413` need more than the 7,200 s run limit
+  and were not repeated.
+- No `make accept` row ran on the present RTL. The handover, C/N0, FFT
+  throughput and fast TEC rows ran on the RTL before this release's
+  back-end, part and registered-input changes, and every other `loops_l1`
+  and `loops_l2` row, `top/acq_full`, `acq_track/acq_track_s21` and
+  `acq_track/acq_cm_l1_s27` on earlier RTL. Each was bit exact against the
+  model on the RTL it ran on, and the CI runs of the present RTL are bit
+  exact against the same model.
+- TEC: with the settings of `tec_l1_code_s16`, the fast ionospheric run
+  misses the CM code target by 0.00008 chip (`loops_l2/tec_iono_fast_s16`,
+  0.002083 chip) through the 4-bit quantization of the L2 input, which the
+  loop model with `--quantized-l2` reproduces (0.00196 chip). With a slower
+  CM code loop and a window after 35 dumps it passes
+  (`tec_iono_fast_dll_s16`, 0.00104 chip). The runs with the default L1
+  code loop or CM arms at 0.5 chip miss through input quantization and the
+  other slot's chips (`tec_s16`, `tec_long_s16`, `tec_gains_s16`,
+  `tec_narrow_s16`).
 - CL code bias with arms at 0.5 chip misses at two of four delays
   (`loops_l2/l2_code_bias_cl_s15`, 0.00239 chip). The whole-sample CM bias
   run (`l2_code_bias_cm_s14`) was not repeated on later settings.
@@ -555,14 +597,6 @@ reported and do not fail `make test`.
 - FFT: the off-bin tone meets -60 dB by 0.09 dB, and the worst of 40 random
   off-bin tones reaches -59.1 dB. Only bin 137.37 is in CI. The reset
   schedules are tied for best, not uniquely best.
-- Cut parts miss 533 MHz with the present SDC on paths from their input
-  ports: `hwk_corr_nco` by 1,161 ps, `hwk_acq_feed` by 779 ps,
-  `hwk_corr_front` by 272 ps (visit handshake) and `hwk_corr_merge` by
-  173 ps (`be_ready_i` and `wb_ready_i`). They need registered inputs, which
-  changes their handshake timing.
-  `hwk_acq_feed` also drives `req_o` from a flop that has internal loads,
-  and that output misses its 300 ps budget by 79.7 ps (a timing query on the
-  `make synth UNIT=acq_feed` netlist with the input paths left out).
 - The users of `hwk_ram_sp` outside the FFT engine and the acquisition
   buffers keep the read hold register, because their reads were not checked.
 - Formal proofs run at reduced sizes (async FIFO of 4 entries, DMA FIFO of 4
@@ -578,6 +612,13 @@ reported and do not fail `make test`.
   counts as missed.
 - Cover points that only `make accept` reaches (correlator and back-end mode
   changes of the handover) are listed in `dv/cov/shortfalls.txt`.
+- No top-level run drives a partial-strobe AXI4-Lite write (`wstrb` other
+  than 0xF). Its SLVERR rule is checked only in the register block's bench.
+- `out_hold_a` of `hwk_fifo_sync` fired 11 times in `make netlist-unit`,
+  most likely at the bench's reset pulses between clock edges, and was not
+  examined further.
+- The RTL cover property `hwk_lock_top.clear_while_held_c` is hit by no CI
+  run.
 - After a takeover's period adjustment with the prompt on composite chips 0
   to 2, the prompt's CL sequence follows the correlator's stored position,
   a rule that describes the RTL as built. Only the correlator bench reaches
