@@ -293,8 +293,9 @@ against the plan once the first whole-block synthesis had been run.
      - layout fails
      - Each layout run is capped at 40,000 synthesized cells.
      - ``syn/pnr_report.py`` prints cells after synthesis and after
-       placement and the peak memory of each run. Only the register block
-       has a complete run (1,892 and 2,625 cells, 1,714 MB).
+       placement and the peak memory of each run. The register block
+       (1,914 and 2,664 cells, 1,733 MB) and ``hwk_fft_pair0`` (33,363 and
+       32,856 cells, 13,544 MB) have complete runs.
    * - CR4
      - The FFT engine, correlator and acquisition controller are each far
        past 40,000 cells, and the plan named cuts for the FFT alone.
@@ -303,7 +304,8 @@ against the plan once the first whole-block synthesis had been run.
        the correlator in four and the acquisition controller in three, each
        under 34,000 cells, with the added latency in each unit's
        specification.
-     - The parts' cell counts in the README. No part has been laid out.
+     - The parts' cell counts in the README. Of the parts, only
+       ``hwk_fft_pair0`` has been laid out (routed, 0 DRC violations).
    * - CR5
      - A port budget given only as "registered outputs" left no numbers for
        the SDC.
