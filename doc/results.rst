@@ -89,6 +89,29 @@ Between CL search loads, a search arm's generator restarts from the CL reset
 state at the CL rollover. The specification leaves those sums undefined and
 no result uses them.
 
+Handover trials
+---------------
+
+The 20 staged one-pair trials at 38 dB-Hz (``l2_handover/pair_38db_s501``
+to ``s520``) start the L1 channel and the aided L2 channel on the signal's
+code, Doppler and phase, and compare every dump, write-back, latch, record
+and status read with the model. In 19 of them the true class was verified
+(18 in pass 0, 1 in pass 1), and no wrong class passed verification. Each
+trial took 900 to 2,600 CPU-s.
+
+In ``s503`` the L2 channel lost phase lock during the search of pass 0. A
+rerun of the same trial with ``+trace_l2 +trace_l1`` showed the cause. The
+L1 channel tracks 1 ms dumps at 38 dB-Hz without bit sync, mostly in FLL,
+and its carrier rate swings by tens of hertz around the true Doppler. Over
+the eleventh search dump the aiding error added up to -0.45 L2 cycle, the
+Costas loop settled half a cycle away, and the filtered phase-lock
+indicator stayed low for the 10 dumps of ``LOCK_PLL_COUNT``, so the state
+fell to FLL at the first verification dump and the pass ended. The pass
+started again and reached the trial's bound of 100 dumps in its search.
+``s507``, ``s511``, ``s513`` and ``s518`` restarted pass 0 in the same way
+and then verified the true class, but their logs carry no trace to confirm
+the cause.
+
 Acquisition
 -----------
 
