@@ -97,7 +97,7 @@ to ``s520``) start the L1 channel and the aided L2 channel on the signal's
 code, Doppler and phase, and compare every dump, write-back, latch, record
 and status read with the model. In 19 of them the true class was verified
 (18 in pass 0, 1 in pass 1), and no wrong class passed verification. Each
-trial took 900 to 2,600 CPU-s.
+trial took 900 to 2,700 CPU-s.
 
 In ``s503`` the L2 channel lost phase lock during the search of pass 0. A
 rerun of the same trial with ``+trace_l2 +trace_l1`` showed the cause. The

@@ -565,8 +565,8 @@ reported and do not fail `make test`.
 - At 38 dB-Hz the staged L1 channel tracks 1 ms dumps without bit sync,
   mostly in FLL, and its aiding error can slip the aided L2 carrier by half
   a cycle during a CL search. That ended pass 0 of `pair_38db_s503` without
-  a result, and the same restart of pass 0 appears in `s507` and `s511`,
-  whose logs carry no trace to confirm the cause.
+  a result, and the same restart of pass 0 appears in `s507`, `s511`,
+  `s513` and `s518`, whose logs carry no trace to confirm the cause.
 - `design_trials_38db_s410` to `s413` need more than the 7,200 s run limit
   and were not repeated.
 - No `make accept` row ran on the present RTL. The handover, C/N0, FFT
