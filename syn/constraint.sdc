@@ -13,6 +13,14 @@ set output_budget 300
 set input_budget 150
 set hold_budget 50
 
+# The block's core reset leaves the last register of its reset synchronizer
+# in hwk_top and fans out to every register of the block, so its release
+# needs a tree of its own like the clock. The top-level part of that tree,
+# from the synchronizer to a unit's reset port, takes the first half of the
+# cycle, and the unit's own reset tree and the recovery time of its
+# registers the second half.
+set reset_budget [expr {$core_period / 2}]
+
 # clocks
 # The whole block names its core clock clk_core_i, and a unit or cut module
 # names it clk_i. Only the block and the sample port have a sample clock.
@@ -50,10 +58,23 @@ foreach pin [all_registers -clock clk_core -edge_triggered -clock_pins] {
 set reference_pin $register_clock_pins([lindex [lsort [array names register_clock_pins]] 0])
 
 # port groups
-set sample_inputs [get_ports -quiet {l1_i_i* l1_q_i* l2_i_i* l2_q_i* rst_sample_ni}]
+# An asynchronous reset from outside the block (rst_core_ni of the whole
+# block, rst_sample_ni of the block and of the sample port) goes only to the
+# asynchronous clear of a two-register reset synchronizer, which takes its
+# release on its own clock edge, so the port has no timing of its own. Every
+# other reset port of a unit or part is the synchronized core reset.
+if { $::env(DESIGN_NAME) eq "hwk_top" } {
+  set async_resets [get_ports {rst_core_ni rst_sample_ni}]
+  set core_resets {}
+} else {
+  set async_resets [get_ports -quiet {rst_sample_ni}]
+  set core_resets [get_ports -quiet {rst_ni rst_core_ni}]
+}
+set sample_inputs [get_ports -quiet {l1_i_i* l1_q_i* l2_i_i* l2_q_i*}]
 set core_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if { [lsearch -exact $sample_inputs $port] < 0 } {
+  if { [lsearch -exact $sample_inputs $port] < 0 && [lsearch -exact $async_resets $port] < 0 &&
+       [lsearch -exact $core_resets $port] < 0 } {
     lappend core_inputs $port
   }
 }
@@ -63,6 +84,14 @@ set core_outputs [all_outputs]
 set_input_delay -clock clk_core -reference_pin $reference_pin -max \
   [expr {$core_period - $input_budget}] $core_inputs
 set_input_delay -clock clk_core -reference_pin $reference_pin -min $hold_budget $core_inputs
+if { [llength $core_resets] > 0 } {
+  set_input_delay -clock clk_core -reference_pin $reference_pin -max \
+    [expr {$core_period - $reset_budget}] $core_resets
+  set_input_delay -clock clk_core -reference_pin $reference_pin -min $hold_budget $core_resets
+}
+if { [llength $async_resets] > 0 } {
+  set_false_path -from $async_resets
+}
 set_output_delay -clock clk_core -reference_pin $reference_pin -max \
   [expr {$core_period - $output_budget}] $core_outputs
 set_output_delay -clock clk_core -reference_pin $reference_pin -min \
