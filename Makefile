@@ -139,8 +139,9 @@ netlist-cells:
 	grep -q '^TEST PASSED' $(BUILD)/netlist/cells/cells.log
 
 # The gate rewrite of a small mapped unit is compared with its RTL. The run goes on past RTL
-# assertion errors, because no_push_when_full_a in hwk_fifo_sync fires on a pop while full that is
-# followed by a stall, and the comparison is the check here.
+# assertion errors, because out_hold_a in hwk_fifo_sync fires on the first edge after a reset pulse
+# that falls between two edges. Verilator samples the assertion's disable at the edge, where the
+# reset is already released, and the pulse has emptied the fifo. The comparison is the check here.
 netlist-unit:
 	mkdir -p $(BUILD)/netlist/unit
 	GATE_UNIT_OUT=$(BUILD)/netlist/unit/mapped.v yosys -q -l $(BUILD)/netlist/unit/map.log -c syn/gate_unit.tcl
@@ -163,8 +164,10 @@ $(GATE_NETLIST): $(NETLIST) syn/gate_netlist.tcl syn/fakeram_blackbox.sv
 # The port-level test of dv/gate/tb_gate_test.sv on the gate netlist. The DFG optimizer is turned
 # off, which held Verilator at 7.5 GB on the whole block, where a build with it passed 8 GB. The C++
 # is compiled after Verilator has exited, because Verilator keeps its memory while --binary runs the
-# compiler.
-NETLIST_JOBS ?= 2
+# compiler. The generated C++ of the gate netlist is about 900 MB, which gcc compiles several times
+# faster without optimization, and the short test does not need a fast model.
+NETLIST_JOBS ?= 4
+NETLIST_CXX_OPT ?= -O0
 netlist-test: netlist-cells netlist-unit $(GATE_NETLIST)
 	mkdir -p $(BUILD)/netlist
 	HWK_ROOT=. /usr/bin/time -v -o $(BUILD)/netlist/test_build.time verilator \
@@ -173,7 +176,7 @@ netlist-test: netlist-cells netlist-unit $(GATE_NETLIST)
 		dv/gate/hwk_fakeram_model.sv $(GATE_NETLIST) --top-module tb_gate_test -o $(BUILD)/netlist/test_sim \
 		> $(BUILD)/netlist/test_build.log 2>&1
 	/usr/bin/time -v -o $(BUILD)/netlist/test_cc.time $(MAKE) -C $(BUILD)/netlist/test_obj \
-		-f Vtb_gate_test.mk -j $(NETLIST_JOBS) > $(BUILD)/netlist/test_cc.log 2>&1
+		-f Vtb_gate_test.mk -j $(NETLIST_JOBS) OPT_FAST=$(NETLIST_CXX_OPT) OPT_SLOW=$(NETLIST_CXX_OPT) > $(BUILD)/netlist/test_cc.log 2>&1
 	/usr/bin/time -v -o $(BUILD)/netlist/test.time $(BUILD)/netlist/test_sim +verilator+rand+reset+2 +seed=1 \
 		> $(BUILD)/netlist/test.log 2>&1
 	cat $(BUILD)/netlist/test.log
