@@ -172,7 +172,13 @@ Benches
        between and below the code-lock thresholds check the count of low
        windows at counts 1, 2 and 3, including low windows apart that keep
        code lock and windows at or above ``off`` that restart the count
-       (``lock/code_count_s1``)
+       (``lock/code_count_s1``). Clears meet a channel that holds code lock
+       through a low window, a channel whose new estimate has not yet been
+       used, and a dump that waits in the input register for the C/N0 job
+       of its own channel. The first two dumps after each clear must show
+       the cleared state, with no estimate left by that job
+       (``lock/clear_held_s1``, which hits
+       ``hwk_lock_top.clear_while_held_c``)
    * - ``tb_handover``
      - ``hwk_lock_handover``
      - Every control-context change and status of the CL handover against a

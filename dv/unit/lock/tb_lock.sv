@@ -75,6 +75,7 @@ module tb_lock;
   int                 clears_with_dump;
   int                 last_chan;
   int                 clears_in_flight;
+  int                 clears_while_waiting;
   longint             accept_cycle       [64];
 
   // dumps taken by the input register, modelled when they enter the pipeline
@@ -310,6 +311,8 @@ module tb_lock;
       if (clear_valid) begin
         if (u_dut.issue && held.size() != 0 && held[0].dump.chan == clear_chan) begin
           clears_with_dump++;
+        end else if (held.size() != 0 && held[0].dump.chan == clear_chan) begin
+          clears_while_waiting++;
         end else if (cycle - accept_cycle[clear_chan] < 52) begin
           clears_in_flight++;
         end
@@ -923,6 +926,131 @@ module tb_lock;
     end
   endtask
 
+  // a dump of channel c taken by the input register and kept there for at least three cycles
+  task automatic wait_held(int c);
+    int     waiting;
+    longint limit;
+    waiting = 0;
+    limit = cycle + 2000;
+    while (waiting < 3) begin
+      @(negedge clk);
+      #2;
+      waiting = (held.size() != 0 && int'(held[0].dump.chan) == c && !u_dut.issue) ? waiting + 1 : 0;
+      if (cycle > limit) begin
+        fail($sformatf("no dump of channel %0d waited in the input register", c));
+      end
+    end
+  endtask
+
+  // windows of 4 dumps, strong or with every other dump at a tenth of the amplitude
+  task automatic push_windows(lock_source src, string plan);
+    for (int w = 0; w < plan.len(); w++) begin
+      for (int j = 0; j < 4; j++) begin
+        src.amplitude = (plan[w] == "L" && j % 2 == 1) ? 104857.6 : 1048576.0;
+        pending.push_back(src.next());
+      end
+    end
+    src.amplitude = 1048576.0;
+  endtask
+
+  // the first result of channel c from index first on
+  function automatic int first_result(int c, int first);
+    for (int k = first; k < seen.size(); k++) begin
+      if (int'(seen[k].chan) == c) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Clears of a channel that holds code lock through a low window, that has a fresh estimate not
+  // yet used, and whose next dump waits in the input register for its own C/N0 job.
+  task automatic test_clear_held();
+    cfg_t       want;
+    lock_source src  [3];
+    int         mark [4];
+    int         chan [4] = '{0, 1, 2, 2};
+    int         k;
+
+    want = cfg_reset();
+    want.cn0_win = 2;
+    want.code_on = 40 * 256;
+    want.code_off = 30 * 256;
+    want.code_count = 3;
+    want.pll_on = 4;
+    want.pll_off = 4;
+    want.bs_min = 65535;
+    set_cfg(want);
+    idle_percent = 0;
+    foreach (src[c]) begin
+      src[c] = new(c, longint'(seed) * 29 + c);
+      src[c].data_on = 0;
+      pending.push_back(src[c].next());
+    end
+
+    // channel 0 keeps code lock through one low window and is in PLL
+    push_windows(src[0], "SSSL");
+    pending.push_back(src[0].next());
+
+    // channel 1 has the estimate of its low window written and not yet used
+    push_windows(src[1], "SSSL");
+    wait_idle();
+    k = seen.size() - 1;
+    while (k >= 0 && int'(seen[k].chan) != 0) k--;
+    if (k < 0 || !seen[k].flags.code_lock || seen[k].flags.state != LockPll) begin
+      fail("channel 0 is not holding code lock in PLL before its clear");
+    end
+    if (model.chans[0].low_count != 1 || model.chans[1].fresh != 1) begin
+      fail($sformatf("low window count %0d on channel 0 and fresh flag %0d on channel 1",
+                     model.chans[0].low_count, model.chans[1].fresh));
+    end
+    mark[0] = seen.size();
+    mark[1] = seen.size();
+    clear_channel(0);
+    clear_channel(1);
+    push_windows(src[0], "SL");
+    push_windows(src[1], "S");
+    wait_idle();
+
+    // channel 2 closes a window with every other dump, so the next dump waits for the C/N0 job
+    want.cn0_win = 1;
+    set_cfg(want);
+    for (int n = 0; n < 7; n++) begin
+      pending.push_back(src[2].next());
+    end
+    wait_held(2);
+    clear_channel(2);
+    mark[2] = seen.size();
+    wait_idle();
+    for (int n = 0; n < 6; n++) begin
+      pending.push_back(src[2].next());
+    end
+    wait_held(2);
+    clear_channel(2);
+    mark[3] = seen.size();
+    wait_idle();
+
+    // The first dump after each clear sees the cleared state. The second one shows that the C/N0
+    // job of the window closed just before the clear left no estimate behind.
+    foreach (mark[m]) begin
+      k = first_result(chan[m], mark[m]);
+      if (k < 0 || seen[k].cn0 != 0 || seen[k].flags.code_lock ||
+          seen[k].flags.state != LockNone) begin
+        fail($sformatf("channel %0d after its clear: %s", chan[m],
+                       (k < 0) ? "no result" : show(seen[k])));
+      end
+      k = first_result(chan[m], k + 1);
+      if (k < 0 || seen[k].cn0 != 0) begin
+        fail($sformatf("channel %0d, second dump after its clear: %s", chan[m],
+                       (k < 0) ? "no result" : show(seen[k])));
+      end
+    end
+    $display("clears while a dump of the channel waited: %0d", clears_while_waiting);
+    if (clears_while_waiting < 2) begin
+      fail($sformatf("%0d clears met a waiting dump of their channel, want 2", clears_while_waiting));
+    end
+  endtask
+
   // The 1 ms C/A prompt is 2^22 and the 20 ms CL prompt ten times that, both 10 degrees off. At
   // shift 8 the CL prompt saturates I' about five times over, which reads as a phase error near 40
   // degrees, so the L2 channel shows no phase lock at either level. With the L2 extra shift of 3 the
@@ -1154,6 +1282,7 @@ module tb_lock;
     checked = 0;
     clears_with_dump = 0;
     clears_in_flight = 0;
+    clears_while_waiting = 0;
     foreach (accept_cycle[c]) begin
       accept_cycle[c] = -1000;
     end
@@ -1186,6 +1315,7 @@ module tb_lock;
       "cl_range": test_cl_range();
       "code_count": test_code_count();
       "iq_band": test_iq_band();
+      "clear_held": test_clear_held();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_idle();
