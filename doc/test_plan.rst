@@ -59,7 +59,17 @@ Benches
        failing reads of the sample port, measurement and DMA ranges, an
        acquisition record dropped on a disabled ring and one lost to an
        error response with the resume after it, and a core reset while a
-       read and then a write is offered
+       read and then a write is offered. ``strobes`` writes with zero and
+       partial byte strobes to configuration, write-one-to-clear and read-only
+       registers of the scheduler, measurement, DMA, back-end and lock
+       ranges, to ``STG_COMMIT`` and to addresses with no register. Each
+       write must be refused with SLVERR and leave the register, the drop
+       count or the channel status as it was. Whole writes of
+       ``STG_CARR_RATE`` and of the drop clear in ``MEAS_CTRL`` afterwards
+       must take effect. The register block's own registers, the sample
+       port, the snapshot decimator and the acquisition controller have no
+       stated rule for such a write, so only an answer is required there
+       and the run prints what it saw
    * - ``tb_top`` (``acq_*`` runs)
      - ``hwk_top``
      - An L1 capture of satellites at known code phase and Doppler, a search

@@ -565,10 +565,10 @@ package hwk_env_pkg;
       vif.awaddr = 16'(rng.next32());
     endtask
 
-    task automatic send_w(logic [31:0] data, int unsigned delay);
+    task automatic send_w(logic [31:0] data, int unsigned delay, logic [3:0] strb = 4'hF);
       repeat (delay + 1) @(negedge vif.clk);
       vif.wdata = data;
-      vif.wstrb = 4'hF;
+      vif.wstrb = strb;
       vif.wvalid = 1'b1;
       settle();
       while (!vif.wready) begin
@@ -578,6 +578,7 @@ package hwk_env_pkg;
       @(negedge vif.clk);
       vif.wvalid = 1'b0;
       vif.wdata = rng.next32();
+      vif.wstrb = 4'hF;
     endtask
 
     task automatic send_ar(logic [15:0] addr, int unsigned delay);
@@ -627,7 +628,8 @@ package hwk_env_pkg;
       vif.rready = 1'b0;
     endtask
 
-    task automatic write(logic [15:0] addr, logic [31:0] data, output logic [1:0] resp);
+    task automatic write(logic [15:0] addr, logic [31:0] data, output logic [1:0] resp,
+                         input logic [3:0] strb = 4'hF);
       int unsigned aw_delay;
       int unsigned w_delay;
       bit          done;
@@ -640,7 +642,7 @@ package hwk_env_pkg;
         begin
           fork
             send_aw(addr, aw_delay);
-            send_w(data, w_delay);
+            send_w(data, w_delay, strb);
           join
           take_b(last_resp);
           done = 1'b1;

@@ -1243,6 +1243,7 @@
       "acq_rules": test_acq_rules();
       "acq_resets": test_acq_resets();
       "host_errors": test_host_errors();
+      "strobes": test_strobes();
       default: fail_now($sformatf("unknown test %s", test_name));
     endcase
   endtask
