@@ -1,5 +1,4 @@
   // writes with partial and zero byte strobes
-  /* verilator lint_off IMPURE */
   localparam logic [3:0] PartialStrobes[8] = '{4'h0, 4'h1, 4'h2, 4'h4, 4'h8, 4'h3, 4'h6, 4'hE};
 
   task automatic expect_write_strobe(logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
