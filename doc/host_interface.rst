@@ -15,12 +15,30 @@ Measurement unit
 Epoch schedule
 ~~~~~~~~~~~~~~
 
-The next epoch is held in one register and offered on ``epoch_next_o``. When
-the scheduler pulses ``epoch_take_i``, the unit opens a record set for that
-epoch and adds ``EPOCH_PERIOD`` in two steps (low word with a registered
-carry, then high word). ``epoch_next_valid_o`` is therefore low for two cycles
-after every take. The period used is the value in force at the take, so a
-new period applies to the interval after the next epoch.
+The next epoch is held in one register and offered on ``epoch_next_o``.
+``epoch_take_i`` is registered at the port. In the cycle after the scheduler
+pulses it, the unit opens a record set for that epoch and adds
+``EPOCH_PERIOD`` in two steps (low word with a registered carry, then high
+word). The period used is the value in force in that cycle, so a new period
+applies to the interval after the next epoch.
+
+.. list-table:: Timing from the take (cycle 0 is the cycle with ``epoch_take_i`` high)
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - taken epoch still on ``epoch_next_o`` with ``epoch_next_valid_o`` high
+     - 1
+   * - ``epoch_next_valid_o`` low
+     - 2
+   * - next epoch on ``epoch_next_o``
+     - 3
+   * - earliest epoch latch or field of the set on the unit's ports
+     - 2
+
+The scheduler samples ``epoch_next_i`` again only after its next round has
+started, which is far later than cycle 3, and the correlator's first latch of
+the set follows a visit prefetch.
 
 A write that sets the enable, or a write of ``EPOCH_START_HI`` while enabled,
 is compared with ``round_i`` in a registered compare. ``round_i`` is
@@ -57,6 +75,8 @@ written.
 
    * - Event
      - Cycle
+   * - ``overrun_i`` and ``sample_loss_i`` sampled for channel c
+     - 2 + c
    * - record of channel c on ``rec_valid_o``
      - 4 + c
    * - ``irq_epoch_o``, new ``VIEW_SEQ`` and ``EPOCH_COUNT``
@@ -70,9 +90,9 @@ Record contents
 
 A record is valid when both the latch and the field of its channel were kept.
 The overrun bit is taken from ``overrun_i`` and the sample-loss bit from
-``sample_loss_i``, both sampled while the record is assembled. The lock flags
-that are zero in a record with valid clear are bits 25 to 28 and the lock
-state of word 6.
+``sample_loss_i``. Both are registered at the port and sampled in the cycle
+given in the table above. The lock flags that are zero in a record with valid
+clear are bits 25 to 28 and the lock state of word 6.
 
 The unit handles one set at a time. The next take must come after the marker
 of the previous set and after its assembly. With the minimum period of
@@ -85,6 +105,24 @@ Register access
 Every address on the unit's bus is answered. Accesses that are not whole
 aligned words (a write with ``wstrb`` other than 0xF, or an address with
 bits 1:0 set) are refused with SLVERR.
+
+The request is registered at the port and decoded in the next cycle. The
+answer is registered once more after the answers of the schedule registers
+and of the other registers are merged.
+
+.. list-table:: Answer timing (cycle 0 is the cycle with ``valid`` high)
+   :header-rows: 1
+
+   * - Access
+     - Cycle of ``ready``
+   * - ``EPOCH_COUNT``, ``VIEW_SEQ`` and refused accesses
+     - 3
+   * - ``EPOCH_PERIOD``, ``EPOCH_START_LO``, ``EPOCH_START_HI``, ``EPOCH_CTRL``
+     - 4
+   * - a write that sets the enable or rebases the schedule
+     - 6 or later, while the round compare is repeated
+   * - record view read
+     - 5, or later while the assembly writes the view
 
 DMA writer
 ----------
@@ -177,6 +215,9 @@ host that polls ``WR``, checks every record it takes and moves ``RD``.
    * - ``meas/sets_*``
      - every set bit for bit, record order, set latency, view contents during
        and between sets, epoch times
+   * - ``meas/sets_late_change_s7``
+     - channel modes and generations that change in the cycle after the take
+       and change back are left out of the set
    * - ``meas/schedule_*``
      - register reset values and ranges, refusals, period change, rebase,
        disable

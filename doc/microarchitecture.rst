@@ -246,7 +246,9 @@ Measurement to scheduler
 ``epoch_next_o`` is the sample index of the next measurement epoch while
 ``epoch_next_valid_o`` is high. The scheduler pulses ``epoch_take_i`` when it
 starts the round of the block that contains it, and the measurement unit then
-advances to the next epoch.
+advances to the next epoch. The unit registers the take and acts on it one
+cycle later, so the taken epoch stays on ``epoch_next_o`` for one more cycle
+and the next epoch is shown from the third cycle after the take.
 
 Memories
 --------
@@ -354,4 +356,8 @@ where the interface allows a cycle of delay:
 * the sample port decodes its histogram and window register requests one
   cycle later, while its status clears still act on the request at the
   port, so a clear and an event in the same cycle leave the flag set,
-* the register block registers the selected target answer before using it.
+* the register block registers the selected target answer before using it,
+* the measurement unit decodes its register requests one cycle later, acts
+  on ``epoch_take_i`` one cycle later while its copies of the channel modes
+  and generations still hold the state of the take cycle, and delays the
+  overrun and sample-loss flags of its records by one cycle.

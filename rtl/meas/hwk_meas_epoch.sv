@@ -16,7 +16,8 @@ module hwk_meas_epoch
     input  block_t                       round_i,
     input  logic                         epoch_take_i,
     output logic                         epoch_next_valid_o,
-    output sample_index_t                epoch_next_o
+    output sample_index_t                epoch_next_o,
+    output logic                         take_o
 );
 
   localparam int unsigned HalfW = BlockW / 2;
@@ -72,6 +73,11 @@ module hwk_meas_epoch
   // the scheduler's settle cycles cover.
   block_t                           round_q;
 
+  // The take is registered at the port too, because it selects the update of
+  // the whole schedule. The advance comes one cycle later, and the rounds
+  // between two takes are far longer than that.
+  logic                             take_q;
+
   // schedule
   sample_index_t                    next_q;
   logic                             next_valid_q;
@@ -125,8 +131,10 @@ module hwk_meas_epoch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_q <= '0;
+      take_q  <= 1'b0;
     end else begin
       round_q <= round_i;
+      take_q  <= epoch_take_i;
     end
   end
 
@@ -221,7 +229,7 @@ module hwk_meas_epoch
                      && !req_wdata_q[0];
   assign rebase_now = accept;
   assign stale = stale_armed_q && next_valid_q && halves_greater(stale_halves_q);
-  assign advance = next_valid_q && (epoch_take_i || stale) && !rebase_now && !disable_now;
+  assign advance = next_valid_q && (take_q || stale) && !rebase_now && !disable_now;
   assign low_sum = {1'b0, next_q[31:0]} + 33'(period_q);
   assign next_update = advance || advance_high_q || rebase_now || disable_now;
 
@@ -259,6 +267,7 @@ module hwk_meas_epoch
 
   assign epoch_next_valid_o = next_valid_q;
   assign epoch_next_o = next_q;
+  assign take_o = take_q;
 
   `HWK_ASSERT(take_needs_epoch_a, epoch_take_i |-> next_valid_q, clk_i, rst_ni)
   `HWK_ASSERT(no_request_while_busy_a, req_valid_i |-> (req_state_q == ReqIdle), clk_i, rst_ni)

@@ -34,6 +34,7 @@ module hwk_meas_top
   localparam int unsigned LastChannel = NumChannels - 1;
 
   // register decode
+  reg_req_t                    req_q;
   logic                        epoch_req;
   logic                        epoch_rsp_valid;
   logic                        epoch_rsp_error;
@@ -52,28 +53,39 @@ module hwk_meas_top
   logic                        view_rd_loaded_q;
   epoch_count_t                epoch_count_q;
   epoch_count_t                view_seq_q;
+  logic                        epoch_take;
 
-  assign full_word = (reg_req_i.addr[1:0] == 2'b00)
-                  && (!reg_req_i.write || (reg_req_i.wstrb == 4'hF));
-  assign epoch_req = reg_req_i.valid && full_word
-                  && (reg_req_i.addr >= EpochPeriodAddr) && (reg_req_i.addr <= EpochCtrlAddr);
-  assign view_hit = (reg_req_i.addr >= ViewBaseAddr) && (reg_req_i.addr <= ViewEndAddr);
-  assign view_offset = reg_req_i.addr - ViewBaseAddr;
+  // The request is registered at the port and decoded one cycle later, which
+  // the bus allows because the register block waits for every answer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else begin
+      req_q <= reg_req_i;
+    end
+  end
+
+  assign full_word = (req_q.addr[1:0] == 2'b00) && (!req_q.write || (req_q.wstrb == 4'hF));
+  assign epoch_req = req_q.valid && full_word
+                  && (req_q.addr >= EpochPeriodAddr) && (req_q.addr <= EpochCtrlAddr);
+  assign view_hit = (req_q.addr >= ViewBaseAddr) && (req_q.addr <= ViewEndAddr);
+  assign view_offset = req_q.addr - ViewBaseAddr;
 
   hwk_meas_epoch u_epoch (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .req_valid_i       (epoch_req),
-      .req_write_i       (reg_req_i.write),
-      .req_addr_i        (reg_req_i.addr),
-      .req_wdata_i       (reg_req_i.wdata),
+      .req_write_i       (req_q.write),
+      .req_addr_i        (req_q.addr),
+      .req_wdata_i       (req_q.wdata),
       .rsp_valid_o       (epoch_rsp_valid),
       .rsp_error_o       (epoch_rsp_error),
       .rsp_rdata_o       (epoch_rsp_rdata),
       .round_i           (round_i),
       .epoch_take_i      (epoch_take_i),
       .epoch_next_valid_o(epoch_next_valid_o),
-      .epoch_next_o      (epoch_next_o)
+      .epoch_next_o      (epoch_next_o),
+      .take_o            (epoch_take)
   );
 
   // set capture
@@ -105,13 +117,10 @@ module hwk_meas_top
     end
   end
 
+  // payloads are used only in the cycle after their valid, so they load every cycle
   always_ff @(posedge clk_i) begin
-    if (latch_valid_i) begin
-      latch_q <= latch_i;
-    end
-    if (fields_valid_i) begin
-      fields_q <= fields_i;
-    end
+    latch_q  <= latch_i;
+    fields_q <= fields_i;
   end
 
   assign latch_write = latch_valid_q && set_open_q && (latch_q.kind == LatchEpoch)
@@ -151,11 +160,16 @@ module hwk_meas_top
       asm_chan_q   <= '0;
       asm_number_q <= '0;
     end else begin
-      if (epoch_take_i) begin
+      // The copies follow the channel state until the registered take
+      // arrives, so they hold the state of the cycle of the take.
+      if (!epoch_take && !set_open_q && !asm_active_q) begin
+        mode_snap_q <= chan_mode_i;
+        gen_snap_q  <= chan_gen_i;
+      end
+
+      if (epoch_take) begin
         set_open_q   <= 1'b1;
         set_sample_q <= epoch_next_o;
-        mode_snap_q  <= chan_mode_i;
-        gen_snap_q   <= chan_gen_i;
         latch_ok_q   <= '0;
         field_ok_q   <= '0;
       end else begin
@@ -229,6 +243,20 @@ module hwk_meas_top
       .wdata_i(field_entry)
   );
 
+  // record flags, registered at the port
+  channel_mask_t overrun_q;
+  logic          sample_loss_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overrun_q     <= '0;
+      sample_loss_q <= 1'b0;
+    end else begin
+      overrun_q     <= overrun_i;
+      sample_loss_q <= sample_loss_i;
+    end
+  end
+
   // record build
   rec_layout_t stage1_rec;
   logic        stage1_valid_rec;
@@ -269,8 +297,8 @@ module hwk_meas_top
       stage1_rec.w6.phase_lock = field_rdata.lock.phase_lock;
       stage1_rec.w6.valid = 1'b1;
     end
-    stage1_rec.w6.sample_loss = sample_loss_i;
-    stage1_rec.w6.overrun = overrun_i[stage1_chan_q];
+    stage1_rec.w6.sample_loss = sample_loss_q;
+    stage1_rec.w6.overrun = overrun_q[stage1_chan_q];
     stage1_rec.w6.gen = gen_snap_q[stage1_chan_q];
     stage1_rec.w6.mode = stage1_valid_rec ? field_rdata.mode : mode_snap_q[stage1_chan_q];
     stage1_rec.w6.chan = stage1_chan_q;
@@ -379,19 +407,19 @@ module hwk_meas_top
         local_rsp_rdata_q <= view_rd_loaded_q ? view_rdata[{view_rd_word_issued_q, 5'b0}+:32] : '0;
       end
 
-      if (reg_req_i.valid && !epoch_req) begin
-        if (full_word && view_hit && !reg_req_i.write) begin
+      if (req_q.valid && !epoch_req) begin
+        if (full_word && view_hit && !req_q.write) begin
           view_rd_pending_q <= 1'b1;
           view_rd_chan_q <= channel_t'(view_offset >> 6);
           view_rd_word_q <= view_offset[WordSelW+1:2];
         end else begin
           local_rsp_valid_q <= 1'b1;
           local_rsp_error_q <= 1'b1;
-          if (full_word && !reg_req_i.write) begin
-            if (reg_req_i.addr == EpochCountAddr) begin
+          if (full_word && !req_q.write) begin
+            if (req_q.addr == EpochCountAddr) begin
               local_rsp_error_q <= 1'b0;
               local_rsp_rdata_q <= epoch_count_q;
-            end else if (reg_req_i.addr == ViewSeqAddr) begin
+            end else if (req_q.addr == ViewSeqAddr) begin
               local_rsp_error_q <= 1'b0;
               local_rsp_rdata_q <= view_seq_q;
             end

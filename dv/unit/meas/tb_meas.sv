@@ -5,6 +5,7 @@ module tb_meas;
   localparam int unsigned WatchdogCycles = 4_000_000;
   localparam longint SetTimeout = 2000;
   localparam longint SetLatency = 44;
+  localparam int unsigned TakeLatency = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -71,9 +72,9 @@ module tb_meas;
 
   tb_rng         rng;
   schedule_model sched;
-  epoch_set      pending_q          [$];
-  epoch_set      history            [int unsigned];
-  record_t       got_q              [$];
+  epoch_set      pending_q           [$];
+  epoch_set      history             [int unsigned];
+  record_t       got_q               [$];
   int unsigned   sets_done = 0;
   int unsigned   set_number = 0;
   bit            set_busy = 0;
@@ -83,8 +84,10 @@ module tb_meas;
   int unsigned   stale_pct = 5;
   int unsigned   snap_pct = 0;
   int unsigned   n_snap_latches = 0;
+  int unsigned   n_late_changes = 0;
   int unsigned   install_pct = 3;
   int unsigned   round_gap_max = 4;
+  int unsigned   late_change_pct = 0;
 
   // register access over the local bus
   semaphore      reg_lock = new(1);
@@ -308,6 +311,26 @@ module tb_meas;
     endcase
   endfunction
 
+  // Every channel changes mode and generation in the cycle after the take and
+  // changes back, which the set must not see. The changes are made half a
+  // cycle after the edges, so they do not race the unit's registers.
+  task automatic late_channel_change();
+    chan_mode_e  [NumChannels-1:0] mode_before;
+    generation_t [NumChannels-1:0] gen_before;
+    mode_before = chan_mode;
+    gen_before  = chan_gen;
+    #0.5;
+    for (int c = 0; c < NumChannels; c++) begin
+      chan_mode[c] = (chan_mode[c] == ModeOff) ? ModeCa : ModeOff;
+      chan_gen[c]  = chan_gen[c] + 1'b1;
+    end
+    n_late_changes++;
+    repeat (TakeLatency) @(posedge clk);
+    #0.5;
+    chan_mode = mode_before;
+    chan_gen  = gen_before;
+  endtask
+
   // scheduler: one round per few cycles, the epoch taken at the start of its round
   bit     skip_next_take = 0;
   longint miss_grace = 0;
@@ -337,6 +360,9 @@ module tb_meas;
       epoch_take <= 1'b1;
       @(posedge clk);
       epoch_take <= 1'b0;
+      // the unit registers the take, so latches and the next round come one cycle later
+      if (late_change_pct != 0 && rng.chance(late_change_pct)) late_channel_change();
+      else repeat (TakeLatency) @(posedge clk);
       epoch_round(block, taken);
     end else if (sched.next_valid && block_of(sched.next) == round + 1'b1) begin
       fail($sformatf("no epoch offered for block %0d", round + 1'b1));
@@ -580,6 +606,7 @@ module tb_meas;
     void'($value$plusargs("stale_pct=%d", stale_pct));
     void'($value$plusargs("snap_pct=%d", snap_pct));
     void'($value$plusargs("install_pct=%d", install_pct));
+    void'($value$plusargs("late_change_pct=%d", late_change_pct));
     rng   = new(seed);
     sched = new();
     for (int c = 0; c < NumChannels; c++) begin
@@ -604,6 +631,7 @@ module tb_meas;
     endcase
 
     if (snap_pct != 0 && n_snap_latches == 0) fail("no snapshot latch sent");
+    if (late_change_pct != 0 && n_late_changes == 0) fail("no channel change after a take");
     $display("TEST PASSED tb_meas %s seed %0d, %0d sets, %0d snapshot latches", test, seed,
              sets_done, n_snap_latches);
     $finish;
