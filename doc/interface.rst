@@ -586,6 +586,9 @@ Identification, interrupts and time base
      - 0
      - high word captured by the last low-word read
 
+A read of ``SAMPLE_INDEX_LO`` or ``ROUND_LO`` returns the value from two core
+cycles before ``rvalid`` rises.
+
 ``irq_o`` is the OR of the causes that are both set and enabled. A cause is
 set by its event and cleared by writing one to its bit. When a clearing write
 and a new event of the same cause meet in one cycle, the cause stays set.

@@ -354,4 +354,12 @@ where the interface allows a cycle of delay:
 * the sample port decodes its histogram and window register requests one
   cycle later, while its status clears still act on the request at the
   port, so a clear and an event in the same cycle leave the flag set,
-* the register block registers the selected target answer before using it.
+* the register block registers the answers of all targets and selects the
+  asked one afterwards, and it captures the sample index and the round when
+  it issues a read of their low word, one cycle before the read is served.
+
+The register block's AXI4-Lite inputs reach only the channel registers and
+their ready and held flags. An empty channel register loads in every cycle
+in which its ready is high. A read is ordered against a waiting write in the
+cycle after its AR transfer, from the held flags, which gives the same order
+as a decision in the cycle of the transfer.

@@ -37,71 +37,74 @@ module hwk_regs_top
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
 
   // accepted channels
-  logic                        up_q;
-  logic                        aw_held_q;
-  logic         [RegAddrW-1:0] aw_addr_q;
-  logic                        w_held_q;
-  logic         [        31:0] w_data_q;
-  logic         [         3:0] w_strb_q;
-  logic                        ar_held_q;
-  logic         [RegAddrW-1:0] ar_addr_q;
-  logic                        read_older_q;
-  logic                        aw_held_d;
-  logic                        w_held_d;
-  logic                        ar_held_d;
-  logic                        read_older_d;
-  logic                        aw_take;
-  logic                        w_take;
-  logic                        ar_take;
-  logic                        awready_q;
-  logic                        wready_q;
-  logic                        arready_q;
+  logic                         up_q;
+  logic                         aw_held_q;
+  logic          [RegAddrW-1:0] aw_addr_q;
+  logic                         w_held_q;
+  logic          [        31:0] w_data_q;
+  logic          [         3:0] w_strb_q;
+  logic                         ar_held_q;
+  logic          [RegAddrW-1:0] ar_addr_q;
+  logic                         read_older_q;
+  logic                         ar_taken_q;
+  logic                         aw_held_d;
+  logic                         w_held_d;
+  logic                         ar_held_d;
+  logic                         read_older_d;
+  logic                         read_older;
+  logic                         aw_take;
+  logic                         w_take;
+  logic                         ar_take;
+  logic                         awready_q;
+  logic                         wready_q;
+  logic                         arready_q;
 
   // request in service
-  logic                        busy_q;
-  logic                        busy_d;
-  logic                        issue_q;
-  access_kind_e                kind_q;
-  reg_target_e                 target_q;
-  logic                        write_q;
-  logic         [RegAddrW-1:0] addr_q;
-  logic         [        31:0] wdata_q;
-  logic         [         3:0] wstrb_q;
-  logic                        can_issue;
-  logic                        issue_write;
-  logic                        issue_read;
-  logic                        issue;
-  decode_t                     issue_decode;
-  logic         [RegAddrW-1:0] issue_addr;
-  logic                        issue_bad;
-  logic                        req_valid_q   [NumRegTargets];
+  logic                         busy_q;
+  logic                         busy_d;
+  logic                         issue_q;
+  access_kind_e                 kind_q;
+  reg_target_e                  target_q;
+  logic                         write_q;
+  logic          [RegAddrW-1:0] addr_q;
+  logic          [         7:0] local_addr_q;
+  logic          [        31:0] wdata_q;
+  logic          [         3:0] wstrb_q;
+  logic                         can_issue;
+  logic                         issue_write;
+  logic                         issue_read;
+  logic                         issue;
+  decode_t                      issue_decode;
+  logic          [RegAddrW-1:0] issue_addr;
+  logic                         issue_bad;
+  logic                         req_valid_q    [NumRegTargets];
 
   // answer and responses
-  logic                        done;
-  logic                        done_error;
-  logic         [        31:0] done_rdata;
-  logic                        bvalid_q;
-  logic         [         1:0] bresp_q;
-  logic                        rvalid_q;
-  logic         [         1:0] rresp_q;
-  logic         [        31:0] rdata_q;
-  reg_rsp_t                    target_rsp;
-  reg_rsp_t                    target_rsp_q;
+  logic                         done;
+  logic                         done_error;
+  logic          [        31:0] done_rdata;
+  logic                         bvalid_q;
+  logic          [         1:0] bresp_q;
+  logic                         rvalid_q;
+  logic          [         1:0] rresp_q;
+  logic          [        31:0] rdata_q;
+  reg_rsp_t                     target_rsp;
+  reg_rsp_t                     target_rsp_q   [NumRegTargets];
 
   // local registers
-  irq_vec_t                    irq_status_q;
-  irq_vec_t                    irq_status_d;
-  irq_vec_t                    irq_enable_q;
-  irq_vec_t                    irq_enable_d;
-  irq_vec_t                    irq_clear;
-  logic                        irq_q;
-  logic         [        31:0] index_hi_q;
-  logic         [        31:0] round_hi_q;
-  logic                        capture_index;
-  logic                        capture_round;
-  logic                        local_access;
-  logic                        local_error;
-  logic         [        31:0] local_rdata;
+  irq_vec_t                     irq_status_q;
+  irq_vec_t                     irq_status_d;
+  irq_vec_t                     irq_enable_q;
+  irq_vec_t                     irq_enable_d;
+  irq_vec_t                     irq_clear;
+  logic                         irq_q;
+  sample_index_t                sample_index_q;
+  block_t                       round_q;
+  logic                         capture_index;
+  logic                         capture_round;
+  logic                         local_access;
+  logic                         local_error;
+  logic          [        31:0] local_rdata;
 
   // channel acceptance
   assign s_axil_awready_o = awready_q;
@@ -112,8 +115,12 @@ module hwk_regs_top
   assign ar_take = s_axil_arvalid_i && s_axil_arready_o;
 
   // issue order: oldest complete request, write first on a tie
+  // The age of a read is settled in the cycle after its AR transfer from the
+  // held flags, so no valid input reaches the arbitration. The order is the
+  // same as if it were settled in the cycle of the transfer.
+  assign read_older = ar_taken_q ? !(aw_held_q && w_held_q) : read_older_q;
   assign can_issue = !busy_q && !bvalid_q && !rvalid_q;
-  assign issue_write = can_issue && aw_held_q && w_held_q && !(ar_held_q && read_older_q);
+  assign issue_write = can_issue && aw_held_q && w_held_q && !(ar_held_q && read_older);
   assign issue_read = can_issue && ar_held_q && !issue_write;
   assign issue = issue_write || issue_read;
   assign issue_addr = issue_write ? aw_addr_q : ar_addr_q;
@@ -124,12 +131,7 @@ module hwk_regs_top
     aw_held_d = (aw_held_q && !issue_write) || aw_take;
     w_held_d = (w_held_q && !issue_write) || w_take;
     ar_held_d = (ar_held_q && !issue_read) || ar_take;
-    read_older_d = read_older_q;
-    if (ar_take) begin
-      read_older_d = !(aw_held_d && w_held_d);
-    end else if (issue_write) begin
-      read_older_d = 1'b1;
-    end
+    read_older_d = issue_write || read_older;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,6 +144,7 @@ module hwk_regs_top
       w_held_q <= 1'b0;
       ar_held_q <= 1'b0;
       read_older_q <= 1'b0;
+      ar_taken_q <= 1'b0;
       aw_addr_q <= '0;
       w_data_q <= '0;
       w_strb_q <= '0;
@@ -155,14 +158,16 @@ module hwk_regs_top
       w_held_q <= w_held_d;
       ar_held_q <= ar_held_d;
       read_older_q <= read_older_d;
-      if (aw_take) begin
+      ar_taken_q <= ar_take;
+      // an empty slot loads every cycle, which keeps the valid inputs off the enables
+      if (s_axil_awready_o) begin
         aw_addr_q <= s_axil_awaddr_i;
       end
-      if (w_take) begin
+      if (s_axil_wready_o) begin
         w_data_q <= s_axil_wdata_i;
         w_strb_q <= s_axil_wstrb_i;
       end
-      if (ar_take) begin
+      if (s_axil_arready_o) begin
         ar_addr_q <= s_axil_araddr_i;
       end
     end
@@ -171,13 +176,14 @@ module hwk_regs_top
   // request in service
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_q  <= 1'b0;
-      kind_q   <= KindError;
+      issue_q <= 1'b0;
+      kind_q <= KindError;
       target_q <= RegSched;
-      write_q  <= 1'b0;
-      addr_q   <= '0;
-      wdata_q  <= '0;
-      wstrb_q  <= '0;
+      write_q <= 1'b0;
+      addr_q <= '0;
+      local_addr_q <= '0;
+      wdata_q <= '0;
+      wstrb_q <= '0;
     end else begin
       issue_q <= issue;
       if (issue) begin
@@ -187,6 +193,12 @@ module hwk_regs_top
         addr_q   <= issue_addr;
         wdata_q  <= issue_write ? w_data_q : '0;
         wstrb_q  <= issue_write ? w_strb_q : '0;
+      end
+      // A copy of the address for the local decode leaves addr_q to the
+      // outputs. It loads on local accesses only, so synthesis does not merge
+      // it back into addr_q.
+      if (issue && (issue_decode.kind == KindLocal)) begin
+        local_addr_q <= issue_addr[7:0];
       end
     end
   end
@@ -212,36 +224,43 @@ module hwk_regs_top
     end
   end
 
-  always_comb begin
-    target_rsp = '0;
-    for (int unsigned t = 0; t < NumRegTargets; t++) begin
-      if (target_q == reg_target_e'(t)) begin
-        target_rsp = target_rsp_i[t];
+  // Every answer is registered at the port and selected afterwards, because
+  // the input budget leaves no room for the select.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_rsp_q <= '{default: '0};
+    end else begin
+      for (int unsigned t = 0; t < NumRegTargets; t++) begin
+        target_rsp_q[t] <= target_rsp_i[t];
       end
     end
   end
 
-  // The selected answer is registered before use, because the input budget
-  // leaves no room for the select and the response logic in one cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      target_rsp_q <= '0;
-    end else begin
-      target_rsp_q <= target_rsp;
+  always_comb begin
+    target_rsp = '0;
+    for (int unsigned t = 0; t < NumRegTargets; t++) begin
+      if (target_q == reg_target_e'(t)) begin
+        target_rsp = target_rsp_q[t];
+      end
     end
   end
 
   // local registers, served in the cycle after issue
+  // The sample index and the round are captured at issue, not read at the
+  // port when served, so they reach only a load enable. A read returns the
+  // value of the cycle before it is served.
+  assign capture_index = issue_read && (issue_decode.kind == KindLocal) &&
+      (local_reg_e'(issue_addr[7:0]) == LocalSampleIndexLo);
+  assign capture_round = issue_read && (issue_decode.kind == KindLocal) &&
+      (local_reg_e'(issue_addr[7:0]) == LocalRoundLo);
   assign local_access = issue_q && (kind_q == KindLocal);
 
   always_comb begin
     local_error = 1'b0;
     local_rdata = '0;
-    capture_index = 1'b0;
-    capture_round = 1'b0;
     irq_clear = '0;
     irq_enable_d = irq_enable_q;
-    case (local_reg_e'(addr_q[7:0]))
+    case (local_reg_e'(local_addr_q))
       LocalId: begin
         local_rdata = IdValue;
         local_error = write_q;
@@ -257,21 +276,19 @@ module hwk_regs_top
         end
       end
       LocalSampleIndexLo: begin
-        local_rdata   = sample_index_i[31:0];
-        capture_index = !write_q;
-        local_error   = write_q;
+        local_rdata = sample_index_q[31:0];
+        local_error = write_q;
       end
       LocalSampleIndexHi: begin
-        local_rdata = index_hi_q;
+        local_rdata = sample_index_q[63:32];
         local_error = write_q;
       end
       LocalRoundLo: begin
-        local_rdata   = round_i[31:0];
-        capture_round = !write_q;
-        local_error   = write_q;
+        local_rdata = round_q[31:0];
+        local_error = write_q;
       end
       LocalRoundHi: begin
-        local_rdata = round_hi_q;
+        local_rdata = 32'(round_q[BlockW-1:32]);
         local_error = write_q;
       end
       default: begin
@@ -291,19 +308,19 @@ module hwk_regs_top
       irq_status_q <= '0;
       irq_enable_q <= '0;
       irq_q <= 1'b0;
-      index_hi_q <= '0;
-      round_hi_q <= '0;
+      sample_index_q <= '0;
+      round_q <= '0;
     end else begin
       irq_status_q <= irq_status_d;
       irq_q <= |(irq_status_q & irq_enable_q);
       if (local_access) begin
         irq_enable_q <= irq_enable_d;
-        if (capture_index) begin
-          index_hi_q <= sample_index_i[63:32];
-        end
-        if (capture_round) begin
-          round_hi_q <= 32'(round_i[BlockW-1:32]);
-        end
+      end
+      if (capture_index) begin
+        sample_index_q <= sample_index_i;
+      end
+      if (capture_round) begin
+        round_q <= round_i;
       end
     end
   end
@@ -322,10 +339,10 @@ module hwk_regs_top
     end else if (issue_q && (kind_q == KindError)) begin
       done = 1'b1;
       done_error = 1'b1;
-    end else if (busy_q && !issue_q && (kind_q == KindTarget) && target_rsp_q.ready) begin
+    end else if (busy_q && !issue_q && (kind_q == KindTarget) && target_rsp.ready) begin
       done = 1'b1;
-      done_error = target_rsp_q.error;
-      done_rdata = target_rsp_q.error ? '0 : target_rsp_q.rdata;
+      done_error = target_rsp.error;
+      done_rdata = target_rsp.error ? '0 : target_rsp.rdata;
     end
   end
 
@@ -378,6 +395,9 @@ module hwk_regs_top
 
   `HWK_ASSERT(one_request_a, issue |-> !busy_q, clk_i, rst_ni)
   `HWK_ASSERT(ready_mirror_a, up_q |-> s_axil_awready_o != aw_held_q, clk_i, rst_ni)
+  `HWK_ASSERT(w_ready_mirror_a, up_q |-> s_axil_wready_o != w_held_q, clk_i, rst_ni)
+  `HWK_ASSERT(ar_ready_mirror_a, up_q |-> s_axil_arready_o != ar_held_q, clk_i, rst_ni)
+  `HWK_ASSERT(read_taken_a, ar_taken_q |-> ar_held_q, clk_i, rst_ni)
   `HWK_ASSERT(b_hold_a, s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o && $stable
                         (s_axil_bresp_o), clk_i, rst_ni)
   `HWK_ASSERT(r_hold_a, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable
