@@ -359,7 +359,7 @@ where the interface allows a cycle of delay:
   it issues a read of their low word, one cycle before the read is served.
 
 The register block's AXI4-Lite inputs reach only the channel registers and
-their ready and held flags. An empty channel register loads in every cycle
-in which its ready is high. A read is ordered against a waiting write in the
-cycle after its AR transfer, from the held flags, which gives the same order
-as a decision in the cycle of the transfer.
+their ready and held flags. An empty channel register loads in every cycle,
+and no valid input reaches a load enable. A read is ordered against a
+waiting write in the cycle after its AR transfer, from the held flags, which
+gives the same order as a decision in the cycle of the transfer.

@@ -159,15 +159,17 @@ module hwk_regs_top
       ar_held_q <= ar_held_d;
       read_older_q <= read_older_d;
       ar_taken_q <= ar_take;
-      // an empty slot loads every cycle, which keeps the valid inputs off the enables
-      if (s_axil_awready_o) begin
+      // An empty channel register loads in every cycle, so the valid inputs
+      // stay off the load enables. The enables come from the held flags
+      // rather than the ready registers, which drive only their ports.
+      if (!aw_held_q) begin
         aw_addr_q <= s_axil_awaddr_i;
       end
-      if (s_axil_wready_o) begin
+      if (!w_held_q) begin
         w_data_q <= s_axil_wdata_i;
         w_strb_q <= s_axil_wstrb_i;
       end
-      if (s_axil_arready_o) begin
+      if (!ar_held_q) begin
         ar_addr_q <= s_axil_araddr_i;
       end
     end
@@ -249,11 +251,9 @@ module hwk_regs_top
   // The sample index and the round are captured at issue, not read at the
   // port when served, so they reach only a load enable. A read returns the
   // value of the cycle before it is served.
-  assign capture_index = issue_read && (issue_decode.kind == KindLocal) &&
-      (local_reg_e'(issue_addr[7:0]) == LocalSampleIndexLo);
-  assign capture_round = issue_read && (issue_decode.kind == KindLocal) &&
-      (local_reg_e'(issue_addr[7:0]) == LocalRoundLo);
-  assign local_access = issue_q && (kind_q == KindLocal);
+  assign capture_index = issue_read && (ar_addr_q == RegAddrW'(LocalSampleIndexLo));
+  assign capture_round = issue_read && (ar_addr_q == RegAddrW'(LocalRoundLo));
+  assign local_access  = issue_q && (kind_q == KindLocal);
 
   always_comb begin
     local_error = 1'b0;
