@@ -356,8 +356,16 @@ where the interface allows a cycle of delay:
 * the sample port decodes its histogram and window register requests one
   cycle later, while its status clears still act on the request at the
   port, so a clear and an event in the same cycle leave the flag set,
-* the register block registers the selected target answer before using it,
+* the register block registers the answers of all targets and selects the
+  asked one afterwards, and it captures the sample index and the round when
+  it issues a read of their low word, one cycle before the read is served,
 * the measurement unit decodes its register requests one cycle later, acts
   on ``epoch_take_i`` one cycle later while its copies of the channel modes
   and generations still hold the state of the take cycle, and delays the
   overrun and sample-loss flags of its records by one cycle.
+
+The register block's AXI4-Lite inputs reach only the channel registers and
+their ready and held flags. An empty channel register loads in every cycle,
+and no valid input reaches a load enable. A read is ordered against a
+waiting write in the cycle after its AR transfer, from the held flags, which
+gives the same order as a decision in the cycle of the transfer.
