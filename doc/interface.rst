@@ -491,8 +491,11 @@ Register access
 ---------------
 
 Registers are 32 bits wide on a 16-bit byte address and must be accessed as
-whole aligned words. A read of an address that no register occupies returns
-zero with SLVERR, and a write there is ignored with SLVERR. A write of a
+whole aligned words. A write whose byte strobe is not 1111 is refused with
+SLVERR and changes nothing, in every range and for every kind of register,
+write-one-to-clear bits and commands included. A read of an address that no
+register occupies returns zero with SLVERR, and a write there is ignored with
+SLVERR. A write of a
 value outside a field's legal range is answered with SLVERR and leaves the
 register unchanged. Values wider than 32 bits are written low word first and
 take effect on the high-word write, and reading the low word of a wider

@@ -1,4 +1,5 @@
   // writes with partial and zero byte strobes
+  /* verilator lint_off IMPURE */
   localparam logic [3:0] PartialStrobes[8] = '{4'h0, 4'h1, 4'h2, 4'h4, 4'h8, 4'h3, 4'h6, 4'hE};
 
   task automatic expect_write_strobe(logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
@@ -33,23 +34,21 @@
     expect_read(addr, '1, 32'd0, RespSlverr, "unmapped read after partial writes");
   endtask
 
-  // Ranges whose documents give no rule for a partial strobe. Only the answer and the read after
-  // it are required, and what the design does is printed.
-  task automatic observe_strobe(logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
-                                string what);
+  // A partial strobe on a register that the design may set meanwhile is refused, and no bit that
+  // the write would clear is cleared.
+  task automatic expect_strobe_keeps_set(logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
+                                         string what);
     /*verilator no_inline_task*/
     logic [31:0] previous;
     logic [31:0] current;
-    logic [1:0]  wresp;
     logic [1:0]  rresp;
-    step_name = what;
     host.read(addr, previous, rresp);
-    host.write(addr, data, wresp, strb);
+    expect_write_strobe(addr, data, strb, RespSlverr, what);
     host.read(addr, current, rresp);
-    if (rresp != RespOkay) note_error($sformatf("%s: read %h after the write answered %0d", what,
-                                                addr, rresp));
-    $display("unspecified strobe: %s, %h holds %h, write %h strobe %b answered %s, reads %h",
-             what, addr, previous, data, strb, wresp == RespOkay ? "OKAY" : "SLVERR", current);
+    if (rresp != RespOkay || (current & previous & data) != (previous & data)) begin
+      note_error($sformatf("%s: %h held %h, write %h strobe %b, then reads %h answered %0d", what,
+                           addr, previous, data, strb, current, rresp));
+    end
   endtask
 
   task automatic test_strobes();
@@ -115,8 +114,8 @@
       expect_write_strobe(RegStgCommit, 32'd3, PartialStrobes[k], RespSlverr, "STG_COMMIT partial");
     end
     expect_read(RegChanStatus + 16'd12, '1, 32'd0, RespOkay, "CHAN_STATUS[3] after partial commits");
-    host.read_value(RegIrqStatus, value);
-    $display("unspecified strobe: IRQ_STATUS after partial commits %h", value);
+    expect_read(RegIrqStatus, 32'(1) << IrqCommitRefused, 32'd0, RespOkay,
+                "COMMIT_REFUSED after partial commits");
     expect_write(RegIrqStatus, 32'h7FF, RespOkay, "clear the causes");
 
     // one channel and one epoch give a record dropped on the disabled ring
@@ -156,19 +155,22 @@
 
     // local registers, sample port, snapshot and acquisition
     expect_write(RegIrqEnable, 32'h0000_0700, RespOkay, "IRQ_ENABLE");
-    observe_strobe(RegIrqEnable, 32'h0000_00FF, 4'h1, "IRQ_ENABLE");
-    observe_strobe(RegIrqEnable, 32'h0000_00FF, 4'h0, "IRQ_ENABLE");
+    expect_strobes_refused(RegIrqEnable, 32'h0000_00FF, 32'h0000_0700, "IRQ_ENABLE partial");
     expect_write(RegIrqEnable, 32'd0, RespOkay, "IRQ_ENABLE back to zero");
-    observe_strobe(RegIrqStatus, 32'h0000_0030, 4'h1, "IRQ_STATUS");
-    observe_strobe(RegIrqStatus, 32'h0000_0030, 4'h0, "IRQ_STATUS");
-    observe_strobe(RegHistWindow, 32'h0000_1000, 4'h2, "HIST_WINDOW");
-    expect_write(RegHistWindow, 32'd16368, RespOkay, "HIST_WINDOW back to its reset value");
-    observe_strobe(RegSpStatus, 32'h0000_0003, 4'h1, "SP_STATUS");
+    foreach (PartialStrobes[k]) begin
+      expect_strobe_keeps_set(RegIrqStatus, 32'h0000_0030, PartialStrobes[k], "IRQ_STATUS partial");
+      expect_strobe_keeps_set(RegSpStatus, 32'h0000_0003, PartialStrobes[k], "SP_STATUS partial");
+      expect_strobe_keeps_set(RegSnapStatus, 32'h0000_0100, PartialStrobes[k],
+                              "SNAP_STATUS partial");
+    end
+    expect_read(RegIrqStatus, 32'h30, 32'h30, RespOkay, "EPOCH and MEAS_DROP after partial clears");
+    host.read_value(RegHistWindow, value);
+    expect_strobes_refused(RegHistWindow, 32'h0000_1000, value, "HIST_WINDOW partial");
     expect_write(RegSnapStartHi, 32'd0, RespSlverr, "SNAP_START_HI with no band");
-    observe_strobe(RegSnapStatus, 32'h0000_0100, 4'h1, "SNAP_STATUS");
-    observe_strobe(RegSnapStatus, 32'h0000_0100, 4'h2, "SNAP_STATUS");
-    observe_strobe(RegSnapShift, 32'h0000_0505, 4'h1, "SNAP_SHIFT");
-    observe_strobe(RegAcqBins, 32'h0000_0005, 4'h1, "ACQ_BINS");
+    host.read_value(RegSnapShift, value);
+    expect_strobes_refused(RegSnapShift, 32'h0000_0505, value, "SNAP_SHIFT partial");
+    host.read_value(RegAcqBins, value);
+    expect_strobes_refused(RegAcqBins, 32'h0000_0005, value, "ACQ_BINS partial");
 
     expect_write(RegEpochCtrl, 32'd0, RespOkay, "disable epochs");
     current_round(round);

@@ -612,14 +612,6 @@ reported and do not fail `make test`.
   counts as missed.
 - Cover points that only `make accept` reaches (correlator and back-end mode
   changes of the handover) are listed in `dv/cov/shortfalls.txt`.
-- The documents give no rule for a write with a zero or partial byte strobe
-  (`wstrb` other than 0xF) to the register block's own registers, the
-  sample port, the snapshot decimator or the acquisition controller.
-  `top/strobes` requires only an answer there. The design answers SLVERR
-  and leaves the register unchanged, as the other ranges specify.
-- `out_hold_a` of `hwk_fifo_sync` fired 11 times in `make netlist-unit`,
-  most likely at the bench's reset pulses between clock edges, and was not
-  examined further.
 - After a takeover's period adjustment with the prompt on composite chips 0
   to 2, the prompt's CL sequence follows the correlator's stored position,
   a rule that describes the RTL as built. Only the correlator bench reaches
