@@ -93,14 +93,17 @@ Datapath
 ~~~~~~~~
 
 Each ring has its own record FIFO, an ``hwk_ram_sp`` of 64 x 512 bits for
-measurements and of 8 x 512 bits for acquisition. A FIFO takes the write
-when a record arrives and the read otherwise. A record
-is accepted or dropped in the cycle it arrives, so ``meas_rec_i`` and
-``acq_rec_i`` must come from flops. A round-robin arbiter moves records from
-the FIFOs into a two-entry burst buffer. Each entry issues its AW and then its
-eight W beats. AW and W leave through output slices (``hwk_dma_slice``), each
-a register with one spare entry. The slice's ready toward the burst buffer is
-registered, so ``awready`` and ``wready`` reach only the slice's own registers.
+measurements and of 8 x 512 bits for acquisition. Records and register
+requests are registered at the port, and a record is accepted or dropped in
+the cycle after it arrives. Both wait the same cycle, which keeps the order of
+records and host accesses. A FIFO takes the write when a record is accepted
+and the read otherwise. A round-robin arbiter moves records from the FIFOs
+into a two-entry burst buffer. Each entry issues its AW and then its eight W
+beats. AW and W leave through output slices (``hwk_dma_slice``), each a
+two-entry buffer whose ready toward the burst buffer is registered.
+``awready`` and ``wready`` reach only the slice's read pointer and fill
+flags, and the read pointer selects the entry at the port through one and-or
+gate.
 
 .. list-table:: AXI4 write master behaviour
    :header-rows: 1
@@ -122,7 +125,7 @@ registered, so ``awready`` and ``wready`` reach only the slice's own registers.
      - ``bresp[1]`` set (SLVERR or DECERR) is an error. EXOKAY is not
        expected and is flagged by an assertion.
    * - Latency
-     - ``awvalid`` rises four cycles after the record arrives at an idle
+     - ``awvalid`` rises five cycles after the record arrives at an idle
        writer, and the first W beat can follow three cycles after the AW
        handshake.
    * - Throughput
@@ -152,10 +155,12 @@ per stop.
 Register access
 ~~~~~~~~~~~~~~~
 
-Writes to ``WR`` and ``DROPS`` are refused with SLVERR, as are partial or
-unaligned accesses. A write of ``CTRL`` applies all three bits at once, so one
-write can clear the stopped bit and the drop count while it sets or clears the
-enable.
+A register request is answered three cycles after it arrives. The request is
+registered at the port, the ring decodes it and registers its answer, and the
+merged answer is registered once more. Writes to ``WR`` and ``DROPS`` are
+refused with SLVERR, as are partial or unaligned accesses. A write of ``CTRL``
+applies all three bits at once, so one write can clear the stopped bit and the
+drop count while it sets or clears the enable.
 
 Verification
 ------------

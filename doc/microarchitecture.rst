@@ -338,7 +338,11 @@ control context read port is the exception. Its ``ctl_rd_ready_o`` is
 decoded in the cycle of the requests, because the port grants the back
 end's read against the install, prefetch and write requests of that same
 cycle, and its ``ctl_rd_rsp_valid_o`` and ``ctl_rd_rsp_o`` come from the
-context ram in the cycle of the last beat.
+context ram in the cycle of the last beat. The DMA writer's AW and W payloads
+(``m_axi_awid_o``, ``m_axi_awaddr_o``, ``m_axi_wdata_o`` and
+``m_axi_wlast_o``) pass one and-or gate that selects between the two entries
+of an output slice, because a slice that held the payload in one register
+would need ``awready`` or ``wready`` to enable every bit of it.
 
 A valid or ready output is registered from the next state of the logic
 behind it, so every handshake keeps its cycle. The merged register-bus
@@ -354,4 +358,7 @@ where the interface allows a cycle of delay:
 * the sample port decodes its histogram and window register requests one
   cycle later, while its status clears still act on the request at the
   port, so a clear and an event in the same cycle leave the flag set,
-* the register block registers the selected target answer before using it.
+* the register block registers the selected target answer before using it,
+* the DMA writer registers its register requests and both record streams,
+  so it answers a request three cycles after it arrives and judges a record
+  one cycle later, and decodes the B response ID behind its register.

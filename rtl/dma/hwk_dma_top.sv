@@ -39,6 +39,26 @@ module hwk_dma_top
   localparam int unsigned NumRings = 2;
   localparam int unsigned NumEntries = 2;
 
+  // port registers
+  // requests and records wait the same cycle, which keeps their order against each other
+  reg_req_t                reg_req_q;
+  logic     [NumRings-1:0] rec_valid_q;
+  record_t  [NumRings-1:0] rec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_req_q   <= '0;
+      rec_valid_q <= '0;
+    end else begin
+      reg_req_q   <= reg_req_i;
+      rec_valid_q <= {acq_rec_valid_i, meas_rec_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rec_q <= {acq_rec_i, meas_rec_i};
+  end
+
   // register decode
   logic                                 full_word;
   logic [NumRings-1:0]                  ring_hit;
@@ -48,20 +68,20 @@ module hwk_dma_top
   logic [NumRings-1:0][           31:0] ring_rsp_rdata;
   logic                                 miss_rsp_q;
 
-  assign full_word = (reg_req_i.addr[1:0] == 2'b00)
-                  && (!reg_req_i.write || (reg_req_i.wstrb == 4'hF));
-  assign ring_offset[RingMeas] = RingOffsetW'(reg_req_i.addr - MeasRingAddr);
-  assign ring_offset[RingAcq] = RingOffsetW'(reg_req_i.addr - AcqRingAddr);
-  assign ring_hit[RingMeas] = reg_req_i.valid && full_word && (reg_req_i.addr >= MeasRingAddr)
-                           && (reg_req_i.addr <= MeasRingAddr + RegAddrW'(CtrlOffset));
-  assign ring_hit[RingAcq] = reg_req_i.valid && full_word && (reg_req_i.addr >= AcqRingAddr)
-                          && (reg_req_i.addr <= AcqRingAddr + RegAddrW'(CtrlOffset));
+  assign full_word = (reg_req_q.addr[1:0] == 2'b00)
+                  && (!reg_req_q.write || (reg_req_q.wstrb == 4'hF));
+  assign ring_offset[RingMeas] = RingOffsetW'(reg_req_q.addr - MeasRingAddr);
+  assign ring_offset[RingAcq] = RingOffsetW'(reg_req_q.addr - AcqRingAddr);
+  assign ring_hit[RingMeas] = reg_req_q.valid && full_word && (reg_req_q.addr >= MeasRingAddr)
+                           && (reg_req_q.addr <= MeasRingAddr + RegAddrW'(CtrlOffset));
+  assign ring_hit[RingAcq] = reg_req_q.valid && full_word && (reg_req_q.addr >= AcqRingAddr)
+                          && (reg_req_q.addr <= AcqRingAddr + RegAddrW'(CtrlOffset));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       miss_rsp_q <= 1'b0;
     end else begin
-      miss_rsp_q <= reg_req_i.valid && (ring_hit == '0);
+      miss_rsp_q <= reg_req_q.valid && (ring_hit == '0);
     end
   end
 
@@ -98,13 +118,8 @@ module hwk_dma_top
   axi_addr_t [NumRings-1:0] pop_addr;
   logic      [NumRings-1:0] b_valid;
   logic                     b_error;
-  logic      [NumRings-1:0] rec_valid;
-  record_t   [NumRings-1:0] rec;
   logic      [NumRings-1:0] irq_drop;
   logic      [NumRings-1:0] irq_err;
-
-  assign rec_valid = {acq_rec_valid_i, meas_rec_valid_i};
-  assign rec = {acq_rec_i, meas_rec_i};
 
   for (genvar r = 0; r < NumRings; r++) begin : g_ring
     hwk_dma_ring #(
@@ -112,12 +127,12 @@ module hwk_dma_top
     ) u_ring (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .rec_valid_i (rec_valid[r]),
-        .rec_i       (rec[r]),
+        .rec_valid_i (rec_valid_q[r]),
+        .rec_i       (rec_q[r]),
         .reg_valid_i (ring_hit[r]),
-        .reg_write_i (reg_req_i.write),
+        .reg_write_i (reg_req_q.write),
         .reg_offset_i(ring_offset[r]),
-        .reg_wdata_i (reg_req_i.wdata),
+        .reg_wdata_i (reg_req_q.wdata),
         .rsp_valid_o (ring_rsp_valid[r]),
         .rsp_error_o (ring_rsp_error[r]),
         .rsp_rdata_o (ring_rsp_rdata[r]),
@@ -357,25 +372,29 @@ module hwk_dma_top
   assign m_axi_wstrb_o   = '1;
 
   // responses, one id per ring
-  // the response is registered at the port, because the port's input delay leaves no room for
-  // the ring's drop and index logic in the same cycle; bready stays high, so nothing is lost
-  logic [NumRings-1:0] b_valid_q;
-  logic                b_error_q;
+  // the response is registered at the port and its id decoded behind the register, because the
+  // port's input delay leaves no room for the ring's drop and index logic in the same cycle;
+  // bready stays high, so nothing is lost
+  logic              b_valid_q;
+  logic [AxiIdW-1:0] b_id_q;
+  logic              b_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_valid_q <= '0;
+      b_valid_q <= 1'b0;
+      b_id_q    <= '0;
       b_error_q <= 1'b0;
     end else begin
-      b_valid_q[RingMeas] <= m_axi_bvalid_i && bready_q && (m_axi_bid_i == AxiIdW'(RingMeas));
-      b_valid_q[RingAcq] <= m_axi_bvalid_i && bready_q && (m_axi_bid_i == AxiIdW'(RingAcq));
+      b_valid_q <= m_axi_bvalid_i && bready_q;
+      b_id_q    <= m_axi_bid_i;
       b_error_q <= m_axi_bresp_i[1];
     end
   end
 
   assign m_axi_bready_o = bready_q;
   assign b_error = b_error_q;
-  assign b_valid = b_valid_q;
+  assign b_valid[RingMeas] = b_valid_q && (b_id_q == AxiIdW'(RingMeas));
+  assign b_valid[RingAcq] = b_valid_q && (b_id_q == AxiIdW'(RingAcq));
 
   // protocol checks
   logic [BeatW-1:0] check_beat_q;
@@ -430,6 +449,7 @@ module hwk_dma_top
   `HWK_ASSERT(b_no_exokay_a, b_fire |-> (m_axi_bresp_i != RespExOkay), clk_i, rst_ni)
   `HWK_ASSERT(one_pop_a, !(pop[RingMeas] && pop[RingAcq]), clk_i, rst_ni)
   `HWK_ASSERT(one_response_a, $onehot0({miss_rsp_q, ring_rsp_valid}), clk_i, rst_ni)
+  `HWK_ASSERT(answer_in_three_a, reg_req_i.valid |-> ##3 reg_rsp_o.ready, clk_i, rst_ni)
   `HWK_ASSERT(aw_mirror_a, awvalid_q == (entry_valid_q[aw_ptr_q] && !entry_aw_done_q[aw_ptr_q]),
               clk_i, rst_ni)
   `HWK_ASSERT(w_mirror_a, wvalid_q == (entry_valid_q[w_ptr_q] && entry_aw_sent_q[w_ptr_q]), clk_i,

@@ -634,7 +634,7 @@ module tb_dma;
       @(posedge clk);
       w_cycles++;
     end
-    if (aw_cycles != 4 || w_cycles != 7)
+    if (aw_cycles != 5 || w_cycles != 8)
       fail($sformatf("awvalid after %0d cycles and wvalid after %0d", aw_cycles, w_cycles));
     finish_ring(0);
 
