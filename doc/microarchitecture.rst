@@ -340,7 +340,11 @@ control context read port is the exception. Its ``ctl_rd_ready_o`` is
 decoded in the cycle of the requests, because the port grants the back
 end's read against the install, prefetch and write requests of that same
 cycle, and its ``ctl_rd_rsp_valid_o`` and ``ctl_rd_rsp_o`` come from the
-context ram in the cycle of the last beat.
+context ram in the cycle of the last beat. The DMA writer's AW and W payloads
+(``m_axi_awid_o``, ``m_axi_awaddr_o``, ``m_axi_wdata_o`` and
+``m_axi_wlast_o``) pass one and-or gate that selects between the two entries
+of an output slice, because a slice that held the payload in one register
+would need ``awready`` or ``wready`` to enable every bit of it.
 
 A valid or ready output is registered from the next state of the logic
 behind it, so every handshake keeps its cycle. The merged register-bus
@@ -362,7 +366,10 @@ where the interface allows a cycle of delay:
 * the measurement unit decodes its register requests one cycle later, acts
   on ``epoch_take_i`` one cycle later while its copies of the channel modes
   and generations still hold the state of the take cycle, and delays the
-  overrun and sample-loss flags of its records by one cycle.
+  overrun and sample-loss flags of its records by one cycle,
+* the DMA writer registers its register requests and both record streams,
+  so it answers a request three cycles after it arrives and judges a record
+  one cycle later, and decodes the B response ID behind its register.
 
 The register block's AXI4-Lite inputs reach only the channel registers and
 their ready and held flags. An empty channel register loads in every cycle,
