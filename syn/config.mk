@@ -58,6 +58,14 @@ export MACRO_PLACE_HALO = 2 2
 # micron wider than the halo, so no such piece remains.
 export MACRO_ROWS_HALO_X = 2.5
 export MACRO_ROWS_HALO_Y = 2.5
+# The snapshot decimator's ten tall macros stand in two rows about 6 um apart,
+# and the pins that the io placer put at the end of that channel crowded
+# their buffers into its three rows, where detailed placement failed after
+# hold repair. Its rows stop further from a macro's top and bottom edges, so
+# no row is left in the channel.
+ifeq ($(UNIT),snap)
+export MACRO_ROWS_HALO_Y = 3.5
+endif
 # Cells that global placement leaves beside a macro may need to move further
 # than the default search of about 27 um to reach a free site.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {200 100}

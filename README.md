@@ -208,18 +208,17 @@ names the RTL it was run on. The area includes the RAM macros.
 | `hwk_fft_pair3` | this release, present SDC | 29,247 | 4,634 | | +114.8 ps (-919.1 ps before its input registers) |
 | `hwk_fft_output` | this release, present SDC | 14,314 | 7,777 | 16 | +114.8 ps (-578.5 ps before its input registers) |
 | `hwk_sched_top` | this release, present SDC | | | | missed: -1,532 ps |
-| `hwk_meas_top` | this release, present SDC | | | | missed: -505 ps |
+| `hwk_meas_top` | this release, present SDC | 35,208 | 12,095 | 3 | +88.8 ps (-601.3 ps before its input registers) |
 | `hwk_snap_top` | this release, present SDC | 10,979 | | | missed: -123 ps |
 | `hwk_dma_top` | this release before its last output change, present SDC | 16,721 | | 4 | missed: -151 ps |
 | `hwk_sp_top` | before the sample-loss change, earlier SDC | 19,911 | 29,834 | | +585.2 ps |
-| `hwk_regs_top` | earlier SDC | 1,878 | 246 | | +1,173.5 ps |
+| `hwk_regs_top` | this release, present SDC | 2,353 | 375 | | +52.9 ps (-83.6 ps before its input registers) |
 | `hwk_top`, whole block | this release, present SDC | 646,217 | 236,313 | 101 | missed: -225.2 ps |
 
 With the present SDC the misses of the small units are input paths: the
 scheduler's context read requests into its read ready and its register path,
-the measurement unit's `round_i` into the epoch logic, the snapshot
-decimator's `rd_req_i` into its RAM, and the DMA writer's ready inputs into
-its next-state logic. At the fast corner with ideal clocks, paths into RAM
+the snapshot decimator's `rd_req_i` into its RAM, and the DMA writer's ready
+inputs into its next-state logic. At the fast corner with ideal clocks, paths into RAM
 macro pins show -2.0 to -2.3 ps of hold slack. The whole block misses on
 1,213 endpoints (TNS -212,866 ps): 1,140 in the DMA writer, where
 `m_axi_wready_i` and `m_axi_awready_i` reach its entry, data and pointer
