@@ -218,7 +218,8 @@ new L1 rate, or the absorbing update that turns aiding off when channel i is
 switched off. An install of an aided L2 channel takes its aiding terms from
 the newest rate of its L1 channel in the same way. The back end lowers
 ``be_idle_o`` within two cycles of taking ``install_t``, and the scheduler
-waits two cycles and then for ``be_idle_i`` before round B starts.
+starts round B only after ``be_idle_i`` is high three or more cycles after
+the transfer.
 
 Back end to scheduler
 ~~~~~~~~~~~~~~~~~~~~~

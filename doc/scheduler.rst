@@ -144,12 +144,18 @@ grant is not used for an access.
      - 4 writes (none if stale)
      - 5
 
-``wb_ready_o`` and ``ctl_wr_ready_o`` are raised in the last write cycle of
-their job, so the payload is taken from the held port and the data is in the
-RAM at the transfer. The generation of a write-back or a back-end write is
-compared with the channel's current generation in the grant cycle, and a
-stale transfer completes without writing. A back-end read request is taken
-into a register whenever none is waiting there, so ``ctl_rd_ready_o`` comes
+A write-back and a back-end write are sampled into flops at the port, and a
+transfer takes part in the priority from the cycle after its valid rises.
+Its header (channel, generation, ``dumped`` or mode) is granted from these
+flops, and each context word is taken from the held port into a word
+register in the cycle before it is written. ``wb_ready_o`` and
+``ctl_wr_ready_o`` are raised in the last write cycle of their job, so the
+data is in the RAM at the transfer. The ready therefore comes three or more
+cycles after the valid for a back-end write, and five or more for a
+write-back. The generation of a write-back or a back-end write is compared
+with the channel's current generation in the grant cycle, and a stale
+transfer completes without writing. A back-end read request is taken into a
+register whenever none is waiting there, so ``ctl_rd_ready_o`` comes
 from a flop and never depends on the request. The waiting request takes part
 in the priority from the next cycle on. The answer is registered as well, and
 ``ctl_rd_rsp_valid_o`` rises four cycles after the grant.
@@ -184,14 +190,19 @@ port is otherwise idle during the scan, because commits wait for the scan to
 finish and installs only start between rounds. Between rounds the install sequence takes the lowest due
 channel and performs these steps:
 
-1. Wait until ``be_idle_i`` is high, the channel's count is zero, the count
-   of channel 20+i is zero for an L1 channel i and no write-back is owed.
+1. Wait until ``be_idle_i`` was high in the previous cycle, the channel's
+   count is zero, the count of channel 20+i is zero for an L1 channel i and
+   no write-back is owed.
 2. Read the config store entry.
 3. Write both contexts in the install format, with ``gen`` one above the
    current generation. Then raise the generation, set the mode, clear the
    halt, the pending flag and the due flag.
-4. Offer ``install_t`` until the back end takes it.
-5. Wait two cycles, then wait for ``be_idle_i``.
+4. Offer ``install_t`` from a register until the back end takes it.
+   ``install_valid_o`` falls in the next cycle, and the sequence moves on one
+   cycle later.
+5. Wait two cycles, then wait for ``be_idle_i``, which is sampled through a
+   flop. The first sample of ``be_idle_i`` used is therefore the one three
+   cycles after the transfer.
 
 The aiding enable is cleared when an L1 channel is installed, because aiding
 applies to L2 channels only. An install never overlaps a round, so no visit of
@@ -201,8 +212,9 @@ In-flight counts
 ----------------
 
 Each channel has a 3-bit signed count. A write-back with ``dumped`` set adds
-one to its channel and, for an L1 channel i, to channel 20+i. A release
-subtracts one in the same way. An increment and a decrement of one channel in
+one to its channel and, for an L1 channel i, to channel 20+i, in the cycle of
+its transfer. A release is registered at the port and subtracts one in the
+same way in the next cycle. An increment and a decrement of one channel in
 the same cycle cancel.
 
 The back end can finish a dump before the correlator writes back the visit
@@ -220,8 +232,8 @@ Hazards
    * - Hazard
      - Handling
    * - prefetch of a channel whose write-back is still being written
-     - per-channel owed flag, set when the visit is taken and cleared in the
-       last write cycle of a current-generation write-back
+     - per-channel owed flag, set when the visit register is loaded and
+       cleared in the last write cycle of a current-generation write-back
    * - stale write-back clearing the owed flag of a newer visit
      - only a write-back with the current generation clears the flag
    * - back-end update after the prefetch read
@@ -238,7 +250,8 @@ Hazards
      - settle cycles after each advance, and the scan (41 cycles) runs before
        the next advance
    * - back end still busy with an install when the round starts
-     - wait two cycles after the transfer, then for ``be_idle_i``
+     - wait until ``be_idle_i`` is high three or more cycles after the
+       transfer
 
 The ring check and the round start use a sample index that is up to three
 cycles old. A stale index is never ahead of the true one, so the round start

@@ -40,27 +40,27 @@ module formal_sched_top
   localparam logic [1:0] DynPrefetch = 2'd2;
   localparam logic [1:0] DynWriteBack = 2'd3;
 
-  logic                                    epoch_take;
-  logic                                    snap_take;
-  logic                                    visit_valid;
-  visit_t                                  visit;
-  logic                                    wb_ready;
-  logic                                    ctl_rd_ready;
-  logic                                    ctl_rd_rsp_valid;
-  ctl_ctx_t                                ctl_rd_rsp;
-  logic                                    ctl_wr_ready;
-  logic                                    install_valid;
-  install_t                                install;
-  lfsr_state_t                             lfsr_poly;
-  lfsr_state_t   [           LfsrW-1:0]    jump_rows;
-  carr_rate_t                              l1_if_rate;
-  block_t                                  round;
-  chan_mode_e    [     NumChannels-1:0]    chan_mode;
-  generation_t   [     NumChannels-1:0]    chan_gen;
-  channel_mask_t                           overrun;
-  logic                                    irq_overrun;
-  logic                                    irq_commit_refused;
-  reg_rsp_t                                reg_rsp;
+  logic                            epoch_take;
+  logic                            snap_take;
+  logic                            visit_valid;
+  visit_t                          visit;
+  logic                            wb_ready;
+  logic                            ctl_rd_ready;
+  logic                            ctl_rd_rsp_valid;
+  ctl_ctx_t                        ctl_rd_rsp;
+  logic                            ctl_wr_ready;
+  logic                            install_valid;
+  install_t                        install;
+  lfsr_state_t                     lfsr_poly;
+  lfsr_state_t   [      LfsrW-1:0] jump_rows;
+  carr_rate_t                      l1_if_rate;
+  block_t                          round;
+  chan_mode_e    [NumChannels-1:0] chan_mode;
+  generation_t   [NumChannels-1:0] chan_gen;
+  channel_mask_t                   overrun;
+  logic                            irq_overrun;
+  logic                            irq_commit_refused;
+  reg_rsp_t                        reg_rsp;
 
   hwk_sched_top dut (
       .clk_i               (clk_i),
@@ -219,7 +219,25 @@ module formal_sched_top
     end
   end
 
-  assign pf_chan = dut.pf_chan_q;
+  // the write-back of a visit is owed from the load of the visit register
+  logic [NumChannels-1:0] loaded;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      loaded[c] = dut.visit_valid_q && !dut.visit_marker_q && (dut.visit_chan_q == channel_t'(c));
+    end
+  end
+
+  // a release reaches the counts one cycle after the port
+  logic [NumChannels-1:0] releasing;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      releasing[c] = dut.release_valid_q && (dut.release_chan_q == channel_t'(c));
+    end
+  end
+
+  assign pf_chan   = dut.pf_chan_q;
   assign inst_chan = dut.inst_chan_q;
 
   always_comb begin
@@ -228,9 +246,9 @@ module formal_sched_top
       assert (!dut.pf_req || (!owes[pf_chan] && (held_q[pf_chan] == '0)));
 
       // an install starts only when nothing is owed and the back end holds none of its dumps
-      assert (!dut.inst_req || ((owed_count_q == '0) && (held_q[inst_chan] == '0)
-                                && (!is_l1(inst_chan)
-                                    || (held_q[inst_chan+channel_t'(NumL1Channels)] == '0))));
+      assert (!dut.inst_req || ((owed_count_q == '0) && (held_q[inst_chan] == '0) && (!is_l1(
+          inst_chan
+      ) || (held_q[inst_chan+channel_t'(NumL1Channels)] == '0))));
 
       // a context is written back only under the generation in force
       assert (!((dut.u_ctx.dyn_job_q == DynWriteBack) && dut.u_ctx.dyn_en)
@@ -251,14 +269,18 @@ module formal_sched_top
         end
       end
       assert (!((owed_count_q == 2'd2) && (owed_q[0].chan == owed_q[1].chan)));
-      assert (dut.wb_pending_q == owes);
+      assert (dut.wb_pending_q == (owes | loaded));
       for (int unsigned c = 0; c < NumChannels; c++) begin
         assert ((held_q[c] <= 2'd1) && (!owes[c] || (held_q[c] == '0)));
         if (is_l1(channel_t'(c))) begin
-          assert (dut.count_q[c] == inflight_t'(held_q[c]));
+          assert (dut.count_q[c] == inflight_t'(held_q[c]) + inflight_t'(releasing[c]));
         end else begin
-          assert (dut.count_q[c] == inflight_t'(held_q[c]) + inflight_t'(held_q[c-NumL1Channels]));
+          assert (dut.count_q[c] == inflight_t'(held_q[c]) + inflight_t'(held_q[c-NumL1Channels])
+                  + inflight_t'(releasing[c]) + inflight_t'(releasing[c-NumL1Channels]));
         end
+      end
+      if (dut.release_valid_q) begin
+        assert (32'(dut.release_chan_q) < NumChannels);
       end
 
       // prefetch
@@ -270,7 +292,7 @@ module formal_sched_top
         assert ((held_q[pf_chan] == '0) && !dut.wb_pending_q[pf_chan]);
       end
       if (dut.visit_valid_q && !dut.visit_marker_q) begin
-        assert ((32'(dut.visit_chan_q) < NumChannels) && !dut.wb_pending_q[dut.visit_chan_q]
+        assert ((32'(dut.visit_chan_q) < NumChannels) && !owes[dut.visit_chan_q]
                 && (held_q[dut.visit_chan_q] == '0));
       end
 
@@ -306,9 +328,23 @@ module formal_sched_top
 
       // install
       assert (32'(dut.inst_chan_q) < NumChannels);
+      if (dut.be_idle_q && (dut.round_state_q != RoundRun)) begin
+        assert (holds_none);
+      end
       if (dut.round_state_q == InstWrite) begin
         assert ((owed_count_q == '0) && holds_none && !dut.visit_valid_q
                 && (dut.pf_state_q == PfIdle));
+      end
+
+      // sampled requests are still held at the port
+      if (dut.u_ctx.wb_seen_q) begin
+        assert (wb_wait_q && (wb_q.chan == dut.u_ctx.wb_head_q.chan)
+                && (wb_q.gen == dut.u_ctx.wb_head_q.gen)
+                && (wb_q.dumped == dut.u_ctx.wb_head_q.dumped));
+      end
+      if (dut.u_ctx.wr_seen_q) begin
+        assert (ctl_wr_wait_q && (ctl_wr_q.chan == dut.u_ctx.wr_head_q.chan)
+                && (ctl_wr_q.gen == dut.u_ctx.wr_head_q.gen));
       end
 
       // write-back jobs hold their request and its drop decision

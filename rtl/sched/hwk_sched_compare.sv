@@ -25,7 +25,9 @@ module hwk_sched_compare
 
   // Every result compares registered operands in 32-bit halves and lags its
   // inputs by up to three cycles. The round sequence settles after each change
-  // of the round before it uses them.
+  // of the round before it uses them. The event blocks are compared bit by bit
+  // into flops at the port and reduced behind them, so their hits keep a lag of
+  // one cycle.
   block_t            written_q;
   logic    [   32:0] lag_lo_q;
   logic    [HiW-1:0] written_hi_q;
@@ -36,12 +38,10 @@ module hwk_sched_compare
   logic              done_hi_eq_q;
   logic              block_done_q;
   logic              epoch_seen_q;
-  logic              epoch_hit_lo_q;
-  logic              epoch_hit_hi_q;
+  block_t            epoch_diff_q;
   offset_t           epoch_offset_q;
   logic              snap_seen_q;
-  logic              snap_hit_lo_q;
-  logic              snap_hit_hi_q;
+  block_t            snap_diff_q;
   offset_t           snap_offset_q;
   logic    [HiW-1:0] lag_hi;
 
@@ -59,12 +59,10 @@ module hwk_sched_compare
       done_hi_eq_q <= 1'b0;
       block_done_q <= 1'b0;
       epoch_seen_q <= 1'b0;
-      epoch_hit_lo_q <= 1'b0;
-      epoch_hit_hi_q <= 1'b0;
+      epoch_diff_q <= '0;
       epoch_offset_q <= '0;
       snap_seen_q <= 1'b0;
-      snap_hit_lo_q <= 1'b0;
-      snap_hit_hi_q <= 1'b0;
+      snap_diff_q <= '0;
       snap_offset_q <= '0;
     end else begin
       written_q <= block_of(sample_index_i);
@@ -83,21 +81,19 @@ module hwk_sched_compare
 
       // events in the round
       epoch_seen_q <= epoch_next_valid_i;
-      epoch_hit_lo_q <= epoch_next_i[OffsetW+:32] == round_i[31:0];
-      epoch_hit_hi_q <= epoch_next_i[SampleIndexW-1:OffsetW+32] == round_i[BlockW-1:32];
+      epoch_diff_q <= block_of(epoch_next_i) ^ round_i;
       epoch_offset_q <= epoch_next_i[OffsetW-1:0];
       snap_seen_q <= snap_next_valid_i;
-      snap_hit_lo_q <= snap_next_i[OffsetW+:32] == round_i[31:0];
-      snap_hit_hi_q <= snap_next_i[SampleIndexW-1:OffsetW+32] == round_i[BlockW-1:32];
+      snap_diff_q <= block_of(snap_next_i) ^ round_i;
       snap_offset_q <= snap_next_i[OffsetW-1:0];
     end
   end
 
   assign overrun_o = overrun_q;
   assign block_done_o = block_done_q;
-  assign epoch_hit_o = epoch_seen_q && epoch_hit_lo_q && epoch_hit_hi_q;
+  assign epoch_hit_o = epoch_seen_q && (epoch_diff_q == '0);
   assign epoch_offset_o = epoch_offset_q;
-  assign snap_hit_o = snap_seen_q && snap_hit_lo_q && snap_hit_hi_q;
+  assign snap_hit_o = snap_seen_q && (snap_diff_q == '0);
   assign snap_offset_o = snap_offset_q;
 
   `HWK_ASSERT_KNOWN(results_known_a, {overrun_o, block_done_o, epoch_hit_o, snap_hit_o}, clk_i,

@@ -28,7 +28,14 @@ module hwk_sched_ctx
     input  logic                          ctl_wr_valid_i,
     output logic                          ctl_wr_ready_o,
     input  ctl_write_t                    ctl_wr_i,
-    output logic                          wb_busy_o
+    output logic                          wb_busy_o,
+    output logic                          wb_done_o,
+    output channel_t                      wb_chan_o,
+    output logic                          wb_current_o,
+    output logic                          wb_dumped_o,
+    output logic                          ctl_wr_done_o,
+    output channel_t                      ctl_wr_chan_o,
+    output chan_mode_e                    ctl_wr_mode_o
 );
 
   typedef enum logic [2:0] {
@@ -49,6 +56,18 @@ module hwk_sched_ctx
   localparam int unsigned BeatW = 3;
 
   typedef logic [BeatW-1:0] beat_t;
+
+  typedef struct packed {
+    channel_t    chan;
+    generation_t gen;
+    chan_mode_e  mode;
+  } wr_head_t;
+
+  typedef struct packed {
+    channel_t    chan;
+    generation_t gen;
+    logic        dumped;
+  } wb_head_t;
 
   // job completion flags
   logic pf_ctl_done_q;
@@ -77,6 +96,10 @@ module hwk_sched_ctx
   channel_t                 rd_chan_q;
   logic                     rd_rsp_valid_q;
   ctl_ctx_t                 rd_rsp_q;
+  logic                     wr_seen_q;
+  wr_head_t                 wr_head_q;
+  ctx_word_t                wr_word_q;
+  logic                     wr_next;
 
   always_comb begin
     ctl_grant = CtlIdle;
@@ -85,7 +108,7 @@ module hwk_sched_ctx
         ctl_grant = CtlInstall;
       end else if (pf_req_i && !pf_ctl_done_q) begin
         ctl_grant = CtlPrefetch;
-      end else if (ctl_wr_valid_i) begin
+      end else if (wr_seen_q) begin
         ctl_grant = CtlBackWrite;
       end else if (rd_pending_q) begin
         ctl_grant = CtlBackRead;
@@ -112,13 +135,32 @@ module hwk_sched_ctx
       CtlBackWrite: begin
         ctl_en = !ctl_drop_q;
         ctl_we = 1'b1;
-        ctl_wdata = ctl_wr_i.ctl[32'(ctl_beat_q[0])*CtxWordW+:CtxWordW];
+        ctl_wdata = wr_word_q;
         ctl_last = (ctl_beat_q == beat_t'(CtlWords - 1));
       end
       CtlIdle: ;
       default: ;
     endcase
     ctl_addr = {ctl_chan_q, ctl_beat_q[0]};
+  end
+
+  // back-end write port
+  // The transfer is sampled into flops and granted from them, one cycle after
+  // its valid rises. The port holds the payload until the ready, so each word
+  // is taken from the port in the cycle before its write.
+  assign wr_next = (ctl_job_q != CtlIdle) && !ctl_beat_q[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_seen_q <= 1'b0;
+    end else begin
+      wr_seen_q <= ctl_wr_valid_i && !ctl_wr_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wr_head_q <= '{chan: ctl_wr_i.chan, gen: ctl_wr_i.gen, mode: ctl_wr_i.ctl.mode};
+    wr_word_q <= ctl_wr_i.ctl[32'(wr_next)*CtxWordW+:CtxWordW];
   end
 
   // registered from the next beat, so the ready keeps its cycle
@@ -149,6 +191,8 @@ module hwk_sched_ctx
         rd_pending_q <= 1'b0;
       end else if (ctl_rd_valid_i && !rd_pending_q) begin
         rd_pending_q <= 1'b1;
+      end
+      if (!rd_pending_q) begin
         rd_chan_q <= ctl_rd_chan_i;
       end
       rd_rsp_valid_q <= (ctl_job_q == CtlBackRead) && ctl_last;
@@ -181,8 +225,8 @@ module hwk_sched_ctx
           CtlInstall: ctl_chan_q <= inst_chan_i;
           CtlPrefetch: ctl_chan_q <= pf_chan_i;
           CtlBackWrite: begin
-            ctl_chan_q <= ctl_wr_i.chan;
-            ctl_drop_q <= (ctl_wr_i.gen != chan_gen_i[ctl_wr_i.chan]);
+            ctl_chan_q <= wr_head_q.chan;
+            ctl_drop_q <= (wr_head_q.gen != chan_gen_i[wr_head_q.chan]);
           end
           CtlBackRead: ctl_chan_q <= rd_chan_q;
           CtlIdle: ;
@@ -245,6 +289,10 @@ module hwk_sched_ctx
   dyn_job_e                 dyn_grant;
   logic                     dyn_last;
   logic      [         1:0] dyn_word;
+  logic                     wb_seen_q;
+  wb_head_t                 wb_head_q;
+  ctx_word_t                wb_word_q;
+  logic      [         1:0] wb_next;
 
   assign dyn_word = dyn_beat_q[1:0];
 
@@ -255,7 +303,7 @@ module hwk_sched_ctx
         dyn_grant = DynInstall;
       end else if (pf_req_i && !pf_dyn_done_q) begin
         dyn_grant = DynPrefetch;
-      end else if (wb_valid_i) begin
+      end else if (wb_seen_q) begin
         dyn_grant = DynWriteBack;
       end
     end
@@ -280,13 +328,29 @@ module hwk_sched_ctx
       DynWriteBack: begin
         dyn_en = !dyn_drop_q;
         dyn_we = 1'b1;
-        dyn_wdata = wb_i.dyn[32'(dyn_word)*CtxWordW+:CtxWordW];
+        dyn_wdata = wb_word_q;
         dyn_last = (dyn_beat_q == beat_t'(DynWords - 1));
       end
       DynIdle: ;
       default: ;
     endcase
     dyn_addr = {dyn_chan_q, dyn_word};
+  end
+
+  // write-back port, sampled like the back-end write port
+  assign wb_next = (dyn_job_q == DynIdle) ? '0 : dyn_word + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_seen_q <= 1'b0;
+    end else begin
+      wb_seen_q <= wb_valid_i && !wb_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wb_head_q <= '{chan: wb_i.chan, gen: wb_i.gen, dumped: wb_i.dumped};
+    wb_word_q <= wb_i.dyn[32'(wb_next)*CtxWordW+:CtxWordW];
   end
 
   // registered from the next beat, so the ready keeps its cycle
@@ -301,7 +365,16 @@ module hwk_sched_ctx
   end
 
   assign wb_ready_o = wb_ready_q;
-  assign wb_busy_o  = (dyn_job_q == DynWriteBack);
+  assign wb_busy_o = (dyn_job_q == DynWriteBack);
+
+  // completed transfers for the channel table
+  assign wb_done_o = (dyn_job_q == DynWriteBack) && dyn_last;
+  assign wb_chan_o = dyn_chan_q;
+  assign wb_current_o = !dyn_drop_q;
+  assign wb_dumped_o = wb_head_q.dumped;
+  assign ctl_wr_done_o = (ctl_job_q == CtlBackWrite) && ctl_last && !ctl_drop_q;
+  assign ctl_wr_chan_o = ctl_chan_q;
+  assign ctl_wr_mode_o = wr_head_q.mode;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,8 +392,8 @@ module hwk_sched_ctx
           DynInstall: dyn_chan_q <= inst_chan_i;
           DynPrefetch: dyn_chan_q <= pf_chan_i;
           DynWriteBack: begin
-            dyn_chan_q <= wb_i.chan;
-            dyn_drop_q <= (wb_i.gen != chan_gen_i[wb_i.chan]);
+            dyn_chan_q <= wb_head_q.chan;
+            dyn_drop_q <= (wb_head_q.gen != chan_gen_i[wb_head_q.chan]);
           end
           DynIdle: ;
           default: ;
@@ -386,6 +459,24 @@ module hwk_sched_ctx
                          (ctl_rd_chan_i), clk_i, rst_ni)
   `HWK_ASSERT(pf_hold_a, pf_req_i && !pf_done_o |=> pf_req_i && $stable(pf_chan_i), clk_i, rst_ni)
   `HWK_ASSERT(inst_hold_a, inst_req_i && !inst_done_o |=> inst_req_i && $stable(inst_chan_i),
+              clk_i, rst_ni)
+  // sampled headers and words against the held ports
+  logic      wb_head_held;
+  logic      wr_head_held;
+  ctx_word_t wb_port_word;
+  ctx_word_t wr_port_word;
+
+  assign wb_head_held = (wb_i.chan == wb_head_q.chan) && (wb_i.gen == wb_head_q.gen) &&
+      (wb_i.dumped == wb_head_q.dumped);
+  assign wr_head_held = (ctl_wr_i.chan == wr_head_q.chan) && (ctl_wr_i.gen == wr_head_q.gen);
+  assign wb_port_word = wb_i.dyn[32'(dyn_word)*CtxWordW+:CtxWordW];
+  assign wr_port_word = ctl_wr_i.ctl[32'(ctl_beat_q[0])*CtxWordW+:CtxWordW];
+
+  `HWK_ASSERT(wb_seen_held_a, wb_seen_q |-> wb_valid_i && wb_head_held, clk_i, rst_ni)
+  `HWK_ASSERT(wr_seen_held_a, wr_seen_q |-> ctl_wr_valid_i && wr_head_held, clk_i, rst_ni)
+  `HWK_ASSERT(wb_word_a, (dyn_job_q == DynWriteBack) && dyn_en |-> dyn_wdata == wb_port_word,
+              clk_i, rst_ni)
+  `HWK_ASSERT(wr_word_a, (ctl_job_q == CtlBackWrite) && ctl_en |-> ctl_wdata == wr_port_word,
               clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(ready_known_a, {wb_ready_o, ctl_wr_ready_o, ctl_rd_ready_o, ctl_rd_rsp_valid_o
                     }, clk_i, rst_ni)

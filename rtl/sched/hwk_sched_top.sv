@@ -103,7 +103,6 @@ module hwk_sched_top
   logic                         snap_take_q;
   logic                         offer_q;
   logic                         visit_snap_q;
-  ctl_ctx_t                     install_ctl_q;
 
   // register file
   stage_cfg_t                   stg_cfg;
@@ -137,17 +136,24 @@ module hwk_sched_top
   );
 
   // context store
-  logic     pf_req;
-  channel_t pf_chan_q;
-  logic     pf_done;
-  ctl_ctx_t pf_ctl;
-  dyn_ctx_t pf_dyn;
-  logic     inst_req;
-  channel_t inst_chan_q;
-  ctl_ctx_t inst_ctl;
-  dyn_ctx_t inst_dyn;
-  logic     inst_done;
-  logic     wb_busy;
+  logic       pf_req;
+  channel_t   pf_chan_q;
+  logic       pf_done;
+  ctl_ctx_t   pf_ctl;
+  dyn_ctx_t   pf_dyn;
+  logic       inst_req;
+  channel_t   inst_chan_q;
+  ctl_ctx_t   inst_ctl;
+  dyn_ctx_t   inst_dyn;
+  logic       inst_done;
+  logic       wb_busy;
+  logic       wb_done;
+  channel_t   wb_done_chan;
+  logic       wb_current;
+  logic       wb_dumped;
+  logic       ctl_wr_done;
+  channel_t   ctl_wr_chan;
+  chan_mode_e ctl_wr_mode;
 
   hwk_sched_ctx u_ctx (
       .clk_i             (clk_i),
@@ -174,7 +180,14 @@ module hwk_sched_top
       .ctl_wr_valid_i    (ctl_wr_valid_i),
       .ctl_wr_ready_o    (ctl_wr_ready_o),
       .ctl_wr_i          (ctl_wr_i),
-      .wb_busy_o         (wb_busy)
+      .wb_busy_o         (wb_busy),
+      .wb_done_o         (wb_done),
+      .wb_chan_o         (wb_done_chan),
+      .wb_current_o      (wb_current),
+      .wb_dumped_o       (wb_dumped),
+      .ctl_wr_done_o     (ctl_wr_done),
+      .ctl_wr_chan_o     (ctl_wr_chan),
+      .ctl_wr_mode_o     (ctl_wr_mode)
   );
 
   // block comparisons
@@ -279,8 +292,20 @@ module hwk_sched_top
   // install
   generation_t inst_gen_q;
   logic        inst_quiet;
+  logic        be_idle_q;
+  install_t    install_q;
 
-  assign inst_quiet = be_idle_i && (count_q[inst_chan_q] == '0) && (wb_pending_q == '0) && (!is_l1(
+  // the back end's idle flag is taken through a flop, and the install steps
+  // that wait on it allow for the added cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      be_idle_q <= 1'b0;
+    end else begin
+      be_idle_q <= be_idle_i;
+    end
+  end
+
+  assign inst_quiet = be_idle_q && (count_q[inst_chan_q] == '0) && (wb_pending_q == '0) && (!is_l1(
       inst_chan_q
   ) || count_q[inst_chan_q+channel_t'(NumL1Channels)] == '0);
   assign inst_go = (round_state_q == InstWait) && inst_quiet && !commit_done;
@@ -289,17 +314,20 @@ module hwk_sched_top
   assign inst_ctl = install_ctl(cfg_rdata, inst_gen_q, inst_chan_q);
   assign inst_dyn = install_dyn(cfg_rdata);
 
-  // the offer's control context is written in the cycle before the offer and
-  // holds through it, so a plain register keeps it in step
+  // offer image
   always_ff @(posedge clk_i) begin
-    install_ctl_q <= inst_ctl;
+    if ((round_state_q == InstWrite) && inst_done) begin
+      install_q <= '{
+          chan: inst_chan_q,
+          gen: inst_gen_q,
+          block: next_round_q[BlockTagW-1:0],
+          ctl: inst_ctl
+      };
+    end
   end
 
   assign install_valid_o = offer_q;
-  assign install_o.chan  = inst_chan_q;
-  assign install_o.gen   = inst_gen_q;
-  assign install_o.block = next_round_q[BlockTagW-1:0];
-  assign install_o.ctl   = install_ctl_q;
+  assign install_o = install_q;
 
   // round sequence
   logic round_done;
@@ -380,15 +408,15 @@ module hwk_sched_top
         end
         InstWrite: begin
           if (inst_done) begin
+            settle_q <= 2'(SettleCycles);
             round_state_q <= InstOffer;
             offer_q <= 1'b1;
           end
         end
+        // the offer is withdrawn on the transfer, and the state follows a cycle later
         InstOffer: begin
-          if (install_ready_i) begin
-            settle_q <= 2'(SettleCycles);
+          if (!offer_q) begin
             round_state_q <= InstSettle;
-            offer_q <= 1'b0;
           end
         end
         InstSettle: begin
@@ -398,12 +426,16 @@ module hwk_sched_top
           end
         end
         InstIdle: begin
-          if (be_idle_i) begin
+          if (be_idle_q) begin
             round_state_q <= RoundWait;
           end
         end
         default: round_state_q <= RoundWait;
       endcase
+
+      if (offer_q && install_ready_i) begin
+        offer_q <= 1'b0;
+      end
     end
   end
 
@@ -487,15 +519,28 @@ module hwk_sched_top
   assign visit_o.dyn = pf_dyn;
 
   // per-channel bookkeeping
-  logic     wb_hs;
   channel_t wb_partner;
+  logic     release_valid_q;
+  channel_t release_chan_q;
   channel_t release_partner;
   logic     irq_overrun_q;
   logic     irq_refused_q;
 
-  assign wb_hs = wb_valid_i && wb_ready_o;
-  assign wb_partner = wb_i.chan + channel_t'(NumL1Channels);
-  assign release_partner = release_chan_i + channel_t'(NumL1Channels);
+  // a release is counted one cycle after it arrives
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= release_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    release_chan_q <= release_chan_i;
+  end
+
+  assign wb_partner = wb_done_chan + channel_t'(NumL1Channels);
+  assign release_partner = release_chan_q + channel_t'(NumL1Channels);
 
   // an l1 dump also counts against its l2 channel
   channel_mask_t count_inc;
@@ -503,11 +548,11 @@ module hwk_sched_top
 
   always_comb begin
     for (int unsigned c = 0; c < NumChannels; c++) begin
-      count_inc[c] = wb_hs && wb_i.dumped &&
-          ((wb_i.chan == channel_t'(c)) || (is_l1(wb_i.chan) && wb_partner == channel_t'(c)));
-      count_dec[c] = release_valid_i &&
-          ((release_chan_i == channel_t'(c)) ||
-           (is_l1(release_chan_i) && release_partner == channel_t'(c)));
+      count_inc[c] = wb_done && wb_dumped &&
+          ((wb_done_chan == channel_t'(c)) || (is_l1(wb_done_chan) && wb_partner == channel_t'(c)));
+      count_dec[c] = release_valid_q &&
+          ((release_chan_q == channel_t'(c)) ||
+           (is_l1(release_chan_q) && release_partner == channel_t'(c)));
     end
   end
 
@@ -551,22 +596,22 @@ module hwk_sched_top
         halted_q[pf_chan_q] <= 1'b1;
         todo_q[pf_chan_q]   <= 1'b0;
       end
+      // the write-back is owed from the load of the visit register, so the
+      // visit handshake stays out of the channel flags
       if (pf_clear) begin
         todo_q[pf_chan_q] <= 1'b0;
         visited_q[pf_chan_q] <= 1'b1;
+        wb_pending_q[pf_chan_q] <= 1'b1;
       end
 
-      if (visit_hs && !visit_marker_q) begin
-        wb_pending_q[visit_chan_q] <= 1'b1;
-      end
       // a write-back of an older generation must not release the visit now in flight
-      if (wb_hs && wb_i.gen == gen_q[wb_i.chan]) begin
-        wb_pending_q[wb_i.chan] <= 1'b0;
+      if (wb_done && wb_current) begin
+        wb_pending_q[wb_done_chan] <= 1'b0;
       end
 
       // the mode in force follows the handover's writes into the control context
-      if (ctl_wr_valid_i && ctl_wr_ready_o && (ctl_wr_i.gen == gen_q[ctl_wr_i.chan])) begin
-        mode_q[ctl_wr_i.chan] <= ctl_wr_i.ctl.mode;
+      if (ctl_wr_done) begin
+        mode_q[ctl_wr_chan] <= ctl_wr_mode;
       end
 
       if (inst_clear) begin
@@ -586,16 +631,26 @@ module hwk_sched_top
   assign irq_commit_refused_o = irq_refused_q;
 
   // interlock checks
+  logic     wb_hs;
   channel_t wb_chan;
+  assign wb_hs   = wb_valid_i && wb_ready_o;
   assign wb_chan = wb_i.chan;
 
   // a release can overtake the write-back that carries its dump, so a count may dip below zero
   // while that write-back is still owed, and any other release at zero is an underflow
-  `HWK_ASSERT(release_underflow_a, release_valid_i |-> $signed(count_q[release_chan_i])
-                                   > 0 || wb_pending_q[release_chan_i], clk_i, rst_ni)
-  `HWK_ASSERT(release_partner_underflow_a, release_valid_i && is_l1(release_chan_i) |-> $signed
+  `HWK_ASSERT(release_underflow_a, release_valid_q |-> $signed(count_q[release_chan_q])
+                                   > 0 || wb_pending_q[release_chan_q], clk_i, rst_ni)
+  `HWK_ASSERT(release_partner_underflow_a, release_valid_q && is_l1(release_chan_q) |-> $signed
                                            (count_q[release_partner])
-                                           > 0 || wb_pending_q[release_chan_i], clk_i, rst_ni)
+                                           > 0 || wb_pending_q[release_chan_q], clk_i, rst_ni)
+  `HWK_ASSERT(wb_done_mirror_a, wb_done == wb_hs, clk_i, rst_ni)
+  `HWK_ASSERT(wb_done_chan_a, wb_done |-> wb_done_chan == wb_chan && wb_dumped == wb_i.dumped,
+              clk_i, rst_ni)
+  `HWK_ASSERT(wb_current_a, wb_done |-> wb_current == (wb_i.gen == gen_q[wb_chan]), clk_i, rst_ni)
+  `HWK_ASSERT(
+      ctl_wr_done_a,
+      ctl_wr_done == (ctl_wr_valid_i && ctl_wr_ready_o && (ctl_wr_i.gen == gen_q[ctl_wr_i.chan])),
+      clk_i, rst_ni)
   `HWK_ASSERT(count_overflow_a, wb_hs && wb_i.dumped |-> $signed(count_q[wb_chan]) < 2, clk_i,
               rst_ni)
   `HWK_ASSERT(prefetch_guard_a, pf_req |-> count_q[pf_chan_q] == '0 && !wb_pending_q[pf_chan_q],
@@ -611,7 +666,7 @@ module hwk_sched_top
               clk_i, rst_ni)
   `HWK_ASSERT(install_hold_a, install_valid_o && !install_ready_i |=> install_valid_o && $stable
                               (install_o), clk_i, rst_ni)
-  `HWK_ASSERT(offer_mirror_a, install_valid_o == (round_state_q == InstOffer), clk_i, rst_ni)
+  `HWK_ASSERT(offer_mirror_a, install_valid_o |-> round_state_q == InstOffer, clk_i, rst_ni)
   `HWK_ASSERT(offer_ctl_a, install_valid_o |-> install_o.ctl == inst_ctl, clk_i, rst_ni)
   `HWK_ASSERT(visit_snap_mirror_a, visit_o.snap_valid == (round_snap_q && !visit_marker_q && is_l1(
               visit_chan_q)), clk_i, rst_ni)
