@@ -207,26 +207,30 @@ names the RTL it was run on. The area includes the RAM macros.
 | `hwk_fft_pair1` | this release, present SDC | 32,168 | 9,432 | 3 | +114.8 ps (-940.9 ps before its input registers) |
 | `hwk_fft_pair3` | this release, present SDC | 29,247 | 4,634 | | +114.8 ps (-919.1 ps before its input registers) |
 | `hwk_fft_output` | this release, present SDC | 14,314 | 7,777 | 16 | +114.8 ps (-578.5 ps before its input registers) |
-| `hwk_sched_top` | this release, present SDC | | | | missed: -1,532 ps |
+| `hwk_sched_top` | this release, present SDC | 33,011 | 13,307 | 4 | +41.6 ps (-746.8 ps before its input registers) |
 | `hwk_meas_top` | this release, present SDC | 35,208 | 12,095 | 3 | +88.8 ps (-601.3 ps before its input registers) |
 | `hwk_snap_top` | this release, present SDC | 10,979 | | | missed: -123 ps |
-| `hwk_dma_top` | this release before its last output change, present SDC | 16,721 | | 4 | missed: -151 ps |
+| `hwk_dma_top` | this release, present SDC | 16,516 | | 4 | +18.7 ps (-588.7 ps before its input registers) |
 | `hwk_sp_top` | before the sample-loss change, earlier SDC | 19,911 | 29,834 | | +585.2 ps |
 | `hwk_regs_top` | this release, present SDC | 2,353 | 375 | | +52.9 ps (-83.6 ps before its input registers) |
-| `hwk_top`, whole block | this release, present SDC | 646,217 | 236,313 | 101 | missed: -225.2 ps |
+| `hwk_top`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, present SDC | 577,237 | 231,395 | 104 | missed: -77.3 ps |
+| `hwk_top`, whole block | the back end before its circulating CORDIC, present SDC with the resets at the input budget | 646,217 | 236,313 | 101 | missed: -225.2 ps |
 
-With the present SDC the misses of the small units are input paths: the
-scheduler's context read requests into its read ready and its register path,
-the snapshot decimator's `rd_req_i` into its RAM, and the DMA writer's ready
-inputs into its next-state logic. At the fast corner with ideal clocks, paths into RAM
-macro pins show -2.0 to -2.3 ps of hold slack. The whole block misses on
-1,213 endpoints (TNS -212,866 ps): 1,140 in the DMA writer, where
-`m_axi_wready_i` and `m_axi_awready_i` reach its entry, data and pointer
-registers through 4 to 9 levels (-225.2 ps worst), 67 in the register block
-from the AXI4-Lite valid inputs (-36.3 ps), and 6 in the lock unit, from
-the read data of its code and state RAMs through 36 to 38 levels into the
-bit-sync rank register (-41.4 ps). Yosys took 65 minutes for the whole
-block on the loaded machine, with a peak of 3.5 GB.
+The register block, scheduler, measurement unit, DMA writer, snapshot
+decimator and sample port meet their port budgets after synthesis. At the
+fast corner with ideal clocks, paths into RAM macro pins show -2.0 to
+-2.3 ps of hold slack, which hold repair after the clock tree removes. The
+last whole-block synthesis ran before the register block, scheduler,
+measurement unit and DMA writer registered their inputs. It misses on 191
+endpoints (TNS -10,064 ps): 111 in the DMA writer from `m_axi_awready_i`
+and `m_axi_wready_i` into its output slices (-77.3 ps), 71 in the register
+block from the AXI4-Lite valid inputs (-64.5 ps), 6 in the lock unit from
+its state RAM through 39 levels into the bit-sync rank register (-18.3 ps),
+and 3 in the acquisition power sum (-1.3 ps). The first two are the unit
+paths that the later unit runs above close. Yosys took 52 minutes with a
+peak of 3.3 GB. The run before it, with the back end before its circulating
+CORDIC, missed by -225.2 ps on the same DMA and register block inputs and by
+-41.4 ps in the lock unit, and took 65 minutes with a peak of 3.5 GB.
 
 With the present SDC every part of the FFT engine, `hwk_acq_search`,
 `hwk_acq_prod` and `hwk_corr_datapath` meet 533 MHz. The FFT pairs, the FFT
