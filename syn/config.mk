@@ -66,6 +66,14 @@ export MACRO_ROWS_HALO_Y = 2.5
 ifeq ($(UNIT),snap)
 export MACRO_ROWS_HALO_Y = 3.5
 endif
+
+# Global routing of the scheduler ended with four overflowing edges, one track
+# each, after its 30 extra iterations. Detailed routing is left to clear them,
+# and its violation count in the run's report shows whether it did.
+ifeq ($(UNIT),sched)
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+  -allow_congestion
+endif
 # Cells that global placement leaves beside a macro may need to move further
 # than the default search of about 27 um to reach a free site.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {200 100}
