@@ -185,8 +185,12 @@ stock speed ABC script as set in `syn/config.mk`, slow corner, before
 placement, ideal clocks). Rows marked "earlier SDC" gave unit ports 20% of
 the period as io delay. The present SDC gives every port the layout budgets
 (300 ps for an output, 150 ps of setup for an input), which registered
-inputs and outputs need, and the rows marked "present SDC" use it. Each row
-names the RTL it was run on. The area includes the RAM macros.
+inputs and outputs need, and the rows marked "present SDC" use it. It gives
+the synchronized core reset of a unit half the cycle, because the release
+fans out from one synchronizer register to every register of the block, and
+leaves the outside asynchronous resets untimed, because each goes only to a
+reset synchronizer. Each row names the RTL it was run on. The area includes
+the RAM macros.
 
 | Unit or part | RTL, constraints | Cells | Area (um2) | RAM macros | Worst setup slack at 533 MHz |
 |---|---|---|---|---|---|
@@ -393,16 +397,19 @@ meet.
 
 The netlist checks take the netlist of the last `make synth` (`1_2_yosys.v`,
 before placement) and the behavioural RAM models in `dv/gate`.
-`make NETLIST=<file>` points them at another netlist.
+`make NETLIST=<file>` points them at another netlist. The netlist checked
+here is the whole-block synthesis of commit 073e1a9 (577,237 cells, 104 RAM
+macros), which is this release before the registered inputs of the register
+block, scheduler, measurement unit and DMA writer.
 
 `make netlist-reset` runs the whole block with the flow's ASAP7 cell models
 in Icarus from X through both resets and looks at 17 control outputs on the
 falling edge of each of the 64 core cycles after the core reset ends. These
 are the AXI4-Lite ready, valid and response signals, the AXI4 write address
-channel, the write valid, last and strobes, `m_axi_bready_o` and `irq_o`. On
-this release every one of them was known in every cycle. The write data has
-no reset, so it stays unknown and is only reported. The build took 4 minutes
-and the run 12 minutes on the loaded machine.
+channel, the write valid, last and strobes, `m_axi_bready_o` and `irq_o`.
+Every one of them was known in every cycle. The write data has no reset, so
+it stays unknown and is only reported. Build and run took 6.8 minutes with a
+peak of 6.7 GB.
 
 `make netlist-test` runs `dv/gate/tb_gate_test.sv`, which drives `hwk_top`
 through its ports only. It stages and commits one closed-loop C/A channel
@@ -414,19 +421,18 @@ the reference model builds from the same samples. Sample index 0 is found
 from the ports, because only the index count is visible there. The bench
 stops the sample clock, reads `SAMPLE_INDEX`, and opens one 16-sample
 histogram window during the stop, which counts the captured samples that
-the index does not include yet. On the RTL (`make tb TB=gate_test`, seed 1)
-the record was bit exact after 42,824 core cycles in 1.5 CPU-s, and seeds 2
-to 5 passed too. The bench is in no CI list, because it is one more
-top-level bench build (5 minutes with two compile jobs).
+the index does not include yet. On the netlist the first record was bit
+exact after 42,834 core cycles (seed 1). The bench is in no CI list. On the
+RTL it runs with `make tb TB=gate_test`.
 
-Verilator does not finish the whole block with the cell models (no C++
-after 57 CPU-minutes at 6.8 GB), and Icarus runs it at under two core cycles
-per CPU-second. The test therefore runs on a gate netlist instead. Yosys
-(`syn/gate_netlist.tcl`) reads the functions of the slow-corner RVT Liberty
-files that the flow mapped to, keeps the RAM macros as blackboxes so that
-`dv/gate/hwk_fakeram_model.sv` supplies them, flattens the netlist and
-writes it as plain gates and flops. Verilator compiles that without cell
-models. Two smaller checks run first and must pass.
+Verilator does not finish the whole block with the cell models, and Icarus
+runs it at under two core cycles per CPU-second, so the test runs on a gate
+netlist instead. Yosys (`syn/gate_netlist.tcl`) reads the functions of the
+slow-corner RVT Liberty files that the flow mapped to, keeps the RAM macros
+as blackboxes so that `dv/gate/hwk_fakeram_model.sv` supplies them,
+flattens the netlist and writes it as plain gates and flops. Verilator
+compiles that without cell models, and gcc compiles its C++ without
+optimization. Two smaller checks run first and must pass.
 
 - `make netlist-cells` compares every one of the 192 cells that yosys builds
   from the Liberty functions with the flow's cell model in Icarus, over
@@ -436,31 +442,22 @@ models. Two smaller checks run first and must pass.
   yosys cells, were both found. The set and reset of `DFFASRHQNx1` are never
   low together in the walk, because the two models resolve their
   simultaneous release differently. The netlist ties one of the two high on
-  every one of its 20,749 such flops.
+  every such flop.
 - `make netlist-unit` maps `hwk_fifo_sync` onto the same cells
   (`syn/gate_unit.tcl`), rewrites it like the whole block and compares it
   with its RTL in Verilator over 20,000 cycles with 47 asynchronous resets.
   Every output matched, the data while it was valid. A reset value planted
-  in a copy of the rewritten unit was caught in the first cycles.
-
-The netlist that was checked was synthesized from the RTL of commit 35e621d.
-That RTL, built with this bench and the Verilator flags of `make tb` less
-coverage, passes it (seed 1, bit exact after 42,824 core cycles, 1.3 CPU-s),
-so the netlist is expected to pass too.
+  in a copy of the rewritten unit was caught in the first cycles. The RTL's
+  `out_hold_a` fires 11 times in this bench, each on the first clock edge
+  after a reset pulse that falls between two edges, because Verilator
+  samples the assertion's disable at the edge.
 
 | Step of `make netlist-test` | CPU time | Peak memory | Result |
 | --- | --- | --- | --- |
-| Gate rewrite (yosys) | 377 s | 7.3 GB | 1,579,256 cells, 113,020 flops, 101 RAM macros |
-| Verilator build, first attempt | 569 s | 8.4 GB | ended by signal 15 from outside the run, no C++ written |
-| Verilator build with `-fno-dfg` | 844 s | 7.5 GB | 409 C++ files (917 MB) written, then ended by signal 15 in the C++ build |
-
-The netlist run of the test has no result. Both Verilator builds were ended
-from outside the run, at about 8 GB each, while less than 3 GB of the
-machine's memory was free. The C++ of the second build was then compiled by
-its generated makefile with three jobs, at about 100 s per file on the
-loaded machine, which puts the end of the build more than two hours out.
-`make netlist-test` now runs Verilator and the C++ build as separate steps,
-so the memory of the front end is released before the compiler starts.
+| Gate rewrite (yosys) | 240 s | 6.6 GB | 1,440,011 cells, 102,101 flops, 104 RAM macros |
+| Verilator | 507 s | 6.9 GB | 374 C++ files (293 MB) |
+| C++ build, three jobs, `-O0` | 741 s | 1.2 GB | |
+| Test run, seed 1 | 188 s | 51 MB | first record bit exact after 42,834 core cycles |
 
 ## Verification
 
@@ -524,12 +521,14 @@ reported and do not fail `make test`.
   cycles, far above the specified marker rate. It tripped `marker_margin_a`
   with an earlier lock unit and passes now, most likely because the lock
   unit's timing changed which dumps the bench sends.
-- Whole block: `make synth` on the RTL before this release's registered
-  unit inputs, DMA slices and back-end and part changes misses 533 MHz by
-  225.2 ps on 1,213 endpoints, 1,140 of them from the DMA writer's AXI
-  ready inputs, which the DMA slices now register. This was the second
-  attempt (-66.0 ps on earlier RTL), and the whole block was not
-  synthesized again on the present RTL.
+- Whole block: `make synth` misses 533 MHz by 77.3 ps on 191 endpoints,
+  on the RTL before the registered inputs of the register block, scheduler,
+  measurement unit and DMA writer (second attempt, -225.2 ps on the RTL
+  before). 182 of them are the DMA writer's AXI ready inputs and the
+  register block's AXI4-Lite valid inputs, which those units' own runs now
+  meet, and 6 are in the lock unit's bit-sync rank register (-18.3 ps,
+  39 levels from its state RAM). The whole block was not synthesized again
+  on the present RTL.
 - Cut parts miss 533 MHz with the present SDC on paths from their input
   ports, after two attempts: `hwk_corr_nco` by 1,161 ps (its setup
   parameters and state feed the first beat of a visit), `hwk_acq_feed` by
@@ -540,11 +539,20 @@ reported and do not fail `make test`.
   that has internal loads, and that output misses its 300 ps budget by
   79.7 ps (a timing query on the `make synth UNIT=acq_feed` netlist that no
   make target runs).
-- The register block misses its input budget after synthesis by 83.6 ps
-  (`s_axil_wvalid_i` into the arbitration, `round_i` and `sample_index_i`
-  into `s_axil_rdata_o`, `target_rsp_i`), which is its -120.2 ps in layout.
-- The reset inputs are timed against the 150 ps input budget, which the
-  snapshot decimator's reset tree misses by 182.4 ps after the clock tree.
+- The scheduler samples `be_idle_i` through a register and first uses it
+  three cycles after an install transfer. This holds only while the back
+  end lowers `be_idle_o` within three cycles of taking the install (two
+  now), so a register added on `be_idle_o` leaves one cycle to spare and a
+  second one breaks it.
+- The `be_smoke` bench's scheduler model raises write ready one to four
+  cycles after the valid, faster than the scheduler, whose ready now comes
+  at least three cycles after it. The back end's burst figure therefore
+  does not include the scheduler's pace, and `top/dump_round` is the
+  whole-block measure.
+- The DMA writer's `m_axi_awid_o`, `m_axi_awaddr_o`, `m_axi_wdata_o` and
+  `m_axi_wlast_o` pass one and-or gate after their registers, the select
+  between the two entries of each output slice (106 bits in
+  `unregistered_outputs.txt` of `make synth UNIT=dma`).
 - Layout: the register block is routed with no DRC violation and misses
   setup by 120.2 ps on the input paths above. `hwk_fft_pair0` is routed
   with no DRC violation and misses setup by 813.6 ps on its input data
@@ -553,13 +561,12 @@ reported and do not fail `make test`.
   sample port and snapshot decimator runs were stopped unfinished on the
   loaded machine, and the scheduler, measurement unit, DMA writer, back end
   and the other cut parts were not laid out.
-- `make netlist-test` has no result on the netlist. The gate rewrite of the
-  whole block (1,579,256 gates, from the netlist of the RTL before this
-  release's last changes) compiles in Verilator into about 400 C++ files,
-  and that build had not ended when these figures were recorded. The
-  port-level bench finds sample index 0 by stopping the sample clock and
-  counting the captured samples in one histogram window, so an error in
-  where index 0 falls is not visible at the ports.
+- The netlist checks ran on the whole-block netlist of the RTL before the
+  registered inputs of the register block, scheduler, measurement unit and
+  DMA writer, and were not repeated on the present RTL. The port-level bench
+  finds sample index 0 by stopping the sample clock and counting the
+  captured samples in one histogram window, so an error in where index 0
+  falls is not visible at the ports.
 - The 20 staged handover trials (19 of 20 true class) ran on the RTL before
   this release's back-end, part and registered-input changes (`s507` and
   `s510` to `s520`) or on the release before (the others), and were not
