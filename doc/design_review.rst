@@ -293,9 +293,14 @@ against the plan once the first whole-block synthesis had been run.
      - layout fails
      - Each layout run is capped at 40,000 synthesized cells.
      - ``syn/pnr_report.py`` prints cells after synthesis and after
-       placement and the peak memory of each run. The register block
-       (1,914 and 2,664 cells, 1,733 MB) and ``hwk_fft_pair0`` (33,363 and
-       32,856 cells, 13,544 MB) have complete runs.
+       placement and the peak memory of each run. Complete runs: the
+       register block (2,353 and 3,321 cells, 1,893 MB), ``hwk_fft_input``
+       (4,921 and 5,628 cells, 6,606 MB) and ``hwk_fft_pair0`` (33,363 and
+       32,856 cells, 13,544 MB). Detailed routing of the sample port
+       (19,941 and 23,462 cells) passed 14 GB in its first pass and that of
+       the measurement unit (35,208 and 35,651 cells) 12 GB, so one run
+       stays under the 18 GB figure, but two such runs do not fit the
+       machine together.
    * - CR4
      - The FFT engine, correlator and acquisition controller are each far
        past 40,000 cells, and the plan named cuts for the FFT alone.
@@ -304,15 +309,19 @@ against the plan once the first whole-block synthesis had been run.
        the correlator in four and the acquisition controller in three, each
        under 34,000 cells, with the added latency in each unit's
        specification.
-     - The parts' cell counts in the README. Of the parts, only
-       ``hwk_fft_pair0`` has been laid out (routed, 0 DRC violations).
+     - The parts' cell counts in the README. Of the parts,
+       ``hwk_fft_input`` is routed with 0 DRC violations and meets setup
+       and hold at both corners, and ``hwk_fft_pair0`` is routed with 0 DRC
+       violations on the RTL before its registered inputs. The other parts
+       have not been laid out.
    * - CR5
      - A port budget given only as "registered outputs" left no numbers for
        the SDC.
      - missed requirement
      - Numeric budgets in ``syn/constraint.sdc`` (300 ps for an output,
-       150 ps of input setup, 50 ps of hold), with separate minimum and
-       maximum delays on every port.
+       150 ps of input setup, 50 ps of hold, half the cycle for the
+       synchronized core reset), with separate minimum and maximum delays
+       on every port.
      - The SDC and the per-run timing reports. The budgets are measured
        from the clock at one register of the unit (``-reference_pin``), and
        ``syn/pnr_report.py`` fails a run whose reference register is more

@@ -422,8 +422,10 @@ from the ports, because only the index count is visible there. The bench
 stops the sample clock, reads `SAMPLE_INDEX`, and opens one 16-sample
 histogram window during the stop, which counts the captured samples that
 the index does not include yet. On the netlist the first record was bit
-exact after 42,834 core cycles (seed 1). The bench is in no CI list. On the
-RTL it runs with `make tb TB=gate_test`.
+exact after 42,834 core cycles (seed 1). On the present RTL
+(`make tb TB=gate_test`, seed 1), whose registered unit inputs add a few
+cycles, it was bit exact after 42,839 core cycles. The bench is in no CI
+list.
 
 Verilator does not finish the whole block with the cell models, and Icarus
 runs it at under two core cycles per CPU-second, so the test runs on a gate
