@@ -317,7 +317,7 @@ cache serves them from the CI benches.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-``make test`` and ``make coverage`` on 184 CI runs, every run passing and
+``make test`` and ``make coverage`` on 187 CI runs, every run passing and
 every run leaving its coverage file. The check passes.
 
 .. list-table::
@@ -346,7 +346,7 @@ every run leaving its coverage file. The check passes.
      - 92 of 92 (100.0%)
      - 66 of 66 (100.0%)
    * - ``dma``
-     - 88 of 89 (98.9%)
+     - 94 of 95 (98.9%)
      - 107 of 108 (99.1%)
    * - ``fft``
      - 790 of 790 (100.0%)
@@ -358,14 +358,14 @@ every run leaving its coverage file. The check passes.
      - 81 of 83 (97.6%)
      - 69 of 70 (98.6%)
    * - ``meas``
-     - 76 of 77 (98.7%)
-     - 103 of 104 (99.0%)
+     - 80 of 81 (98.8%)
+     - 105 of 106 (99.1%)
    * - ``regs``
-     - 88 of 88 (100.0%)
-     - 72 of 72 (100.0%)
+     - 84 of 84 (100.0%)
+     - 74 of 74 (100.0%)
    * - ``sched``
-     - 286 of 286 (100.0%)
-     - 210 of 210 (100.0%)
+     - 297 of 297 (100.0%)
+     - 224 of 224 (100.0%)
    * - ``snap``
      - 104 of 106 (98.1%)
      - 104 of 106 (98.1%)
@@ -376,8 +376,8 @@ every run leaving its coverage file. The check passes.
      - 13 of 13 (100.0%)
      - no branches
    * - whole RTL
-     - 4,344 of 4,383 (99.1%)
-     - 3,076 of 3,123 (98.5%)
+     - 4,361 of 4,400 (99.1%)
+     - 3,094 of 3,141 (98.5%)
 
 Of the 130 cover points, 121 are hit, including all 256 bins of
 ``dump_offsets_cg``. The SLVERR answers of the sample port, measurement unit
@@ -387,8 +387,7 @@ acquisition DMA-error causes and a core reset in a host access are reached
 by ``top/host_errors``. The 9 listed in ``dv/cov/shortfalls.txt`` are the
 handover's mode changes in the correlator and back end, which only
 ``make accept`` reaches, and a commit of a mode code above CL, which
-``STG_MODE`` refuses. Of the 13 cover properties in the RTL, 12 are hit, and
-``hwk_lock_top.clear_while_held_c`` is not.
+``STG_MODE`` refuses. All 13 cover properties in the RTL are hit.
 
 Cover points
 ~~~~~~~~~~~~

@@ -471,8 +471,8 @@ record with the model.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Line and branch coverage of the RTL, all 26 CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 184 CI runs | 99.1% of lines (4,344 of 4,383), 98.5% of branches (3,076 of 3,123), every unit at or above 95.8% of each | `make test`, `make coverage` |
-| Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. Of the 13 cover properties in the RTL, 12 are hit (`hwk_lock_top.clear_while_held_c` is not) | `make test`, `make coverage` |
+| Line and branch coverage of the RTL, all 26 CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 187 CI runs | 99.1% of lines (4,361 of 4,400), 98.5% of branches (3,094 of 3,141), every unit at or above 95.8% of each | `make test`, `make coverage` |
+| Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. All 13 cover properties in the RTL are hit | `make test`, `make coverage` |
 | Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels) | every proof passes, unbounded (abc pdr) or by k-induction of depth 3 to 4 | `make formal` |
 | Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 40 rows across 14 units | 35 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` |
 
@@ -485,17 +485,21 @@ the latch-register block beside the real latch store
 
 ### CI time
 
-`.ci/run` was started in a fresh clone with an empty HOME and an empty
-compiler cache, with four jobs (`OMP_NUM_THREADS=4`) on a machine that was
-also running a layout and acceptance runs. Lint and elab passed, the 26 CI
-benches built in 5,647 CPU-s (every bench with coverage, the six top-level
-benches with `dv/cov/top.vlt`), the 184 CI runs took 2,292 CPU-s with 184
-passed and 0 failed, `make coverage` passed, and `make formal` took
-43 CPU-s with 6 of 6 proofs passing. The whole run took 72.1 minutes and
-148.6 CPU-minutes, which is about 75 minutes on two cores. Its mutant stage
-found row M37's line changed by the last merge and failed. The row left the
-table, and `make mutants` then ran alone on the same clone and cache
-(40 of 40 rows: 35 killed, 3 proved equivalent, 2 waived, in 3.8 minutes and 21.1 CPU-minutes).
+`.ci/run` was last started in a fresh clone with an empty HOME and two jobs
+(`OMP_NUM_THREADS=2`), on a machine that was also running layouts and the
+gate netlist build. The compiler cache in `/var/tmp/hwk-ccache` held the
+objects of earlier runs on this machine, so the bench builds reused the
+objects of unchanged files. Lint and elab passed, the 26 CI benches built
+in 2,137 CPU-s, the 187 CI runs took 2,215 CPU-s with 187 passed and 0
+failed, `make coverage` passed (99.1% of lines, 98.5% of branches, 121 of
+130 bound cover points and 13 of 13 design cover points hit), `make formal`
+took 38 CPU-s with 6 of 6 proofs passing, and `make mutants` ran 40 of 40
+rows (35 killed, 3 proved equivalent, 2 waived). The whole run took
+37.1 minutes and 81.9 CPU-minutes.
+
+The run before it started with an empty compiler cache and four jobs on a
+loaded machine. Its benches built in 5,647 CPU-s and the whole run took
+72.1 minutes and 148.6 CPU-minutes, which is about 75 minutes on two cores.
 
 ## Known issues
 
