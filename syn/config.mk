@@ -69,7 +69,9 @@ endif
 
 # Global routing of the scheduler ended with four overflowing edges, one track
 # each, after its 30 extra iterations. Detailed routing is left to clear them,
-# and its violation count in the run's report shows whether it did.
+# and its violation count in the run's report shows whether it did. The
+# incremental routing after design repair does not take these arguments and
+# still stops the run on the same congestion.
 ifeq ($(UNIT),sched)
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
   -allow_congestion
