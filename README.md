@@ -362,36 +362,67 @@ and `syn/constraint.sdc`, and `syn/pnr_report.py` prints the figures below.
 It also prints the built clock tree's insertion delay (minimum, mean and
 maximum over the register clock pins) at both corners. It fails on a missing
 or unreadable report, on a missed sign-off and on a port reference pin more
-than 50 ps from the mean insertion delay.
+than 50 ps from the mean insertion delay. The small units are laid out whole
+and the FFT engine as its cut parts. The back end (148,848 cells), the lock
+unit, the correlator's and acquisition controller's parts and four of the
+FFT engine's six parts have not been laid out on this release.
+
+Runs on this release, each on the RTL of the unit as it is now:
 
 | Run | Result | Figures |
 |---|---|---|
-| `make pnr UNIT=regs` (ports on a virtual clock with a fixed 300 ps latency) | stopped in clock-tree synthesis | 1,914 cells after synthesis, 2,671 after placement, 443 MB peak, setup WNS -83.6 ps after synthesis on input paths, -290.7 ps on inputs and hold WNS -215.0 ps on outputs when repair after the clock tree started, hold repair stopped at its buffer limit after 605 buffers |
-| `make pnr UNIT=sp` (before the status clears were registered) | stopped after synthesis | 19,844 cells, 29,861 um2, 8 RAM macros, setup WNS -142.8 ps from `reg_req_i` into the status clears |
-| `make pnr UNIT=sp` | stopped in global placement, unfinished | 19,941 cells after synthesis, 8 RAM macros, setup WNS +53.7 ps after synthesis |
-| `make pnr UNIT=snap` | stopped in global routing, unfinished | 11,039 cells after synthesis, 12,830 after placement, 1,144 MB peak, 35,084 um2 after synthesis, 10 RAM macros, setup WNS +19.6 ps after synthesis and -182.4 ps after clock-tree repair (recovery at the asynchronous resets), 530 hold buffers at RAM data pins |
-| `make pnr UNIT=regs` | routed and filled, timing missed | 1,914 cells after synthesis, 2,664 after placement, 1,733 MB peak, 328 um2, 39.0% utilization, setup WNS -120.2 ps and TNS -8,614 ps (slow) from `round_i` into `s_axil_rdata_o`, hold WNS +10.2 ps (fast), 0 unrouted nets, 0 router DRC violations, 0.810 mW slow, 1.282 mW fast, clock insertion 127.7 / 130.8 / 134.7 ps (min, mean, max, slow) and 59.9 / 62.3 / 65.2 ps (fast), port reference -0.7 ps from the mean |
-| `make pnr UNIT=fft_pair0` (before the FFT pairs' registered inputs) | routed and filled, timing missed | 33,363 cells after synthesis, 32,856 after placement, 4 RAM macros, 13,544 MB peak, 11,214 um2, 30.7% utilization, setup WNS -813.6 ps and TNS -124,536 ps (slow) from `in_data_i` into the first butterflies, which the part now registers, and -112.7 ps of recovery from `rst_ni`, hold WNS -2.6 ps (fast) at a RAM macro pin, 0 unrouted nets, 0 router DRC violations, 12.83 mW slow, 16.74 mW fast, clock insertion 293.6 / 304.2 / 315.9 ps (slow) and 166.7 / 172.8 / 179.7 ps (fast), port reference +2.5 ps from the mean |
+| `make pnr UNIT=regs` | routed and filled, met | 2,353 cells after synthesis, 3,321 after placement, 1,893 MB peak, 452 um2, 36.5% utilization, setup WNS 18.5 ps and TNS 0.0 ps (slow), hold WNS 11.3 ps (fast), 0 unrouted nets, 0 router DRC violations, 1.044 mW slow, 1.651 mW fast, clock insertion 136.6 / 140.4 / 143.3 ps (min, mean, max, slow) and 63.3 / 65.3 / 67.7 ps (fast) |
+| `make pnr UNIT=fft_input` | routed and filled, met | 4,921 cells after synthesis, 5,628 after placement, 6,606 MB peak, 8,135 um2, 30.8% utilization, setup WNS 5.4 ps and TNS 0.0 ps (slow), hold WNS 11.8 ps (fast), 0 unrouted nets, 0 router DRC violations, 28.029 mW slow, 28.873 mW fast, clock insertion 244.0 / 256.7 / 273.3 ps (min, mean, max, slow) and 136.6 / 145.4 / 156.7 ps (fast) |
+| `make pnr UNIT=sp` | stopped in detailed routing | 19,941 cells after synthesis, 23,462 after placement, 8 RAM macros, setup WNS +0.5 ps and hold WNS +0.07 ps after the repair that follows global routing, 4,690 router violations after the first pass of detailed routing, which was stopped at 14,075 MB to free the machine's memory |
+| `make pnr UNIT=dma` | stopped in detailed routing | 16,516 cells after synthesis, 17,868 after placement, 4 RAM macros, setup WNS -111.2 ps on 35 endpoints after global routing, from `m_axi_wready_i` into the W slice's select register, 1,435 hold buffers at RAM data pins after the clock tree, stopped at 9.2 GB to free the machine's memory |
+| `make pnr UNIT=snap`, second run | stopped in clock-tree synthesis | 11,039 cells after synthesis, 13,758 after the clock tree, 10 RAM macros, setup WNS -212.6 ps after the clock tree from `stream_valid_i`, 332 hold buffers on input ports, then detailed placement failed on 45 cells in the three rows of the channel between the two macro rows, where the io placer had put the pins beside them |
+| `make pnr UNIT=snap`, third run, no rows in the macro channel | stopped in detailed routing | 11,039 cells after synthesis, 13,498 after placement, 2,192 MB peak until then, setup WNS -264.1 ps on 143 endpoints after global routing, from `sample_index_i` and `reg_req_i` into their port registers, hold met after 848 hold buffers, reset recovery met, stopped to free the machine's memory |
+| `make pnr UNIT=meas` | stopped in detailed routing | 35,208 cells after synthesis, 35,651 after placement, 3 RAM macros, setup WNS -17.3 ps after the clock tree and -27.5 ps on 3 endpoints after global routing, from `chan_gen_i` and `chan_mode_i` into the channel copies one gate behind the port, 14 hold buffers, 9,282 router violations after the first pass of detailed routing, stopped at 16.1 GB to free the machine's memory |
+| `make pnr UNIT=sched` | stopped in global routing | 33,011 cells after synthesis, 39,704 after placement, 4 RAM macros, setup WNS -178.7 ps on 549 endpoints after the clock tree, from `wb_i` into the context store's word register, 1,101 hold buffers at RAM data pins, then global routing ended with four overflowing edges (one track each, on M3, M5 and M7 vertical) after its 30 extra iterations |
+| `make pnr UNIT=sched`, second run, global routing allowed to end with overflow | stopped in global routing | from the first run's clock tree: global routing passed with the same four edges, and the incremental routing after design repair (155 buffers on 118 nets) failed on congestion again |
 
-The register block was laid out whole and `hwk_fft_pair0` as one part of
-the FFT engine. Its first two runs stopped in detailed placement on cells
-that global placement left in sub-micron row pieces between two macros and
-beside them. The third cut the rows half a micron wider than the macro halo
-and let detailed placement search further (`syn/config.mk`). It reused the
-second run's macro placement, whose extra channel blockages lie where the
-wider cut leaves no rows. The other runs were stopped unfinished on the loaded machine, and the scheduler, the measurement unit and
-the DMA writer were not laid out. The ports are now timed from the clock at one
-register of the unit (`-reference_pin` in `syn/constraint.sdc`), so each
-corner takes that register's own tree delay. The virtual clock of the first
-row carried one slow-corner figure at both corners. It launched the inputs
-of the register block long after its small tree reached the registers, and
-it made every output hold far past the fast-corner tree. The register block
-also misses after synthesis on its own input paths (`s_axil_wvalid_i` into
-the read and write arbitration, `round_i` and `sample_index_i` into
-`s_axil_rdata_o`, `target_rsp_i` into its response register), which the
-present RTL does not register. The reset inputs are timed against the
-150 ps input budget, which the reset tree of the snapshot decimator does not
-meet.
+The register block and `hwk_fft_input` meet setup and hold at both corners
+with every net routed and no router violation. Every unit that missed did so
+on paths from an input port to the register that takes it, through at most
+three gates. In the snapshot decimator, whose ten macros make the die
+348 um wide, the port wire and its buffers took about 300 ps of such a
+path, and at the fast corner the clock reached an input register 144 ps
+after the reference register, which hold repair paid for with chains of
+buffers on the input.
+
+Detailed routing of the sample port and of the measurement unit passed 14
+and 16 GB in its first pass, so one such run fills most of the machine. The
+runs that stopped in detailed routing were stopped to let another run or
+the gate netlist build finish. The snapshot decimator's second run stopped
+where its ten tall macros stand in two rows 6 um apart. The io placer had
+put pins at the end of that channel, and detailed placement could not fit
+their buffers and the hold buffers into its three rows. `syn/config.mk`
+keeps rows out of that channel for the third run. The scheduler's global
+routing ended with four overflowing edges of one track each, and a second
+run that let it end with overflow stopped at the incremental routing after
+design repair, which keeps the default arguments.
+
+Earlier runs, on the RTL or SDC named in each row:
+
+| Run | Result | Figures |
+|---|---|---|
+| `make pnr UNIT=regs`, ports on a virtual clock with a fixed 300 ps latency | stopped in clock-tree synthesis | 1,914 cells after synthesis, 2,671 after placement, 443 MB peak, setup WNS -83.6 ps after synthesis on input paths, -290.7 ps on inputs and hold WNS -215.0 ps on outputs when repair after the clock tree started, hold repair stopped at its buffer limit after 605 buffers |
+| `make pnr UNIT=sp`, before the status clears were registered | stopped after synthesis | 19,844 cells, 29,861 um2, 8 RAM macros, setup WNS -142.8 ps from `reg_req_i` into the status clears |
+| `make pnr UNIT=sp`, the resets at the input budget | stopped in global placement, unfinished | 19,941 cells after synthesis, 8 RAM macros, setup WNS +53.7 ps after synthesis |
+| `make pnr UNIT=snap`, the resets at the input budget | stopped in global routing, unfinished | 11,039 cells after synthesis, 12,830 after placement, 1,144 MB peak, 35,084 um2 after synthesis, 10 RAM macros, setup WNS +19.6 ps after synthesis and -182.4 ps after clock-tree repair (recovery at the asynchronous resets), 530 hold buffers at RAM data pins |
+| `make pnr UNIT=regs`, before its registered inputs | routed and filled, timing missed | 1,914 cells after synthesis, 2,664 after placement, 1,733 MB peak, 328 um2, 39.0% utilization, setup WNS -120.2 ps and TNS -8,614 ps (slow) from `round_i` into `s_axil_rdata_o`, hold WNS +10.2 ps (fast), 0 unrouted nets, 0 router DRC violations, 0.810 mW slow, 1.282 mW fast, clock insertion 127.7 / 130.8 / 134.7 ps (min, mean, max, slow) and 59.9 / 62.3 / 65.2 ps (fast), port reference -0.7 ps from the mean |
+| `make pnr UNIT=fft_pair0`, before the FFT pairs' registered inputs | routed and filled, timing missed | 33,363 cells after synthesis, 32,856 after placement, 4 RAM macros, 13,544 MB peak, 11,214 um2, 30.7% utilization, setup WNS -813.6 ps and TNS -124,536 ps (slow) from `in_data_i` into the first butterflies, which the part now registers, and -112.7 ps of recovery from `rst_ni`, hold WNS -2.6 ps (fast) at a RAM macro pin, 0 unrouted nets, 0 router DRC violations, 12.83 mW slow, 16.74 mW fast, clock insertion 293.6 / 304.2 / 315.9 ps (slow) and 166.7 / 172.8 / 179.7 ps (fast), port reference +2.5 ps from the mean |
+
+The ports are timed from the clock at one register of the unit
+(`-reference_pin` in `syn/constraint.sdc`), so each corner takes that
+register's own tree delay. The virtual clock of the first row carried one
+slow-corner figure at both corners. It launched the inputs of the register
+block long after its small tree reached the registers, and it made every
+output hold far past the fast-corner tree. `hwk_fft_pair0`'s first two runs
+stopped in detailed placement on cells that global placement left in
+sub-micron row pieces between two macros and beside them, and the third cut
+the rows half a micron wider than the macro halo and let detailed placement
+search further.
 
 ### Netlist checks
 
@@ -559,14 +590,22 @@ reported and do not fail `make test`.
   `m_axi_wlast_o` pass one and-or gate after their registers, the select
   between the two entries of each output slice (106 bits in
   `unregistered_outputs.txt` of `make synth UNIT=dma`).
-- Layout: the register block is routed with no DRC violation and misses
-  setup by 120.2 ps on the input paths above. `hwk_fft_pair0` is routed
-  with no DRC violation and misses setup by 813.6 ps on its input data
-  paths, which that part now registers (+114.8 ps at
-  `make synth UNIT=fft_pair0`), and hold by 2.6 ps at a RAM macro pin. The
-  sample port and snapshot decimator runs were stopped unfinished on the
-  loaded machine, and the scheduler, measurement unit, DMA writer, back end
-  and the other cut parts were not laid out.
+- Layout (`make pnr`): only the register block and `hwk_fft_input` are
+  routed and meet timing on this release. The snapshot decimator misses
+  setup by 264.1 ps after global routing on its third run, on
+  `sample_index_i` and `reg_req_i` into their port registers (the second
+  stopped in detailed placement after the clock tree, the first was
+  unfinished). The scheduler stopped in global routing on both of its
+  runs, on four overflowing edges, with -178.7 ps after the clock tree on
+  `wb_i` into its word register. The DMA writer (-111.2 ps after global
+  routing, `m_axi_wready_i` into its W slice) and the measurement unit
+  (-27.5 ps, `chan_gen_i` and `chan_mode_i` into their copies) had one run
+  each on this release, and the sample port (+0.5 ps after global routing), the DMA writer
+  and the measurement unit were stopped in detailed routing, where one run
+  takes 9 to 16 GB. The back end is past the 40,000-cell limit of a run, and
+  the lock unit, the correlator and acquisition parts and four FFT parts
+  have not been laid out on this release. `hwk_fft_pair0` was routed before
+  its registered inputs (-813.6 ps then).
 - The netlist checks ran on the whole-block netlist of the RTL before the
   registered inputs of the register block, scheduler, measurement unit and
   DMA writer, and were not repeated on the present RTL. The port-level bench
