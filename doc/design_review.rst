@@ -325,4 +325,8 @@ against the plan once the first whole-block synthesis had been run.
      - The SDC and the per-run timing reports. The budgets are measured
        from the clock at one register of the unit (``-reference_pin``), and
        ``syn/pnr_report.py`` fails a run whose reference register is more
-       than 50 ps from the mean insertion delay.
+       than 50 ps from the mean insertion delay. Every small unit meets the
+       budgets after synthesis. After placement the register block and
+       ``hwk_fft_input`` meet them, and the snapshot decimator, scheduler,
+       DMA writer and measurement unit miss on input ports whose registers
+       lie far from their pins (README, "Layout").
