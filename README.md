@@ -129,7 +129,7 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | Phase-lock indicator on both bands with the prompt shift per dump length (`LOCK_IQ_EXTRA` x2 = 3), 50 and 85 dB-Hz | same indicator on both bands | C/A and L2 in phase lock on 40 of 40 settled dumps at both levels (L2 on 0 of 40 with x2 = 0) | `make test`, `lock/iq_band_s1` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
-| Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes, 16 dumps, 33 epochs | `make accept`, `loops_l2/l2_lock_s12` |
+| Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | fails on this release's RTL: every dump, latch and record bit exact, but the channel is still in FLL after 16 dumps. It passed on the RTL before the measurement unit's registered inputs | `make accept`, `loops_l2/l2_lock_s12` |
 | Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, every dump, latch, write-back and record bit exact | | passes, PLL from the 16th of 24 dumps, 148 records | `make accept`, `loops_l2/l2_lock_cl_s20` |
 | L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0034 Hz off, +0.0014 Hz on | `make accept`, `loops_l2/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000077 cycle rms (0.00017 worst), 0.00056 chip rms (0.0010 worst) | `make accept`, `loops_l2/tec_l1_code_s16` |
@@ -591,6 +591,15 @@ reported and do not fail `make test`.
   `m_axi_wlast_o` pass one and-or gate after their registers, the select
   between the two entries of each output slice (106 bits in
   `unregistered_outputs.txt` of `make synth UNIT=dma`).
+- `loops_l2/l2_lock_s12` (`make accept`) fails on this release's RTL: the
+  aided CM channel is still in FLL after its 16 dumps (0.959 Hz at the
+  end), while every dump, latch and record matches the model. It passed on
+  the RTL before the measurement unit registered its inputs, the only RTL
+  difference between the two runs, with the same start block and settings.
+  The first L2 dump already shows another carrier phase error (e_p +9145
+  against -11616), so the change moves something that sets the L2 carrier
+  phase before the first dump. The cause was not found, and the other
+  accept rows were not repeated on this RTL.
 - Layout (`make pnr`): only the register block, `hwk_fft_input` and
   `hwk_fft_output` are routed and meet timing on this release. The
   snapshot decimator misses setup by 264.1 ps after global routing on its
