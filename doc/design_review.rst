@@ -310,8 +310,9 @@ against the plan once the first whole-block synthesis had been run.
        under 34,000 cells, with the added latency in each unit's
        specification.
      - The parts' cell counts in the README. Of the parts,
-       ``hwk_fft_input`` and ``hwk_fft_output`` are routed with 0 DRC
-       violations and meet setup and hold at both corners, and
+       ``hwk_fft_input``, ``hwk_fft_output`` and ``hwk_acq_search`` are
+       routed with 0 DRC violations and meet setup and hold at both
+       corners, and
        ``hwk_fft_pair0`` is routed with 0 DRC violations on the RTL before
        its registered inputs. The other parts have not been laid out.
    * - CR5

@@ -363,9 +363,10 @@ It also prints the built clock tree's insertion delay (minimum, mean and
 maximum over the register clock pins) at both corners. It fails on a missing
 or unreadable report, on a missed sign-off and on a port reference pin more
 than 50 ps from the mean insertion delay. The small units are laid out whole
-and the FFT engine as its cut parts. The back end (148,848 cells), the lock
-unit, the correlator's and acquisition controller's parts and three of the
-FFT engine's six parts have not been laid out on this release.
+and the FFT engine and acquisition controller as their cut parts. The back end (148,848 cells), the lock
+unit, the correlator's four parts, two of the acquisition controller's three
+parts and three of the FFT engine's six parts have not been laid out on this
+release.
 
 Runs on this release, each on the RTL of the unit as it is now:
 
@@ -374,6 +375,7 @@ Runs on this release, each on the RTL of the unit as it is now:
 | `make pnr UNIT=regs` | routed and filled, met | 2,353 cells after synthesis, 3,321 after placement, 1,893 MB peak, 452 um2, 36.5% utilization, setup WNS 18.5 ps and TNS 0.0 ps (slow), hold WNS 11.3 ps (fast), 0 unrouted nets, 0 router DRC violations, 1.044 mW slow, 1.651 mW fast, clock insertion 136.6 / 140.4 / 143.3 ps (min, mean, max, slow) and 63.3 / 65.3 / 67.7 ps (fast) |
 | `make pnr UNIT=fft_input` | routed and filled, met | 4,921 cells after synthesis, 5,628 after placement, 6,606 MB peak, 8,135 um2, 30.8% utilization, setup WNS 5.4 ps and TNS 0.0 ps (slow), hold WNS 11.8 ps (fast), 0 unrouted nets, 0 router DRC violations, 28.029 mW slow, 28.873 mW fast, clock insertion 244.0 / 256.7 / 273.3 ps (min, mean, max, slow) and 136.6 / 145.4 / 156.7 ps (fast) |
 | `make pnr UNIT=fft_output` | routed and filled, met | 14,314 cells after synthesis, 14,806 after placement, 8,957 MB peak, 8,105 um2, 30.9% utilization, setup WNS 66.2 ps and TNS 0.0 ps (slow), hold WNS 14.3 ps (fast), 0 unrouted nets, 0 router DRC violations, 35.895 mW slow, 42.567 mW fast, clock insertion 285.1 / 300.3 / 315.3 ps (min, mean, max, slow) and 159.3 / 167.1 / 179.8 ps (fast) |
+| `make pnr UNIT=acq_search` | routed and filled, met | 21,613 cells after synthesis, 22,061 after placement, 12,870 MB peak, 9,068 um2, 31.0% utilization, setup WNS 9.5 ps and TNS 0.0 ps (slow), hold WNS 6.3 ps (fast), 0 unrouted nets, 0 router DRC violations, 35.322 mW slow, 41.673 mW fast, clock insertion 271.5 / 289.8 / 313.2 ps (min, mean, max, slow) and 152.9 / 163.9 / 180.7 ps (fast) |
 | `make pnr UNIT=sp` | stopped in detailed routing | 19,941 cells after synthesis, 23,462 after placement, 8 RAM macros, setup WNS +0.5 ps and hold WNS +0.07 ps after the repair that follows global routing, 4,690 router violations after the first pass of detailed routing, which was stopped at 14,075 MB to free the machine's memory |
 | `make pnr UNIT=dma` | stopped in detailed routing | 16,516 cells after synthesis, 17,868 after placement, 4 RAM macros, setup WNS -111.2 ps on 35 endpoints after global routing, from `m_axi_wready_i` into the W slice's select register, 1,435 hold buffers at RAM data pins after the clock tree, stopped at 9.2 GB to free the machine's memory |
 | `make pnr UNIT=snap`, second run | stopped in clock-tree synthesis | 11,039 cells after synthesis, 13,758 after the clock tree, 10 RAM macros, setup WNS -212.6 ps after the clock tree from `stream_valid_i`, 332 hold buffers on input ports, then detailed placement failed on 45 cells in the three rows of the channel between the two macro rows, where the io placer had put the pins beside them |
@@ -382,8 +384,9 @@ Runs on this release, each on the RTL of the unit as it is now:
 | `make pnr UNIT=sched` | stopped in global routing | 33,011 cells after synthesis, 39,704 after placement, 4 RAM macros, setup WNS -178.7 ps on 549 endpoints after the clock tree, from `wb_i` into the context store's word register, 1,101 hold buffers at RAM data pins, then global routing ended with four overflowing edges (one track each, on M3, M5 and M7 vertical) after its 30 extra iterations |
 | `make pnr UNIT=sched`, second run, global routing allowed to end with overflow | stopped in global routing | from the first run's clock tree: global routing passed with the same four edges, and the incremental routing after design repair (155 buffers on 118 nets) failed on congestion again |
 
-The register block, `hwk_fft_input` and `hwk_fft_output` meet setup and
-hold at both corners with every net routed and no router violation. Every unit that missed did so
+The register block, `hwk_fft_input`, `hwk_fft_output` and
+`hwk_acq_search` meet setup and hold at both corners with every net routed
+and no router violation. Every unit that missed did so
 on paths from an input port to the register that takes it, through at most
 three gates. In the snapshot decimator, whose ten macros make the die
 348 um wide, the port wire and its buffers took about 300 ps of such a
@@ -600,8 +603,9 @@ reported and do not fail `make test`.
   against -11616), so the change moves something that sets the L2 carrier
   phase before the first dump. The cause was not found, and the other
   accept rows were not repeated on this RTL.
-- Layout (`make pnr`): only the register block, `hwk_fft_input` and
-  `hwk_fft_output` are routed and meet timing on this release. The
+- Layout (`make pnr`): only the register block, `hwk_fft_input`,
+  `hwk_fft_output` and `hwk_acq_search` are routed and meet timing on this
+  release. The
   snapshot decimator misses setup by 264.1 ps after global routing on its
   third run, on
   `sample_index_i` and `reg_req_i` into their port registers (the second
@@ -614,8 +618,8 @@ reported and do not fail `make test`.
   each on this release, and the sample port (+0.5 ps after global routing), the DMA writer
   and the measurement unit were stopped in detailed routing, where one run
   takes 9 to 16 GB. The back end is past the 40,000-cell limit of a run, and
-  the lock unit, the correlator and acquisition parts and three FFT parts
-  have not been laid out on this release. `hwk_fft_pair0` was routed before
+  the lock unit, the correlator's parts, two acquisition parts and three
+  FFT parts have not been laid out on this release. `hwk_fft_pair0` was routed before
   its registered inputs (-813.6 ps then).
 - The netlist checks ran on the whole-block netlist of the RTL before the
   registered inputs of the register block, scheduler, measurement unit and
