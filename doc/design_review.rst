@@ -295,8 +295,10 @@ against the plan once the first whole-block synthesis had been run.
      - ``syn/pnr_report.py`` prints cells after synthesis and after
        placement and the peak memory of each run. Complete runs: the
        register block (2,353 and 3,321 cells, 1,893 MB), ``hwk_fft_input``
-       (4,921 and 5,628 cells, 6,606 MB) and ``hwk_fft_pair0`` (33,363 and
-       32,856 cells, 13,544 MB). Detailed routing of the sample port
+       (4,921 and 5,628 cells, 6,606 MB), ``hwk_fft_output`` (14,314 and
+       14,806 cells, 8,957 MB), ``hwk_acq_search`` (21,613 and 22,061
+       cells, 12,870 MB) and ``hwk_fft_pair0`` (33,363 and 32,856 cells,
+       13,544 MB). Detailed routing of the sample port
        (19,941 and 23,462 cells) passed 14 GB in its first pass and that of
        the measurement unit (35,208 and 35,651 cells) 12 GB, so one run
        stays under the 18 GB figure, but two such runs do not fit the
