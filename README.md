@@ -137,8 +137,8 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0011 chip rms (0.0017 worst), injected change 0.0026 chip over the window, all records bit exact | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Noise-free dual-frequency run, 5 Hz/s, fast ionospheric term (injected divergence change 0.0259 chip over the window), settings of `tec_l1_code_s16` | 0.001 cycle, 0.002 chip | missed: CM code 0.002083 chip worst (0.00092 rms); L1 carrier 0.000036 cycle, L1 code 0.00096 chip, CM carrier 0.000085 cycle worst; every record bit exact | `make accept`, `loops_l2/tec_iono_fast_s16` |
 | Same run, recovered divergence change against the injected change over the window | follows the injected term | 0.02386 against 0.02458 chip, residual 0.0017 chip worst (0.00082 rms) | `make accept`, `loops_l2/tec_iono_fast_s16` |
-| Same signal and window length, CM code loop K1 0.2 and K2 0.02 per dump chosen with the loop model, window after 35 L2 dumps | 0.001 cycle, 0.002 chip | L1 carrier 0.000051 cycle, L1 code 0.0011 chip, CM carrier 0.00011 cycle, CM code 0.0010 chip, worst epochs (rms 0.000021, 0.00039, 0.000056, 0.00039), every record bit exact, on this release's RTL | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
-| Same run, recovered divergence change against the injected change over the window | follows the injected term | 0.02329 against 0.02458 chip, residual 0.0021 chip worst (0.0010 rms) at the epoch of the worst L1 code error | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
+| Same signal and window length, CM code loop K1 0.2 and K2 0.02 per dump chosen with the loop model, window after 35 L2 dumps | 0.001 cycle, 0.002 chip | L1 carrier 0.000050 cycle, L1 code 0.0011 chip, CM carrier 0.00014 cycle, CM code 0.0011 chip, worst epochs (rms 0.000021, 0.00039, 0.000070, 0.00040), every record bit exact, on this release's final RTL (0.000051, 0.0011, 0.00011 and 0.0010 before its registered unit inputs) | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
+| Same run, recovered divergence change against the injected change over the window | follows the injected term | residual 0.0021 chip worst (0.0010 rms) against an injected change of 0.0259 chip, on this release's final RTL (0.02329 recovered against 0.02458 chip, 0.0021 chip worst, before its registered unit inputs) | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 with the default L1 code loop (K1 0.125 per ms) | 0.001 cycle, 0.002 chip | missed: 0.000077 cycle rms (0.00016 worst), 0.0012 chip rms (0.0027 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00014 worst), 0.00084 chip rms (0.0019 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0015 chip rms (0.0037 worst), injected change 0.0026 chip over the window | `make accept`, `loops_l2/tec_narrow_s16` |
@@ -601,8 +601,9 @@ reported and do not fail `make test`.
   difference between the two runs, with the same start block and settings.
   The first L2 dump already shows another carrier phase error (e_p +9145
   against -11616), so the change moves something that sets the L2 carrier
-  phase before the first dump. The cause was not found, and the other
-  accept rows were not repeated on this RTL.
+  phase before the first dump. The cause was not found. Of the other
+  accept rows only `loops_l2/tec_iono_fast_dll_s16` was repeated on this
+  RTL, and it passes.
 - Layout (`make pnr`): only the register block, `hwk_fft_input`,
   `hwk_fft_output` and `hwk_acq_search` are routed and meet timing on this
   release. The
