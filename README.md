@@ -640,13 +640,14 @@ reported and do not fail `make test`.
   `s513` and `s518`, whose logs carry no trace to confirm the cause.
 - `design_trials_38db_s410` to `s413` need more than the 7,200 s run limit
   and were not repeated.
-- No `make accept` row ran on the present RTL. The handover, C/N0, FFT
-  throughput and fast TEC rows ran on the RTL before this release's
-  back-end, part and registered-input changes, and every other `loops_l1`
-  and `loops_l2` row, `top/acq_full`, `acq_track/acq_track_s21` and
-  `acq_track/acq_cm_l1_s27` on earlier RTL. Each was bit exact against the
-  model on the RTL it ran on, and the CI runs of the present RTL are bit
-  exact against the same model.
+- Only two `make accept` rows ran on the present RTL:
+  `loops_l2/tec_iono_fast_dll_s16` passes and `loops_l2/l2_lock_s12` fails
+  (above). The handover, C/N0 and FFT throughput rows ran on the RTL before
+  this release's back-end, part and registered-input changes, and every
+  other `loops_l1` and `loops_l2` row, `top/acq_full`,
+  `acq_track/acq_track_s21` and `acq_track/acq_cm_l1_s27` on earlier RTL.
+  Each was bit exact against the model on the RTL it ran on, and the CI
+  runs of the present RTL are bit exact against the same model.
 - TEC: with the settings of `tec_l1_code_s16`, the fast ionospheric run
   misses the CM code target by 0.00008 chip (`loops_l2/tec_iono_fast_s16`,
   0.002083 chip) through the 4-bit quantization of the L2 input, which the
