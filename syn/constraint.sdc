@@ -4,22 +4,25 @@ set core_period 1876
 set sample_period 61095
 
 # port budgets in ps
-# A registered output must reach its port within output_budget of the clock
-# edge, and an input must reach its first register within input_budget,
-# setup included. The rest of the cycle belongs to the wire between units.
-# Every output holds for hold_budget after the edge, and every input may
-# change as early as hold_budget after the edge.
+# Inside the block a unit's registered output reaches its port within
+# output_budget of the clock at the unit's registers, the wire to the next
+# unit takes wire_budget and the skew between clock trees built in separate
+# runs takes skew_budget. The input logic up to the first register, setup
+# included, gets the rest of the cycle. Every output holds for hold_budget
+# after the edge, and every input may change as early as hold_budget after it.
 set output_budget 300
-set input_budget 150
+set wire_budget 476
+set skew_budget 100
+set input_budget [expr {$core_period - $output_budget - $wire_budget - $skew_budget}]
 set hold_budget 50
 
-# The block's core reset leaves the last register of its reset synchronizer
-# in hwk_top and fans out to every register of the block, so its release
-# needs a tree of its own like the clock. The top-level part of that tree,
-# from the synchronizer to a unit's reset port, takes the first half of the
-# cycle, and the unit's own reset tree and the recovery time of its
-# registers the second half.
-set reset_budget [expr {$core_period / 2}]
+# The block's own ports face an integrator whose AXI ready may depend on
+# valid in the same cycle, so their inputs reach a register within
+# top_input_budget of the clock edge.
+set top_input_budget 400
+if { $::env(DESIGN_NAME) eq "hwk_top" } {
+  set input_budget $top_input_budget
+}
 
 # clocks
 # The whole block names its core clock clk_core_i, and a unit or cut module
@@ -60,21 +63,19 @@ set reference_pin $register_clock_pins([lindex [lsort [array names register_cloc
 # port groups
 # An asynchronous reset from outside the block (rst_core_ni of the whole
 # block, rst_sample_ni of the block and of the sample port) goes only to the
-# asynchronous clear of a two-register reset synchronizer, which takes its
-# release on its own clock edge, so the port has no timing of its own. Every
-# other reset port of a unit or part is the synchronized core reset.
+# asynchronous clear of a reset synchronizer, which takes its release on its
+# own clock edge, so the port has no timing of its own. The core reset port of
+# a unit or part is the synchronized core reset and drives only the reset
+# entry register of that unit or part, so it is timed as any other input.
 if { $::env(DESIGN_NAME) eq "hwk_top" } {
   set async_resets [get_ports {rst_core_ni rst_sample_ni}]
-  set core_resets {}
 } else {
   set async_resets [get_ports -quiet {rst_sample_ni}]
-  set core_resets [get_ports -quiet {rst_ni rst_core_ni}]
 }
 set sample_inputs [get_ports -quiet {l1_i_i* l1_q_i* l2_i_i* l2_q_i*}]
 set core_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if { [lsearch -exact $sample_inputs $port] < 0 && [lsearch -exact $async_resets $port] < 0 &&
-       [lsearch -exact $core_resets $port] < 0 } {
+  if { [lsearch -exact $sample_inputs $port] < 0 && [lsearch -exact $async_resets $port] < 0 } {
     lappend core_inputs $port
   }
 }
@@ -84,11 +85,6 @@ set core_outputs [all_outputs]
 set_input_delay -clock clk_core -reference_pin $reference_pin -max \
   [expr {$core_period - $input_budget}] $core_inputs
 set_input_delay -clock clk_core -reference_pin $reference_pin -min $hold_budget $core_inputs
-if { [llength $core_resets] > 0 } {
-  set_input_delay -clock clk_core -reference_pin $reference_pin -max \
-    [expr {$core_period - $reset_budget}] $core_resets
-  set_input_delay -clock clk_core -reference_pin $reference_pin -min $hold_budget $core_resets
-}
 if { [llength $async_resets] > 0 } {
   set_false_path -from $async_resets
 }
