@@ -56,6 +56,17 @@ def drc_violations(logs):
     return int(counts[-1])
 
 
+def hold_buffers(logs):
+    # repair after the clock tree always reports its hold outcome, later repairs only when they
+    # insert buffers
+    if not re.search(r"Inserted \d+ hold buffers\.|No hold violations found\.",
+                     read(logs / "4_1_cts.log")):
+        raise ReportError("no hold repair outcome in 4_1_cts.log")
+    counts = [int(match) for path in sorted(logs.glob("*.log"))
+              for match in re.findall(r"Inserted (\d+) hold buffers\.", read(path))]
+    return sum(counts)
+
+
 def signoff(reports):
     figures = {}
     for number, line in enumerate(read(reports / "6_signoff.rpt").splitlines(), 1):
@@ -97,6 +108,9 @@ def run_report(work_home, nickname):
     setup_tns = figure(figures, ("setup_tns_ps", "WC"))
     hold_wns = figure(figures, ("hold_wns_ps", "BC"))
     other_worst = min(figure(figures, ("setup_wns_ps", "BC")), figure(figures, ("hold_wns_ps", "WC")))
+    recovery_wc = figure(figures, ("recovery_wns_ps", "WC"))
+    recovery_bc = figure(figures, ("recovery_wns_ps", "BC"))
+    feedthrough = int(figure(figures, "feedthrough_paths"))
     unrouted = int(figure(figures, "unrouted_nets"))
     drc = drc_violations(logs)
     rows += [
@@ -105,6 +119,10 @@ def run_report(work_home, nickname):
         ("hold WNS, fast corner (ps)", f"{hold_wns:.1f}"),
         ("unrouted nets", f"{unrouted}"),
         ("router DRC violations", f"{drc}"),
+        ("hold buffers inserted", f"{hold_buffers(logs):,}"),
+        ("reset recovery WNS, slow (ps)", f"{recovery_wc:.1f}"),
+        ("reset recovery WNS, fast (ps)", f"{recovery_bc:.1f}"),
+        ("input to output paths", f"{feedthrough}"),
         ("power, slow corner (mW)", f"{figure(figures, ('power_mw', 'WC')):.3f}"),
         ("power, fast corner (mW)", f"{figure(figures, ('power_mw', 'BC')):.3f}"),
     ]
@@ -125,8 +143,8 @@ def run_report(work_home, nickname):
         ]
         if abs(offset) > REFERENCE_TOLERANCE_PS:
             tree_met = False
-    met = (min(setup_wns, hold_wns, other_worst) >= 0 and unrouted == 0 and drc == 0
-           and tree_met)
+    met = (min(setup_wns, hold_wns, other_worst, recovery_wc, recovery_bc) >= 0 and unrouted == 0
+           and drc == 0 and feedthrough == 0 and tree_met)
     rows.append(("sign-off", "met" if met else "missed"))
 
     print(nickname)

@@ -20,6 +20,24 @@ foreach corner $::env(CORNERS) {
   puts $report [format "power_mw %s %.3f" $corner [expr {1000.0 * [corner_power $corner]}]]
 }
 
+# Reset recovery is reported on its own, because the synchronized core reset
+# of a unit drives only its entry register and a miss there would otherwise
+# hide among the setup paths.
+foreach corner $::env(CORNERS) {
+  set worst [find_timing_paths -path_delay max -path_group asynchronous -corner $corner \
+    -group_path_count 1]
+  if { [llength $worst] == 0 } {
+    puts $report "recovery_wns_ps $corner none"
+  } else {
+    puts $report [format "recovery_wns_ps %s %.1f" $corner [get_property [lindex $worst 0] slack]]
+  }
+}
+
+# paths from an input port straight to an output port
+set feedthrough [find_timing_paths -path_delay max -from [all_inputs -no_clocks] \
+  -to [all_outputs] -group_path_count 1000 -endpoint_path_count 1]
+puts $report "feedthrough_paths [llength $feedthrough]"
+
 # clock insertion delay
 # Arrivals at the register clock pins are taken late for the slow corner and
 # early for the fast one. The reference pin of the port delays is read back
