@@ -46,7 +46,7 @@ lint-fft:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/yosys.log -p 'script syn/elab.ys; write_rtlil $(BUILD)/elab/hwk_top.il'
 	awk -f syn/undriven.awk $(BUILD)/elab/hwk_top.il
 
 test:

@@ -4,4 +4,3 @@ proc
 flatten
 check -assert
 check -nolatches -assert
-write_rtlil build/elab/hwk_top.il
