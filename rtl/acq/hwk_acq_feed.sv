@@ -46,6 +46,15 @@ module hwk_acq_feed
     input  logic                inv_fft_sat_i
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // registers
   logic [1:0] snap_ready;
   logic busy;
@@ -76,7 +85,7 @@ module hwk_acq_feed
 
   hwk_acq_latch u_latch (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .latch_valid_i(latch_valid_i),
       .latch_i      (latch_i),
       .release_i    (snap_release_i),
@@ -95,8 +104,8 @@ module hwk_acq_feed
   // flags of the newest epoch fields of every l1 channel
   l1_flags_t [NumL1Channels-1:0] l1_flags_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       l1_flags_q <= '0;
     end else if (fields_valid_i && 32'(fields_i.chan) < NumL1Channels) begin
       l1_flags_q[fields_i.chan[$clog2(
@@ -113,7 +122,7 @@ module hwk_acq_feed
 
   hwk_acq_regs u_regs (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .reg_req_i       (reg_req_i),
       .reg_rsp_o       (reg_rsp),
       .snap_reg_req_o  (snap_reg_req),
@@ -140,7 +149,7 @@ module hwk_acq_feed
 
   hwk_acq_cm_setup u_cm_setup (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .start_i         (start && req.code_cm),
       .req_i           (req),
       .l1_if_rate_i    (l1_if_rate_i),
@@ -166,7 +175,7 @@ module hwk_acq_feed
 
   hwk_acq_ctrl u_ctrl (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .start_i        (start),
       .req_i          (req),
       .poly_i         (lfsr_poly_i),
@@ -197,7 +206,7 @@ module hwk_acq_feed
 
   hwk_acq_wipe u_wipe (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .in_valid_i  (issue_valid),
       .in_meta_i   (issue_meta),
       .in_code_i   (issue_code),
@@ -214,8 +223,8 @@ module hwk_acq_feed
   assign fft_sched_fwd_o = req.sched_fwd;
   assign fft_sched_inv_o = req.sched_inv;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       fft_in_valid_o <= 1'b0;
       fft_in_meta_o  <= '0;
       fft_in_data_o  <= '0;
@@ -239,8 +248,8 @@ module hwk_acq_feed
     peak_scaled_q <= {peak_pos_q, 10'd0} - (CmPosW + 10)'(peak_pos_q);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       done_q  <= '0;
       error_q <= '0;
     end else begin
@@ -250,8 +259,8 @@ module hwk_acq_feed
   end
 
   // record
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rec_valid_o <= 1'b0;
       rec_o <= '0;
     end else begin
@@ -299,8 +308,8 @@ module hwk_acq_feed
   end
 
   // register bus in both directions, search flags and the done pulse leave from registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       reg_rsp_o <= '0;
       snap_reg_req_o <= '0;
       search_busy_o <= '0;

@@ -22,6 +22,15 @@ module hwk_acq_prod
     output prod_flags_t flags_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned MulLatency = 3;
   localparam int unsigned Latency = 1 + MulLatency + 3;
   localparam int unsigned ProductW = 2 * FftDataW;
@@ -75,8 +84,8 @@ module hwk_acq_prod
 
   // The FFT output is taken through a register before any logic, which delays the whole
   // part by one cycle and keeps the ports within their input budget.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       in_valid_q <= 1'b0;
       in_first_q <= 1'b0;
       in_meta_q  <= '0;
@@ -101,8 +110,8 @@ module hwk_acq_prod
   assign signal_frame = in_valid_q && !in_meta_q.inverse && !tag.code;
   assign word = in_first_q ? '0 : word_q + 1'b1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       word_q <= '0;
     end else if (in_valid_q) begin
       word_q <= word;
@@ -111,8 +120,8 @@ module hwk_acq_prod
 
   // The search settings hold for the whole search, so they are taken through a
   // register to keep the ports off the arithmetic.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       shift_q <= '0;
       bin_count_q <= '0;
     end else begin
@@ -143,7 +152,7 @@ module hwk_acq_prod
         .HoldRead(1'b0)
     ) u_spectrum (
         .clk_i  (clk_i),
-        .rst_ni (rst_ni),
+        .rst_ni (rst_n),
         .en_i   (code_frame || signal_frame),
         .we_i   (code_frame),
         .addr_i (word),
@@ -153,8 +162,8 @@ module hwk_acq_prod
   end
 
   // code exponent, prn and flags of the search in flight
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       code_exp_q <= '0;
       prn_q <= '0;
       flags_q <= '0;
@@ -194,8 +203,8 @@ module hwk_acq_prod
     side.meta = '{inverse: 1'b1, tag: inv_tag};
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       side_q <= '0;
     end else begin
       side_q[0] <= side;
@@ -286,8 +295,8 @@ module hwk_acq_prod
   assign out_valid_o = side_q[Latency-1].valid;
   assign out_meta_o  = side_q[Latency-1].meta;
   assign out_data_o  = data_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       inv_done_q <= 1'b0;
     end else begin
       inv_done_q <= side_q[Latency-2].valid && side_q[Latency-2].last;

@@ -25,6 +25,15 @@ module hwk_acq_search
     output logic        fft_sat_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   logic                             sum_valid;
   logic                             sum_first;
   logic                             sum_last;
@@ -47,8 +56,8 @@ module hwk_acq_search
   logic                             cm_q;
   cm_width_t                        cm_width_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       bin_count_q  <= '0;
       first_rate_q <= '0;
       step_q       <= '0;
@@ -71,8 +80,8 @@ module hwk_acq_search
   logic      fft_sat_q;
   fft_word_t fft_data_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       fft_valid_q <= 1'b0;
       fft_first_q <= 1'b0;
       fft_meta_q  <= '0;
@@ -93,7 +102,7 @@ module hwk_acq_search
 
   hwk_acq_power u_power (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .bin_count_i (bin_count_q),
       .fft_valid_i (fft_valid_q),
       .fft_first_i (fft_first_q),
@@ -120,7 +129,7 @@ module hwk_acq_search
 
   hwk_acq_peak u_peak (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .first_rate_i(first_rate_q),
       .step_i      (step_q),
       .cm_i        (cm_q),

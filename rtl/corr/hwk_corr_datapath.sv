@@ -17,6 +17,15 @@ module hwk_corr_datapath
     output part_t        [         1:0][NumArms-1:0][NumSlots-1:0][1:0] sums_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Depth = 8;
   localparam int unsigned MultIn = 2;
   localparam int unsigned Rotate = 5;
@@ -55,8 +64,8 @@ module hwk_corr_datapath
   endfunction
 
   // side band delay line
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       for (int unsigned k = 0; k < Depth; k++) begin
         side_q[k] <= '0;
       end
@@ -193,8 +202,8 @@ module hwk_corr_datapath
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       part_q <= '0;
       sums_valid_o <= 1'b0;
     end else begin

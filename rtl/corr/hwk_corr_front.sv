@@ -23,6 +23,15 @@ module hwk_corr_front
     output run_state_t               state_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned EntryFreeW = $clog2(EntryQueue + 1);
   localparam int unsigned AccFreeW = $clog2(AccQueue + 1);
   localparam int unsigned WbFreeW = $clog2(WbQueue + 1);
@@ -54,8 +63,8 @@ module hwk_corr_front
 
   // The polynomial and the jump matrix are host settings that hold while channels run, so the
   // setup stage takes them through a register.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lfsr_poly_q <= '0;
       jump_row_q  <= '0;
     end else begin
@@ -71,8 +80,8 @@ module hwk_corr_front
 
   // beat position of the running stream, kept apart from the nco's identical counter
   (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       beat_q  <= '0;
       first_q <= 1'b1;
       last_q  <= 1'b0;
@@ -85,7 +94,7 @@ module hwk_corr_front
 
   hwk_corr_setup u_setup (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .lfsr_poly_i(lfsr_poly_q),
       .jump_row_i (jump_row_q),
       .start_i    (start),
@@ -128,8 +137,8 @@ module hwk_corr_front
   end
 
   // both handshake outputs are registered from the next state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       setup_busy_q <= 1'b0;
       requested_q <= 1'b0;
       marker_count_q <= '0;

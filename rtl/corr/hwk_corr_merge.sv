@@ -27,6 +27,15 @@ module hwk_corr_merge
     output logic                                             marker_done_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // each queue is a fifo and an output register, so the depths are one below the queue sizes
   localparam int unsigned EntryDepth = EntryQueue - 1;
   localparam int unsigned AccDepth = AccQueue - 1;
@@ -98,8 +107,8 @@ module hwk_corr_merge
   // Every input but the two ready inputs of the output registers is taken through a register
   // before any logic, so the whole part runs one cycle behind its ports and the markers still
   // count the same visits ahead of them.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       accept_q <= 1'b0;
       request_fire_q <= 1'b0;
       marker_q <= 1'b0;
@@ -127,8 +136,8 @@ module hwk_corr_merge
   assign accept = accept_q;
   assign request_fire = request_fire_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       inflight_q <= '0;
     end else begin
       inflight_q <= inflight_q + InflightW'(request_fire) - InflightW'(fin_valid_q);
@@ -162,8 +171,8 @@ module hwk_corr_merge
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       marker_count_q <= '0;
       marker_entry_q <= '0;
       marker_wait_q  <= '0;
@@ -175,8 +184,8 @@ module hwk_corr_merge
   end
 
   // the dump takes the context sums and the part before it, the context keeps the rest
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       fin_valid_q <= 1'b0;
     end else begin
       fin_valid_q <= sums_valid_q;
@@ -225,7 +234,7 @@ module hwk_corr_merge
       .Depth(WbDepth)
   ) u_wb_fifo (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (wb_push),
       .in_ready_o (wb_ready),
       .in_data_i  (wb_d),
@@ -239,8 +248,8 @@ module hwk_corr_merge
   assign wb_fire = wb_valid_o && wb_ready_i;
   assign wb_pop  = wb_head_valid && (!wb_valid_o || wb_ready_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wb_valid_o <= 1'b0;
     end else if (!wb_valid_o || wb_ready_i) begin
       wb_valid_o <= wb_head_valid;
@@ -256,8 +265,8 @@ module hwk_corr_merge
   // dump and epoch entries in sample order, the dump first on a tie
   assign entries_planned = 2'(end_q.dumped) + 2'(end_q.epoch_valid);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       push_pending_q <= '0;
     end else if (fin_valid_q) begin
       push_pending_q <= (entries_planned == 2'd2) ? 2'b11 : ((entries_planned == 2'd1) ? 2'b01 : 2'b00);
@@ -312,7 +321,7 @@ module hwk_corr_merge
       .Depth(EntryDepth)
   ) u_entry_fifo (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (entry_push),
       .in_ready_o (entry_ready),
       .in_data_i  (entry_push_data),
@@ -332,7 +341,7 @@ module hwk_corr_merge
       .Depth(AccDepth)
   ) u_acc_fifo (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (acc_push),
       .in_ready_o (acc_ready),
       .in_data_i  ($bits(acc_t)'(fin_sum_q)),
@@ -348,8 +357,8 @@ module hwk_corr_merge
   assign entry_pop = entry_valid && be_load;
   assign acc_pop   = entry_pop && entry_head.kind == EntryDump;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       be_valid_o <= 1'b0;
     end else if (be_load) begin
       be_valid_o <= entry_valid;
@@ -364,8 +373,8 @@ module hwk_corr_merge
   end
 
   // queue room handed back to the request side one cycle after it frees
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       entry_free_o  <= '0;
       acc_free_o    <= '0;
       wb_free_o     <= 1'b0;

@@ -24,6 +24,15 @@ module hwk_corr_nco
     output latch_t                           latch_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   beat_t                       beat_q;
   logic                        first_q;
   logic                        last_q;
@@ -72,8 +81,8 @@ module hwk_corr_nco
   // Keep stops a flattened synthesis from merging this counter with the front's, or the flag
   // with one of its copies below, which would add their loads to one flop.
   (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       beat_q  <= '0;
       first_q <= 1'b1;
       last_q  <= 1'b0;
@@ -91,8 +100,8 @@ module hwk_corr_nco
     (* keep *) logic copy_q;
 
     (* keep *)
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         copy_q <= 1'b1;
       end else if (beat_i) begin
         copy_q <= last_q;
@@ -214,7 +223,7 @@ module hwk_corr_nco
 
     hwk_corr_arm u_arm (
         .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
+        .rst_ni       (rst_n),
         .beat_i       (beat_i),
         .first_i      (first_arm[a]),
         .setup_i      (setup_state_i.arm[a]),
@@ -242,8 +251,8 @@ module hwk_corr_nco
     );
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q <= '0;
       param_q <= '0;
       dumped_q <= 1'b0;
@@ -271,8 +280,8 @@ module hwk_corr_nco
   endfunction
 
   // lanes to the datapath
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lane_valid_o <= 1'b0;
       lane_first_o <= 1'b0;
       lane_last_o  <= 1'b0;
@@ -295,8 +304,8 @@ module hwk_corr_nco
   end
 
   // end of visit
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       end_valid_o <= 1'b0;
     end else begin
       end_valid_o <= beat_i && last_q;
@@ -393,8 +402,8 @@ module hwk_corr_nco
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pending_q <= '0;
       ready_valid_q <= '0;
       latch_valid_q <= 1'b0;

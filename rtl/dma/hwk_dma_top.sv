@@ -36,6 +36,15 @@ module hwk_dma_top
     output reg_rsp_t        reg_rsp_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned NumRings = 2;
   localparam int unsigned NumEntries = 2;
 
@@ -45,8 +54,8 @@ module hwk_dma_top
   logic     [NumRings-1:0] rec_valid_q;
   record_t  [NumRings-1:0] rec_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       reg_req_q   <= '0;
       rec_valid_q <= '0;
     end else begin
@@ -77,8 +86,8 @@ module hwk_dma_top
   assign ring_hit[RingAcq] = reg_req_q.valid && full_word && (reg_req_q.addr >= AcqRingAddr)
                           && (reg_req_q.addr <= AcqRingAddr + RegAddrW'(CtrlOffset));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       miss_rsp_q <= 1'b0;
     end else begin
       miss_rsp_q <= reg_req_q.valid && (ring_hit == '0);
@@ -101,8 +110,8 @@ module hwk_dma_top
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rsp_q <= '0;
     end else begin
       rsp_q <= rsp_d;
@@ -126,7 +135,7 @@ module hwk_dma_top
         .FifoDepth((r == RingMeas) ? MeasFifoRecords : AcqFifoRecords)
     ) u_ring (
         .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
+        .rst_ni      (rst_n),
         .rec_valid_i (rec_valid_q[r]),
         .rec_i       (rec_q[r]),
         .reg_valid_i (ring_hit[r]),
@@ -269,8 +278,8 @@ module hwk_dma_top
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       entry_valid_q <= '0;
       entry_aw_done_q <= '0;
       entry_aw_sent_q <= '0;
@@ -314,8 +323,8 @@ module hwk_dma_top
   end
 
   // slice inputs, registered from the next state so every handshake keeps its cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       awvalid_q <= 1'b0;
       awid_q <= '0;
       awaddr_q <= '0;
@@ -341,7 +350,7 @@ module hwk_dma_top
       .Width(AxiIdW + AxiAddrW)
   ) u_aw_slice (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (awvalid_q),
       .in_ready_o (aw_slice_ready),
       .in_data_i  ({awid_q, awaddr_q}),
@@ -354,7 +363,7 @@ module hwk_dma_top
       .Width(AxiDataW + 1)
   ) u_w_slice (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (wvalid_q),
       .in_ready_o (w_slice_ready),
       .in_data_i  ({wdata_q, wlast_q}),
@@ -379,8 +388,8 @@ module hwk_dma_top
   logic [AxiIdW-1:0] b_id_q;
   logic              b_error_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       b_valid_q <= 1'b0;
       b_id_q    <= '0;
       b_error_q <= 1'b0;
@@ -405,8 +414,8 @@ module hwk_dma_top
   assign port_aw_fire = m_axi_awvalid_o && m_axi_awready_i;
   assign port_w_fire  = m_axi_wvalid_o && m_axi_wready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       check_beat_q <= '0;
       aw_ahead_q   <= '0;
     end else begin

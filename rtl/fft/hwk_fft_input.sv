@@ -20,6 +20,15 @@ module hwk_fft_input
     output exp_record_t  exp_record_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // input port
   logic         in_valid_q;
   logic         in_first_q;
@@ -52,8 +61,8 @@ module hwk_fft_input
   assign in_ctl.shift   = in_meta_i.inverse ? sched_inv_i : sched_fwd_i;
   assign in_start       = in_valid_q ? count_last_q : count_zero_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       in_valid_q   <= 1'b0;
       in_first_q   <= 1'b0;
       in_ctl_q     <= '0;
@@ -84,7 +93,7 @@ module hwk_fft_input
 
   hwk_fft_inbuf u_inbuf (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (in_valid_q),
       .in_first_i (in_first_q),
       .in_ctl_i   (in_ctl_q),
@@ -107,7 +116,7 @@ module hwk_fft_input
       .Delay(PadDelay - 1)
   ) u_pad (
       .clk_i (clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(rst_n),
       .data_i(buf_data),
       .data_o(pad_data)
   );
@@ -122,7 +131,7 @@ module hwk_fft_input
       .Delay(PadDelay)
   ) u_pad_frame (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .first_i(buf_first),
       .ctl_i  (buf_ctl),
       .valid_o(out_valid_o),
@@ -135,8 +144,8 @@ module hwk_fft_input
   // normalization is known
   assign shift_count = shift_count_t'($countones(buf_ctl.shift));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       exp_record_q <= '0;
     end else begin
       exp_record_q.valid    <= buf_first;

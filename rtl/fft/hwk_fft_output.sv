@@ -26,6 +26,15 @@ module hwk_fft_output
     output fft_word_t                      out_data_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // stage chain, entry 0 is the input
   logic        [ OwnStages:0] stage_valid;
   logic        [ OwnStages:0] stage_first;
@@ -63,8 +72,8 @@ module hwk_fft_output
   frame_ctl_t                 in_ctl_q;
   fft_word_t                  in_data_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       in_valid_q <= 1'b0;
       in_first_q <= 1'b0;
       in_index_q <= '0;
@@ -87,8 +96,8 @@ module hwk_fft_output
   exp_record_t                    exp_record_q;
   sat_report_t  [EarlyStages-1:0] sat_in_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       meta_record_q <= '0;
       exp_record_q  <= '0;
       sat_in_q      <= '0;
@@ -109,7 +118,7 @@ module hwk_fft_output
       .Delay(stage_delay(FirstStage))
   ) u_odd (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (stage_valid[0]),
       .in_first_i (stage_first[0]),
       .in_index_i (stage_index[0]),
@@ -127,7 +136,7 @@ module hwk_fft_output
       .Stage(FirstStage + 1)
   ) u_c8 (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (stage_valid[1]),
       .in_first_i (stage_first[1]),
       .in_index_i (stage_index[1]),
@@ -145,7 +154,7 @@ module hwk_fft_output
       .Stage(FftStages)
   ) u_last (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (stage_valid[2]),
       .in_first_i (stage_first[2]),
       .in_index_i (stage_index[2]),
@@ -160,8 +169,8 @@ module hwk_fft_output
   );
 
   // saturation by frame
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       own_sat_q <= '0;
     end else begin
       for (int s = 1; s <= OwnStages; s++) begin
@@ -174,8 +183,8 @@ module hwk_fft_output
   assign sat_all = {own_sat_q, sat_in_q};
 
   // frame records
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       meta_q <= '0;
       exp_q  <= '0;
       sat_q  <= '0;
@@ -201,7 +210,7 @@ module hwk_fft_output
 
   hwk_fft_reorder u_reorder (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (stage_valid[OwnStages]),
       .in_first_i (stage_first[OwnStages]),
       .in_index_i (stage_index[OwnStages]),
@@ -216,8 +225,8 @@ module hwk_fft_output
   assign unused_ord = ^{ord_ctl.inverse, ord_ctl.shift};
 
   // output, frame fields held for the whole frame
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_valid_q <= 1'b0;
       out_first_q <= 1'b0;
       out_meta_q  <= '0;

@@ -19,11 +19,20 @@ module hwk_fft_pair1
     output sat_report_t [1:0] sat_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   hwk_fft_pair #(
       .Pair(1)
   ) u_pair (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (in_valid_i),
       .in_first_i (in_first_i),
       .in_index_i (in_index_i),

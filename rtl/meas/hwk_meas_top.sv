@@ -27,6 +27,15 @@ module hwk_meas_top
     output reg_rsp_t                        reg_rsp_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned ViewDepth = 2 * NumChannels;
   localparam int unsigned ViewAddrW = $clog2(ViewDepth);
   localparam int unsigned LatchAddrW = $clog2(NumChannels);
@@ -57,8 +66,8 @@ module hwk_meas_top
 
   // The request is registered at the port and decoded one cycle later, which
   // the bus allows because the register block waits for every answer.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       req_q <= '0;
     end else begin
       req_q <= reg_req_i;
@@ -73,7 +82,7 @@ module hwk_meas_top
 
   hwk_meas_epoch u_epoch (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .req_valid_i       (epoch_req),
       .req_write_i       (req_q.write),
       .req_addr_i        (req_q.addr),
@@ -105,8 +114,8 @@ module hwk_meas_top
   logic                            latch_write;
   logic                            field_write;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       latch_valid_q  <= 1'b0;
       fields_valid_q <= 1'b0;
       marker_valid_q <= 1'b0;
@@ -148,8 +157,8 @@ module hwk_meas_top
   assign asm_issue = asm_active_q;
   assign set_done  = stage2_valid_q && (32'(stage2_chan_q) == LastChannel);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       set_open_q   <= 1'b0;
       set_sample_q <= '0;
       mode_snap_q  <= '{default: ModeOff};
@@ -209,7 +218,7 @@ module hwk_meas_top
       .Width($bits(latch_entry_t))
   ) u_latch_ram (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .en_i   (latch_write || asm_issue),
       .we_i   (latch_write),
       .addr_i (latch_addr),
@@ -234,7 +243,7 @@ module hwk_meas_top
       .Width($bits(field_entry_t))
   ) u_field_ram (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .re_i   (asm_issue),
       .raddr_i(asm_chan_q),
       .rdata_o(field_rdata),
@@ -247,8 +256,8 @@ module hwk_meas_top
   channel_mask_t overrun_q;
   logic          sample_loss_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       overrun_q     <= '0;
       sample_loss_q <= 1'b0;
     end else begin
@@ -305,8 +314,8 @@ module hwk_meas_top
     stage1_rec.w7.number = asm_number_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stage1_valid_q  <= 1'b0;
       stage1_chan_q   <= '0;
       stage2_valid_q  <= 1'b0;
@@ -332,8 +341,8 @@ module hwk_meas_top
   assign rec_o = record_t'(stage2_rec_q);
 
   // set completion
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       view_bank_q <= 1'b0;
       view_loaded_q <= 1'b0;
       epoch_count_q <= '0;
@@ -370,7 +379,7 @@ module hwk_meas_top
       .Width(RecordW)
   ) u_view_ram (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .en_i   (stage2_valid_q || view_rd_issue),
       .we_i   (stage2_valid_q),
       .addr_i (view_addr),
@@ -379,8 +388,8 @@ module hwk_meas_top
   );
 
   // local registers and view reads
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       local_rsp_valid_q <= 1'b0;
       local_rsp_error_q <= 1'b0;
       local_rsp_rdata_q <= '0;
@@ -442,8 +451,8 @@ module hwk_meas_top
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rsp_q <= '0;
     end else begin
       rsp_q <= rsp_d;

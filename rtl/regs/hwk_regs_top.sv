@@ -33,6 +33,15 @@ module hwk_regs_top
     input  block_t                            round_i
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
 
@@ -134,8 +143,8 @@ module hwk_regs_top
     read_older_d = issue_write || read_older;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       up_q <= 1'b0;
       awready_q <= 1'b0;
       wready_q <= 1'b0;
@@ -176,8 +185,8 @@ module hwk_regs_top
   end
 
   // request in service
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       issue_q <= 1'b0;
       kind_q <= KindError;
       target_q <= RegSched;
@@ -205,8 +214,8 @@ module hwk_regs_top
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       req_valid_q <= '{default: 1'b0};
     end else begin
       for (int unsigned t = 0; t < NumRegTargets; t++) begin
@@ -228,8 +237,8 @@ module hwk_regs_top
 
   // Every answer is registered at the port and selected afterwards, because
   // the input budget leaves no room for the select.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       target_rsp_q <= '{default: '0};
     end else begin
       for (int unsigned t = 0; t < NumRegTargets; t++) begin
@@ -303,8 +312,8 @@ module hwk_regs_top
   // a clear and a new event in one cycle leave the cause set
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_events_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;
       irq_q <= 1'b0;
@@ -355,8 +364,8 @@ module hwk_regs_top
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       busy_q   <= 1'b0;
       bvalid_q <= 1'b0;
       bresp_q  <= RespOkay;
@@ -431,8 +440,8 @@ module hwk_regs_top
 
   assign request_open = ((aw_open_q != '0) && (w_open_q != '0)) || (ar_open_q != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       aw_open_q <= '0;
       w_open_q <= '0;
       ar_open_q <= '0;

@@ -46,6 +46,15 @@ module hwk_sched_top
     output reg_rsp_t                        reg_rsp_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   typedef enum logic [3:0] {
     RoundWait,
     RoundSettle,
@@ -115,7 +124,7 @@ module hwk_sched_top
 
   hwk_sched_regs u_regs (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .reg_req_i       (reg_req_i),
       .reg_rsp_o       (reg_rsp_o),
       .stg_cfg_o       (stg_cfg),
@@ -157,7 +166,7 @@ module hwk_sched_top
 
   hwk_sched_ctx u_ctx (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .chan_gen_i        (gen_q),
       .pf_req_i          (pf_req),
       .pf_chan_i         (pf_chan_q),
@@ -200,7 +209,7 @@ module hwk_sched_top
 
   hwk_sched_compare u_compare (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .sample_index_i    (sample_index_i),
       .round_i           (round_q),
       .next_round_i      (next_round_q),
@@ -229,7 +238,7 @@ module hwk_sched_top
 
   hwk_sched_start u_start (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .round_i        (round_q),
       .next_round_i   (next_round_q),
       .started_i      (started_q),
@@ -281,7 +290,7 @@ module hwk_sched_top
       .Width($bits(cfg_entry_t))
   ) u_cfg_ram (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .en_i   (cfg_en),
       .we_i   (cfg_we),
       .addr_i (cfg_addr),
@@ -297,8 +306,8 @@ module hwk_sched_top
 
   // the back end's idle flag is taken through a flop, and the install steps
   // that wait on it allow for the added cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       be_idle_q <= 1'b0;
     end else begin
       be_idle_q <= be_idle_i;
@@ -340,8 +349,8 @@ module hwk_sched_top
   assign round_advance = (round_state_q == RoundWait) && !scan_busy && (due_q == '0) &&
       block_done && commit_idle;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       round_state_q <= RoundWait;
       round_q <= '0;
       next_round_q <= '0;
@@ -452,8 +461,8 @@ module hwk_sched_top
   assign pf_req = (pf_state_q == PfRead);
   assign pf_clear = pf_req && pf_done;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pf_state_q <= PfIdle;
       pf_chan_q <= '0;
       visit_valid_q <= 1'b0;
@@ -527,8 +536,8 @@ module hwk_sched_top
   logic     irq_refused_q;
 
   // a release is counted one cycle after it arrives
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       release_valid_q <= 1'b0;
     end else begin
       release_valid_q <= release_valid_i;
@@ -563,8 +572,8 @@ module hwk_sched_top
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
         mode_q[c] <= ModeOff;
       end

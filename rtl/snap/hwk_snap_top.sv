@@ -23,6 +23,15 @@ module hwk_snap_top
     output reg_rsp_t                     reg_rsp_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // Stream, index and control inputs are registered at the port, because the
   // 64-bit index compares behind them do not fit the input budget. The pair
   // and its index are delayed together, and the bus allows the extra cycle.
@@ -37,8 +46,8 @@ module hwk_snap_top
   logic                         rd_valid_q;
   snap_rd_req_t                 rd_req_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stream_valid_q <= 1'b0;
       stream_q <= '0;
       sample_index_q <= '0;
@@ -67,7 +76,7 @@ module hwk_snap_top
 
   hwk_snap_regs u_regs (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .reg_req_i        (reg_req_q),
       .reg_rsp_o        (reg_rsp_o),
       .sample_index_i   (sample_index_q),
@@ -96,7 +105,7 @@ module hwk_snap_top
 
     hwk_snap_band u_band (
         .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
+        .rst_ni        (rst_n),
         .start_i       (start[b]),
         .start_sample_i(start_sample),
         .if_rate_i     (if_rate[b]),
@@ -117,8 +126,8 @@ module hwk_snap_top
   band_e      rd_band_q;
   snap_word_t rd_data_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rd_band_q <= BandL1;
       rd_data_q <= '0;
     end else begin

@@ -27,6 +27,15 @@ module hwk_sp_top
     output reg_rsp_t            reg_rsp_o
 );
 
+  // reset entry
+  logic rst_core_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_core_ni),
+      .rst_no(rst_core_n)
+  );
+
   logic       pair_valid;
   band_pair_t pair;
   logic       reset_loss;
@@ -40,7 +49,7 @@ module hwk_sp_top
       .l2_i_i               (l2_i_i),
       .l2_q_i               (l2_q_i),
       .clk_core_i           (clk_core_i),
-      .rst_core_ni          (rst_core_ni),
+      .rst_core_ni          (rst_core_n),
       .pair_valid_o         (pair_valid),
       .pair_o               (pair),
       .loss_o               (reset_loss),
@@ -49,7 +58,7 @@ module hwk_sp_top
 
   hwk_sp_ring u_ring (
       .clk_i           (clk_core_i),
-      .rst_ni          (rst_core_ni),
+      .rst_ni          (rst_core_n),
       .pair_valid_i    (pair_valid),
       .pair_i          (pair),
       .sample_index_o  (sample_index_o),
@@ -64,8 +73,8 @@ module hwk_sp_top
   logic       stream_valid_q;
   band_pair_t stream_q;
 
-  always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
-    if (!rst_core_ni) begin
+  always_ff @(posedge clk_core_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
       stream_valid_q <= 1'b0;
       stream_q <= '0;
     end else begin
@@ -90,7 +99,7 @@ module hwk_sp_top
 
   hwk_sp_hist u_hist (
       .clk_i       (clk_core_i),
-      .rst_ni      (rst_core_ni),
+      .rst_ni      (rst_core_n),
       .pair_valid_i(pair_valid),
       .pair_i      (pair),
       .enable_i    (hist_enable),
@@ -105,7 +114,7 @@ module hwk_sp_top
 
   hwk_sp_regs u_regs (
       .clk_i           (clk_core_i),
-      .rst_ni          (rst_core_ni),
+      .rst_ni          (rst_core_n),
       .reg_req_i       (reg_req_i),
       .reg_rsp_o       (reg_rsp_o),
       .overflow_event_i(overflow_event),
@@ -118,8 +127,8 @@ module hwk_sp_top
       .hist_seq_i      (hist_seq)
   );
 
-  always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
-    if (!rst_core_ni) begin
+  always_ff @(posedge clk_core_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
       irq_sample_loss_o   <= 1'b0;
       irq_fifo_overflow_o <= 1'b0;
     end else begin

@@ -1,0 +1,22 @@
+// The synchronized core reset passes through exactly one of these at the entry of every unit or
+// cut part, so every unit leaves reset on the same edge and each part's reset tree starts from a
+// register of its own.
+module hwk_rst_entry (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic rst_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_q <= 1'b0;
+    end else begin
+      rst_q <= 1'b1;
+    end
+  end
+
+  assign rst_no = rst_q;
+
+endmodule
