@@ -145,7 +145,7 @@ module hwk_corr_front
       entry_free_q <= EntryFreeW'(EntryQueue);
       acc_free_q <= AccFreeW'(AccQueue);
       wb_free_q <= WbFreeW'(WbQueue);
-      visit_ready_o <= 1'b1;
+      visit_ready_o <= 1'b0;
       ring_req_valid_o <= 1'b0;
       streams_q <= '0;
     end else begin

@@ -93,6 +93,7 @@ module hwk_sched_ctx
   ctl_job_e                 ctl_grant;
   logic                     ctl_last;
   logic                     rd_pending_q;
+  logic                     rd_free_q;
   channel_t                 rd_chan_q;
   logic                     rd_rsp_valid_q;
   ctl_ctx_t                 rd_rsp_q;
@@ -180,17 +181,24 @@ module hwk_sched_ctx
   // back-end reads
   // A read request waits in a register until it is granted, and the answer
   // leaves from a register one cycle after the second word is read. The port
-  // budgets leave no room for the grant or the RAM read.
+  // budgets leave no room for the grant or the RAM read. The ready has its own
+  // register, reset low, because the inverted pending flag would accept a
+  // request while the unit is in reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_pending_q <= 1'b0;
+      rd_free_q <= 1'b0;
       rd_chan_q <= '0;
       rd_rsp_valid_q <= 1'b0;
     end else begin
       if (ctl_grant == CtlBackRead) begin
         rd_pending_q <= 1'b0;
-      end else if (ctl_rd_valid_i && !rd_pending_q) begin
+        rd_free_q <= 1'b1;
+      end else if (ctl_rd_valid_i && ctl_rd_ready_o) begin
         rd_pending_q <= 1'b1;
+        rd_free_q <= 1'b0;
+      end else begin
+        rd_free_q <= !rd_pending_q;
       end
       if (!rd_pending_q) begin
         rd_chan_q <= ctl_rd_chan_i;
@@ -205,7 +213,7 @@ module hwk_sched_ctx
     end
   end
 
-  assign ctl_rd_ready_o = !rd_pending_q;
+  assign ctl_rd_ready_o = rd_free_q;
   assign ctl_rd_rsp_valid_o = rd_rsp_valid_q;
   assign ctl_rd_rsp_o = rd_rsp_q;
 
@@ -457,6 +465,7 @@ module hwk_sched_ctx
               clk_i, rst_ni)
   `HWK_ASSERT(rd_hold_a, ctl_rd_valid_i && !ctl_rd_ready_o |=> ctl_rd_valid_i && $stable
                          (ctl_rd_chan_i), clk_i, rst_ni)
+  `HWK_ASSERT(rd_free_a, ctl_rd_ready_o |-> !rd_pending_q, clk_i, rst_ni)
   `HWK_ASSERT(pf_hold_a, pf_req_i && !pf_done_o |=> pf_req_i && $stable(pf_chan_i), clk_i, rst_ni)
   `HWK_ASSERT(inst_hold_a, inst_req_i && !inst_done_o |=> inst_req_i && $stable(inst_chan_i),
               clk_i, rst_ni)
