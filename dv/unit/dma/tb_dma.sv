@@ -37,7 +37,7 @@ module tb_dma;
   localparam int unsigned WatchdogCycles = 3_000_000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint unsigned cycle = 0;
 
   always #1 clk = !clk;
@@ -763,7 +763,8 @@ module tb_dma;
       model[r] = new(r);
     end
 
-    // the first cycle after reset already takes an access
+    // the logic leaves reset one cycle after the port, and its first cycle takes an access
+    @(posedge clk);
     reg_req <= '{valid: 1'b1, write: 1'b0, addr: 16'h0718, wdata: '0, wstrb: 4'hF};
     @(posedge clk);
     reg_req <= '0;
@@ -787,6 +788,9 @@ module tb_dma;
     string test;
     int unsigned count;
     int unsigned size_max;
+
+    // a falling edge at time zero clears the entry register before the first clock edge
+    rst_n = 1'b0;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "traffic";

@@ -7,7 +7,7 @@ module tb_epoch;
   localparam int unsigned SweepCycles = 32;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint unsigned cycle = 0;
   int unsigned seed = 1;
   int unsigned trials = 200;
@@ -181,11 +181,16 @@ module tb_epoch;
     int unsigned accepted = 0;
     int unsigned refused = 0;
 
+    // a falling edge at time zero clears the entry register before the first clock edge
+    rst_n = 1'b0;
+
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("trials=%d", trials));
     void'($urandom(seed));
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    // the units leave reset one cycle after their port
+    @(posedge clk);
 
     // schedule enabled far ahead
     reg_write(EpochStartLoAddr, 32'h4000_0000, error, answered);

@@ -8,7 +8,7 @@ module tb_meas;
   localparam int unsigned TakeLatency = 1;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint unsigned cycle = 0;
 
   always #1 clk = !clk;
@@ -581,7 +581,8 @@ module tb_meas;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
 
-    // the first cycle after reset already takes an access
+    // the logic leaves reset one cycle after the port, and its first cycle takes an access
+    @(posedge clk);
     reg_req <= '{valid: 1'b1, write: 1'b0, addr: EpochPeriodReg, wdata: '0, wstrb: 4'hF};
     @(posedge clk);
     reg_req <= '0;
@@ -599,6 +600,9 @@ module tb_meas;
     int unsigned seed;
     string test;
     int unsigned count;
+
+    // a falling edge at time zero clears the entry register before the first clock edge
+    rst_n = 1'b0;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "sets";

@@ -67,7 +67,7 @@ module tb_regs;
   endclass
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
   int unsigned seed;
   longint unsigned cycle;
 
@@ -468,7 +468,11 @@ module tb_regs;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (awready || wready || arready || bvalid || rvalid || irq) fail("port active during reset");
+      // The entry register may start low, so the flops behind it can hold random values until
+      // the first clock edge in reset clears them.
+      if (cycle > 0 && (awready || wready || arready || bvalid || rvalid || irq)) begin
+        fail("port active during reset");
+      end
       model_reset();
     end else begin
       events_seen = events_seen | irq_events;
@@ -730,6 +734,7 @@ module tb_regs;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle = 0;
+    // a falling edge at time zero clears the entry register before the first clock edge
     rst_n = 1'b0;
     awvalid = 1'b0;
     wvalid = 1'b0;

@@ -179,7 +179,7 @@ module tb_sched;
 
   // clock, reset and plusargs
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint cycle = 0;
   int unsigned seed = 1;
   string test_name = "random";
@@ -970,6 +970,8 @@ module tb_sched;
     visited_now = '0;
     marker_seen = 1'b0;
     rst_n <= 1'b1;
+    // the unit leaves reset one cycle after its port, and its neighbours wait for that cycle
+    @(posedge clk);
     last_progress = cycle;
     n_resets++;
   endtask
@@ -1175,6 +1177,9 @@ module tb_sched;
   endtask
 
   initial begin
+    // a falling edge at time zero clears the entry register before the first clock edge
+    rst_n = 1'b0;
+
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("rounds=%d", target_rounds));

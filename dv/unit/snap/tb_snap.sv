@@ -17,7 +17,7 @@ module tb_snap;
   localparam logic [15:0] AddrL2StartHi = 16'h102C;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   int unsigned seed;
   longint unsigned cycle;
   int unsigned checks;
@@ -360,6 +360,9 @@ module tb_snap;
     logic error;
     int unsigned releases_before;
 
+    // a falling edge at time zero clears the entry register before the first clock edge
+    rst_n = 1'b0;
+
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     for (int k = 0; k < 256; k++) begin
@@ -393,9 +396,10 @@ module tb_snap;
     codes_seen = '{default: '0};
     expect_next = '0;
 
-    // access in the first cycle out of reset
+    // access in the first cycle out of reset, which is the second cycle after the port rises
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
     reg_access(1'b1, AddrShift, 32'h0000_0305, rdata, error);
     if (error) fail("write in the first cycle after reset");
     reg_check(AddrShift, 32'h0000_0305);
@@ -419,6 +423,7 @@ module tb_snap;
     @(negedge clk);
     if (snap_next_valid || status != '0 || reg_rsp.ready) fail("state during core reset");
     rst_n = 1'b1;
+    @(negedge clk);
     reg_access(1'b0, AddrStatus, '0, rdata, error);
     if (error || rdata != 0) fail("status in the first cycle after the core reset");
     reg_check(AddrShift, 32'h0);
