@@ -227,7 +227,8 @@ host that polls ``WR``, checks every record it takes and moves ``RD``.
      - register reset values and ranges, refusals, period change, rebase,
        disable
    * - ``meas/reset_*``
-     - core reset during a set, access in the first cycle after reset
+     - core reset during a set, access in the unit's first cycle out of
+       reset
    * - ``dma/traffic_*``, ``dma/wrap_*``, ``dma/*_memory_*``
      - record order and contents per slot, produced = written + dropped,
        stop position on errors
@@ -237,8 +238,8 @@ host that polls ``WR``, checks every record it takes and moves ``RD``.
    * - ``dma/registers_s1``
      - refusals and read-back
    * - ``dma/reset_*``
-     - core reset in mid-burst, reset values, access in the first cycle
-       after reset
+     - core reset in mid-burst, reset values, access in the unit's first
+       cycle out of reset
 
 Two cases are reached only by direct stimulus. ``meas/schedule_*`` has the
 behavioural scheduler miss one epoch on purpose, and ``dma/full_s1`` presets

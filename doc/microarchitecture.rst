@@ -336,16 +336,12 @@ set in ``syn/constraint.sdc``.
 The rest of the 1876 ps cycle is left to the wire between units. Outputs
 are therefore driven straight from registers, through buffers at most.
 ``make synth UNIT=name`` writes every output that is not to
-``unregistered_outputs.txt`` among the flow's reports. The scheduler's
-control context read port is the exception. Its ``ctl_rd_ready_o`` is
-decoded in the cycle of the requests, because the port grants the back
-end's read against the install, prefetch and write requests of that same
-cycle, and its ``ctl_rd_rsp_valid_o`` and ``ctl_rd_rsp_o`` come from the
-context ram in the cycle of the last beat. The DMA writer's AW and W payloads
-(``m_axi_awid_o``, ``m_axi_awaddr_o``, ``m_axi_wdata_o`` and
-``m_axi_wlast_o``) pass one and-or gate that selects between the two entries
-of an output slice, because a slice that held the payload in one register
-would need ``awready`` or ``wready`` to enable every bit of it.
+``unregistered_outputs.txt`` among the flow's reports. The DMA writer's AW
+and W payloads (``m_axi_awid_o``, ``m_axi_awaddr_o``, ``m_axi_wdata_o`` and
+``m_axi_wlast_o``) are the exception. They pass one and-or gate that selects
+between the two entries of an output slice, because a slice that held the
+payload in one register would need ``awready`` or ``wready`` to enable every
+bit of it.
 
 A valid or ready output is registered from the next state of the logic
 behind it, so every handshake keeps its cycle. The merged register-bus
@@ -377,3 +373,23 @@ their ready and held flags. An empty channel register loads in every cycle,
 and no valid input reaches a load enable. A read is ordered against a
 waiting write in the cycle after its AR transfer, from the held flags, which
 gives the same order as a decision in the cycle of the transfer.
+
+The synchronized core reset leaves the one synchronizer in ``hwk_top`` and
+passes through one entry register (``hwk_rst_entry``) at the input of every
+unit laid out whole and every cut part. The number is the same everywhere, so
+every unit leaves reset on the same edge, and the reset tree of each part
+starts from its own register. The registers of a unit take the entry
+register's output ``rst_n`` (``rst_core_n`` in the sample port), while the
+assertions keep the port reset. The logic of a unit therefore leaves reset one
+core cycle after its reset port rises. No neighbour sends in that cycle,
+because it is still in reset too, and a unit testbench that plays the
+neighbours drives requests and valid signals only from the second cycle after
+it releases the unit's reset port. A parent of cut parts passes its raw port
+reset to each part, so two entry registers are never in series.
+
+A ready output must come from a register that is low in reset. A ready that
+is high in reset, or decoded from anything else, would accept a transfer in
+the cycle after the reset port rises, while the logic behind it is still in
+reset. For this reason the scheduler's ``ctl_rd_ready_o`` has its own register
+rather than the inverse of its pending flag, and the correlator front's
+``visit_ready_o`` resets low.

@@ -214,8 +214,8 @@ Benches
        its take by the scheduler, refusals (capture while held or while a
        search is busy, release while a search is busy, a begun start block,
        no band), release with nothing held, sample loss during a capture, a
-       core reset during a capture and an access in the first cycle after
-       each reset
+       core reset during a capture and an access in the unit's first cycle
+       out of each reset
    * - ``tb_code``
      - code generators
      - First chips of PRN 1 to 37, CM and CL initial and end states, CL
