@@ -15,7 +15,7 @@ module tb_acq_smoke #(
   localparam int ShiftReset = 16;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -1453,6 +1453,7 @@ module tb_acq_smoke #(
     l1_if_rate = '0;
     fields_valid = 1'b0;
     fields = '0;
+    // a falling edge at time zero clears the entry register before the first clock edge
     rst_n = 1'b0;
     build_ca();
     build_tables();

@@ -98,7 +98,7 @@ module tb_corr;
 
   // clock and reset
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -1502,6 +1502,7 @@ module tb_corr;
 
     jump_req_valid = 1'b0;
     jump_req_state = '0;
+    // a falling edge at time zero clears the entry register before the first clock edge
     rst_n = 1'b0;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;

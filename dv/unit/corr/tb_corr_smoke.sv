@@ -8,7 +8,7 @@ module tb_corr_smoke;
   localparam logic [26:0] GpsPoly = 27'o0445112474;
 
   logic        clk;
-  logic        rst_n;
+  logic        rst_n = 1'b1;
 
   logic        visit_valid;
   logic        visit_ready;
@@ -811,6 +811,7 @@ module tb_corr_smoke;
     visit = '0;
     be_ready = 1'b1;
     wb_ready = 1'b1;
+    // a falling edge at time zero clears the entry register before the first clock edge
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;

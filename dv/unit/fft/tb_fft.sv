@@ -308,6 +308,8 @@ module tb_fft;
       expected_frames = scoreboard.frames;
       bus.rst_n = 1'b1;
       $display("reset %0d released in cycle %0d", r, bus.cycle);
+      // the engine leaves reset one cycle after its port
+      @(negedge clk);
       for (int f = 0; f < 2; f++) begin
         fft_frame frame;
         frame = stimulus.make(stimulus.random.range(0, 1) == 1);
@@ -496,6 +498,7 @@ module tb_fft;
     driver.verbose = $test$plusargs("verbose");
     monitor = new(bus);
     scoreboard = new(driver.sent, monitor.results);
+    // a falling edge at time zero clears the entry register before the first clock edge
     bus.rst_n = 1'b0;
     bus.cycle = 0;
     driver.idle();

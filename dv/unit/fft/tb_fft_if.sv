@@ -4,7 +4,7 @@ interface tb_fft_if (
 
   import hwk_pkg::*;
 
-  logic       rst_n;
+  logic       rst_n = 1'b1;
   fft_sched_t sched_fwd;
   fft_sched_t sched_inv;
   logic       in_valid;

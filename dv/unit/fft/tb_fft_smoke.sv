@@ -28,7 +28,7 @@ module tb_fft_smoke;
   } result_t;
 
   logic       clk;
-  logic       rst_n;
+  logic       rst_n = 1'b1;
   fft_sched_t sched_fwd;
   fft_sched_t sched_inv;
   logic       in_valid;
@@ -437,6 +437,7 @@ module tb_fft_smoke;
     in_word        = 0;
     sat_seen       = 1'b0;
     inverse_seen   = 1'b0;
+    // a falling edge at time zero clears the entry register before the first clock edge
     rst_n          = 1'b0;
     in_valid       = 1'b0;
     in_meta        = '0;
