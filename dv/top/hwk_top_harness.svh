@@ -698,13 +698,21 @@
       end
     end
 
-    // a falling edge at time zero resets every flop before the first clock edge
+    // A falling edge at time zero resets the synchronizers before the first clock edge. A core
+    // synchronizer that starts low gives the entry registers behind it no edge, so the units are
+    // reset only on the first core clock edge, and the assertions stay off until then.
+    $assertoff;
     rst_core_n = 1'b1;
     rst_sample_n = 1'b1;
     #1ps;
     rst_core_n = 1'b0;
     rst_sample_n = 1'b0;
     fork
+      begin
+        @(posedge clk_core);
+        #1ps;
+        $asserton;
+      end
       background_check();
     join_none
     run_test();

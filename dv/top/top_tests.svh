@@ -918,15 +918,18 @@
   task automatic first_cycle_access(logic [15:0] addr, logic [31:0] want, string what);
     logic [31:0] data;
     logic [1:0]  resp;
+    int unsigned edges = 1;
     axil.araddr = addr;
     axil.arvalid = 1'b1;
     host.settle();
     while (!axil.arready) begin
       @(negedge clk_core);
       host.settle();
+      edges++;
     end
     @(negedge clk_core);
     axil.arvalid = 1'b0;
+    $display("%s: AR transfer on core clock edge %0d after the reset ends", what, edges);
     host.take_r(data, resp);
     if (resp != RespOkay || data != want) begin
       note_error($sformatf("%s: read %h gave %h resp %0d", what, addr, data, resp));
