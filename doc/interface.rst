@@ -882,6 +882,32 @@ synchronously inside the block. No port accepts a transfer while the logic
 behind it is in reset: the AXI4-Lite ready signals and the AXI4 master's valid
 signals are low during a core reset.
 
+The core reset is released through a two-stage synchronizer and then through
+one entry register at the input of every unit and layout part, so every unit
+leaves reset on the same core clock edge. A unit's logic leaves reset one core
+cycle after its own reset port rises. At the block's ports the release takes
+the following core clock edges, counted from the first rising edge after
+``rst_core_ni`` rises.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Event
+   * - 2
+     - the synchronized core reset rises at every unit's reset port
+   * - 3
+     - the logic of every unit leaves reset
+   * - 4
+     - ``s_axil_awready_o``, ``s_axil_wready_o`` and ``s_axil_arready_o`` rise
+   * - 5
+     - first edge on which an AXI4-Lite transfer can be accepted
+
+The entry registers account for edge 3, so the first transfer is accepted one
+core cycle later than behind the synchronizer alone. A host that raises
+``s_axil_arvalid_i`` in the first cycle after the reset ends has its read
+accepted on edge 5 (``make test``, run ``top/reset``).
+
 A core reset alone returns every core register, context and ring pointer to
 its reset state and restarts the sample index at zero. While it lasts, the
 sample side discards samples and does not count this as overflow. The first
