@@ -182,43 +182,46 @@ tabulated in the FFT specification ("Error budget", "Reset schedules").
 
 Units were synthesized alone with `make synth UNIT=name` (ASAP7, the flow's
 stock speed ABC script as set in `syn/config.mk`, slow corner, before
-placement, ideal clocks). Rows marked "earlier SDC" gave unit ports 20% of
-the period as io delay. The present SDC gives every port the layout budgets
-(300 ps for an output, 150 ps of setup for an input), which registered
-inputs and outputs need, and the rows marked "present SDC" use it. It gives
-the synchronized core reset of a unit half the cycle, because the release
-fans out from one synchronizer register to every register of the block, and
-leaves the outside asynchronous resets untimed, because each goes only to a
-reset synchronizer. Each row names the RTL it was run on. The area includes
-the RAM macros.
+placement, ideal clocks). The present SDC gives every port of a unit or part
+the layout budgets. An output leaves a register and reaches its port within
+300 ps of the clock at the unit's registers, and an input may pass 1,000 ps
+of logic to its first register, setup included. The synchronized core reset
+port of a unit or part drives only its entry register and is timed as any
+other input, and the outside asynchronous resets are left untimed, because
+each goes only to a reset synchronizer. Rows marked "150 ps SDC" gave an
+input 150 ps and the synchronized reset half the cycle, and rows marked
+"earlier SDC" gave unit ports 20% of the period as io delay. Each row names
+the RTL it was run on. Flops are the sequential cells in `synth_stat.txt`,
+the area includes the RAM macros, and the worst path is the first line of
+`timing_wc_paths.txt`.
 
-| Unit or part | RTL, constraints | Cells | Area (um2) | RAM macros | Worst setup slack at 533 MHz |
-|---|---|---|---|---|---|
-| `hwk_be_top` | this release, present SDC | 148,848 | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |
-| `hwk_be_top` | this release before the circulating CORDIC and the context RAM, present SDC | 212,606 | 43,747 | 9 | missed: -653.0 ps on paths from or to ports, -128.5 ps between registers in `hwk_lock_hist` |
-| `hwk_lock_top` | this release, earlier SDC | 32,734 | 10,352 | 4 | +3.1 ps |
-| `hwk_corr_top` (four parts) | this release before the keep attributes, earlier SDC | 105,944 | 14,718 | | +168.5 ps |
-| `hwk_corr_front` | this release, present SDC | 30,244 | 4,089 | | missed: -271.5 ps (-956.6 ps before its polynomial and jump registers) |
-| `hwk_corr_nco` | this release, present SDC | 32,854 | 4,426 | | missed: -1,161.4 ps (-1,126.7 ps before the table index moved into it) |
-| `hwk_corr_datapath` | this release, present SDC | 26,041 | 3,202 | | +84.3 ps (-382.3 ps before the index moved) |
-| `hwk_corr_merge` | this release, present SDC | 29,765 | 5,013 | | missed: -172.5 ps (-535.2 ps before its input registers) |
-| `hwk_acq_feed` | this release, present SDC | 27,175 | 6,950 | 2 | missed: -778.5 ps |
-| `hwk_acq_prod` | this release, present SDC | 31,632 | 17,552 | 4 | +114.8 ps (-213.0 ps before its FFT input registers) |
-| `hwk_acq_search` | this release, present SDC | 21,613 | 8,678 | 16 | +114.8 ps (-825.7 ps before its input registers) |
-| `hwk_fft_pair0` | this release, present SDC | 33,053 | 10,869 | 4 | +114.8 ps |
-| `hwk_fft_pair2` | this release, present SDC | 32,948 | 7,213 | 1 | +114.8 ps |
-| `hwk_fft_input` | this release, present SDC | 4,921 | 7,784 | 17 | +10.7 ps (-194.6 ps before its counter change) |
-| `hwk_fft_pair1` | this release, present SDC | 32,168 | 9,432 | 3 | +114.8 ps (-940.9 ps before its input registers) |
-| `hwk_fft_pair3` | this release, present SDC | 29,247 | 4,634 | | +114.8 ps (-919.1 ps before its input registers) |
-| `hwk_fft_output` | this release, present SDC | 14,314 | 7,777 | 16 | +114.8 ps (-578.5 ps before its input registers) |
-| `hwk_sched_top` | this release, present SDC | 33,011 | 13,307 | 4 | +41.6 ps (-746.8 ps before its input registers) |
-| `hwk_meas_top` | this release, present SDC | 35,208 | 12,095 | 3 | +88.8 ps (-601.3 ps before its input registers) |
-| `hwk_snap_top` | this release, present SDC | 10,979 | | | missed: -123 ps |
-| `hwk_dma_top` | this release, present SDC | 16,516 | | 4 | +18.7 ps (-588.7 ps before its input registers) |
-| `hwk_sp_top` | before the sample-loss change, earlier SDC | 19,911 | 29,834 | | +585.2 ps |
-| `hwk_regs_top` | this release, present SDC | 2,353 | 375 | | +52.9 ps (-83.6 ps before its input registers) |
-| `hwk_top`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, present SDC | 577,237 | 231,395 | 104 | missed: -77.3 ps |
-| `hwk_top`, whole block | the back end before its circulating CORDIC, present SDC with the resets at the input budget | 646,217 | 236,313 | 101 | missed: -225.2 ps |
+| Run | RTL, constraints | Cells | Flops | Area (um2) | RAM macros | Worst setup slack at 533 MHz | Worst path |
+|---|---|---|---|---|---|---|---|
+| `make synth UNIT=be` | this release, 150 ps SDC | 148,848 |  | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |  |
+| `make synth UNIT=be` | this release before the circulating CORDIC and the context RAM, 150 ps SDC | 212,606 |  | 43,747 | 9 | missed: -653.0 ps on paths from or to ports, -128.5 ps between registers in `hwk_lock_hist` |  |
+| `make synth UNIT=lock` | this release, earlier SDC | 32,734 |  | 10,352 | 4 | +3.1 ps |  |
+| `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
+| `make synth UNIT=corr_front` | this release, present SDC | 29,571 | 4,212 | 4,032 |  | +139.1 ps | `u_setup.param_o` to `param_o` |
+| `make synth UNIT=corr_nco` | this release, 150 ps SDC | 32,854 |  | 4,426 |  | missed: -1,161.4 ps (-1,126.7 ps before the table index moved into it) |  |
+| `make synth UNIT=corr_datapath` | this release, 150 ps SDC | 26,041 |  | 3,202 |  | +84.3 ps (-382.3 ps before the index moved) |  |
+| `make synth UNIT=corr_merge` | this release, 150 ps SDC | 29,765 |  | 5,013 |  | missed: -172.5 ps (-535.2 ps before its input registers) |  |
+| `make synth UNIT=acq_feed` | this release, 150 ps SDC | 27,175 |  | 6,950 | 2 | missed: -778.5 ps |  |
+| `make synth UNIT=acq_prod` | this release, 150 ps SDC | 31,632 |  | 17,552 | 4 | +114.8 ps (-213.0 ps before its FFT input registers) |  |
+| `make synth UNIT=acq_search` | this release, 150 ps SDC | 21,613 |  | 8,678 | 16 | +114.8 ps (-825.7 ps before its input registers) |  |
+| `make synth UNIT=fft_pair0` | this release, 150 ps SDC | 33,053 |  | 10,869 | 4 | +114.8 ps |  |
+| `make synth UNIT=fft_pair2` | this release, 150 ps SDC | 32,948 |  | 7,213 | 1 | +114.8 ps |  |
+| `make synth UNIT=fft_input` | this release, 150 ps SDC | 4,921 |  | 7,784 | 17 | +10.7 ps (-194.6 ps before its counter change) |  |
+| `make synth UNIT=fft_pair1` | this release, 150 ps SDC | 32,168 |  | 9,432 | 3 | +114.8 ps (-940.9 ps before its input registers) |  |
+| `make synth UNIT=fft_pair3` | this release, 150 ps SDC | 29,247 |  | 4,634 |  | +114.8 ps (-919.1 ps before its input registers) |  |
+| `make synth UNIT=fft_output` | this release, 150 ps SDC | 14,314 |  | 7,777 | 16 | +114.8 ps (-578.5 ps before its input registers) |  |
+| `make synth UNIT=sched` | this release, 150 ps SDC | 33,011 |  | 13,307 | 4 | +41.6 ps (-746.8 ps before its input registers) |  |
+| `make synth UNIT=meas` | this release, 150 ps SDC | 35,208 |  | 12,095 | 3 | +88.8 ps (-601.3 ps before its input registers) |  |
+| `make synth UNIT=snap` | this release, 150 ps SDC | 10,979 |  |  |  | missed: -123 ps |  |
+| `make synth UNIT=dma` | this release, 150 ps SDC | 16,516 |  |  | 4 | +18.7 ps (-588.7 ps before its input registers) |  |
+| `make synth UNIT=sp` | before the sample-loss change, earlier SDC | 19,911 |  | 29,834 |  | +585.2 ps |  |
+| `make synth UNIT=regs` | this release, 150 ps SDC | 2,353 |  | 375 |  | +52.9 ps (-83.6 ps before its input registers) |  |
+| `make synth`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, 150 ps SDC | 577,237 |  | 231,395 | 104 | missed: -77.3 ps |  |
+| `make synth`, whole block | the back end before its circulating CORDIC, 150 ps SDC with the resets at the input budget | 646,217 |  | 236,313 | 101 | missed: -225.2 ps |  |
 
 The register block, scheduler, measurement unit, DMA writer, snapshot
 decimator and sample port meet their port budgets after synthesis. At the
