@@ -204,7 +204,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=corr_front` | this release, present SDC | 29,571 | 4,212 | 4,032 |  | +139.1 ps | `u_setup.param_o` to `param_o` |
 | `make synth UNIT=corr_nco` | this release, 150 ps SDC | 32,854 |  | 4,426 |  | missed: -1,161.4 ps (-1,126.7 ps before the table index moved into it) |  |
 | `make synth UNIT=corr_datapath` | this release, 150 ps SDC | 26,041 |  | 3,202 |  | +84.3 ps (-382.3 ps before the index moved) |  |
-| `make synth UNIT=corr_merge` | this release, 150 ps SDC | 29,765 |  | 5,013 |  | missed: -172.5 ps (-535.2 ps before its input registers) |  |
+| `make synth UNIT=corr_merge` | this release, present SDC | 30,023 | 8,191 | 5,040 |  | +148.6 ps | `wb_valid_o` to its port |
 | `make synth UNIT=acq_feed` | this release, 150 ps SDC | 27,175 |  | 6,950 | 2 | missed: -778.5 ps |  |
 | `make synth UNIT=acq_prod` | this release, 150 ps SDC | 31,632 |  | 17,552 | 4 | +114.8 ps (-213.0 ps before its FFT input registers) |  |
 | `make synth UNIT=acq_search` | this release, 150 ps SDC | 21,613 |  | 8,678 | 16 | +114.8 ps (-825.7 ps before its input registers) |  |
