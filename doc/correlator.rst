@@ -72,6 +72,14 @@ of from its own output, which is a 2:1 multiplexer in front of each recurrence
 and costs no cycle. The setup stage is released on that beat. Beats can have
 gaps, and every register in the NCO stage advances only on a beat.
 
+The NCO stage takes the setup parameters and state (2,160 bits) through a
+copy register that loads on every cycle, and beat 0 selects the copy. The
+setup stage holds its outputs from the cycle it finishes until beat 0, and
+beat 0 comes at least one cycle after the ring request, so the copy already
+holds the values of beat 0 and the visit takes no extra cycle
+(``setup_held_a``). The copy keeps the first-beat recurrences off the
+ports between the front and the NCO part.
+
 After beat 127 the NCO state for sample 256(b+1) and the block partial sums
 reach the finish step, which adds the partial sums to the context
 accumulators and pushes the write-back and the entries of the visit.
@@ -358,6 +366,9 @@ Hazards
      - beat 0 takes every recurrence input from the setup stage
    * - setup overwritten before its first beat
      - next visit accepted only after beat 0 of the current one
+   * - NCO copy of the setup one cycle behind the setup stage
+     - setup finishes before the ring request, and beat 0 follows the
+       request by at least one cycle
    * - partial sums of two visits meet in stage 9
      - beat 0 restarts the sums, and the merge input register captures them
        on the last beat

@@ -115,10 +115,22 @@ module hwk_corr_nco
     end
   end
 
-  assign param = first_q ? setup_param_i : param_q;
+  // setup copy
+  // The setup stage holds its outputs from the cycle it finishes until beat 0, and beat 0 comes
+  // at least one cycle after the ring request. A copy taken on every cycle therefore holds the
+  // values of beat 0 and keeps the input ports out of the first-beat recurrences.
+  visit_param_t setup_param_q;
+  run_state_t   setup_state_q;
+
+  always_ff @(posedge clk_i) begin
+    setup_param_q <= setup_param_i;
+    setup_state_q <= setup_state_i;
+  end
+
+  assign param = first_q ? setup_param_q : param_q;
 
   always_comb begin
-    source = first_state ? setup_state_i : state_q;
+    source = first_state ? setup_state_q : state_q;
     source.arm = arm_state;
   end
 
@@ -226,7 +238,7 @@ module hwk_corr_nco
         .rst_ni       (rst_n),
         .beat_i       (beat_i),
         .first_i      (first_arm[a]),
-        .setup_i      (setup_state_i.arm[a]),
+        .setup_i      (setup_state_q.arm[a]),
         .l2_i         (param.l2),
         .code_rate_i  (param.code_rate),
         .code_rate2_i (param.code_rate2),
@@ -261,7 +273,7 @@ module hwk_corr_nco
     end else if (beat_i) begin
       state_q <= next;
       if (first_q) begin
-        param_q <= setup_param_i;
+        param_q <= setup_param_q;
       end
       dumped_q <= after_odd;
       if (dump_even) begin
@@ -442,6 +454,10 @@ module hwk_corr_nco
 
   `HWK_ASSERT(first_copies_a, first_arm == {NumArms{first_q}} && first_state == first_q, clk_i,
               rst_ni)
+  `HWK_ASSERT(
+      setup_held_a,
+      beat_i && first_q |-> setup_param_q == setup_param_i && setup_state_q == setup_state_i,
+      clk_i, rst_ni)
   `HWK_ASSERT(beat_flags_a,
               first_q == (beat_q == '0) && last_q == (beat_q == beat_t'(VisitBeats - 1)), clk_i,
               rst_ni)
