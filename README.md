@@ -202,7 +202,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=lock` | this release, earlier SDC | 32,734 |  | 10,352 | 4 | +3.1 ps |  |
 | `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
 | `make synth UNIT=corr_front` | this release, present SDC | 29,571 | 4,212 | 4,032 |  | +139.1 ps | `u_setup.param_o` to `param_o` |
-| `make synth UNIT=corr_nco` | this release, 150 ps SDC | 32,854 |  | 4,426 |  | missed: -1,161.4 ps (-1,126.7 ps before the table index moved into it) |  |
+| `make synth UNIT=corr_nco` | this release, present SDC | 34,928 | 6,637 | 5,215 |  | +125.2 ps (-333.0 ps before its setup copy, from `setup_param_i` into the arm step registers) | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
 | `make synth UNIT=corr_datapath` | this release, 150 ps SDC | 26,041 |  | 3,202 |  | +84.3 ps (-382.3 ps before the index moved) |  |
 | `make synth UNIT=corr_merge` | this release, present SDC | 30,023 | 8,191 | 5,040 |  | +148.6 ps | `wb_valid_o` to its port |
 | `make synth UNIT=acq_feed` | this release, 150 ps SDC | 27,175 |  | 6,950 | 2 | missed: -778.5 ps |  |
