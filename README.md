@@ -203,7 +203,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
 | `make synth UNIT=corr_front` | this release, present SDC | 29,571 | 4,212 | 4,032 |  | +139.1 ps | `u_setup.param_o` to `param_o` |
 | `make synth UNIT=corr_nco` | this release, present SDC | 34,928 | 6,637 | 5,215 |  | +125.2 ps (-333.0 ps before its setup copy, from `setup_param_i` into the arm step registers) | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
-| `make synth UNIT=corr_datapath` | this release, 150 ps SDC | 26,041 |  | 3,202 |  | +84.3 ps (-382.3 ps before the index moved) |  |
+| `make synth UNIT=corr_datapath` | this release, present SDC | 26,382 | 2,422 | 3,227 |  | +92.9 ps | `sums_o` to its port |
 | `make synth UNIT=corr_merge` | this release, present SDC | 30,023 | 8,191 | 5,040 |  | +148.6 ps | `wb_valid_o` to its port |
 | `make synth UNIT=acq_feed` | this release, 150 ps SDC | 27,175 |  | 6,950 | 2 | missed: -778.5 ps |  |
 | `make synth UNIT=acq_prod` | this release, 150 ps SDC | 31,632 |  | 17,552 | 4 | +114.8 ps (-213.0 ps before its FFT input registers) |  |
