@@ -324,17 +324,26 @@ set in ``syn/constraint.sdc``.
      - Meaning
    * - Output
      - 300 ps
-     - clock edge to output port, at the slow corner
+     - clock at the unit's registers to output port, at the slow corner
+   * - Wire
+     - 476 ps
+     - output port of one unit to input port of the next
+   * - Skew
+     - 100 ps
+     - between the clock trees of units laid out in separate runs
    * - Input
-     - 150 ps
+     - 1,000 ps
      - input port to the first register, setup included, at the slow corner
    * - Hold
      - 50 ps
      - an output holds this long after the clock edge, and an input may
        change this early, at the fast corner
 
-The rest of the 1876 ps cycle is left to the wire between units. Outputs
-are therefore driven straight from registers, through buffers at most.
+The four budgets fill the 1876 ps cycle. The block's own core-domain inputs
+get 400 ps instead, as the interface specification gives under "Port
+timing". Outputs are driven straight from registers, through buffers at
+most, and no path may run from an input of a unit or part to one of its
+outputs in the same cycle.
 ``make synth UNIT=name`` writes every output that is not to
 ``unregistered_outputs.txt`` among the flow's reports. The scheduler's
 control context read port is the exception. Its ``ctl_rd_ready_o`` is
@@ -352,8 +361,9 @@ behind it, so every handshake keeps its cycle. The merged register-bus
 answers of the DMA writer and the measurement unit are registered once
 more, which the register bus allows.
 
-Inputs whose logic does not fit the input budget are registered at the port
-where the interface allows a cycle of delay:
+Inputs whose logic did not fit the earlier input budget of 150 ps are
+registered at the port where the interface allows a cycle of delay, and the
+registers are kept:
 
 * the snapshot decimator delays the sample stream, its index and the loss
   flag together, and takes its register requests and the search busy flags
