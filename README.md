@@ -207,7 +207,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=corr_merge` | this release, present SDC | 30,023 | 8,191 | 5,040 |  | +148.6 ps | `wb_valid_o` to its port |
 | `make synth UNIT=acq_feed` | this release, 150 ps SDC | 27,175 |  | 6,950 | 2 | missed: -778.5 ps |  |
 | `make synth UNIT=acq_prod` | this release, present SDC | 31,359 | 2,519 | 17,514 | 4 | +134.3 ps | `out_tag` to `out_meta_o` |
-| `make synth UNIT=acq_search` | this release, 150 ps SDC | 21,613 |  | 8,678 | 16 | +114.8 ps (-825.7 ps before its input registers) |  |
+| `make synth UNIT=acq_search` | this release, present SDC | 21,897 | 3,645 | 8,708 | 16 | +120.1 ps | `u_power.reference_o` to `reference_o` |
 | `make synth UNIT=fft_pair0` | this release, 150 ps SDC | 33,053 |  | 10,869 | 4 | +114.8 ps |  |
 | `make synth UNIT=fft_pair2` | this release, 150 ps SDC | 32,948 |  | 7,213 | 1 | +114.8 ps |  |
 | `make synth UNIT=fft_input` | this release, 150 ps SDC | 4,921 |  | 7,784 | 17 | +10.7 ps (-194.6 ps before its counter change) |  |
