@@ -219,7 +219,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=snap` | this release, present SDC | 11,193 | 1,677 | 35,094 | 10 | +64.7 ps | `u_regs.release_o` to `release_o` |
 | `make synth UNIT=dma` | this release, present SDC | 16,590 | 4,096 | 8,721 | 4 | +31.1 ps | `u_aw_slice.g_group[1].select_q` through the slice select to `m_axi_awaddr_o` |
 | `make synth UNIT=sp` | this release, present SDC | 19,978 | 4,077 | 29,869 | 8 | +67.2 ps (core clock), +979.6 ps (sample clock) | `u_ring.ring_req_ready_o` to `ring_req_ready_o` |
-| `make synth UNIT=regs` | this release, 150 ps SDC | 2,353 |  | 375 |  | +52.9 ps (-83.6 ps before its input registers) |  |
+| `make synth UNIT=regs` | this release, present SDC | 2,387 | 548 | 375 |  | +75.3 ps | `write_q` to `target_req_o` |
 | `make synth`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, 150 ps SDC | 577,237 |  | 231,395 | 104 | missed: -77.3 ps |  |
 | `make synth`, whole block | the back end before its circulating CORDIC, 150 ps SDC with the resets at the input budget | 646,217 |  | 236,313 | 101 | missed: -225.2 ps |  |
 
