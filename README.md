@@ -214,7 +214,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=fft_pair1` | this release, 150 ps SDC | 32,168 |  | 9,432 | 3 | +114.8 ps (-940.9 ps before its input registers) |  |
 | `make synth UNIT=fft_pair3` | this release, 150 ps SDC | 29,247 |  | 4,634 |  | +114.8 ps (-919.1 ps before its input registers) |  |
 | `make synth UNIT=fft_output` | this release, 150 ps SDC | 14,314 |  | 7,777 | 16 | +114.8 ps (-578.5 ps before its input registers) |  |
-| `make synth UNIT=sched` | this release, 150 ps SDC | 33,011 |  | 13,307 | 4 | +41.6 ps (-746.8 ps before its input registers) |  |
+| `make synth UNIT=sched` | this release, present SDC | 32,861 | 6,585 | 13,299 | 4 | +48.9 ps | `round_o` to `visit_o` |
 | `make synth UNIT=meas` | this release, present SDC | 34,742 | 7,007 | 12,035 | 3 | +119.1 ps | `u_epoch.epoch_next_o` to `epoch_next_o` |
 | `make synth UNIT=snap` | this release, present SDC | 11,193 | 1,677 | 35,094 | 10 | +64.7 ps | `u_regs.release_o` to `release_o` |
 | `make synth UNIT=dma` | this release, present SDC | 16,590 | 4,096 | 8,721 | 4 | +31.1 ps | `u_aw_slice.g_group[1].select_q` through the slice select to `m_axi_awaddr_o` |
