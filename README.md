@@ -210,7 +210,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=acq_search` | this release, present SDC | 21,897 | 3,645 | 8,708 | 16 | +120.1 ps | `u_power.reference_o` to `reference_o` |
 | `make synth UNIT=fft_pair0` | this release, 150 ps SDC | 33,053 |  | 10,869 | 4 | +114.8 ps |  |
 | `make synth UNIT=fft_pair2` | this release, 150 ps SDC | 32,948 |  | 7,213 | 1 | +114.8 ps |  |
-| `make synth UNIT=fft_input` | this release, 150 ps SDC | 4,921 |  | 7,784 | 17 | +10.7 ps (-194.6 ps before its counter change) |  |
+| `make synth UNIT=fft_input` | this release, present SDC | 4,928 | 1,140 | 7,785 | 17 | +27.9 ps | `in_first_q` to `meta_record_o` |
 | `make synth UNIT=fft_pair1` | this release, 150 ps SDC | 32,168 |  | 9,432 | 3 | +114.8 ps (-940.9 ps before its input registers) |  |
 | `make synth UNIT=fft_pair3` | this release, 150 ps SDC | 29,247 |  | 4,634 |  | +114.8 ps (-919.1 ps before its input registers) |  |
 | `make synth UNIT=fft_output` | this release, 150 ps SDC | 14,314 |  | 7,777 | 16 | +114.8 ps (-578.5 ps before its input registers) |  |
