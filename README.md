@@ -213,7 +213,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=fft_input` | this release, present SDC | 4,928 | 1,140 | 7,785 | 17 | +27.9 ps | `in_first_q` to `meta_record_o` |
 | `make synth UNIT=fft_pair1` | this release, 150 ps SDC | 32,168 |  | 9,432 | 3 | +114.8 ps (-940.9 ps before its input registers) |  |
 | `make synth UNIT=fft_pair3` | this release, 150 ps SDC | 29,247 |  | 4,634 |  | +114.8 ps (-919.1 ps before its input registers) |  |
-| `make synth UNIT=fft_output` | this release, 150 ps SDC | 14,314 |  | 7,777 | 16 | +114.8 ps (-578.5 ps before its input registers) |  |
+| `make synth UNIT=fft_output` | this release, present SDC | 14,118 | 3,129 | 7,752 | 16 | +178.6 ps | `out_exp_o` to its port |
 | `make synth UNIT=sched` | this release, present SDC | 32,861 | 6,585 | 13,299 | 4 | +48.9 ps | `round_o` to `visit_o` |
 | `make synth UNIT=meas` | this release, present SDC | 34,742 | 7,007 | 12,035 | 3 | +119.1 ps | `u_epoch.epoch_next_o` to `epoch_next_o` |
 | `make synth UNIT=snap` | this release, present SDC | 11,193 | 1,677 | 35,094 | 10 | +64.7 ps | `u_regs.release_o` to `release_o` |
