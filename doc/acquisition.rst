@@ -943,6 +943,13 @@ count, flags and best bin go back for the sequencer and the record. Each of
 these leaves its part from a flop, which ``syn/registered_outputs.py`` checks
 on ``hwk_acq_top`` and on each part.
 
+The feed part sends the request fields through a copy register that follows
+the request registers one cycle later. The request registers also load the
+sequencer, the CM setup and the record, and with that load their output
+missed the 300 ps port budget. A request cannot be written while a search
+runs, so the product and search parts never see the lag
+(``req_copy_current_a``).
+
 The FFT engine is a separate unit under ``hwk_top``. The controller drives
 its input from either the wipe-off or the multiplier, never both in one cycle,
 and reads its output into both the multiplier and the power stage. The

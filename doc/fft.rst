@@ -552,9 +552,10 @@ registers that already end a stage, and every output port of every part is
 driven by a flop. Each pair and the output part also register their inputs
 (the frame, the records and the clipping reports), because the first stage of
 a part would otherwise take the frame valid and word index from the port
-through its commutator into its butterflies, far past the 150 ps input
-budget. The five cycles come out of the pad line, so the latency stays at
-exactly four frames.
+through its commutator into its butterflies, far past the input budget of
+150 ps that held when they were added. They are kept under the present
+budget of 1,000 ps. The five cycles come out of the pad line, so the latency
+stays at exactly four frames.
 
 Memories
 ~~~~~~~~
@@ -694,12 +695,13 @@ macros of both, with ideal clocks.
      - 1
      - +397.7
 
-With the present SDC, which gives an input 150 ps to reach its first
-register, and with the registered part inputs, every part meets 533 MHz in
-``make synth``: ``hwk_fft_input`` by 10.7 ps and the other five by 114.8 ps.
-The flow counts 1.21 to 1.26 times the cells of the Yosys script. In both
-parts the worst path runs from the input ports into the butterflies of the
-first stage. With the arithmetic used before, the same parts counted
+With the present SDC, which gives an input 1,000 ps of logic to its first
+register, every part meets 533 MHz in ``make synth UNIT=name``:
+``hwk_fft_input`` by 27.9 ps, ``hwk_fft_output`` by 178.6 ps and each pair
+by PAIRS. The worst path of every pair runs from the
+output frame control register to ``out_ctl_o``, and that of the input part
+from ``in_first_q`` to ``meta_record_o``. The flow counts 1.21 to 1.26 times
+the cells of the Yosys script. With the arithmetic used before, the same parts counted
 123,091 cells in all, 891 more than the engine before the cut, because
 constants and unused record bits no longer cross the part boundaries. The
 fraction bits add 390 cells and two macros.

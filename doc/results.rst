@@ -175,28 +175,29 @@ butterflies and missed by 579 to 941 ps.
 Cut parts
 ---------
 
-The correlator's front, NCO and merge parts and the acquisition feed part
-miss 533 MHz with the present SDC (``make synth UNIT=name``), by 173 to
-1,161 ps, and every path listed in their timing reports starts at an input
-port. The product part meets it (+114.8 ps, from -213.0 ps) since it takes
-the whole FFT output through a register and runs one cycle later. The merge
-part registers every input except its two ready inputs, which takes its
-finish step a cycle later and its worst slack from -535.2 to -172.5 ps, now
-on ``be_ready_i`` into the entry output register and the dump sum queue. The
-front registers ``lfsr_poly_i`` and ``jump_row_i``, which took its worst
-slack from -956.6 to -271.5 ps, now on the visit handshake into the ring
-request. The NCO part takes the setup parameters and state (2,160 bits)
-into its recurrences on the first beat of a visit, so a fix needs a register
-copy of them or a cut that moves the first-beat selection into the front.
-The feed part decodes register requests straight from the bus, and
-registering them moves every status read by a cycle. These were not
-changed. With the front, merge and product changes, the ``corr``,
-``corr_smoke``, ``acq_smoke`` and ``acq_engine`` benches and the top-level
-runs of the CI lists ``top`` and ``acq_top`` passed (``acq_engine`` built
-without coverage, because its coverage build had not compiled after
-25 minutes on the loaded machine). The merge returns queue room one cycle
-later, and the ``l2_restart_rate_s16`` visit time rose from 130.2 to
-130.3 cycles.
+With the present SDC, which gives an input 1,000 ps of logic to its first
+register, every cut part of the correlator and the acquisition unit meets
+533 MHz in ``make synth UNIT=name``. The front and merge parts, which missed
+by 271.5 and 172.5 ps with an input budget of 150 ps, meet without a change
+(+139.1 and +148.6 ps), and their input registers are kept. Two parts were
+changed.
+
+The NCO part took the setup parameters and state (2,160 bits) from its ports
+into its recurrences on the first beat of a visit and missed by 333.0 ps,
+from ``setup_param_i`` through 28 levels into the arm step registers. It now
+takes them through a copy register that loads on every cycle, and meets by
+125.2 ps with 2,160 more flops. The setup stage holds its outputs from the
+cycle it finishes until beat 0, and beat 0 comes at least one cycle after
+the ring request, so the copy costs no cycle. The ``l2_restart_rate_s16``
+visit time stays at 130.3 cycles.
+
+The feed part drove ``req_o`` from the request registers, which also load the
+sequencer, the CM setup and the record. Five buffers and inverters behind the
+flop took the output 71.8 ps past its 300 ps budget. The part now sends a
+copy that follows the request registers one cycle later, and meets by
+45.8 ps, on ``reg_req_i`` into the CM setup's Doppler centre. A request
+cannot be written while a search runs, so the product and search parts do
+not see the lag.
 
 Back end
 --------

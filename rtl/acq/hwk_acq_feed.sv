@@ -324,9 +324,24 @@ module hwk_acq_feed
     end
   end
 
-  assign req_o = req;
+  // request to the other parts
+  // The request leaves through a copy one cycle behind the request registers, because those
+  // also load the sequencer, the CM setup and the record, and that load took the output past
+  // its budget. The request cannot be written while a search runs, so no search sees the lag.
+  acq_request_t req_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q <= '0;
+    end else begin
+      req_q <= req;
+    end
+  end
+
+  assign req_o = req_q;
   assign first_rate_o = first_rate;
 
+  `HWK_ASSERT(req_copy_current_a, busy |-> req_o == req, clk_i, rst_ni)
   `HWK_ASSERT(one_fft_source_a, !(wipe_valid && prod_valid_i), clk_i, rst_ni)
   `HWK_ASSERT(record_while_busy_a, rec_valid_o |-> busy, clk_i, rst_ni)
   `HWK_ASSERT(one_record_source_a, !(prn_done_i && error_record), clk_i, rst_ni)

@@ -223,12 +223,30 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, 150 ps SDC | 577,237 |  | 231,395 | 104 | missed: -77.3 ps |  |
 | `make synth`, whole block | the back end before its circulating CORDIC, 150 ps SDC with the resets at the input budget | 646,217 |  | 236,313 | 101 | missed: -225.2 ps |  |
 
-The register block, scheduler, measurement unit, DMA writer, snapshot
-decimator and sample port meet their port budgets after synthesis. At the
-fast corner with ideal clocks, paths into RAM macro pins show -2.0 to
--2.3 ps of hold slack, which hold repair after the clock tree removes. The
-last whole-block synthesis ran before the register block, scheduler,
-measurement unit and DMA writer registered their inputs. It misses on 191
+Every unit and part run on this release with the present SDC meets
+533 MHz. In `unregistered_outputs.txt` only the DMA writer lists outputs,
+its 106 payload bits behind the slice select. No path runs from an input
+port to an output port in any of these runs, which a timing query on each
+run's netlist shows (`find_timing_paths` from every input to every output,
+run by no make target). At the fast corner with ideal clocks, outputs
+driven straight from a flop and RAM macro pins show -1.0 to -3.1 ps of hold
+slack against the 50 ps hold budget, which is left to hold repair after the
+clock tree.
+
+Two parts were changed for these runs. The NCO part took the setup
+parameters and state (2,160 bits) from its ports into the first-beat
+recurrences and missed by 333.0 ps. It now takes them through a copy
+register that loads on every cycle, which costs no cycle because the setup
+stage holds them from the cycle it finishes until beat 0. The feed part
+drove `req_o` from the request registers, whose loads inside the part took
+the output 71.8 ps past its 300 ps budget. It now sends a copy that follows
+them one cycle later, which no search sees, because the request cannot be
+written while a search runs. The input registers that the 150 ps input
+budget had required are kept.
+
+The last whole-block synthesis ran before the register block, scheduler,
+measurement unit and DMA writer registered their inputs, with an input
+budget of 150 ps. It misses on 191
 endpoints (TNS -10,064 ps): 111 in the DMA writer from `m_axi_awready_i`
 and `m_axi_wready_i` into its output slices (-77.3 ps), 71 in the register
 block from the AXI4-Lite valid inputs (-64.5 ps), 6 in the lock unit from
@@ -238,34 +256,6 @@ paths that the later unit runs above close. Yosys took 52 minutes with a
 peak of 3.3 GB. The run before it, with the back end before its circulating
 CORDIC, missed by -225.2 ps on the same DMA and register block inputs and by
 -41.4 ps in the lock unit, and took 65 minutes with a peak of 3.5 GB.
-
-With the present SDC every part of the FFT engine, `hwk_acq_search`,
-`hwk_acq_prod` and `hwk_corr_datapath` meet 533 MHz. The FFT pairs, the FFT
-output part, the search part and the product part register their inputs, and
-the FFT engine takes the five cycles out of its pad line. Every path that
-the other parts' timing reports list starts at an input port and runs
-through logic to the first register, past the 150 ps input budget:
-
-- `hwk_corr_front`: the visit handshake into the ring request, the queue
-  room and the setup stage, and `ring_valid_i` into the beat count.
-- `hwk_corr_nco`: the setup parameters and state, which the first beat of a
-  visit takes straight into the NCO and arm recurrences.
-- `hwk_corr_merge`: `be_ready_i` and `wb_ready_i` into the output registers
-  and the queue pops.
-- `hwk_acq_feed`: register requests into the register block and the CM
-  setup, and `l1_if_rate_i` into the Doppler centre.
-
-The front part takes `lfsr_poly_i` and `jump_row_i`, host settings that hold
-while channels run, through a register. The product part takes the whole FFT
-output through a register, so it runs one cycle later as a whole and its
-flags keep their order against the frame stream. The merge part registers
-every input except the two ready inputs, and its finish step comes one cycle
-later. Each ready input selects, in its own cycle, whether an output
-register of several hundred bits holds or loads, so its path can only be
-shortened with a second register behind each output. The NCO part would need
-a register copy of the 1,201-bit setup parameters and 959-bit state, and the
-feed part a registered register request, which moves every status read by a
-cycle.
 
 ### Cells by submodule
 
@@ -573,16 +563,6 @@ reported and do not fail `make test`.
   meet, and 6 are in the lock unit's bit-sync rank register (-18.3 ps,
   39 levels from its state RAM). The whole block was not synthesized again
   on the present RTL.
-- Cut parts miss 533 MHz with the present SDC on paths from their input
-  ports, after two attempts: `hwk_corr_nco` by 1,161 ps (its setup
-  parameters and state feed the first beat of a visit), `hwk_acq_feed` by
-  779 ps (register requests, `best_i`, `snap_status_i`), `hwk_corr_front`
-  by 272 ps (the visit handshake) and `hwk_corr_merge` by 173 ps
-  (`be_ready_i` and `wb_ready_i`, which decide in their own cycle whether
-  several hundred bits load). `hwk_acq_feed` also drives `req_o` from a flop
-  that has internal loads, and that output misses its 300 ps budget by
-  79.7 ps (a timing query on the `make synth UNIT=acq_feed` netlist that no
-  make target runs).
 - The scheduler samples `be_idle_i` through a register and first uses it
   three cycles after an install transfer. This holds only while the back
   end lowers `be_idle_o` within three cycles of taking the install (two
