@@ -94,11 +94,12 @@ when the input was idle 2048 cycles earlier.
 Arithmetic
 ----------
 
-Every quantity is an integer or, between the two stages of a pair, a
-multiple of 1/2, and the engine is defined by the following steps, in this
-order, so that a reference model reproduces every output bit. x[n], n = 0 to
-2047, is the input frame. sat16(v) clips v to -32768 to 32767 and sat17(v)
-clips v to -32768 to 32767.5. Either sets the frame's saturation flag if it
+Every quantity is an integer, a multiple of 1/2 between the two stages of a
+pair, or a multiple of 1/4 between stages 10 and 11. The engine is defined by
+the following steps, in this order, so that a reference model reproduces
+every output bit. x[n], n = 0 to 2047, is the input frame. sat16(v) clips v
+to -32768 to 32767, sat17(v) clips v to -32768 to 32767.5 and sat18(v) clips
+v to -32768 to 32767.75. Each of them sets the frame's saturation flag if it
 changed v. rne(v) is the integer nearest to v, and the even one of the two
 when v lies exactly halfway between them.
 
@@ -133,7 +134,13 @@ frame). Stages 1, 3, 5, 7 and 9 keep one fraction bit and do not round:
     a[p]   = sat17(u / 2^k_s)
     a[p+h] = sat17(v / 2^k_s)
 
-Stages 2, 4, 6, 8, 10 and 11 round to integers:
+Stage 10 keeps two fraction bits and does not round either, because its
+inputs are multiples of 1/2:
+
+    a[p]   = sat18(u / 2^k_s)
+    a[p+h] = sat18(v / 2^k_s)
+
+Stages 2, 4, 6, 8 and 11 round to integers:
 
     a[p]   = sat16(rne(u / 2^k_s))
     a[p+h] = sat16(rne(v / 2^k_s))
@@ -166,15 +173,21 @@ each limited to -32767 to 32767 (no value is a tie). The forward twiddle is
 c - js and the inverse twiddle is c + js. The limit applies where the
 exponent on the 2048-point circle, e·4^j, lies one step from a multiple of
 512, and there it gives a magnitude of 32767 instead of 32768. Two
-exponents are exact and use no multiplier. For e = 0 the element is unchanged. For e = L/4 the
-element is multiplied by -j (forward) or +j (inverse), with the negated
-component through sat16. Every other exponent multiplies a = ar + j·ai by
-w = wr + j·wi as
+exponents are exact and use no multiplier. For e = 0 the element is
+unchanged. For e = L/4 the element is multiplied by -j (forward) or +j
+(inverse), with the negated component through sat16 (sat18 in stage 10).
+Every other exponent multiplies a = ar + j·ai by w = wr + j·wi as
 
     re = sat16(rne((ar·wr - ai·wi) / 2^15))
     im = sat16(rne((ar·wi + ai·wr) / 2^15))
 
-with the products and sums formed exactly. In pair 4 (L = 8) the only
+with the products and sums formed exactly. Stage 10 keeps two fraction bits
+of the product instead:
+
+    re = sat18(rne((ar·wr - ai·wi) / 2^13) / 4)
+    im = sat18(rne((ar·wi + ai·wr) / 2^13) / 4)
+
+In pair 4 (L = 8) the only
 exponents that reach the multiplier are 1 and 3, whose twiddles are
 ±23170 - j·23170, so that stage multiplies by one constant.
 
@@ -204,16 +217,18 @@ square of a component. In stage s with every stage shifted, the later stages
 carry this to the output with a gain of 2^(s-11), so stage s adds 2^(s-2)
 squared output units against a signal of A^2, where A is the tone's
 amplitude after normalization (about 29,500). Dropping two bits with ties to
-even adds 3/32, and a product rounding adds 1/12 to each multiplied
-component.
+even adds 3/32, dropping three adds 11/128, and a product rounding adds 1/12
+to each multiplied component.
 
 The table splits the error of the off-bin tone (bin 137.37, forward, 0 dB,
-schedule ``11111111111``) in dB of the signal power, for the arithmetic used
-before this one (round half up in butterflies and products, twiddles of
-round(32767·cos) and round(32767·sin), no fraction bit) and for the
-arithmetic specified above. The inverse direction and the -12 and -24 dB
-frames give totals within 0.3 dB of these. In the weaker frames the
-normalization leaves stages 1 to 4 fewer bits to drop.
+schedule ``11111111111``) in dB of the signal power for three arithmetics.
+Half up rounds half up in butterflies and products, takes twiddles of
+round(32767·cos) and round(32767·sin), and keeps no fraction bit. One
+fraction bit is the specified arithmetic without the two fraction bits from
+stage 10 to stage 11. Specified is the arithmetic above. The inverse
+direction and the -12 and -24 dB frames give totals within 0.3 dB of these.
+In the weaker frames the normalization leaves stages 1 to 4 fewer bits to
+drop.
 
 .. list-table:: Error budget of the off-bin tone
    :header-rows: 1
@@ -221,6 +236,7 @@ normalization leaves stages 1 to 4 fewer bits to drop.
    * - Source
      - Half up, theory
      - Half up
+     - One fraction bit
      - Specified, theory
      - Specified
    * - Stage 1
@@ -228,9 +244,11 @@ normalization leaves stages 1 to 4 fewer bits to drop.
      - -92.40
      - none
      - none
+     - none
    * - Stage 2
      - -89.43
      - -89.34
+     - -90.60
      - -90.68
      - -90.60
    * - Stage 3
@@ -238,9 +256,11 @@ normalization leaves stages 1 to 4 fewer bits to drop.
      - -86.50
      - none
      - none
+     - none
    * - Stage 4
      - -83.41
      - -83.35
+     - -84.67
      - -84.66
      - -84.67
    * - Stage 5
@@ -248,9 +268,11 @@ normalization leaves stages 1 to 4 fewer bits to drop.
      - -80.30
      - none
      - none
+     - none
    * - Stage 6
      - -77.39
      - -77.39
+     - -78.50
      - -78.64
      - -78.50
    * - Stage 7
@@ -258,9 +280,11 @@ normalization leaves stages 1 to 4 fewer bits to drop.
      - -74.33
      - none
      - none
+     - none
    * - Stage 8
      - -71.37
      - -71.37
+     - -72.63
      - -72.62
      - -72.63
    * - Stage 9
@@ -268,58 +292,68 @@ normalization leaves stages 1 to 4 fewer bits to drop.
      - -68.29
      - none
      - none
+     - none
    * - Stage 10
      - -65.35
      - -65.47
-     - -66.60
      - -66.55
+     - none
+     - none
    * - Stage 11
      - -62.34
      - -62.31
-     - -62.34
      - -62.38
+     - -63.97
+     - -63.94
    * - Stages, powers added
      - -59.33
      - -59.34
-     - -60.58
      - -60.59
+     - -63.25
+     - -63.22
    * - Stages, errors added
      -
      - -56.44
-     -
      - -60.54
+     -
+     - -63.11
    * - Products, stages 2 to 10
      - -70.43
      - -70.28
-     - -70.43
      - -70.40
+     - -73.46
+     - -73.47
    * - Twiddle quantization
      -
      - -81.61
+     - -93.75
      -
      - -93.75
    * - Engine
      - -59.01
      - -56.30
-     - -60.15
      - -60.09
+     - -62.86
+     - -62.69
 
 Each stage adds what theory gives, within 0.2 dB, and the products and
-twiddles are far below the stages. With round half up every rounded
-component moves by +1/4 on average. These offsets reach the same output bins
-from every stage and add in amplitude, so the eleven stages together give
--56.4 dB instead of the -59.3 dB of their powers, and this excess is what put
-the off-bin tone above -60 dB. Rounding to even removes the offsets but
-leaves -59.3 dB, because eleven halving stages that each drop one bit are
-above -60 dB by themselves. The fraction bit kept inside each radix-2^2
-element removes the rounding of stages 1, 3, 5, 7 and 9, and the specified
-arithmetic then reaches its theoretical floor of -60.15 dB.
+twiddles are below the stages. With round half up every rounded component
+moves by +1/4 on average. These offsets reach the same output bins from every
+stage and add in amplitude, so the eleven stages together give -56.4 dB
+instead of the -59.3 dB of their powers. Rounding to even removes the
+offsets, and the fraction bit kept inside each radix-2^2 element removes the
+rounding of stages 1, 3, 5, 7 and 9. That arithmetic reaches its theoretical
+floor of -60.15 dB, in which stage 11 (-62.34 dB) and stage 10 (-66.6 dB)
+dominate. The two fraction bits from stage 10 to stage 11 remove the rounding
+of stage 10, reduce its W_8 products by 12 dB and leave stage 11 to drop
+three bits (-63.97 dB). That is within 0.2 dB of the -64.1 dB of a 16-bit
+output rounded once, and the other sources together lie about 6 dB below it.
 
 Arithmetic variants
 ~~~~~~~~~~~~~~~~~~~
 
-Each variant changes only the named items of the arithmetic used before.
-The off-bin and on-bin tones use the schedule ``11111111111`` and the other
+Each variant changes only the named items of the half-up arithmetic. The
+off-bin and on-bin tones use the schedule ``11111111111`` and the other
 classes the reset schedules (noise with the forward reset schedule in both
 directions). Each entry is the worst over the 0, -12 and -24 dB frames and
 both directions, in dB. No frame clips in any variant.
@@ -363,19 +397,82 @@ both directions, in dB. No frame clips in any variant.
      - -72.27
      - -69.37
      - -67.44
-   * - All three (specified)
+   * - All three (one fraction bit)
      - -60.09
      - -73.05
      - -72.90
      - -69.37
      - -67.72
+   * - All three and two fraction bits into stage 11 (specified)
+     - -62.69
+     - -73.00
+     - -73.27
+     - -70.00
+     - -69.45
 
-The specified arithmetic gives -60.09, -60.21 and -60.34 dB for the forward
-off-bin tone at 0, -12 and -24 dB, and -60.12, -60.32 and -60.37 dB for the
-inverse. The margin of the off-bin tone is small. Over 40 further off-bin
-tones of the same amplitude at random bins and phases (``--spread``), the
-mean error is -60.2 to -60.5 dB at each level and direction, and the worst
-tone reaches -59.1 dB.
+The specified arithmetic gives -62.69, -62.70 and -62.96 dB for the forward
+off-bin tone at 0, -12 and -24 dB, and -62.75, -62.84 and -62.78 dB for the
+inverse.
+
+Off-bin tones
+~~~~~~~~~~~~~
+
+The error of an off-bin tone depends on its bin and phase, because the
+rounding errors of a tone are not white. The tone set contains 40 tones at
+each level, with bins drawn uniformly from 10 to 1000 and uniform phases, and
+every tone is transformed in both directions (240 frames). The set is written
+by ``dv/tests/cases/gen_fft_frames.py`` into ``fft_tone_spread.txt`` with its
+double-precision forward spectrum, and the inverse spectrum is that of bin
+(2048 - k) mod 2048. The ``fft/evm_tone_spread`` run of ``make test`` fails
+if any frame exceeds -60 dB.
+
+.. list-table:: EVM of the off-bin tone set (dB)
+   :header-rows: 1
+
+   * - Arithmetic
+     - Direction
+     - 0 dB worst
+     - 0 dB mean
+     - -12 dB worst
+     - -12 dB mean
+     - -24 dB worst
+     - -24 dB mean
+   * - One fraction bit
+     - forward
+     - -59.80
+     - -60.22
+     - -59.20
+     - -60.22
+     - -59.73
+     - -60.45
+   * - One fraction bit
+     - inverse
+     - -59.10
+     - -60.21
+     - -59.48
+     - -60.24
+     - -59.41
+     - -60.40
+   * - Specified
+     - forward
+     - -62.67
+     - -62.84
+     - -61.46
+     - -62.79
+     - -62.16
+     - -62.97
+   * - Specified
+     - inverse
+     - -62.61
+     - -62.82
+     - -61.43
+     - -62.79
+     - -62.21
+     - -62.98
+
+With one fraction bit, 24 of the 240 frames exceed -60 dB. The mean is the
+power mean over the 40 tones. ``fft_budget.py --spread`` gives the same
+figures.
 
 Scaling method
 --------------
@@ -497,7 +594,7 @@ takes five cycles. Elements with e = 0 or e = L/4 take a delay-matched
 bypass. In stage 10 the lanes that need W_8^1 and W_8^3 share the single
 constant 23170, which ``hwk_fft_c8mul`` applies by shift and add to the exact
 sum or difference of the two components, so the rounding is that of the
-general multiplier.
+general multiplier, to a multiple of 1/4.
 
 Fraction bits
 ~~~~~~~~~~~~~
@@ -509,8 +606,17 @@ carries the upper 16 bits of each component in its 128-bit commutator and
 lane delay as before, and the fraction bits in lines of their own (8 bits
 per word in the commutator, 4 in the lane delay), so that the 128-bit lines
 keep their macros. Its butterflies (``hwk_fft_bfly``) round by the stage
-shift plus the fraction bit. Stage 10 takes the 17-bit components of stage 9
-directly, and stage 11 (``hwk_fft_stage_last``) rounds 16-bit inputs.
+shift plus the fraction bit.
+
+Stages 9, 10 and 11 work within blocks of eight elements and all sit in the
+output part, so their wider words never cross a part boundary, and every word
+between parts is 16 bits. Stage 10 takes the 17-bit components of stage 9
+directly. Its butterflies (``hwk_fft_bfly_quarter``) and its W_8 constant
+multipliers pass 18-bit components with two fraction bits, and its 144-bit
+output word goes through the one-word commutator of stage 11, whose
+butterflies (``hwk_fft_bfly_last``) round by the stage shift plus both
+fraction bits. The three stages therefore round only in the W_8 products and
+at the output of stage 11.
 
 Frame records
 ~~~~~~~~~~~~~
@@ -591,7 +697,8 @@ Memories
      - ``hwk_ram_sp`` of 16 × 256, alternate cycles
    * - Commutators of stages 6 to 11, lane delays of stages 6 and 8,
        fraction lines of stages 4 to 8
-     - 64 words × 8 bits, 16 words × 128 bits or fewer
+     - 64 words × 8 bits, 16 words × 128 bits or fewer, one word × 144
+       bits in stage 11
      - flops
 
 A bank is two ``hwk_ram_sp`` of 256 × 32, one for each half of its addresses,
@@ -669,6 +776,11 @@ The cells include the macros. Each pair holds one even stage with its three
 multipliers, which take about 15,000 of its cells, so no two even stages fit
 in one part. ``hwk_fft_pair2`` is the largest because the commutator and lane
 delay of stage 6 (16 words each) are flops.
+
+The figures of ``hwk_fft_output`` in this section predate the two fraction
+bits from stage 10 to stage 11. They widen the output registers of stage 10,
+its two constant multipliers and the commutator of stage 11, about 170 flops
+by the register widths, and the part was not synthesized again.
 
 Two parts were also synthesized and timed by the flow alone (``make synth``
 with ``DESIGN_NAME`` set to the part, the speed ABC script, slow corner,
@@ -792,35 +904,35 @@ tables give the EVM of the specified arithmetic (``fft_budget.py
      - -24 dB
      - Worst
    * - ``01010101011`` (chosen)
-     - -69.69
-     - -73.53
-     - -69.37
-     - -69.37
+     - -70.34
+     - -74.10
+     - -70.00
+     - -70.00
    * - ``01010100111``
-     - -69.69
-     - -73.53
-     - -69.37
-     - -69.37
+     - -70.34
+     - -74.10
+     - -70.00
+     - -70.00
    * - ``01010011011``
-     - -69.69
-     - -73.53
-     - -69.37
-     - -69.37
+     - -70.34
+     - -74.10
+     - -70.00
+     - -70.00
    * - ``00000111111``
-     - -63.40
-     - -67.11
-     - -62.96
-     - -62.96
+     - -63.39
+     - -67.10
+     - -62.95
+     - -62.95
    * - ``10101010101``
-     - -74.62
+     - -75.63
      - -27.41
-     - -45.18
+     - -45.17
      - -27.41
    * - ``11111111111``
-     - -48.29
-     - -52.28
-     - -48.06
-     - -48.06
+     - -50.82
+     - -54.80
+     - -50.62
+     - -50.62
 
 .. list-table:: Inverse schedules
    :header-rows: 1
@@ -831,35 +943,35 @@ tables give the EVM of the specified arithmetic (``fft_budget.py
      - -24 dB
      - Worst
    * - ``11110101010`` (chosen)
-     - -67.72
      - -69.45
-     - -68.42
-     - -67.72
+     - -71.40
+     - -70.41
+     - -69.45
    * - ``11110100110``
-     - -67.72
      - -69.45
-     - -68.42
-     - -67.72
+     - -71.40
+     - -70.41
+     - -69.45
    * - ``01110100011``
-     - -69.16
-     - -71.86
-     - -65.05
-     - -65.05
+     - -70.04
+     - -73.10
+     - -65.32
+     - -65.32
    * - ``00000111111``
-     - -59.53
+     - -59.51
      - -61.11
      - -59.19
      - -59.19
    * - ``10101010101``
-     - -70.61
+     - -71.32
      - -40.58
-     - -40.11
-     - -40.11
+     - -40.12
+     - -40.12
    * - ``11111111111``
-     - -44.69
-     - -46.25
-     - -45.31
-     - -44.69
+     - -47.32
+     - -48.87
+     - -47.93
+     - -47.32
 
 EVM values are in dB. The search is also the ``fft/schedules`` run of
 ``make test`` (``tb_fft +test=schedules``), which prints the best eight
@@ -872,8 +984,8 @@ frames are tested with the forward reset schedule in both directions.
 
 A single tone needs every stage shifted (``11111111111``), because its
 energy gathers in one bin, and with any other schedule some stage clips. The
-all-ones schedule gives the off-bin tone -60.09 dB and the on-bin tone
--73.05 dB in the worst case (``fft_budget.py --search`` over every schedule).
+all-ones schedule gives the off-bin tone -62.69 dB and the on-bin tone
+-73.00 dB in the worst case (``fft_budget.py --search`` over every schedule).
 The ``fft/schedules_tone`` run of ``make accept`` makes the same search with
 the bench model.
 
@@ -892,57 +1004,57 @@ schedules named.
    * - noise
      - forward
      - ``01010101011``
-     - -72.90
-     - -73.53
-     - -73.86
+     - -73.27
+     - -74.10
+     - -74.44
    * - noise
      - inverse
      - ``01010101011``
-     - -72.94
-     - -73.34
-     - -73.81
+     - -73.45
+     - -73.82
+     - -74.38
    * - snapshot
      - forward
      - ``01010101011``
-     - -69.69
-     - -75.78
-     - -69.37
+     - -70.34
+     - -76.19
+     - -70.00
    * - snapshot
      - inverse
      - ``11110101010``
-     - -71.31
-     - -71.15
-     - -71.44
+     - -73.23
+     - -73.04
+     - -73.54
    * - product
      - inverse
      - ``11110101010``
-     - -67.72
      - -69.45
-     - -68.42
+     - -71.40
+     - -70.41
    * - tone on bin 137
      - forward
      - ``11111111111``
-     - -96.75
+     - -88.76
      - -84.61
-     - -73.05
+     - -73.00
    * - tone on bin 137
      - inverse
      - ``11111111111``
-     - -87.83
+     - -94.17
      - -83.49
-     - -73.32
+     - -73.03
    * - tone at bin 137.37
      - forward
      - ``11111111111``
-     - -60.09
-     - -60.21
-     - -60.34
+     - -62.69
+     - -62.70
+     - -62.96
    * - tone at bin 137.37
      - inverse
      - ``11111111111``
-     - -60.12
-     - -60.32
-     - -60.37
+     - -62.75
+     - -62.84
+     - -62.78
 
 These are the ``fft/evm_*`` runs of ``make test``, and the engine's outputs
 in them equal those of ``fft_budget.py`` bit for bit. Every entry meets the

@@ -70,11 +70,10 @@ package hwk_model_fft_pkg;
       MultiplyElement
     } action_e;
 
-    // Components are held in half units, twice their value, because stages 1, 3, 5, 7 and 9
-    // pass one fraction bit to the stage after them.
-    localparam longint HalfMax16 = 2 * 32767;
-    localparam longint HalfMin16 = -2 * 32768;
-    localparam longint HalfMax17 = 2 * 32767 + 1;
+    // Components are held in quarter units, four times their value, because stages 1, 3, 5, 7
+    // and 9 pass one fraction bit to the stage after them and stage 10 passes two.
+    localparam int QuarterBits = 2;
+    localparam longint QuarterMin = -4 * 32768;
 
     int      twiddle_cos[FftPoints];
     int      twiddle_sin[FftPoints];
@@ -123,54 +122,61 @@ package hwk_model_fft_pkg;
       end
     endfunction
 
-    // clip a value given in half units
-    function longint clip_half(longint value, longint high);
+    // fraction bits that a stage passes on
+    function int fraction_bits(int stage);
+      if (stage == FftStages - 1) return 2;
+      if (stage % 2 == 1 && stage < FftStages) return 1;
+      return 0;
+    endfunction
+
+    // clip a value in quarter units to the format of a stage's output
+    function longint clip(longint value, int fraction);
+      longint high;
+      high = 4 * 32768 - (longint'(1) << (QuarterBits - fraction));
       if (value > high) begin
         saturated = 1'b1;
         return high;
       end
-      if (value < HalfMin16) begin
+      if (value < QuarterMin) begin
         saturated = 1'b1;
-        return HalfMin16;
+        return QuarterMin;
       end
       return value;
     endfunction
 
-    // sat17 keeps the fraction bit, sat16 clips an integer
-    function longint sat17(longint value);
-      return clip_half(value, HalfMax17);
-    endfunction
-
-    function longint sat16(longint value);
-      return clip_half(value, HalfMax16);
+    // value / 2^shift rounded to the stage's output format, ties to even, in quarter units
+    function longint quantize(longint value, int shift, int fraction);
+      return clip(round_even(value, shift + QuarterBits - fraction) <<< (QuarterBits - fraction),
+                  fraction);
     endfunction
 
     // -j for a forward frame, +j for an inverse frame
-    function void rotate_quarter(int index, bit inverse, bit fraction);
+    function void rotate_quarter(int index, bit inverse, int fraction);
       longint re;
       longint im;
       re = data_re[index];
       im = data_im[index];
       if (inverse) begin
-        data_re[index] = fraction ? sat17(-im) : sat16(-im);
+        data_re[index] = clip(-im, fraction);
         data_im[index] = re;
       end else begin
         data_re[index] = im;
-        data_im[index] = fraction ? sat17(-re) : sat16(-re);
+        data_im[index] = clip(-re, fraction);
       end
     endfunction
 
-    function void multiply(int index, int position, bit inverse);
+    // the products keep the fraction bits that the stage passes on
+    function void multiply(int index, int position, bit inverse, int fraction);
       longint ar;
       longint ai;
       longint wr;
       longint wi;
-      ar = data_re[index] >>> 1;
-      ai = data_im[index] >>> 1;
+      ar = data_re[index];
+      ai = data_im[index];
       wr = twiddle_cos[position];
       wi = inverse ? twiddle_sin[position] : -twiddle_sin[position];
-      data_re[index] = sat16(2 * round_even(ar * wr - ai * wi, 15));
-      data_im[index] = sat16(2 * round_even(ar * wi + ai * wr, 15));
+      data_re[index] = quantize(ar * wr - ai * wi, 15, fraction);
+      data_im[index] = quantize(ar * wi + ai * wr, 15, fraction);
     endfunction
 
     function void transform(input fft_frame_t frame, input bit inverse, input fft_sched_t sched_fwd,
@@ -190,8 +196,8 @@ package hwk_model_fft_pkg;
         norm = (clrsb16(int'(frame[n].im)) < norm) ? clrsb16(int'(frame[n].im)) : norm;
       end
       for (int n = 0; n < FftPoints; n++) begin
-        data_re[n] = longint'(frame[n].re) <<< (norm + 1);
-        data_im[n] = longint'(frame[n].im) <<< (norm + 1);
+        data_re[n] = longint'(frame[n].re) <<< (norm + QuarterBits);
+        data_im[n] = longint'(frame[n].im) <<< (norm + QuarterBits);
       end
 
       // stages
@@ -199,34 +205,25 @@ package hwk_model_fft_pkg;
       for (int s = 1; s <= FftStages; s++) begin
         int half;
         int shift;
-        bit fraction;
+        int fraction;
         shift = int'(sched[s-1]);
         shifts += shift;
         half = FftPoints >> s;
-        fraction = (s % 2 == 1) && (s < FftStages);
+        fraction = fraction_bits(s);
         for (int base = 0; base < FftPoints; base += 2 * half) begin
           for (int p = base; p < base + half; p++) begin
             longint sum_re;
             longint sum_im;
             longint diff_re;
             longint diff_im;
-            sum_re  = data_re[p] + data_re[p+half];
-            sum_im  = data_im[p] + data_im[p+half];
+            sum_re = data_re[p] + data_re[p+half];
+            sum_im = data_im[p] + data_im[p+half];
             diff_re = data_re[p] - data_re[p+half];
             diff_im = data_im[p] - data_im[p+half];
-
-            // the inputs of a keeping stage are integers, so the halving is exact
-            if (fraction) begin
-              data_re[p] = sat17(sum_re >>> shift);
-              data_im[p] = sat17(sum_im >>> shift);
-              data_re[p+half] = sat17(diff_re >>> shift);
-              data_im[p+half] = sat17(diff_im >>> shift);
-            end else begin
-              data_re[p] = sat16(2 * round_even(sum_re, shift + 1));
-              data_im[p] = sat16(2 * round_even(sum_im, shift + 1));
-              data_re[p+half] = sat16(2 * round_even(diff_re, shift + 1));
-              data_im[p+half] = sat16(2 * round_even(diff_im, shift + 1));
-            end
+            data_re[p] = quantize(sum_re, shift, fraction);
+            data_im[p] = quantize(sum_im, shift, fraction);
+            data_re[p+half] = quantize(diff_re, shift, fraction);
+            data_im[p+half] = quantize(diff_im, shift, fraction);
           end
         end
         if (s == FftStages) break;
@@ -234,15 +231,15 @@ package hwk_model_fft_pkg;
         for (int n = 0; n < FftPoints; n++) begin
           case (action[s][n])
             RotateElement: rotate_quarter(n, inverse, fraction);
-            MultiplyElement: multiply(n, angle[s][n], inverse);
+            MultiplyElement: multiply(n, angle[s][n], inverse, fraction);
             default: ;
           endcase
         end
       end
 
       for (int k = 0; k < FftPoints; k++) begin
-        outputs[k].re = fft_data_t'(data_re[reversed[k]] >>> 1);
-        outputs[k].im = fft_data_t'(data_im[reversed[k]] >>> 1);
+        outputs[k].re = fft_data_t'(data_re[reversed[k]] >>> QuarterBits);
+        outputs[k].im = fft_data_t'(data_im[reversed[k]] >>> QuarterBits);
       end
       exponent = shifts - norm;
       sat = saturated;

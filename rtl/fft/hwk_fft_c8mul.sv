@@ -6,41 +6,43 @@ module hwk_fft_c8mul
 #(
     parameter int unsigned Exponent = 1
 ) (
-    input  logic      clk_i,
-    input  logic      inverse_i,
-    input  fft_cplx_t a_i,
-    output fft_cplx_t p_o,
-    output logic      sat_o
+    input  logic          clk_i,
+    input  logic          inverse_i,
+    input  quarter_cplx_t a_i,
+    output quarter_cplx_t p_o,
+    output logic          sat_o
 );
 
-  localparam int unsigned DiffW = FftDataW + 2;
-  localparam int unsigned ProductW = DiffW + 15;
+  // A sum or difference is at most 2^18 in magnitude and 23170 is below 2^15, so the product
+  // fits DiffW + 14 bits, which is the width of wide_t.
+  localparam int unsigned DiffW = QuarterDataW + 2;
+  localparam int unsigned ProductW = DiffW + 14;
 
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic signed [ProductW-1:0] product_t;
 
-  diff_t     plus;
-  diff_t     minus;
-  diff_t     re_diff;
-  diff_t     im_diff;
-  diff_t     re_q;
-  diff_t     im_q;
-  product_t  re_high_q;
-  product_t  re_mid_q;
-  product_t  re_low_q;
-  product_t  im_high_q;
-  product_t  im_mid_q;
-  product_t  im_low_q;
-  product_t  re_upper_q;
-  product_t  re_lower_q;
-  product_t  im_upper_q;
-  product_t  im_lower_q;
-  product_t  re_product_q;
-  product_t  im_product_q;
-  wide_t     re_round;
-  wide_t     im_round;
-  fft_cplx_t p_q;
-  logic      sat_q;
+  diff_t         plus;
+  diff_t         minus;
+  diff_t         re_diff;
+  diff_t         im_diff;
+  diff_t         re_q;
+  diff_t         im_q;
+  product_t      re_high_q;
+  product_t      re_mid_q;
+  product_t      re_low_q;
+  product_t      im_high_q;
+  product_t      im_mid_q;
+  product_t      im_low_q;
+  product_t      re_upper_q;
+  product_t      re_lower_q;
+  product_t      im_upper_q;
+  product_t      im_lower_q;
+  product_t      re_product_q;
+  product_t      im_product_q;
+  wide_t         re_round;
+  wide_t         im_round;
+  quarter_cplx_t p_q;
+  logic          sat_q;
 
   // 23170 (a.re +- a.im) in either component, picked by exponent and direction
   assign plus  = diff_t'(a_i.re) + diff_t'(a_i.im);
@@ -72,9 +74,9 @@ module hwk_fft_c8mul
     im_lower_q <= im_low_q;
     re_product_q <= re_upper_q + re_lower_q;
     im_product_q <= im_upper_q + im_lower_q;
-    p_q.re <= clip16(re_round);
-    p_q.im <= clip16(im_round);
-    sat_q <= clips16(re_round) || clips16(im_round);
+    p_q.re <= clip18(re_round);
+    p_q.im <= clip18(im_round);
+    sat_q <= clips18(re_round) || clips18(im_round);
   end
 
   assign re_round = round_even(wide_t'(re_product_q), FftDataW - 1);

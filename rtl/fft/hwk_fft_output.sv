@@ -27,41 +27,41 @@ module hwk_fft_output
 );
 
   // stage chain, entry 0 is the input
-  logic        [ OwnStages:0] stage_valid;
-  logic        [ OwnStages:0] stage_first;
-  word_index_t [ OwnStages:0] stage_index;
-  frame_ctl_t  [ OwnStages:0] stage_ctl;
-  guard_word_t                mid_data;
-  fft_word_t                  c8_data;
-  fft_word_t                  last_data;
-  logic        [ OwnStages:1] stage_sat;
-  sat_report_t [ OwnStages:1] own_sat_q;
-  sat_report_t [ FftStages:1] sat_all;
+  logic          [ OwnStages:0] stage_valid;
+  logic          [ OwnStages:0] stage_first;
+  word_index_t   [ OwnStages:0] stage_index;
+  frame_ctl_t    [ OwnStages:0] stage_ctl;
+  guard_word_t                  mid_data;
+  quarter_word_t                c8_data;
+  fft_word_t                    last_data;
+  logic          [ OwnStages:1] stage_sat;
+  sat_report_t   [ OwnStages:1] own_sat_q;
+  sat_report_t   [ FftStages:1] sat_all;
 
   // frame records by id
-  fft_meta_t   [FrameIds-1:0] meta_q;
-  fft_exp_t    [FrameIds-1:0] exp_q;
-  logic        [FrameIds-1:0] sat_q;
+  fft_meta_t     [FrameIds-1:0] meta_q;
+  fft_exp_t      [FrameIds-1:0] exp_q;
+  logic          [FrameIds-1:0] sat_q;
 
   // reorder buffer and output
-  logic                       ord_valid;
-  logic                       ord_first;
-  frame_ctl_t                 ord_ctl;
-  fft_word_t                  ord_data;
-  logic                       out_valid_q;
-  logic                       out_first_q;
-  fft_meta_t                  out_meta_q;
-  fft_exp_t                   out_exp_q;
-  logic                       out_sat_q;
-  fft_word_t                  out_data_q;
-  logic                       unused_ord;
+  logic                         ord_valid;
+  logic                         ord_first;
+  frame_ctl_t                   ord_ctl;
+  fft_word_t                    ord_data;
+  logic                         out_valid_q;
+  logic                         out_first_q;
+  fft_meta_t                    out_meta_q;
+  fft_exp_t                     out_exp_q;
+  logic                         out_sat_q;
+  fft_word_t                    out_data_q;
+  logic                         unused_ord;
 
   // input register, so that the ports reach flops within their budget
-  logic                       in_valid_q;
-  logic                       in_first_q;
-  word_index_t                in_index_q;
-  frame_ctl_t                 in_ctl_q;
-  fft_word_t                  in_data_q;
+  logic                         in_valid_q;
+  logic                         in_first_q;
+  word_index_t                  in_index_q;
+  frame_ctl_t                   in_ctl_q;
+  fft_word_t                    in_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

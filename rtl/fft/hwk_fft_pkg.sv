@@ -111,6 +111,21 @@ package hwk_fft_pkg;
   localparam wide_t GuardMax = wide_t'(65535);
   localparam wide_t GuardMin = -wide_t'(65536);
 
+  // from stage 10 to stage 11, two fraction bits
+  localparam int unsigned QuarterDataW = FftDataW + 2;
+
+  typedef logic signed [QuarterDataW-1:0] quarter_data_t;
+
+  typedef struct packed {
+    quarter_data_t re;
+    quarter_data_t im;
+  } quarter_cplx_t;
+
+  typedef quarter_cplx_t [FftLanes-1:0] quarter_word_t;
+
+  localparam wide_t QuarterMax = wide_t'(131071);
+  localparam wide_t QuarterMin = -wide_t'(131072);
+
   // twiddles, index m of exp(-j 2 pi m / 2048)
   localparam int unsigned TwiddleIndexW = 11;
   localparam int unsigned TwiddleAddrW = 9;
@@ -156,6 +171,20 @@ package hwk_fft_pkg;
     return (value > GuardMax) || (value < GuardMin);
   endfunction
 
+  function automatic quarter_data_t clip18(wide_t value);
+    if (value > QuarterMax) begin
+      return quarter_data_t'(QuarterMax);
+    end
+    if (value < QuarterMin) begin
+      return quarter_data_t'(QuarterMin);
+    end
+    return quarter_data_t'(value);
+  endfunction
+
+  function automatic logic clips18(wide_t value);
+    return (value > QuarterMax) || (value < QuarterMin);
+  endfunction
+
   // round to nearest, ties to even
   function automatic wide_t round_even(wide_t value, int unsigned shift);
     wide_t bias;
@@ -164,13 +193,6 @@ package hwk_fft_pkg;
     end
     bias = (wide_t'(1) <<< (shift - 1)) - wide_t'(1) + wide_t'(value[shift]);
     return (value + bias) >>> shift;
-  endfunction
-
-  function automatic guard_cplx_t widen(fft_cplx_t value);
-    guard_cplx_t wide;
-    wide.re = {value.re, 1'b0};
-    wide.im = {value.im, 1'b0};
-    return wide;
   endfunction
 
   // exact rotation by -j (forward) or +j (inverse)
@@ -204,6 +226,23 @@ package hwk_fft_pkg;
 
   function automatic logic rotate_guard_clips(guard_cplx_t value, logic inverse);
     return inverse ? (value.im == guard_data_t'(GuardMin)) : (value.re == guard_data_t'(GuardMin));
+  endfunction
+
+  function automatic quarter_cplx_t rotate_quarter(quarter_cplx_t value, logic inverse);
+    quarter_cplx_t rotated;
+    if (inverse) begin
+      rotated.re = clip18(-wide_t'(value.im));
+      rotated.im = value.re;
+    end else begin
+      rotated.re = value.im;
+      rotated.im = clip18(-wide_t'(value.re));
+    end
+    return rotated;
+  endfunction
+
+  function automatic logic rotate_quarter_clips(quarter_cplx_t value, logic inverse);
+    return inverse ? (value.im == quarter_data_t'(QuarterMin))
+        : (value.re == quarter_data_t'(QuarterMin));
   endfunction
 
   // bits below the sign that differ from it, for the clrsb minimum

@@ -7,42 +7,42 @@ module hwk_fft_stage_c8
     parameter  int unsigned Stage   = FftStages - 1,
     localparam int unsigned Latency = 7
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        in_valid_i,
-    input  logic        in_first_i,
-    input  word_index_t in_index_i,
-    input  frame_ctl_t  in_ctl_i,
-    input  guard_word_t in_data_i,
-    output logic        out_valid_o,
-    output logic        out_first_o,
-    output word_index_t out_index_o,
-    output frame_ctl_t  out_ctl_o,
-    output fft_word_t   out_data_o,
-    output logic        out_sat_o
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic          in_valid_i,
+    input  logic          in_first_i,
+    input  word_index_t   in_index_i,
+    input  frame_ctl_t    in_ctl_i,
+    input  guard_word_t   in_data_i,
+    output logic          out_valid_o,
+    output logic          out_first_o,
+    output word_index_t   out_index_o,
+    output frame_ctl_t    out_ctl_o,
+    output quarter_word_t out_data_o,
+    output logic          out_sat_o
 );
 
   localparam int unsigned Pairs = FftLanes / 2;
   localparam int unsigned ExactDepth = 4;
   localparam int unsigned ProductDepth = 5;
 
-  fft_word_t                    bfly_data;
-  logic      [       Pairs-1:0] bfly_sat;
-  logic                         odd_q;
-  logic                         inverse_q;
-  fft_word_t                    exact_q;
-  logic                         exact_sat_q;
-  fft_word_t [  ExactDepth-1:0] exact_line_q;
-  logic      [  ExactDepth-1:0] exact_sat_line_q;
-  logic      [ProductDepth-1:0] odd_line_q;
-  fft_cplx_t [       Pairs-1:0] product;
-  logic      [       Pairs-1:0] product_sat;
-  fft_word_t                    out_q;
-  logic                         sat_q;
+  quarter_word_t                    bfly_data;
+  logic          [       Pairs-1:0] bfly_sat;
+  logic                             odd_q;
+  logic                             inverse_q;
+  quarter_word_t                    exact_q;
+  logic                             exact_sat_q;
+  quarter_word_t [  ExactDepth-1:0] exact_line_q;
+  logic          [  ExactDepth-1:0] exact_sat_line_q;
+  logic          [ProductDepth-1:0] odd_line_q;
+  quarter_cplx_t [       Pairs-1:0] product;
+  logic          [       Pairs-1:0] product_sat;
+  quarter_word_t                    out_q;
+  logic                             sat_q;
 
-  // butterflies across lanes 0-2 and 1-3
+  // butterflies across lanes 0-2 and 1-3, exact in quarter units
   for (genvar g = 0; g < Pairs; g++) begin : g_pair
-    hwk_fft_bfly u_bfly (
+    hwk_fft_bfly_quarter u_bfly (
         .clk_i  (clk_i),
         .shift_i(in_ctl_i.shift[Stage-1]),
         .a_i    (in_data_i[g]),
@@ -84,8 +84,8 @@ module hwk_fft_stage_c8
     exact_q     <= bfly_data;
     exact_sat_q <= |bfly_sat;
     if (odd_q) begin
-      exact_q[2] <= rotate(bfly_data[2], inverse_q);
-      if (rotate_clips(bfly_data[2], inverse_q)) begin
+      exact_q[2] <= rotate_quarter(bfly_data[2], inverse_q);
+      if (rotate_quarter_clips(bfly_data[2], inverse_q)) begin
         exact_sat_q <= 1'b1;
       end
     end

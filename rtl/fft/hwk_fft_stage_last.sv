@@ -8,34 +8,34 @@ module hwk_fft_stage_last
     localparam int unsigned Delay   = 1,
     localparam int unsigned Latency = Delay + 1
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        in_valid_i,
-    input  logic        in_first_i,
-    input  word_index_t in_index_i,
-    input  frame_ctl_t  in_ctl_i,
-    input  fft_word_t   in_data_i,
-    output logic        out_valid_o,
-    output logic        out_first_o,
-    output word_index_t out_index_o,
-    output frame_ctl_t  out_ctl_o,
-    output fft_word_t   out_data_o,
-    output logic        out_sat_o
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic          in_valid_i,
+    input  logic          in_first_i,
+    input  word_index_t   in_index_i,
+    input  frame_ctl_t    in_ctl_i,
+    input  quarter_word_t in_data_i,
+    output logic          out_valid_o,
+    output logic          out_first_o,
+    output word_index_t   out_index_o,
+    output frame_ctl_t    out_ctl_o,
+    output fft_word_t     out_data_o,
+    output logic          out_sat_o
 );
 
   localparam int unsigned Pairs = FftLanes / 2;
 
-  logic                    pair_valid;
-  logic                    pair_first;
-  word_index_t             pair_index;
-  frame_ctl_t              pair_ctl;
-  fft_word_t               pair_data;
-  logic        [Pairs-1:0] bfly_sat;
-  logic                    unused_pair;
+  logic                      pair_valid;
+  logic                      pair_first;
+  word_index_t               pair_index;
+  frame_ctl_t                pair_ctl;
+  quarter_word_t             pair_data;
+  logic          [Pairs-1:0] bfly_sat;
+  logic                      unused_pair;
 
   // one-word commutator swaps b0 into lane bit 0
   hwk_fft_commutator #(
-      .LaneW($bits(fft_cplx_t)),
+      .LaneW($bits(quarter_cplx_t)),
       .Delay(Delay)
   ) u_commutator (
       .clk_i  (clk_i),
@@ -61,11 +61,11 @@ module hwk_fft_stage_last
   assign unused_pair = ^{pair_valid, pair_first, pair_index, pair_ctl.id, pair_ctl.inverse};
 
   for (genvar g = 0; g < Pairs; g++) begin : g_pair
-    hwk_fft_bfly u_bfly (
+    hwk_fft_bfly_last u_bfly (
         .clk_i  (clk_i),
         .shift_i(pair_ctl.shift[Stage-1]),
-        .a_i    (widen(pair_data[2*g])),
-        .b_i    (widen(pair_data[2*g+1])),
+        .a_i    (pair_data[2*g]),
+        .b_i    (pair_data[2*g+1]),
         .u_o    (out_data_o[2*g]),
         .v_o    (out_data_o[2*g+1]),
         .sat_o  (bfly_sat[g])

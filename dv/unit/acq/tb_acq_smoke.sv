@@ -160,19 +160,23 @@ module tb_acq_smoke #(
     return value;
   endfunction
 
-  // fft values in half units, clipped to 16 bits or to 16 bits and a fraction bit
-  function automatic longint sat_half(longint value, bit fraction);
+  // fft values in quarter units, clipped to 16 bits and the stage's fraction bits
+  function automatic longint sat_quarter(longint value, int fraction);
     longint high;
-    high = fraction ? 65535 : 65534;
+    high = 131072 - (longint'(1) <<< (2 - fraction));
     if (value > high) begin
       model_sat = 1'b1;
       return high;
     end
-    if (value < -65536) begin
+    if (value < -131072) begin
       model_sat = 1'b1;
-      return -65536;
+      return -131072;
     end
     return value;
+  endfunction
+
+  function automatic longint fft_round(longint value, int shift, int fraction);
+    return sat_quarter(round_even(value, shift + 2 - fraction) <<< (2 - fraction), fraction);
   endfunction
 
   function automatic int clrsb16(int value);
@@ -196,12 +200,12 @@ module tb_acq_smoke #(
   endfunction
 
   function automatic void rotate_j(input longint r, input longint i, input bit inverse,
-                                   input bit fraction, output longint re, output longint im);
+                                   input int fraction, output longint re, output longint im);
     if (!inverse) begin
       re = i;
-      im = sat_half(-r, fraction);
+      im = sat_quarter(-r, fraction);
     end else begin
-      re = sat_half(-i, fraction);
+      re = sat_quarter(-i, fraction);
       im = r;
     end
   endfunction
@@ -220,14 +224,14 @@ module tb_acq_smoke #(
       if (clrsb16(xi[n]) < norm) norm = clrsb16(xi[n]);
     end
     for (int n = 0; n < N; n++) begin
-      ar[n] = longint'(xr[n]) <<< (norm + 1);
-      ai[n] = longint'(xi[n]) <<< (norm + 1);
+      ar[n] = longint'(xr[n]) <<< (norm + 2);
+      ai[n] = longint'(xi[n]) <<< (norm + 2);
     end
     shifts = 0;
     for (int s = 1; s <= 11; s++) begin
       int h = N >> s;
       int k = sched[s-1];
-      bit fraction = s < 11 && (s % 2) == 1;
+      int fraction = s == 10 ? 2 : (s < 11 && (s % 2) == 1 ? 1 : 0);
       shifts += k;
       for (int p = 0; p < N; p++) begin
         if ((p & h) == 0) begin
@@ -235,23 +239,16 @@ module tb_acq_smoke #(
           longint ui = ai[p] + ai[p+h];
           longint vr = ar[p] - ar[p+h];
           longint vi = ai[p] - ai[p+h];
-          if (fraction) begin
-            ar[p]   = sat_half(ur >>> k, 1'b1);
-            ai[p]   = sat_half(ui >>> k, 1'b1);
-            ar[p+h] = sat_half(vr >>> k, 1'b1);
-            ai[p+h] = sat_half(vi >>> k, 1'b1);
-          end else begin
-            ar[p]   = sat_half(2 * round_even(ur, k + 1), 1'b0);
-            ai[p]   = sat_half(2 * round_even(ui, k + 1), 1'b0);
-            ar[p+h] = sat_half(2 * round_even(vr, k + 1), 1'b0);
-            ai[p+h] = sat_half(2 * round_even(vi, k + 1), 1'b0);
-          end
+          ar[p]   = fft_round(ur, k, fraction);
+          ai[p]   = fft_round(ui, k, fraction);
+          ar[p+h] = fft_round(vr, k, fraction);
+          ai[p+h] = fft_round(vi, k, fraction);
         end
       end
       if (s < 11 && (s % 2) == 1) begin
         int block = N >> (s - 1);
         for (int p = 0; p < N; p++) begin
-          if ((p % block) >= 3 * block / 4) rotate_j(ar[p], ai[p], inverse, 1'b1, ar[p], ai[p]);
+          if ((p % block) >= 3 * block / 4) rotate_j(ar[p], ai[p], inverse, fraction, ar[p], ai[p]);
         end
       end else if (s < 11) begin
         int block = N >> (s - 2);
@@ -262,21 +259,21 @@ module tb_acq_smoke #(
           int n3 = offset % (block / 4);
           int e = n3 * (k1 + 2 * k2);
           if (e == block / 4) begin
-            rotate_j(ar[p], ai[p], inverse, 1'b0, ar[p], ai[p]);
+            rotate_j(ar[p], ai[p], inverse, fraction, ar[p], ai[p]);
           end else if (e != 0) begin
             longint wr = tw_cos[e*(N/block)];
             longint wi = inverse ? tw_sin[e*(N/block)] : -tw_sin[e*(N/block)];
-            longint re = (ar[p] >>> 1) * wr - (ai[p] >>> 1) * wi;
-            longint im = (ar[p] >>> 1) * wi + (ai[p] >>> 1) * wr;
-            ar[p] = sat_half(2 * round_even(re, 15), 1'b0);
-            ai[p] = sat_half(2 * round_even(im, 15), 1'b0);
+            longint re = ar[p] * wr - ai[p] * wi;
+            longint im = ar[p] * wi + ai[p] * wr;
+            ar[p] = fft_round(re, 15, fraction);
+            ai[p] = fft_round(im, 15, fraction);
           end
         end
       end
     end
     for (int k = 0; k < N; k++) begin
-      yr[k] = int'(ar[bitrev11(k)] >>> 1);
-      yi[k] = int'(ai[bitrev11(k)] >>> 1);
+      yr[k] = int'(ar[bitrev11(k)] >>> 2);
+      yi[k] = int'(ai[bitrev11(k)] >>> 2);
     end
     exponent = shifts - norm;
     sat = model_sat;

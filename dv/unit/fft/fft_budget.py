@@ -24,18 +24,29 @@ class Arithmetic:
     product_even: bool = False
     twiddle_scale: int = 32767
     guard: bool = False
+    tail: bool = False
     exact: bool = False
+
+    def fraction(self, stage):
+        """Fraction bits that a stage passes to the next one."""
+        if self.tail and stage == STAGES - 1:
+            return 2
+        if self.guard and stage % 2 == 1 and stage < STAGES:
+            return 1
+        return 0
 
 
 HALF_UP = Arithmetic()
-SPECIFIED = Arithmetic(guard=True, bfly_even=True, product_even=True, twiddle_scale=32768)
+GUARD_EVEN_NEAREST = Arithmetic(guard=True, bfly_even=True, product_even=True, twiddle_scale=32768)
+SPECIFIED = dataclasses.replace(GUARD_EVEN_NEAREST, tail=True)
 VARIANTS = {
     "half up": HALF_UP,
     "even rounding": Arithmetic(bfly_even=True, product_even=True),
     "nearest twiddles": Arithmetic(twiddle_scale=32768),
     "guard bit": Arithmetic(guard=True),
     "guard bit, even rounding": Arithmetic(guard=True, bfly_even=True, product_even=True),
-    "guard bit, even rounding, nearest twiddles": SPECIFIED,
+    "guard bit, even rounding, nearest twiddles": GUARD_EVEN_NEAREST,
+    "all, two fraction bits into stage 11": SPECIFIED,
 }
 
 
@@ -121,11 +132,11 @@ def transform(frames, inverse, schedules, arith=SPECIFIED, record=None, begin=No
         saturated |= ((values > top) | (values < low)).any(axis=1)
         return np.clip(values, low, top)
 
-    def rnd(values, shift, rounds, even):
-        scaled = values / (2.0 ** shift)
-        if arith.exact or not rounds:
-            return scaled
-        return np.round(scaled) if even else np.floor(scaled + 0.5)
+    def rnd(values, shift, fraction, even):
+        scaled = values * 2.0 ** (fraction - shift)
+        if arith.exact:
+            return scaled / 2.0 ** fraction
+        return (np.round(scaled) if even else np.floor(scaled + 0.5)) / 2.0 ** fraction
 
     def note(source, stage, exact_re, exact_im, got_re, got_im):
         if record is not None:
@@ -151,9 +162,9 @@ def transform(frames, inverse, schedules, arith=SPECIFIED, record=None, begin=No
         if begin is not None and s < begin[0]:
             continue
 
-        # the first butterfly of a radix-2^2 element keeps one fraction bit
-        first_of_pair = arith.guard and s % 2 == 1 and s < STAGES
-        top = high + 0.5 if first_of_pair else high
+        # the first butterfly of a radix-2^2 element keeps one fraction bit, stage 10 two
+        fraction = arith.fraction(s)
+        top = high + 1.0 - 2.0 ** -fraction if fraction else high
         if begin is None or s > begin[0]:
             view_re = re.reshape(count, -1, 2, half)
             view_im = im.reshape(count, -1, 2, half)
@@ -165,9 +176,9 @@ def transform(frames, inverse, schedules, arith=SPECIFIED, record=None, begin=No
             pairs_im[:, :, 1] = view_im[:, :, 0] - view_im[:, :, 1]
             exact_re = pairs_re.reshape(count, POINTS) / (2.0 ** k[:, :, 0])
             exact_im = pairs_im.reshape(count, POINTS) / (2.0 ** k[:, :, 0])
-            rounds = not first_of_pair
-            re = clip(rnd(pairs_re.reshape(count, POINTS), k[:, :, 0], rounds, arith.bfly_even), top)
-            im = clip(rnd(pairs_im.reshape(count, POINTS), k[:, :, 0], rounds, arith.bfly_even), top)
+            shift = k[:, :, 0]
+            re = clip(rnd(pairs_re.reshape(count, POINTS), shift, fraction, arith.bfly_even), top)
+            im = clip(rnd(pairs_im.reshape(count, POINTS), shift, fraction, arith.bfly_even), top)
             note("butterfly", s, exact_re, exact_im, re, im)
         if s == STAGES:
             break
@@ -204,8 +215,8 @@ def transform(frames, inverse, schedules, arith=SPECIFIED, record=None, begin=No
             exact_im = im.copy()
             exact_re[:, multiply] = full_re / 2.0 ** PRODUCT_SHIFT
             exact_im[:, multiply] = full_im / 2.0 ** PRODUCT_SHIFT
-            re[:, multiply] = clip(rnd(full_re, PRODUCT_SHIFT, True, arith.product_even), high)
-            im[:, multiply] = clip(rnd(full_im, PRODUCT_SHIFT, True, arith.product_even), high)
+            re[:, multiply] = clip(rnd(full_re, PRODUCT_SHIFT, fraction, arith.product_even), top)
+            im[:, multiply] = clip(rnd(full_im, PRODUCT_SHIFT, fraction, arith.product_even), top)
             note("product", s, exact_re, exact_im, re, im)
 
     order = bitrev(np.arange(POINTS))
@@ -449,7 +460,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--check", type=pathlib.Path, action="append", default=[],
                         help="bench dump to compare bit for bit")
-    parser.add_argument("--arith", choices=VARIANTS, default="guard bit, even rounding, nearest twiddles",
+    parser.add_argument("--arith", choices=VARIANTS, default="all, two fraction bits into stage 11",
                         help="arithmetic for --check")
     parser.add_argument("--budget", action="store_true")
     parser.add_argument("--variants", action="store_true")

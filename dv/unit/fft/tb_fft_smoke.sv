@@ -74,36 +74,36 @@ module tb_fft_smoke;
   bit          inverse_seen;
 
   // Reference arithmetic, in place and stage by stage. Values are held in
-  // half units, so that the first stage of a pair keeps its fraction bit.
-  function automatic int rne(longint value, int shift);
+  // quarter units, so that the first stage of a pair keeps its fraction bit
+  // and stage 10 keeps two.
+  function automatic longint rne(longint value, int shift);
     longint bias;
-    if (shift == 0) return int'(value);
+    if (shift == 0) return value;
     bias = (64'sd1 <<< (shift - 1)) - 1 + ((value >>> shift) & 1);
-    return int'((value + bias) >>> shift);
+    return (value + bias) >>> shift;
   endfunction
 
-  function automatic int sat17(longint value, ref bit sat);
-    if (value > 65535) begin
+  function automatic int fraction_bits(int stage);
+    if (stage == 10) return 2;
+    return (stage % 2 == 1 && stage != 11) ? 1 : 0;
+  endfunction
+
+  function automatic int saturate(longint value, int fraction, ref bit sat);
+    longint high;
+    high = 131072 - (64'sd1 <<< (2 - fraction));
+    if (value > high) begin
       sat = 1'b1;
-      return 65535;
+      return int'(high);
     end
-    if (value < -65536) begin
+    if (value < -131072) begin
       sat = 1'b1;
-      return -65536;
+      return -131072;
     end
     return int'(value);
   endfunction
 
-  function automatic int sat16(longint value, ref bit sat);
-    if (value > 32767) begin
-      sat = 1'b1;
-      return 32767;
-    end
-    if (value < -32768) begin
-      sat = 1'b1;
-      return -32768;
-    end
-    return int'(value);
+  function automatic int quantize(longint value, int shift, int fraction, ref bit sat);
+    return saturate(rne(value, shift + 2 - fraction) <<< (2 - fraction), fraction, sat);
   endfunction
 
   function automatic int limit(int value);
@@ -124,19 +124,19 @@ module tb_fft_smoke;
     return count;
   endfunction
 
-  // -j or +j on half units, clipped to 17 bits after an odd stage and to 16 after an even one
-  function automatic void rotate(ref int re, ref int im, input logic inverse, input bit whole,
+  // -j or +j, clipped to the stage's output format
+  function automatic void rotate(ref int re, ref int im, input logic inverse, input int fraction,
                                  ref bit sat);
     int r;
     int i;
     r = re;
     i = im;
     if (inverse) begin
-      re = whole ? 2 * sat16(-longint'(i / 2), sat) : sat17(-longint'(i), sat);
+      re = saturate(-longint'(i), fraction, sat);
       im = r;
     end else begin
       re = i;
-      im = whole ? 2 * sat16(-longint'(r / 2), sat) : sat17(-longint'(r), sat);
+      im = saturate(-longint'(r), fraction, sat);
     end
   endfunction
 
@@ -154,8 +154,8 @@ module tb_fft_smoke;
       if (clrsb(frame.im[n]) < m) m = clrsb(frame.im[n]);
     end
     for (int n = 0; n < N; n++) begin
-      a_re[n] = 2 * frame.re[n] * (1 << m);
-      a_im[n] = 2 * frame.im[n] * (1 << m);
+      a_re[n] = 4 * frame.re[n] * (1 << m);
+      a_im[n] = 4 * frame.im[n] * (1 << m);
     end
     for (int s = 1; s <= 11; s++) begin
       int h;
@@ -171,17 +171,10 @@ module tb_fft_smoke;
           ui = longint'(a_im[p]) + a_im[p+h];
           vr = longint'(a_re[p]) - a_re[p+h];
           vi = longint'(a_im[p]) - a_im[p+h];
-          if (s % 2 == 1 && s != 11) begin
-            a_re[p]   = sat17(ur >>> k, sat);
-            a_im[p]   = sat17(ui >>> k, sat);
-            a_re[p+h] = sat17(vr >>> k, sat);
-            a_im[p+h] = sat17(vi >>> k, sat);
-          end else begin
-            a_re[p]   = 2 * sat16(rne(ur, k + 1), sat);
-            a_im[p]   = 2 * sat16(rne(ui, k + 1), sat);
-            a_re[p+h] = 2 * sat16(rne(vr, k + 1), sat);
-            a_im[p+h] = 2 * sat16(rne(vi, k + 1), sat);
-          end
+          a_re[p]   = quantize(ur, k, fraction_bits(s), sat);
+          a_im[p]   = quantize(ui, k, fraction_bits(s), sat);
+          a_re[p+h] = quantize(vr, k, fraction_bits(s), sat);
+          a_im[p+h] = quantize(vi, k, fraction_bits(s), sat);
         end
       end
       if (s % 2 == 1 && s != 11) begin
@@ -190,7 +183,7 @@ module tb_fft_smoke;
           int off;
           off = n % len;
           if (off / (len / 2) == 1 && (off / (len / 4)) % 2 == 1) begin
-            rotate(a_re[n], a_im[n], frame.inverse, 1'b0, sat);
+            rotate(a_re[n], a_im[n], frame.inverse, fraction_bits(s), sat);
           end
         end
       end
@@ -206,17 +199,17 @@ module tb_fft_smoke;
           e   = n3 * (k1 + 2 * k2);
           if (e == 0) continue;
           if (e == len / 4) begin
-            rotate(a_re[n], a_im[n], frame.inverse, 1'b1, sat);
+            rotate(a_re[n], a_im[n], frame.inverse, fraction_bits(s), sat);
             continue;
           end
           c = limit(int'(32768.0 * $cos(2.0 * Pi * e / len)));
           si = limit(int'(32768.0 * $sin(2.0 * Pi * e / len)));
           wr = c;
           wi = frame.inverse ? si : -si;
-          pr = longint'(a_re[n] / 2) * wr - longint'(a_im[n] / 2) * wi;
-          pi = longint'(a_re[n] / 2) * wi + longint'(a_im[n] / 2) * wr;
-          a_re[n] = 2 * sat16(rne(pr, 15), sat);
-          a_im[n] = 2 * sat16(rne(pi, 15), sat);
+          pr = longint'(a_re[n]) * wr - longint'(a_im[n]) * wi;
+          pi = longint'(a_re[n]) * wi + longint'(a_im[n]) * wr;
+          a_re[n] = quantize(pr, 15, fraction_bits(s), sat);
+          a_im[n] = quantize(pi, 15, fraction_bits(s), sat);
         end
       end
     end
@@ -226,8 +219,8 @@ module tb_fft_smoke;
       for (int b = 0; b < 11; b++) begin
         if ((bin >> b) & 1) src |= 1 << (10 - b);
       end
-      result.re[bin] = a_re[src] / 2;
-      result.im[bin] = a_im[src] / 2;
+      result.re[bin] = a_re[src] / 4;
+      result.im[bin] = a_im[src] / 4;
     end
     result.exponent = shifts - m;
     result.sat      = sat;
