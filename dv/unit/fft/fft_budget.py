@@ -429,25 +429,20 @@ def search(names, inverse, arith, keep=4):
     return [(worst[i], int(i)) for i in order[:keep]]
 
 
-def spread(label, arith, tones=40, seed=5):
-    """Off-bin tones at random bins and phases, all-ones schedule, worst and mean EVM per level."""
-    rng = np.random.default_rng(seed)
-    n = np.arange(POINTS)
+def spread(label, arith):
+    """Off-bin tones of the spread case file, all-ones schedule, worst and mean EVM per level."""
+    cases = read_cases(CASE_DIR / "fft_tone_spread.txt")
+    levels = np.array([c[0] for c in cases])
+    frames = np.array([c[1] for c in cases])
+    forward = np.array([c[2] for c in cases])
     for level in LEVELS_DB:
-        frames = []
-        for _ in range(tones):
-            bin_index = rng.uniform(10, 1000)
-            phase = rng.uniform(0, 2 * np.pi)
-            x = 29490 * 10 ** (level / 20) * np.exp(2j * np.pi * bin_index * n / POINTS + 1j * phase)
-            frames.append(np.clip(np.round(x.real), -32768, 32767)
-                          + 1j * np.clip(np.round(x.imag), -32768, 32767))
-        frames = np.array(frames)
+        pick = levels == level
         for inverse in (False, True):
+            # the inverse transform is the forward one at bin (2048 - k) mod 2048
+            reference = forward[pick]
             if inverse:
-                reference = np.fft.ifft(frames, axis=1) * POINTS
-            else:
-                reference = np.fft.fft(frames, axis=1)
-            result = transform(frames, inverse, ALL_ONES, arith)
+                reference = reference[:, (-np.arange(POINTS)) % POINTS]
+            result = transform(frames[pick], inverse, ALL_ONES, arith)
             error = np.abs(2.0 ** result.exponent[:, None] * (result.re + 1j * result.im)
                            - reference) ** 2
             evm = 10 * np.log10(error.sum(axis=1) / (np.abs(reference) ** 2).sum(axis=1))

@@ -481,6 +481,73 @@ module tb_fft;
     end
   endtask
 
+  // off-bin tones in both directions, every frame held to the bound
+  task automatic test_tones();
+    string path;
+    fft_case cases[$];
+    real worst[2][3];
+    real mean[2][3];
+    int count[2][3];
+    int levels[3] = '{0, -12, -24};
+    path = {case_dir, "/fft_tone_spread.txt"};
+    if (read_cases(path, 1'b0, cases) <= 0) begin
+      fail({"cannot read ", path});
+      return;
+    end
+    foreach (cases[c]) begin
+      for (int d = 0; d < 2; d++) begin
+        fft_frame frame;
+        frame = copy_case(cases[c], ToneSched, ToneSched);
+        frame.meta.inverse = d == 1;
+        send(frame);
+      end
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int l = 0; l < 3; l++) worst[d][l] = -1000.0;
+    end
+
+    foreach (cases[c]) begin
+      for (int d = 0; d < 2; d++) begin
+        fft_spectrum_t reference;
+        real error;
+        real power;
+        real evm;
+        int l;
+        while (scoreboard.frames <= 2 * c + d) @(negedge clk);
+        l = cases[c].level == 0 ? 0 : (cases[c].level == -12 ? 1 : 2);
+        if (scoreboard.last_frame.meta.tag != FftTagW'(cases[c].level)) fail("frames out of order");
+
+        // the inverse transform is the forward spectrum at bin (2048 - k) mod 2048
+        for (int k = 0; k < FftPoints; k++) begin
+          reference[k] = cases[c].reference[d == 1 ? (FftPoints - k) % FftPoints : k];
+        end
+        error = 0.0;
+        power = 0.0;
+        error_energy(scoreboard.last_result.outputs, int'(scoreboard.last_result.exponent),
+                     reference, error, power);
+        evm = evm_db(error, power);
+        worst[d][l] = evm > worst[d][l] ? evm : worst[d][l];
+        mean[d][l] += error / power;
+        count[d][l]++;
+        if (evm > EvmBoundDb) begin
+          fail($sformatf("tone %0d at %0d dB, %s, EVM %.2f dB above %.0f dB", c, cases[c].level,
+                         d == 1 ? "inverse" : "forward", evm, EvmBoundDb));
+        end
+      end
+    end
+    drain(16 * FftLatency);
+    $display("tones of %s, schedule %b", path, ToneSched);
+    $display("direction  level  tones   worst     mean");
+    for (int d = 0; d < 2; d++) begin
+      for (int l = 0; l < 3; l++) begin
+        if (count[d][l] == 0) fail($sformatf("no tone at %0d dB", levels[l]));
+        else
+          $display("%-9s %4d dB  %5d  %6.2f dB  %6.2f dB", d == 1 ? "inverse" : "forward",
+                   levels[l], count[d][l], worst[d][l], evm_db(mean[d][l], count[d][l]));
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -517,6 +584,7 @@ module tb_fft;
       "gaps": test_gaps();
       "extremes": test_extremes();
       "evm": test_evm();
+      "tones": test_tones();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%0d frames checked against the model", scoreboard.frames);
