@@ -138,14 +138,46 @@ match a capture in progress.
 FFT engine
 ----------
 
-The arithmetic of the FFT specification reaches -60.09 dB error vector
+The arithmetic of the FFT specification reaches -62.69 dB error vector
 magnitude on the acceptance's off-bin tone (bin 137.37, schedule
-``11111111111``), against -60 dB. The error budget in the FFT specification
-("Error budget") shows why the margin is small: eleven stages that each drop
-one bit give -60.15 dB in theory, and the specified arithmetic is within
-0.1 dB of that. Over 40 further off-bin tones at random bins and phases
-(``dv/unit/fft/fft_budget.py --spread``) the worst reaches -59.1 dB, so a tone
-at an unlucky bin and phase misses the target. Only bin 137.37 is in CI.
+``11111111111``), against -60 dB (``fft/evm_tone_off``). With one fraction
+bit between the stages of each radix-2^2 element only, the same tone gave
+-60.09 dB and its theoretical floor was -60.15 dB, set by stages 11 and 10,
+which each dropped bits at full output scale. Stage 10 now passes two
+fraction bits to stage 11 inside the output part, so stage 10 no longer
+rounds and stage 11 rounds once. The error budget in the FFT specification
+("Error budget") gives the split.
+
+Off-bin tones vary with bin and phase, because their rounding errors are not
+white. The ``fft/evm_tone_spread`` run (``make test``, ``tb_fft
++test=tones``) sends 40 tones at random bins and phases at each of 0, -12 and
+-24 dB through the engine in both directions and fails if any of the 240
+frames exceeds -60 dB. It took 3 CPU-s.
+
+.. list-table:: Worst EVM of the off-bin tone set, both directions (dB)
+   :header-rows: 1
+
+   * - RTL
+     - 0 dB
+     - -12 dB
+     - -24 dB
+     - Frames above -60 dB
+   * - One fraction bit (before)
+     - -59.10
+     - -59.20
+     - -59.41
+     - 24 of 240
+   * - Two fraction bits into stage 11
+     - -62.61
+     - -61.43
+     - -62.16
+     - 0 of 240
+
+The first row is the same run, built from the RTL and models before the
+change. Both rows equal ``dv/unit/fft/fft_budget.py --spread`` for the two
+arithmetics. The worst tone of the set (-61.43 dB at -12 dB) lies 1.4 dB
+above the mean of its level, so a tone outside the set can come closer to the
+bound.
 
 The schedule search finds inverse schedules tied with the reset schedule
 (11110100101 and 11110101010 both give -67.72 dB on product frames), so the

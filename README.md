@@ -82,10 +82,11 @@ snapshots for cold-start acquisition. The RTL is SystemVerilog for ASAP7.
 - FFT engine: 2048-point forward and inverse transforms at four samples per
   clock in a radix-2^2 (split-radix ordered) delay-commutator pipeline,
   per-frame input normalization, per-stage shift schedules, a fraction bit
-  between the two stages of each radix-2^2 element and ties-to-even
-  rounding, saturation flag and block exponent per frame, octant-folded
-  constant twiddle tables, and a fixed latency of exactly four frames, in six
-  layout parts. Directions may alternate frame by frame.
+  between the two stages of each radix-2^2 element, two fraction bits from
+  stage 10 to stage 11 and ties-to-even rounding, saturation flag and block
+  exponent per frame, octant-folded constant twiddle tables, and a fixed
+  latency of exactly four frames, in six layout parts. Directions may
+  alternate frame by frame.
 - Acquisition controller for C/A, in three parts (feed, products, search):
   up to 32 PRNs, up to 63 Doppler bins and 1 to 20 ms of noncoherent
   integration on the L1 snapshot, code spectra computed on the fly, wipe-off,
@@ -153,10 +154,11 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | L2 code bias on CL after a direct CL install, zero code Doppler, four quarter-sample delays, arms at 0.5 chip (8 samples) | 0.002 chip | missed: 0.00239 chip worst (0.00180 at the second delay) | `make accept`, `loops_l2/l2_code_bias_cl_s15` |
 | L2 code bias on CM, zero code Doppler, four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | 0.00119 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_frac_s17` |
 | L2 code bias on CL after a direct CL install, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (SR1) | 0.002 chip | 0.00066 chip worst, PLL from the 20th dump | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
-| FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -72.9 dB noise, -69.4 dB snapshot, worst | `make test`, `fft/evm_*` |
-| FFT error vector magnitude, correlation products (inverse) | -60 dB | -67.7 dB worst | `make test`, `fft/evm_*` |
-| FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -73.1 dB worst | `make test`, `fft/evm_tone_on` |
-| FFT error vector magnitude, tone between bins (bin 137.37), all-ones schedule | -60 dB | -60.09 dB worst (-56.1 dB with the earlier rounding) | `make test`, `fft/evm_tone_off` |
+| FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -73.3 dB noise, -70.0 dB snapshot, worst | `make test`, `fft/evm_*` |
+| FFT error vector magnitude, correlation products (inverse) | -60 dB | -69.4 dB worst | `make test`, `fft/evm_*` |
+| FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -73.0 dB worst | `make test`, `fft/evm_tone_on` |
+| FFT error vector magnitude, tone between bins (bin 137.37), all-ones schedule | -60 dB | -62.69 dB worst (-60.09 dB with one fraction bit, -56.1 dB with the earlier rounding) | `make test`, `fft/evm_tone_off` |
+| FFT error vector magnitude, 40 off-bin tones at random bins and phases at each of 0, -12 and -24 dB, both directions, all-ones schedule | -60 dB on every tone | worst -62.61, -61.43 and -62.16 dB at 0, -12 and -24 dB (with one fraction bit -59.10, -59.20 and -59.41 dB, 24 of 240 frames above -60 dB) | `make test`, `fft/evm_tone_spread` |
 | FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles, repeated on this release's RTL | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
@@ -666,9 +668,13 @@ reported and do not fail `make test`.
   C/N0 windows can still clear code lock.
 - `LOCK_IQ_EXTRA` describes only C/A channels installed at 1 ms, and the
   L2 acceptance runs were not repeated with it.
-- FFT: the off-bin tone meets -60 dB by 0.09 dB, and the worst of 40 random
-  off-bin tones reaches -59.1 dB. Only bin 137.37 is in CI. The reset
-  schedules are tied for best, not uniquely best.
+- FFT: the worst off-bin tone of the CI set (40 tones at each level, both
+  directions) meets -60 dB by 1.43 dB, at -12 dB. Tones at bins and phases
+  outside the set were not measured. The reset schedules are tied for best,
+  not uniquely best. The synthesis, part and layout figures of
+  `hwk_fft_output` and the engine's cell counts predate the two fraction
+  bits from stage 10 to stage 11 (about 170 more flops by the register
+  widths) and were not repeated.
 - The users of `hwk_ram_sp` outside the FFT engine and the acquisition
   buffers keep the read hold register, because their reads were not checked.
 - Formal proofs run at reduced sizes (async FIFO of 4 entries, DMA FIFO of 4
