@@ -175,9 +175,17 @@ frames exceeds -60 dB. It took 3 CPU-s.
 
 The first row is the same run, built from the RTL and models before the
 change. Both rows equal ``dv/unit/fft/fft_budget.py --spread`` for the two
-arithmetics. The worst tone of the set (-61.43 dB at -12 dB) lies 1.4 dB
-above the mean of its level, so a tone outside the set can come closer to the
-bound.
+arithmetics.
+
+Tones outside the set come closer to the bound. ``fft_budget.py --wide``,
+which no make target runs, draws 1000 tones per level across the band (bins
+1 to 2047) and 1000 within 0.1 bin of a bin. None exceeds -60 dB, and the
+worst are -60.83 dB across the band and -60.62 dB near a bin (bin 1870.03 at
+0 dB, both directions). With one fraction bit 70 to 141 of each thousand
+across the band and 178 to 285 near a bin exceeded -60 dB. Tones a few
+hundredths of a bin from a bin are the worst. One of them (bin 722.0124 at
+0 dB, -60.50 dB at its worst phase) was split by source, and its stage 11
+rounding gave -62.3 dB instead of the -63.97 dB of uniform rounding.
 
 The schedule search finds inverse schedules tied with the reset schedule
 (11110100101 and 11110101010 both give -67.72 dB on product frames), so the

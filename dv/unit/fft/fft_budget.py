@@ -450,6 +450,34 @@ def spread(label, arith):
                   f"  mean {10 * np.log10(np.mean(10 ** (evm / 10))):7.2f}")
 
 
+def wide(label, arith, tones=1000, seed=77):
+    """Random tones over the whole band and within 0.1 bin of a bin, worst EVM per level."""
+    rng = np.random.default_rng(seed)
+    n = np.arange(POINTS)
+    for level in LEVELS_DB:
+        for spread_name in ("band", "near bin"):
+            if spread_name == "band":
+                bins = rng.uniform(1, POINTS - 1, tones)
+            else:
+                bins = rng.integers(1, POINTS - 1, tones) + rng.uniform(-0.1, 0.1, tones)
+            phases = rng.uniform(0, 2 * np.pi, tones)
+            x = 29490 * 10 ** (level / 20) * np.exp(2j * np.pi * bins[:, None] * n / POINTS
+                                                    + 1j * phases[:, None])
+            frames = (np.clip(np.round(x.real), -32768, 32767)
+                      + 1j * np.clip(np.round(x.imag), -32768, 32767))
+            for inverse in (False, True):
+                reference = (np.fft.ifft(frames, axis=1) * POINTS if inverse
+                             else np.fft.fft(frames, axis=1))
+                result = transform(frames, inverse, ALL_ONES, arith)
+                error = np.abs(2.0 ** result.exponent[:, None] * (result.re + 1j * result.im)
+                               - reference) ** 2
+                evm = 10 * np.log10(error.sum(axis=1) / (np.abs(reference) ** 2).sum(axis=1))
+                print(f"{label:<44}{level:>4} dB {spread_name:<9}{'inv' if inverse else 'fwd'}"
+                      f"  worst {evm.max():7.2f} at bin {bins[evm.argmax()]:9.4f}"
+                      f"  above -60 dB {int((evm > -60).sum())} of {tones},"
+                      f" clipped {int(result.saturated.sum())}", flush=True)
+
+
 def main():
     np.seterr(divide="ignore")
     parser = argparse.ArgumentParser()
@@ -461,6 +489,8 @@ def main():
     parser.add_argument("--variants", action="store_true")
     parser.add_argument("--search", action="store_true", help="every schedule on each class set")
     parser.add_argument("--spread", action="store_true", help="random off-bin tones")
+    parser.add_argument("--wide", action="store_true",
+                        help="1000 random tones per level over the band and near a bin")
     args = parser.parse_args()
     ok = True
     for path in args.check:
@@ -489,6 +519,10 @@ def main():
     if args.spread:
         for label, arith in VARIANTS.items():
             spread(label, arith)
+    if args.wide:
+        for label, arith in (("guard bit, even rounding, nearest twiddles", GUARD_EVEN_NEAREST),
+                             ("all, two fraction bits into stage 11", SPECIFIED)):
+            wide(label, arith)
     raise SystemExit(0 if ok else 1)
 
 

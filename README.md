@@ -669,9 +669,10 @@ reported and do not fail `make test`.
 - `LOCK_IQ_EXTRA` describes only C/A channels installed at 1 ms, and the
   L2 acceptance runs were not repeated with it.
 - FFT: the worst off-bin tone of the CI set (40 tones at each level, both
-  directions) meets -60 dB by 1.43 dB, at -12 dB. Tones at bins and phases
-  outside the set were not measured. The reset schedules are tied for best,
-  not uniquely best. The synthesis, part and layout figures of
+  directions) meets -60 dB by 1.43 dB, at -12 dB. Tones a few hundredths of
+  a bin from a bin come closer: -60.62 dB is the worst of 1000 per level
+  within 0.1 bin of a bin in `fft_budget.py --wide`, which no make target
+  runs. The reset schedules are tied for best, not uniquely best. The synthesis, part and layout figures of
   `hwk_fft_output` and the engine's cell counts predate the two fraction
   bits from stage 10 to stage 11 (about 170 more flops by the register
   widths) and were not repeated.
