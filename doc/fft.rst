@@ -424,7 +424,10 @@ every tone is transformed in both directions (240 frames). The set is written
 by ``dv/tests/cases/gen_fft_frames.py`` into ``fft_tone_spread.txt`` with its
 double-precision forward spectrum, and the inverse spectrum is that of bin
 (2048 - k) mod 2048. The ``fft/evm_tone_spread`` run of ``make test`` fails
-if any frame exceeds -60 dB.
+if any frame exceeds -60 dB. The ``fft/evm_tone_tuned`` run holds one tone to
+the same bound at the three levels (``fft_tone_tuned_fwd.txt``, bin 722.0124,
+phase 1.5318 rad), the tone closest to the bound that a phase search near a
+bin found.
 
 .. list-table:: EVM of the off-bin tone set (dB)
    :header-rows: 1

@@ -184,8 +184,13 @@ worst are -60.83 dB across the band and -60.62 dB near a bin (bin 1870.03 at
 0 dB, both directions). With one fraction bit 70 to 141 of each thousand
 across the band and 178 to 285 near a bin exceeded -60 dB. Tones a few
 hundredths of a bin from a bin are the worst. One of them (bin 722.0124 at
-0 dB, -60.50 dB at its worst phase) was split by source, and its stage 11
-rounding gave -62.3 dB instead of the -63.97 dB of uniform rounding.
+0 dB) was searched over phase. At 1.5318 rad it gives -59.95 dB forward at
+0 dB and -59.99 dB at -12 dB in both directions, and the engine gives the
+same in ``fft/evm_tone_tuned`` (``make test``), a known issue. In its 0 dB
+forward frame the rounding of stage 11 meets a tie in 46% of its components
+instead of about 12%. The error of stage 11 alone is then -61.3 dB instead
+of the -63.97 dB of uniform rounding (``fft_budget.py --budget``), and
+the sources together give 0.75 dB more than their powers added.
 
 The schedule search finds inverse schedules tied with the reset schedule
 (11110100101 and 11110101010 both give -67.72 dB on product frames), so the

@@ -21,6 +21,9 @@ CARRIER_TABLE_AMPLITUDE = 127
 SNAP_GAIN = 8
 SPREAD_TONES = 40
 SPREAD_BINS = (10.0, 1000.0)
+# the closest tone found by a phase search near a bin, see the FFT results
+TUNED_BIN = 722.0124
+TUNED_PHASE = 1.531839530332681
 
 # G2 output taps by PRN, IS-GPS-200 Table 3-Ia
 G2_TAPS = {
@@ -100,6 +103,10 @@ def frames(kind, rng):
                 phase = rng.uniform(0, 2 * np.pi)
                 tone = TONE_AMPLITUDE * scale * np.exp(2j * np.pi * bin_index * n / POINTS + 1j * phase)
                 yield level, to_int_frame(tone)
+    elif kind == "tone_tuned":
+        for level, scale in zip(LEVELS_DB, scales):
+            tone = TONE_AMPLITUDE * scale * np.exp(2j * np.pi * TUNED_BIN * n / POINTS + 1j * TUNED_PHASE)
+            yield level, to_int_frame(tone)
     # correlation products at the acquisition's weakest and a strong signal
     elif kind == "product":
         code_spectrum = np.fft.fft(replica(PRN, 0.0))
@@ -117,7 +124,7 @@ def write(path, kind, inverse, seed, digits=1):
         out.write(f"// class {kind}, {'inverse' if inverse else 'forward'}, seed {seed}\n")
         out.write("// frame <level dB>, then per sample: input (16-bit real above imaginary, hex), Re Y, Im Y\n")
         out.write("// Y is numpy.fft.fft of the input, or 2048 * numpy.fft.ifft for an inverse frame\n")
-        if kind == "tone_spread":
+        if kind in ("tone_spread", "tone_tuned"):
             out.write("// the inverse transform of a frame is Y at bin (2048 - k) mod 2048\n")
         for level, x in frames(kind, rng):
             y = POINTS * np.fft.ifft(x) if inverse else np.fft.fft(x)
@@ -144,6 +151,7 @@ def main():
 
     # whole numbers keep the file small and change the EVM by far less than 0.01 dB
     write(pathlib.Path(args.out) / "fft_tone_spread.txt", "tone_spread", False, 5, digits=0)
+    write(pathlib.Path(args.out) / "fft_tone_tuned_fwd.txt", "tone_tuned", False, 0)
 
 
 if __name__ == "__main__":

@@ -476,6 +476,22 @@ def wide(label, arith, tones=1000, seed=77):
                       f"  worst {evm.max():7.2f} at bin {bins[evm.argmax()]:9.4f}"
                       f"  above -60 dB {int((evm > -60).sum())} of {tones},"
                       f" clipped {int(result.saturated.sum())}", flush=True)
+    for bin_index in (722.0124, 1870.0325):
+        phase_scan(label, arith, bin_index)
+
+
+def phase_scan(label, arith, bin_index, phases=1024):
+    """One tone at 0 dB and evenly spaced phases, forward, worst EVM."""
+    n = np.arange(POINTS)
+    angles = 2 * np.pi * np.arange(phases) / phases
+    x = 29490 * np.exp(2j * np.pi * bin_index * n / POINTS + 1j * angles[:, None])
+    frames = np.clip(np.round(x.real), -32768, 32767) + 1j * np.clip(np.round(x.imag), -32768, 32767)
+    reference = np.fft.fft(frames, axis=1)
+    result = transform(frames, False, ALL_ONES, arith)
+    error = np.abs(2.0 ** result.exponent[:, None] * (result.re + 1j * result.im) - reference) ** 2
+    evm = 10 * np.log10(error.sum(axis=1) / (np.abs(reference) ** 2).sum(axis=1))
+    print(f"{label:<44}   0 dB bin {bin_index:9.4f} fwd, {phases} phases  worst {evm.max():7.2f}"
+          f" at phase {angles[evm.argmax()]:.3f}", flush=True)
 
 
 def main():
@@ -501,6 +517,8 @@ def main():
                 print_budget("tone_off", inverse, ALL_ONES, arith)
                 print()
         print_budget("tone_on", False, ALL_ONES)
+        print()
+        print_budget("tone_tuned", False, ALL_ONES)
         print()
         print_budget("noise", False, RESET_FWD)
         print()

@@ -489,7 +489,9 @@ module tb_fft;
     real mean[2][3];
     int count[2][3];
     int levels[3] = '{0, -12, -24};
-    path = {case_dir, "/fft_tone_spread.txt"};
+    string name;
+    if (!$value$plusargs("tones=%s", name)) name = "fft_tone_spread.txt";
+    path = {case_dir, "/", name};
     if (read_cases(path, 1'b0, cases) <= 0) begin
       fail({"cannot read ", path});
       return;

@@ -159,6 +159,7 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -73.0 dB worst | `make test`, `fft/evm_tone_on` |
 | FFT error vector magnitude, tone between bins (bin 137.37), all-ones schedule | -60 dB | -62.69 dB worst (-60.09 dB with one fraction bit, -56.1 dB with the earlier rounding) | `make test`, `fft/evm_tone_off` |
 | FFT error vector magnitude, 40 off-bin tones at random bins and phases at each of 0, -12 and -24 dB, both directions, all-ones schedule | -60 dB on every tone | worst -62.61, -61.43 and -62.16 dB at 0, -12 and -24 dB (with one fraction bit -59.10, -59.20 and -59.41 dB, 24 of 240 frames above -60 dB) | `make test`, `fft/evm_tone_spread` |
+| FFT error vector magnitude, tone at bin 722.0124 with the phase found closest to the bound near a bin, all-ones schedule | -60 dB | missed: -59.95 dB forward at 0 dB, -59.99 dB at -12 dB in both directions | `make test`, `fft/evm_tone_tuned` |
 | FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles, repeated on this release's RTL | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
@@ -668,14 +669,15 @@ reported and do not fail `make test`.
   C/N0 windows can still clear code lock.
 - `LOCK_IQ_EXTRA` describes only C/A channels installed at 1 ms, and the
   L2 acceptance runs were not repeated with it.
-- FFT: the worst off-bin tone of the CI set (40 tones at each level, both
-  directions) meets -60 dB by 1.43 dB, at -12 dB. Tones a few hundredths of
-  a bin from a bin come closer: -60.62 dB is the worst of 1000 per level
-  within 0.1 bin of a bin in `fft_budget.py --wide`, which no make target
-  runs. The reset schedules are tied for best, not uniquely best. The synthesis, part and layout figures of
-  `hwk_fft_output` and the engine's cell counts predate the two fraction
-  bits from stage 10 to stage 11 (about 170 more flops by the register
-  widths) and were not repeated.
+- FFT: a tone tuned by a phase search near a bin misses -60 dB by up to
+  0.05 dB (`fft/evm_tone_tuned`, bin 722.0124, -59.95 dB forward at 0 dB).
+  Random tones meet it: the worst of the CI set (40 tones at each level,
+  both directions) by 1.43 dB, and the worst of 1000 per level within
+  0.1 bin of a bin in `fft_budget.py --wide`, which no make target runs, by
+  0.62 dB. The reset schedules are tied for best, not uniquely best. The
+  synthesis, part and layout figures of `hwk_fft_output` and the engine's
+  cell counts predate the two fraction bits from stage 10 to stage 11
+  (about 170 more flops by the register widths) and were not repeated.
 - The users of `hwk_ram_sp` outside the FFT engine and the acquisition
   buffers keep the read hold register, because their reads were not checked.
 - Formal proofs run at reduced sizes (async FIFO of 4 entries, DMA FIFO of 4
