@@ -245,8 +245,9 @@ Benches
        lanes 0 and 1 alone and of lanes 2 and 3 alone, and resets in
        mid-frame. EVM against NumPy spectra at three levels (see the FFT
        specification, section "Reset schedules"), every one of 40 off-bin
-       tones at each level in both directions against -60 dB (section
-       "Off-bin tones"), and the search for the reset schedules
+       tones at each level in both directions and of one tone tuned near a
+       bin against -60 dB (section "Off-bin tones"), and the search for the
+       reset schedules
    * - ``tb_acq_smoke``, ``tb_acq_engine``
      - ``hwk_acq_top`` with a bench FFT model or with ``hwk_fft_top``
      - A reduced search (three PRNs, five bins, 3 ms) on a synthetic snapshot
