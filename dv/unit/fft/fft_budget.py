@@ -24,18 +24,29 @@ class Arithmetic:
     product_even: bool = False
     twiddle_scale: int = 32767
     guard: bool = False
+    tail: bool = False
     exact: bool = False
+
+    def fraction(self, stage):
+        """Fraction bits that a stage passes to the next one."""
+        if self.tail and stage == STAGES - 1:
+            return 2
+        if self.guard and stage % 2 == 1 and stage < STAGES:
+            return 1
+        return 0
 
 
 HALF_UP = Arithmetic()
-SPECIFIED = Arithmetic(guard=True, bfly_even=True, product_even=True, twiddle_scale=32768)
+GUARD_EVEN_NEAREST = Arithmetic(guard=True, bfly_even=True, product_even=True, twiddle_scale=32768)
+SPECIFIED = dataclasses.replace(GUARD_EVEN_NEAREST, tail=True)
 VARIANTS = {
     "half up": HALF_UP,
     "even rounding": Arithmetic(bfly_even=True, product_even=True),
     "nearest twiddles": Arithmetic(twiddle_scale=32768),
     "guard bit": Arithmetic(guard=True),
     "guard bit, even rounding": Arithmetic(guard=True, bfly_even=True, product_even=True),
-    "guard bit, even rounding, nearest twiddles": SPECIFIED,
+    "guard bit, even rounding, nearest twiddles": GUARD_EVEN_NEAREST,
+    "all, two fraction bits into stage 11": SPECIFIED,
 }
 
 
@@ -121,11 +132,11 @@ def transform(frames, inverse, schedules, arith=SPECIFIED, record=None, begin=No
         saturated |= ((values > top) | (values < low)).any(axis=1)
         return np.clip(values, low, top)
 
-    def rnd(values, shift, rounds, even):
-        scaled = values / (2.0 ** shift)
-        if arith.exact or not rounds:
-            return scaled
-        return np.round(scaled) if even else np.floor(scaled + 0.5)
+    def rnd(values, shift, fraction, even):
+        scaled = values * 2.0 ** (fraction - shift)
+        if arith.exact:
+            return scaled / 2.0 ** fraction
+        return (np.round(scaled) if even else np.floor(scaled + 0.5)) / 2.0 ** fraction
 
     def note(source, stage, exact_re, exact_im, got_re, got_im):
         if record is not None:
@@ -151,9 +162,9 @@ def transform(frames, inverse, schedules, arith=SPECIFIED, record=None, begin=No
         if begin is not None and s < begin[0]:
             continue
 
-        # the first butterfly of a radix-2^2 element keeps one fraction bit
-        first_of_pair = arith.guard and s % 2 == 1 and s < STAGES
-        top = high + 0.5 if first_of_pair else high
+        # the first butterfly of a radix-2^2 element keeps one fraction bit, stage 10 two
+        fraction = arith.fraction(s)
+        top = high + 1.0 - 2.0 ** -fraction if fraction else high
         if begin is None or s > begin[0]:
             view_re = re.reshape(count, -1, 2, half)
             view_im = im.reshape(count, -1, 2, half)
@@ -165,9 +176,9 @@ def transform(frames, inverse, schedules, arith=SPECIFIED, record=None, begin=No
             pairs_im[:, :, 1] = view_im[:, :, 0] - view_im[:, :, 1]
             exact_re = pairs_re.reshape(count, POINTS) / (2.0 ** k[:, :, 0])
             exact_im = pairs_im.reshape(count, POINTS) / (2.0 ** k[:, :, 0])
-            rounds = not first_of_pair
-            re = clip(rnd(pairs_re.reshape(count, POINTS), k[:, :, 0], rounds, arith.bfly_even), top)
-            im = clip(rnd(pairs_im.reshape(count, POINTS), k[:, :, 0], rounds, arith.bfly_even), top)
+            shift = k[:, :, 0]
+            re = clip(rnd(pairs_re.reshape(count, POINTS), shift, fraction, arith.bfly_even), top)
+            im = clip(rnd(pairs_im.reshape(count, POINTS), shift, fraction, arith.bfly_even), top)
             note("butterfly", s, exact_re, exact_im, re, im)
         if s == STAGES:
             break
@@ -204,8 +215,8 @@ def transform(frames, inverse, schedules, arith=SPECIFIED, record=None, begin=No
             exact_im = im.copy()
             exact_re[:, multiply] = full_re / 2.0 ** PRODUCT_SHIFT
             exact_im[:, multiply] = full_im / 2.0 ** PRODUCT_SHIFT
-            re[:, multiply] = clip(rnd(full_re, PRODUCT_SHIFT, True, arith.product_even), high)
-            im[:, multiply] = clip(rnd(full_im, PRODUCT_SHIFT, True, arith.product_even), high)
+            re[:, multiply] = clip(rnd(full_re, PRODUCT_SHIFT, fraction, arith.product_even), top)
+            im[:, multiply] = clip(rnd(full_im, PRODUCT_SHIFT, fraction, arith.product_even), top)
             note("product", s, exact_re, exact_im, re, im)
 
     order = bitrev(np.arange(POINTS))
@@ -418,25 +429,20 @@ def search(names, inverse, arith, keep=4):
     return [(worst[i], int(i)) for i in order[:keep]]
 
 
-def spread(label, arith, tones=40, seed=5):
-    """Off-bin tones at random bins and phases, all-ones schedule, worst and mean EVM per level."""
-    rng = np.random.default_rng(seed)
-    n = np.arange(POINTS)
+def spread(label, arith):
+    """Off-bin tones of the spread case file, all-ones schedule, worst and mean EVM per level."""
+    cases = read_cases(CASE_DIR / "fft_tone_spread.txt")
+    levels = np.array([c[0] for c in cases])
+    frames = np.array([c[1] for c in cases])
+    forward = np.array([c[2] for c in cases])
     for level in LEVELS_DB:
-        frames = []
-        for _ in range(tones):
-            bin_index = rng.uniform(10, 1000)
-            phase = rng.uniform(0, 2 * np.pi)
-            x = 29490 * 10 ** (level / 20) * np.exp(2j * np.pi * bin_index * n / POINTS + 1j * phase)
-            frames.append(np.clip(np.round(x.real), -32768, 32767)
-                          + 1j * np.clip(np.round(x.imag), -32768, 32767))
-        frames = np.array(frames)
+        pick = levels == level
         for inverse in (False, True):
+            # the inverse transform is the forward one at bin (2048 - k) mod 2048
+            reference = forward[pick]
             if inverse:
-                reference = np.fft.ifft(frames, axis=1) * POINTS
-            else:
-                reference = np.fft.fft(frames, axis=1)
-            result = transform(frames, inverse, ALL_ONES, arith)
+                reference = reference[:, (-np.arange(POINTS)) % POINTS]
+            result = transform(frames[pick], inverse, ALL_ONES, arith)
             error = np.abs(2.0 ** result.exponent[:, None] * (result.re + 1j * result.im)
                            - reference) ** 2
             evm = 10 * np.log10(error.sum(axis=1) / (np.abs(reference) ** 2).sum(axis=1))
@@ -444,17 +450,63 @@ def spread(label, arith, tones=40, seed=5):
                   f"  mean {10 * np.log10(np.mean(10 ** (evm / 10))):7.2f}")
 
 
+def wide(label, arith, tones=1000, seed=77):
+    """Random tones over the whole band and within 0.1 bin of a bin, worst EVM per level."""
+    rng = np.random.default_rng(seed)
+    n = np.arange(POINTS)
+    for level in LEVELS_DB:
+        for spread_name in ("band", "near bin"):
+            if spread_name == "band":
+                bins = rng.uniform(1, POINTS - 1, tones)
+            else:
+                bins = rng.integers(1, POINTS - 1, tones) + rng.uniform(-0.1, 0.1, tones)
+            phases = rng.uniform(0, 2 * np.pi, tones)
+            x = 29490 * 10 ** (level / 20) * np.exp(2j * np.pi * bins[:, None] * n / POINTS
+                                                    + 1j * phases[:, None])
+            frames = (np.clip(np.round(x.real), -32768, 32767)
+                      + 1j * np.clip(np.round(x.imag), -32768, 32767))
+            for inverse in (False, True):
+                reference = (np.fft.ifft(frames, axis=1) * POINTS if inverse
+                             else np.fft.fft(frames, axis=1))
+                result = transform(frames, inverse, ALL_ONES, arith)
+                error = np.abs(2.0 ** result.exponent[:, None] * (result.re + 1j * result.im)
+                               - reference) ** 2
+                evm = 10 * np.log10(error.sum(axis=1) / (np.abs(reference) ** 2).sum(axis=1))
+                print(f"{label:<44}{level:>4} dB {spread_name:<9}{'inv' if inverse else 'fwd'}"
+                      f"  worst {evm.max():7.2f} at bin {bins[evm.argmax()]:9.4f}"
+                      f"  above -60 dB {int((evm > -60).sum())} of {tones},"
+                      f" clipped {int(result.saturated.sum())}", flush=True)
+    for bin_index in (722.0124, 1870.0325):
+        phase_scan(label, arith, bin_index)
+
+
+def phase_scan(label, arith, bin_index, phases=1024):
+    """One tone at 0 dB and evenly spaced phases, forward, worst EVM."""
+    n = np.arange(POINTS)
+    angles = 2 * np.pi * np.arange(phases) / phases
+    x = 29490 * np.exp(2j * np.pi * bin_index * n / POINTS + 1j * angles[:, None])
+    frames = np.clip(np.round(x.real), -32768, 32767) + 1j * np.clip(np.round(x.imag), -32768, 32767)
+    reference = np.fft.fft(frames, axis=1)
+    result = transform(frames, False, ALL_ONES, arith)
+    error = np.abs(2.0 ** result.exponent[:, None] * (result.re + 1j * result.im) - reference) ** 2
+    evm = 10 * np.log10(error.sum(axis=1) / (np.abs(reference) ** 2).sum(axis=1))
+    print(f"{label:<44}   0 dB bin {bin_index:9.4f} fwd, {phases} phases  worst {evm.max():7.2f}"
+          f" at phase {angles[evm.argmax()]:.3f}", flush=True)
+
+
 def main():
     np.seterr(divide="ignore")
     parser = argparse.ArgumentParser()
     parser.add_argument("--check", type=pathlib.Path, action="append", default=[],
                         help="bench dump to compare bit for bit")
-    parser.add_argument("--arith", choices=VARIANTS, default="guard bit, even rounding, nearest twiddles",
+    parser.add_argument("--arith", choices=VARIANTS, default="all, two fraction bits into stage 11",
                         help="arithmetic for --check")
     parser.add_argument("--budget", action="store_true")
     parser.add_argument("--variants", action="store_true")
     parser.add_argument("--search", action="store_true", help="every schedule on each class set")
     parser.add_argument("--spread", action="store_true", help="random off-bin tones")
+    parser.add_argument("--wide", action="store_true",
+                        help="1000 random tones per level over the band and near a bin")
     args = parser.parse_args()
     ok = True
     for path in args.check:
@@ -465,6 +517,8 @@ def main():
                 print_budget("tone_off", inverse, ALL_ONES, arith)
                 print()
         print_budget("tone_on", False, ALL_ONES)
+        print()
+        print_budget("tone_tuned", False, ALL_ONES)
         print()
         print_budget("noise", False, RESET_FWD)
         print()
@@ -483,6 +537,10 @@ def main():
     if args.spread:
         for label, arith in VARIANTS.items():
             spread(label, arith)
+    if args.wide:
+        for label, arith in (("guard bit, even rounding, nearest twiddles", GUARD_EVEN_NEAREST),
+                             ("all, two fraction bits into stage 11", SPECIFIED)):
+            wide(label, arith)
     raise SystemExit(0 if ok else 1)
 
 
