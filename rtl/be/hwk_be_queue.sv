@@ -3,7 +3,12 @@
 module hwk_be_queue
   import hwk_pkg::*;
   import hwk_be_pkg::*;
-(
+#(
+    parameter int unsigned Depth    = QueueDepth,
+    parameter int unsigned Markers  = MarkerDepth,
+    parameter int unsigned Channels = NumChannels,
+    parameter int unsigned Spacing  = EntrySpacing
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic        be_valid_i,
@@ -23,9 +28,10 @@ module hwk_be_queue
     output logic        busy_o
 );
 
-  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
-  localparam int unsigned MarkerCountW = $clog2(MarkerDepth + 1);
-  localparam int unsigned SpacingCountW = $clog2(EntrySpacing);
+  localparam int unsigned QueueCountW = $clog2(Depth + 1);
+  localparam int unsigned MarkerCountW = $clog2(Markers + 1);
+  localparam int unsigned BufferAddrW = $clog2(Channels);
+  localparam int unsigned SpacingCountW = $clog2(Spacing);
 
   // entries in arrival order
   queue_word_t queue_in;
@@ -45,7 +51,7 @@ module hwk_be_queue
 
   hwk_fifo_sync #(
       .Width($bits(queue_word_t)),
-      .Depth(QueueDepth)
+      .Depth(Depth)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -65,7 +71,7 @@ module hwk_be_queue
 
   hwk_fifo_sync #(
       .Width($bits(block_t)),
-      .Depth(MarkerDepth)
+      .Depth(Markers)
   ) u_marker_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -89,14 +95,14 @@ module hwk_be_queue
       };
 
   hwk_ram_sp #(
-      .Depth(NumChannels),
+      .Depth(Channels),
       .Width(DumpWordW)
   ) u_dump_buffer (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (dump_ram_en),
       .we_i   (push_dump),
-      .addr_i (push_dump ? be_entry_i.chan : queue_head.chan),
+      .addr_i (BufferAddrW'(push_dump ? be_entry_i.chan : queue_head.chan)),
       .wdata_i(dump_ram_in),
       .rdata_o(dump_ram_word)
   );
@@ -119,7 +125,7 @@ module hwk_be_queue
       entry_q <= '0;
     end else begin
       if (dispatch_o) begin
-        spacing_q <= SpacingCountW'(EntrySpacing - 1);
+        spacing_q <= SpacingCountW'(Spacing - 1);
       end else if (spacing_q != '0) begin
         spacing_q <= spacing_q - 1'b1;
       end
@@ -137,11 +143,11 @@ module hwk_be_queue
   assign busy_o = be_valid_i || queue_valid || entry_valid_q;
 
   `HWK_ASSERT(queue_never_full_a, be_valid_i |-> be_ready_o, clk_i, rst_ni)
-  `HWK_ASSERT(queue_margin_a, 32'(queue_count) < QueueDepth, clk_i, rst_ni)
+  `HWK_ASSERT(queue_margin_a, 32'(queue_count) < Depth, clk_i, rst_ni)
   `HWK_ASSERT(marker_never_full_a, push_marker |-> marker_in_ready, clk_i, rst_ni)
-  `HWK_ASSERT(marker_margin_a, 32'(marker_count) < MarkerDepth, clk_i, rst_ni)
+  `HWK_ASSERT(marker_margin_a, 32'(marker_count) < Markers, clk_i, rst_ni)
   `HWK_ASSERT(marker_block_ready_a, marker_pop_i |-> marker_fifo_valid, clk_i, rst_ni)
-  `HWK_ASSERT(dump_chan_range_a, push_dump |-> (32'(be_entry_i.chan) < NumChannels), clk_i, rst_ni)
-  `HWK_ASSERT(dispatch_spacing_a, dispatch_o |=> !dispatch_o [* (EntrySpacing - 1)], clk_i, rst_ni)
+  `HWK_ASSERT(dump_chan_range_a, push_dump |-> (32'(be_entry_i.chan) < Channels), clk_i, rst_ni)
+  `HWK_ASSERT(dispatch_spacing_a, dispatch_o |=> !dispatch_o [* (Spacing - 1)], clk_i, rst_ni)
 
 endmodule
