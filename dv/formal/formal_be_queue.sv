@@ -20,20 +20,20 @@ module formal_be_queue
   localparam int unsigned Slots = 2 ** SeqW;
   localparam int unsigned KeepW = 8;
 
-  logic        be_ready;
-  logic        dispatch;
-  logic        dispatch_dump;
-  channel_t    dispatch_chan;
-  logic        entry_valid;
-  queue_word_t entry;
-  dump_tag_t   entry_tag;
-  acc_t        entry_acc;
-  block_t      marker_block;
-  logic        busy;
-  be_entry_t   entry_in;
+  logic                   be_ready;
+  logic                   dispatch;
+  logic                   dispatch_dump;
+  channel_t               dispatch_chan;
+  logic                   entry_valid;
+  queue_word_t            entry;
+  dump_tag_t              entry_tag;
+  acc_t                   entry_acc;
+  block_t                 marker_block;
+  logic                   busy;
+  be_entry_t              entry_in;
 
   // entries carry their arrival number in the generation field
-  logic [SeqW-1:0] in_seq_q;
+  logic        [SeqW-1:0] in_seq_q;
 
   always_comb begin
     entry_in     = be_entry_i;
@@ -77,19 +77,19 @@ module formal_be_queue
   end
 
   // scoreboard by arrival number
-  logic                              push;
-  logic                              push_dump;
-  logic                              push_marker;
-  logic                              leave_dump;
-  logic           [        SeqW-1:0] out_seq_q;
-  logic           [        SeqW-1:0] held;
-  be_entry_kind_e [       Slots-1:0] kind_q;
-  channel_t       [       Slots-1:0] chan_q;
-  logic           [       Slots-1:0][KeepW-1:0] acc_q;
-  logic           [    Channels-1:0] dump_held_q;
-  logic           [        SeqW-1:0] marker_in_q;
-  logic           [        SeqW-1:0] marker_out_q;
-  logic           [       Slots-1:0][KeepW-1:0] marker_block_q;
+  logic                                     push;
+  logic                                     push_dump;
+  logic                                     push_marker;
+  logic                                     leave_dump;
+  logic           [    SeqW-1:0]            out_seq_q;
+  logic           [    SeqW-1:0]            held;
+  be_entry_kind_e [   Slots-1:0]            kind_q;
+  channel_t       [   Slots-1:0]            chan_q;
+  logic           [   Slots-1:0][KeepW-1:0] acc_q;
+  logic           [Channels-1:0]            dump_held_q;
+  logic           [    SeqW-1:0]            marker_in_q;
+  logic           [    SeqW-1:0]            marker_out_q;
+  logic           [   Slots-1:0][KeepW-1:0] marker_block_q;
 
   assign push = be_valid_i && be_ready;
   assign push_dump = push && (be_entry_i.kind == EntryDump);
@@ -99,11 +99,11 @@ module formal_be_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_seq_q      <= '0;
-      out_seq_q     <= '0;
-      dump_held_q   <= '0;
-      marker_in_q   <= '0;
-      marker_out_q  <= '0;
+      in_seq_q     <= '0;
+      out_seq_q    <= '0;
+      dump_held_q  <= '0;
+      marker_in_q  <= '0;
+      marker_out_q <= '0;
     end else begin
       if (push) begin
         in_seq_q <= in_seq_q + 1'b1;

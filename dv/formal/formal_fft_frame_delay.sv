@@ -39,12 +39,12 @@ module formal_fft_frame_delay
   end
 
   // the newest two frames in, each with the cycles since its word 0
-  logic              cur_q;
-  logic              prev_q;
-  logic [SinceW-1:0] cur_since_q;
-  logic [SinceW-1:0] prev_since_q;
-  frame_ctl_t        cur_ctl_q;
-  frame_ctl_t        prev_ctl_q;
+  logic                    cur_q;
+  logic                    prev_q;
+  logic       [SinceW-1:0] cur_since_q;
+  logic       [SinceW-1:0] prev_since_q;
+  frame_ctl_t              cur_ctl_q;
+  frame_ctl_t              prev_ctl_q;
 
   function automatic logic [SinceW-1:0] older(logic [SinceW-1:0] since);
     return (since == SinceMax) ? since : since + 1'b1;
