@@ -3,6 +3,7 @@
 module hwk_ram_sp #(
     parameter  int unsigned Depth = 2048,
     parameter  int unsigned Width = 32,
+    parameter  bit          HoldRead = 1'b1,
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,
