@@ -495,6 +495,15 @@ below and states its properties as immediate assertions over registered
 state, with counting and history registers in the wrapper where a property
 needs them. Every proved property is also written as a concurrent assertion
 at the end of the RTL module, so the unit benches check it in simulation.
+The properties of the back end's queue and completion stage and of the FFT
+engine's frame delay line, input buffer, reorder buffer and input part are
+written instead in bound checkers (``hwk_be_queue_check``,
+``hwk_be_done_check``, ``hwk_fft_frame_delay_check``,
+``hwk_fft_inbuf_check``, ``hwk_fft_reorder_check`` and
+``hwk_fft_input_check``), which carry the same counting registers. The
+``be_smoke`` and ``be_model`` benches bind the first two to the back end at
+its full size, and the ``fft`` and ``fft_smoke`` benches bind the other four
+to every instance in the engine.
 
 RAMs are replaced in proofs by one of two models of ``hwk_ram_sp``. The
 free model leaves the read data undriven, so the prover takes any value on
@@ -554,6 +563,64 @@ in those bits.
        from the correlator or the back end carries the generation in force
        for that channel on every beat.
      - smtbmc yices, k-induction of depth 3
+   * - ``be_queue`` (``order``)
+     - ``hwk_be_queue``, 4 entries, 2 channels, 2 marker blocks, one
+       dispatch every 2 cycles
+     - Every entry taken leaves the output register once and in the order
+       it was taken, with its kind and channel, so the entries of each
+       channel stay in order. ``dispatch_dump_o`` and ``dispatch_chan_o``
+       describe the entry being dispatched. The queue holds at most its
+       depth plus the entry in its output register, and ``busy_o`` is high
+       while it holds an entry.
+     - abc pdr, unbounded
+   * - ``be_queue`` (``dumps``)
+     - as ``order``
+     - A dump leaves with the sums it arrived with (``entry_acc_o``).
+     - abc pdr, unbounded
+   * - ``be_queue`` (``markers``)
+     - as ``order``
+     - At each ``marker_pop_i``, ``marker_block_o`` is the block of the
+       oldest marker not yet popped.
+     - abc pdr, unbounded
+   * - ``be_done``
+     - ``hwk_be_done`` with its retire FIFO of 2 entries, behind a reorder
+       buffer of 4 entries in the wrapper
+     - Every dump that is not stale leaves the reorder buffer through its
+       retirement, once and in queue order, and only after it was issued.
+       Unless the dump is held, the loop state written at its retirement
+       carries its own loop results. It retires only after its
+       control-context updates are written (one, two for an aided L1 dump,
+       none for a held dump).
+     - smtbmc yices, k-induction of depth 3
+   * - ``fft_frame_delay`` (``delay1`` to ``delay256``)
+     - ``hwk_fft_frame_delay`` at each delay that the engine uses: 1, 2, 3,
+       4, 7, 8, 10, 16, 32, 34, 64, 103, 128, 130 and 256 cycles
+     - Every frame start leaves once, exactly the delay later, with the
+       control record (id, direction and schedule) it entered with, and the
+       record is held for the frame. The word index counts 0 to 511 with
+       the valid high, and the output is idle otherwise.
+     - smtbmc yices, k-induction of depth 2
+   * - ``fft_inbuf``
+     - ``hwk_fft_inbuf``
+     - Every frame leaves once, 515 cycles after its word 0 entered, with
+       the control record it entered with and with ``out_norm_o`` equal to
+       the specification's normalization m of its own 2048 samples.
+     - smtbmc yices, k-induction of depth 2
+   * - ``fft_reorder``
+     - ``hwk_fft_reorder``
+     - Every frame leaves once, 514 cycles after its word 0 entered, with
+       the control record it entered with.
+     - smtbmc yices, k-induction of depth 2
+   * - ``fft_input``
+     - ``hwk_fft_input``
+     - Each frame writes one metadata record, with the direction and tag
+       sampled with word 0, in the cycle after word 0 enters. It writes one
+       exponent record 516 cycles later with the same id and the block
+       exponent E of the specification, the schedule's bit count less m of
+       its own samples. It leaves the part 619 cycles after word 0 entered,
+       once, with that id, its direction and its schedule. Two frames in
+       the part at once have different ids.
+     - smtbmc yices, k-induction of depth 2
 
 The environments are as follows. In ``fifo_async`` the data are a sequence
 number, and the FIFO does not look at its data. In ``regs_top`` a target
@@ -565,12 +632,13 @@ write-backs, and writes back in visit order with the generation that
 ``chan_gen_o`` showed at the visit. The back end releases and writes the
 control context only of channels whose dumps it holds, never releases a
 channel while its control write is waiting, and reports idle only when it
-holds no dump. The register block, the channel start and the block
-comparisons are cut out of the scheduler proof, so their outputs are free
-on every cycle. The wrapper also asserts the invariants that close the
-induction, such as the write-back pending mask equal to the write-backs
-owed and each in-flight count equal to the dumps held for the channel and
-its L1 partner.
+holds no dump. The ``cutpoint`` line of ``sched_top.sby`` names the
+register block, the channel start and the block comparisons, but
+``read_slang`` hands Yosys a flattened design in which no module of those
+names is left, so nothing is cut and the proof runs with the real modules.
+The wrapper also asserts the invariants that close the induction, such as
+the write-back pending mask equal to the write-backs owed and each
+in-flight count equal to the dumps held for the channel and its L1 partner.
 
 Note that a prefetch can be under way when the dump of the channel's L1
 partner arrives, if the correlator takes longer than the prefetch to write
@@ -578,8 +646,59 @@ back the partner's visit. The proof therefore checks the channel's own
 dumps at the prefetch. ``prefetch_guard_a`` in the RTL checks the whole
 count, and the benches check it with the correlator's real latency.
 
-The back end's queue and the FFT engine's frame and exponent pairing have
-no proof yet.
+In ``be_queue`` every entry carries its arrival number in the generation
+field, and the kinds, channels, sums and marker blocks are free. The dump
+buffer is the keeping model, so only the low 8 bits of the sums are
+compared, and the marker blocks are compared in their low 8 bits too. A dump
+of a channel arrives only while no dump of the channel is held in the queue
+or its output register, which the specification's one dump per channel in
+the back end implies. Channel numbers are below the proof's channel count, a
+marker arrives only while fewer than two marker blocks are held, a marker
+block is popped only after its marker arrived, and ``dispatch_allow_i`` is
+free. The wrapper uses only the ports of ``hwk_be_queue``, so the proof
+stands if the queue moves into RAM behind the wrapper. The dispatch spacing
+is a parameter of the queue (``Spacing``, 16 by default), set to 2 in the
+proof so that the prover fills the queue in few steps.
+
+Note that ``be_ready_o`` does not look at the marker FIFO. A marker that
+arrives while the FIFO holds ``MarkerDepth`` blocks loses its block, and the
+proof assumes the specification's marker rate instead.
+``marker_never_full_a`` checks that rate in simulation.
+
+In ``be_done`` the wrapper holds the reorder buffer, whose entries are of
+any kind, stale or not. It numbers the dumps that are not stale in queue
+order and passes the number as the channel of the entry and of its
+contexts, and the loop results carry it in their acceleration field. The
+results of the dumps become ready in queue order, and the hold bit, band
+and partner's aiding of each dump are free and fixed per dump. The
+control-context engine takes an update only while it holds fewer than two
+and writes them in the order it took them, the splitter answers each
+request once, and no install runs. The wrapper asserts the invariants that
+close the induction over the retire FIFO, the update counts and the issue
+state.
+
+In ``fft_frame_delay`` a frame start comes at least 512 cycles after the one
+before, as the input contract implies. The wrapper also asserts the
+invariants that close the induction, the pending start and its count against
+the cycles since the newest start.
+
+In ``fft_inbuf``, ``fft_reorder`` and ``fft_input`` the samples are free, and a frame is
+512 valid words in consecutive cycles with the first-word flag on word 0
+(and the word index counting from 0 in ``fft_reorder``), as the input
+contract asks. The wrapper computes m from the clrsb of every component,
+independently of the buffer's OR of magnitudes. The bank RAMs are the free
+model, and the wrappers assert the induction helpers over the write and
+read registers, the norm line and the output delay line.
+
+The FFT proofs cover the blocks that carry the control record of a frame
+(id, direction and schedule): the frame delay line of every stage and of the
+pad line, the input part with its input buffer and the records it sends,
+and the reorder buffer. The clipping reports, the output part's records of
+metadata, exponent and saturation by id and their lookup at word 0, the
+distinct ids of all five frames in flight and the four-frame latency of the
+whole engine have no proof. A proof of the whole engine with the clipping
+reports of the stages cut did not finish within the 2-minute guide (abc
+pdr).
 
 Handover runs
 -------------

@@ -508,11 +508,13 @@ record with the model.
 |---|---|---|
 | Line and branch coverage of the RTL, all 26 CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 187 CI runs | 99.1% of lines (4,361 of 4,400), 98.5% of branches (3,094 of 3,141), every unit at or above 95.8% of each | `make test`, `make coverage` |
 | Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. All 13 cover properties in the RTL are hit | `make test`, `make coverage` |
-| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels) | every proof passes, unbounded (abc pdr) or by k-induction of depth 3 to 4 | `make formal` |
+| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization) and reorder buffer (control record) | 28 of 28 proofs pass in 152 CPU-s (69 CPU-s the longest, `be_queue dumps`), unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
 | Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 40 rows across 14 units | 35 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` |
 
-Each proved property is also a concurrent assertion in its RTL module, so
-the unit's Verilator tests check it too. Mutant M04 is proved equivalent by
+Each proved property is also a concurrent assertion in its RTL module, or
+for the back-end queue and completion stage and the FFT frame delay line,
+input part and reorder buffer in a checker bound to the module, so the
+unit's Verilator tests check it too. Mutant M04 is proved equivalent by
 eqy, M39 by eqy on `hwk_acq_wipe`, and M40 by a k-induction of depth 2 on
 the latch-register block beside the real latch store
 (`dv/mutants/prove_context.sh`). M20 and M27 are waived with reasons in
@@ -672,9 +674,18 @@ reported and do not fail `make test`.
 - The users of `hwk_ram_sp` outside the FFT engine and the acquisition
   buffers keep the read hold register, because their reads were not checked.
 - Formal proofs run at reduced sizes (async FIFO of 4 entries, DMA FIFO of 4
-  records), the scheduler proof assumes its correlator and back-end
-  neighbours, and the back end's queue, the FFT's frame pairing and the DMA
-  writer's burst side are not proved.
+  records, back-end queue of 4 entries with 2 channels, 2 marker blocks and
+  one dispatch every 2 cycles, back-end completion stage behind a reorder
+  buffer of 4 entries), and the scheduler proof assumes its correlator and
+  back-end neighbours. The FFT proofs cover the blocks that carry a frame's
+  control record (frame delay lines, input part, reorder buffer). The
+  clipping reports, the output part's records by id and the four-frame
+  latency of the whole engine are not proved, and a proof of the whole
+  engine did not finish. The DMA writer's burst side is not proved.
+- The back end's queue takes a marker whatever the fill of its marker FIFO,
+  so a marker that arrives while 4 marker blocks are held loses its block.
+  The queue proof assumes the specification's marker rate, and
+  `marker_never_full_a` checks it in simulation.
 - The top-level benches measure lines and branches of `rtl/top`, the
   register block, DMA writer, measurement unit, scheduler, sample port,
   snapshot decimator and code generators only (`dv/cov/top.vlt`). The FFT
