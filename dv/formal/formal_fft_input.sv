@@ -46,6 +46,11 @@ module formal_fft_input
 
   assign unused = ^{out_valid, out_index, out_data};
 
+  // the part leaves reset one cycle after its port, through its entry register
+  logic rst_n;
+
+  assign rst_n = dut.u_rst_entry.rst_no;
+
   // reset in the first cycle
   logic started_q = 1'b0;
 
@@ -72,8 +77,8 @@ module formal_fft_input
   // frames of 512 words in consecutive cycles at the port
   word_index_t word_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       word_q <= '0;
     end else if (in_valid_i) begin
       word_q <= word_q + 1'b1;
@@ -82,6 +87,7 @@ module formal_fft_input
 
   always_comb begin
     assume (started_q || !rst_ni);
+    assume (rst_n || !in_valid_i);
     assume ((word_q == '0) || in_valid_i);
   end
 
@@ -97,8 +103,8 @@ module formal_fft_input
   norm_t       norm_q;
   norm_t       frame_norm;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       valid_q <= 1'b0;
       index_q <= '0;
       data_q  <= '0;
@@ -130,8 +136,8 @@ module formal_fft_input
 
   assign frame_norm = (!first && (norm_q < word_norm)) ? norm_q : word_norm;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       norm_q <= '0;
     end else if (valid_q) begin
       norm_q <= frame_norm;
@@ -152,8 +158,8 @@ module formal_fft_input
   norm_t                   cur_norm_q;
   norm_t                   prev_norm_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       cur_q        <= 1'b0;
       prev_q       <= 1'b0;
       cur_since_q  <= '0;
@@ -212,7 +218,7 @@ module formal_fft_input
   assign prev_out    = prev_q && (32'(prev_since_q) == PartOut);
 
   always_comb begin
-    if (rst_ni) begin
+    if (rst_n) begin
       // each frame writes its metadata record as word 0 enters, its exponent record once and
       // with the same id, and leaves the part once with that id, its direction and its schedule
       assert (meta_record.valid == first);
@@ -239,7 +245,7 @@ module formal_fft_input
   assign prev_pad = prev_q && (32'(prev_since_q) > BufOut) && (32'(prev_since_q) < PartOut);
 
   always_comb begin
-    if (rst_ni) begin
+    if (rst_n) begin
       assert (!cur_q || (cur_since_q != '0));
       assert (!prev_q || cur_q);
       assert (!prev_q || (prev_since_q == SinceMax)
