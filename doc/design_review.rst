@@ -332,4 +332,75 @@ against the plan once the first whole-block synthesis had been run.
        budgets after synthesis. After placement the register block and
        ``hwk_fft_input`` meet them, and the snapshot decimator, scheduler,
        DMA writer and measurement unit miss on input ports whose registers
-       lie far from their pins (README, "Layout").
+       lie far from their pins (README, "Layout"). CR6 replaced these
+       budgets.
+   * - CR6
+     - The 150 ps input budget forced a register at both ends of every unit
+       boundary and left 1.4 ns to a wire that needs about 0.5 ns. Parts
+       whose logic sits right behind their inputs missed by 170 to 1,160 ps
+       (``hwk_corr_nco``, ``hwk_acq_feed``, ``hwk_corr_front``,
+       ``hwk_corr_merge`` and the back end), and the input registers added
+       across the block moved one aided CM pull-in out of lock. A first
+       replacement (376 ps of wire and 1,200 ps of input logic) summed to
+       the period exactly and left nothing for the skew between clock trees
+       built in separate runs.
+     - layout fails
+     - Registered outputs reach their port within 300 ps, the wire gets
+       476 ps and the skew 100 ps, and an input may pass 1,000 ps of logic,
+       setup included, to its first register. Hold is checked at 50 ps. The
+       block's own ports register their inputs within 400 ps and drive
+       registered outputs within 300 ps, because an integrator's AXI ready
+       may depend on valid (interface specification, "Port timing").
+     - ``syn/constraint.sdc``. Every unit and cut part outside the back end
+       meets 533 MHz in ``make synth UNIT=name`` under these budgets
+       (README, "Synthesis"), after the NCO part took its setup through a
+       copy register and the feed part sent its request through a copy.
+       The whole block's ``make synth`` and the layouts are in the README.
+   * - CR7
+     - The scheduler reads ``be_idle_i`` through a register and first uses
+       it three cycles after an install, which holds only while the back
+       end lowers it within three cycles. One more register on that
+       crossing installs over a channel whose dump is still in flight.
+     - data corruption
+     - Every interlock between units is a handshake or a registered flag
+       that the receiver waits on.
+     - Not yet covered. The scheduler side still samples ``be_idle_i`` after
+       three cycles, which the README lists as a known issue.
+   * - CR8
+     - Three back-end parts of 40,000 cells cannot hold 148,848 cells, and
+       moving the queue and context buffer into RAM saves about 31,000,
+       which leaves the sequencer near 47,500.
+     - layout fails
+     - At least four parts, each planned at about 35,000 cells: arithmetic
+       with the control-context engine, lock and handover, sequencer front
+       (queue, context buffer, completion) and sequencer settings (install,
+       channel settings, register block).
+     - Not yet covered. The back end is still one layout unit of
+       148,848 cells (README, known issues).
+   * - CR9
+     - Operands sent from the sequencer to the shared multipliers and the
+       CORDIC come back on fixed slots. A register added later on that
+       crossing shifts every product into another slot, and no handshake
+       fails, so loop state is silently wrong.
+     - data corruption
+     - Every user of a shared multiplier or the CORDIC sits in the same part
+       as it. Only registered, tagged entries cross forward, and write-backs
+       carry their channel and field.
+     - Not yet covered, with CR8.
+   * - CR10
+     - A RAM word sent from the macro (about 220 ps clock to data) straight
+       to another part leaves about 80 ps for the wrapper and the route,
+       and writes from another part reach macro pins with no hold margin,
+       which cost the DMA writer 1,435 and the scheduler 1,101 hold
+       buffers and the scheduler its routing. The block's reset release
+       reached every unit from one synchronizer with 938 ps and no register
+       on the way.
+     - layout fails
+     - RAM read data is registered before it leaves a part, so reads start
+       two steps ahead, and writes from another part are registered before
+       the macro. The synchronized reset passes through one register
+       (``hwk_rst_entry``) at the entry of every unit or part.
+     - ``syn/pnr_report.py`` gives the hold buffers inserted and the reset
+       recovery slack at both corners for every ``make pnr`` run and fails
+       a run with negative recovery slack. The runs on
+       this release are in the README ("Layout").
