@@ -208,15 +208,15 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=corr_nco` | this release, present SDC | 34,928 | 6,637 | 5,215 |  | +125.2 ps (-333.0 ps before its setup copy, from `setup_param_i` into the arm step registers) | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
 | `make synth UNIT=corr_datapath` | this release, present SDC | 26,382 | 2,422 | 3,227 |  | +92.9 ps | `sums_o` to its port |
 | `make synth UNIT=corr_merge` | this release, present SDC | 30,023 | 8,191 | 5,040 |  | +148.6 ps | `wb_valid_o` to its port |
-| `make synth UNIT=acq_feed` | this release, 150 ps SDC | 27,175 |  | 6,950 | 2 | missed: -778.5 ps |  |
+| `make synth UNIT=acq_feed` | this release, present SDC | 27,585 | 4,766 | 7,043 | 2 | +45.8 ps (-71.8 ps on `req_o` before its copy register) | `reg_req_i` to the CM setup's Doppler centre |
 | `make synth UNIT=acq_prod` | this release, present SDC | 31,359 | 2,519 | 17,514 | 4 | +134.3 ps | `out_tag` to `out_meta_o` |
 | `make synth UNIT=acq_search` | this release, present SDC | 21,897 | 3,645 | 8,708 | 16 | +120.1 ps | `u_power.reference_o` to `reference_o` |
 | `make synth UNIT=fft_pair0` | this release, present SDC | 33,220 | 4,466 | 10,879 | 4 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
 | `make synth UNIT=fft_pair2` | this release, present SDC | 32,864 | 8,299 | 7,209 | 1 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
 | `make synth UNIT=fft_input` | this release, present SDC | 4,928 | 1,140 | 7,785 | 17 | +27.9 ps | `in_first_q` to `meta_record_o` |
 | `make synth UNIT=fft_pair1` | this release, present SDC | 31,925 | 5,581 | 9,422 | 3 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
-| `make synth UNIT=fft_pair3` | this release, 150 ps SDC | 29,247 |  | 4,634 |  | +114.8 ps (-919.1 ps before its input registers) |  |
-| `make synth UNIT=fft_output` | this release, present SDC | 14,118 | 3,129 | 7,752 | 16 | +178.6 ps | `out_exp_o` to its port |
+| `make synth UNIT=fft_pair3` | this release, present SDC | 29,291 | 5,671 | 4,649 |  | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
+| `make synth UNIT=fft_output` | this release, present SDC | 16,313 | 3,306 | 8,037 | 16 | +178.6 ps | `out_exp_o` to its port |
 | `make synth UNIT=sched` | this release, present SDC | 32,861 | 6,585 | 13,299 | 4 | +48.9 ps | `round_o` to `visit_o` |
 | `make synth UNIT=meas` | this release, present SDC | 34,742 | 7,007 | 12,035 | 3 | +119.1 ps | `u_epoch.epoch_next_o` to `epoch_next_o` |
 | `make synth UNIT=snap` | this release, present SDC | 11,193 | 1,677 | 35,094 | 10 | +64.7 ps | `u_regs.release_o` to `release_o` |
@@ -660,9 +660,10 @@ reported and do not fail `make test`.
   both directions) by 1.43 dB, and the worst of 1000 per level within
   0.1 bin of a bin in `fft_budget.py --wide`, which no make target runs, by
   0.62 dB. The reset schedules are tied for best, not uniquely best. The
-  synthesis, part and layout figures of `hwk_fft_output` and the engine's
-  cell counts predate the two fraction bits from stage 10 to stage 11
-  (about 170 more flops by the register widths) and were not repeated.
+  layout figures of `hwk_fft_output` and the engine's cell counts by
+  submodule predate the two fraction bits from stage 10 to stage 11 and
+  were not repeated (`make synth UNIT=fft_output` was, 2,195 cells and
+  177 flops more).
 - The users of `hwk_ram_sp` outside the FFT engine and the acquisition
   buffers keep the read hold register, because their reads were not checked.
 - Formal proofs run at reduced sizes (async FIFO of 4 entries, DMA FIFO of 4
