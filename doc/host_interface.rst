@@ -137,11 +137,10 @@ the cycle after it arrives. Both wait the same cycle, which keeps the order of
 records and host accesses. A FIFO takes the write when a record is accepted
 and the read otherwise. A round-robin arbiter moves records from the FIFOs
 into a two-entry burst buffer. Each entry issues its AW and then its eight W
-beats. AW and W leave through output slices (``hwk_dma_slice``), each a
-two-entry buffer whose ready toward the burst buffer is registered.
-``awready`` and ``wready`` reach only the slice's read pointer and fill
-flags, and the read pointer selects the entry at the port through one and-or
-gate.
+beats. AW and W leave through output slices (``hwk_dma_slice``), each an
+output register that drives the port from its flops and a skid entry behind
+it, so the ready toward the burst buffer is registered. ``awready`` and
+``wready`` enable the output register and move the skid entry into it.
 
 .. list-table:: AXI4 write master behaviour
    :header-rows: 1

@@ -346,11 +346,9 @@ most, and no path may run from an input of a unit or part to one of its
 outputs in the same cycle.
 ``make synth UNIT=name`` writes every output that is not to
 ``unregistered_outputs.txt`` among the flow's reports. The DMA writer's AW
-and W payloads (``m_axi_awid_o``, ``m_axi_awaddr_o``, ``m_axi_wdata_o`` and
-``m_axi_wlast_o``) are the exception. They pass one and-or gate that selects
-between the two entries of an output slice, because a slice that held the
-payload in one register would need ``awready`` or ``wready`` to enable every
-bit of it.
+and W outputs leave their output register with ``awready`` or ``wready`` on
+its enable, and a skid entry behind it takes a word that arrives while the
+port stalls.
 
 A valid or ready output is registered from the next state of the logic
 behind it, so every handshake keeps its cycle. The merged register-bus

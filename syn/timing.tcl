@@ -161,4 +161,11 @@ foreach port [all_outputs] {
     puts $outputs_file "[get_full_name $port] $driver"
   }
 }
+
+# paths from an input port straight to an output port
+foreach path [find_timing_paths -path_delay max -from [all_inputs -no_clocks] \
+                -to [all_outputs] -group_path_count 1000 -endpoint_path_count 1] {
+  set start [get_property [get_property [lindex [get_property $path points] 0] pin] full_name]
+  puts $outputs_file "[get_full_name [get_property $path endpoint]] input $start"
+}
 close $outputs_file

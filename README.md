@@ -220,18 +220,19 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=sched` | this release, present SDC | 32,861 | 6,585 | 13,299 | 4 | +48.9 ps | `round_o` to `visit_o` |
 | `make synth UNIT=meas` | this release, present SDC | 34,742 | 7,007 | 12,035 | 3 | +119.1 ps | `u_epoch.epoch_next_o` to `epoch_next_o` |
 | `make synth UNIT=snap` | this release, present SDC | 11,193 | 1,677 | 35,094 | 10 | +64.7 ps | `u_regs.release_o` to `release_o` |
-| `make synth UNIT=dma` | this release, present SDC | 16,590 | 4,096 | 8,721 | 4 | +31.1 ps | `u_aw_slice.g_group[1].select_q` through the slice select to `m_axi_awaddr_o` |
+| `make synth UNIT=dma` | this release, present SDC | 16,543 | 4,086 | 8,702 | 4 | +155.3 ps (+31.1 ps before the output register with its skid entry) | `u_aw_slice.out_valid_o` to `m_axi_awvalid_o` |
 | `make synth UNIT=sp` | this release, present SDC | 19,978 | 4,077 | 29,869 | 8 | +67.2 ps (core clock), +979.6 ps (sample clock) | `u_ring.ring_req_ready_o` to `ring_req_ready_o` |
 | `make synth UNIT=regs` | this release, present SDC | 2,387 | 548 | 375 |  | +75.3 ps | `write_q` to `target_req_o` |
 | `make synth`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, 150 ps SDC | 577,237 |  | 231,395 | 104 | missed: -77.3 ps |  |
 | `make synth`, whole block | the back end before its circulating CORDIC, 150 ps SDC with the resets at the input budget | 646,217 |  | 236,313 | 101 | missed: -225.2 ps |  |
 
 Every unit and part run on this release with the present SDC meets
-533 MHz. In `unregistered_outputs.txt` only the DMA writer lists outputs,
-its 106 payload bits behind the slice select. No path runs from an input
-port to an output port in any of these runs, which a timing query on each
-run's netlist shows (`find_timing_paths` from every input to every output,
-run by no make target). At the fast corner with ideal clocks, outputs
+533 MHz, and no run lists an output in `unregistered_outputs.txt`. That
+report also lists every path from an input port to an output port, which
+`make synth` finds with `find_timing_paths` since the feed part, the third
+FFT pair, the FFT output part, the DMA writer and the register block were
+run on this release. The earlier runs were checked for such paths by the
+same query run by hand, and none was found. At the fast corner with ideal clocks, outputs
 driven straight from a flop and RAM macro pins show -1.0 to -3.1 ps of hold
 slack against the 50 ps hold budget, which is left to hold repair after the
 clock tree.
@@ -578,10 +579,6 @@ reported and do not fail `make test`.
   at least three cycles after it. The back end's burst figure therefore
   does not include the scheduler's pace, and `top/dump_round` is the
   whole-block measure.
-- The DMA writer's `m_axi_awid_o`, `m_axi_awaddr_o`, `m_axi_wdata_o` and
-  `m_axi_wlast_o` pass one and-or gate after their registers, the select
-  between the two entries of each output slice (106 bits in
-  `unregistered_outputs.txt` of `make synth UNIT=dma`).
 - `loops_l2/l2_lock_s12` (`make accept`) fails on this release's RTL: the
   aided CM channel is still in FLL after its 16 dumps (0.959 Hz at the
   end), while every dump, latch and record matches the model. It passed on
