@@ -360,12 +360,19 @@ It also prints the built clock tree's insertion delay (minimum, mean and
 maximum over the register clock pins) at both corners. It fails on a missing
 or unreadable report, on a missed sign-off and on a port reference pin more
 than 50 ps from the mean insertion delay. The small units are laid out whole
-and the FFT engine and acquisition controller as their cut parts. The back end (148,848 cells), the lock
-unit, the correlator's four parts, two of the acquisition controller's three
-parts and three of the FFT engine's six parts have not been laid out on this
-release.
+and the FFT engine, correlator and acquisition controller as their cut
+parts. The back end (148,848 cells) has not been cut into its layout parts
+on this release and has no layout run.
 
-Runs on this release, each on the RTL of the unit as it is now:
+Runs with the present SDC and the reset entry registers, which are the runs
+that count for sign-off. Each gives the RTL it ran on:
+
+| Run | Result | Figures |
+|---|---|---|
+| `make pnr UNIT=regs` | routed and filled, met, this release | 2,387 cells after synthesis, 3,348 after placement, 5,389 MB peak, 454 um2, 36.7% utilization, setup WNS 52.8 ps and TNS 0.0 ps (slow), hold WNS 11.9 ps (fast), 0 unrouted nets, 0 router DRC violations, 0 hold buffers, reset recovery WNS 986.2 ps (slow) and 992.9 ps (fast), 0 input-to-output paths, 1.142 mW slow, 1.807 mW fast, clock insertion 135.4 / 137.5 / 140.1 ps (min, mean, max, slow) and 63.5 / 65.1 / 66.9 ps (fast) |
+
+Runs under the earlier 150 ps input budget, without the reset entry
+registers, which do not count:
 
 | Run | Result | Figures |
 |---|---|---|
@@ -381,8 +388,8 @@ Runs on this release, each on the RTL of the unit as it is now:
 | `make pnr UNIT=sched` | stopped in global routing | 33,011 cells after synthesis, 39,704 after placement, 4 RAM macros, setup WNS -178.7 ps on 549 endpoints after the clock tree, from `wb_i` into the context store's word register, 1,101 hold buffers at RAM data pins, then global routing ended with four overflowing edges (one track each, on M3, M5 and M7 vertical) after its 30 extra iterations |
 | `make pnr UNIT=sched`, second run, global routing allowed to end with overflow | stopped in global routing | from the first run's clock tree: global routing passed with the same four edges, and the incremental routing after design repair (155 buffers on 118 nets) failed on congestion again |
 
-The register block, `hwk_fft_input`, `hwk_fft_output` and
-`hwk_acq_search` meet setup and hold at both corners with every net routed
+Under the 150 ps input budget the register block, `hwk_fft_input`,
+`hwk_fft_output` and `hwk_acq_search` met setup and hold at both corners with every net routed
 and no router violation. Every unit that missed did so
 on paths from an input port to the register that takes it, through at most
 three gates. In the snapshot decimator, whose ten macros make the die
