@@ -334,6 +334,275 @@ The lock unit's handover sequencer takes an L2 dump every 16 cycles, except
 the dump that starts a verification (up to 91 cycles) and a failed pass-0
 verification (20 cycles), as the lock specification states.
 
+Host settings
+-------------
+
+A tracking or acquisition figure holds only under the register settings
+that its run writes. The tables below give those settings for every
+``make accept`` row of the README, as the testbench code writes them. A
+register that a run does not write keeps its reset value. No run writes
+``LFSR_POLY``, ``LOCK_PLI`` (0x3CD, phase-lock fraction 205/256, filter
+shift 3) or ``LOCK_IQ_EXTRA`` (0).
+
+Every run that tracks a C/A channel sets ``L1_IF_RATE``, and every run that
+tracks an L2 channel sets ``L2_IF_RATE``, both to 0x40501405 (4.112 MHz in
+2^-32 cycle per sample). Epochs are placed every 163,680 samples
+(``EPOCH_PERIOD``, 100 Hz), except in ``acq_track/acq_cm_l1_s27`` (163,840
+samples). Every tracking channel is staged with hold clear and an
+integration length of 1 in ``STG_MODE``, which gives 1 ms C/A dumps until
+bit sync and the fixed 20 ms dumps of the L2 modes. C/A channels are staged
+with coefficient set 0 and L2 channels with set 1, so a C/A channel uses
+sets 0 (FLL pull-in) and 1 (PLL) and an L2 channel sets 2 and 3. The
+testbenches write the same words into sets 2 and 3. The loop and handover
+runs also stage a held C/A channel on another PRN, from whose ring stream
+the testbench finds sample index 0. It takes no part in the figures.
+
+Loop gains
+~~~~~~~~~~
+
+Each coefficient is given as its register word and as the dimensionless
+gain of one dump, which follows from the value c, the shift s and the loop
+equations of the tracking specification ("Loop filters"). K1 is the change
+of replica phase over the next dump per cycle (or chip) of discriminator
+error, K2 and K3 are the same for the frequency (or code) integrator and the
+acceleration integrator, and F2 is the fraction of the measured frequency
+error that one dump removes. A code gain scales with 1/(1 - e1) for an early
+spacing of e1 chip, so it is given at the spacing of the runs that use it.
+L2 code gains are in composite chips. F3 is 0x00000000 in every set.
+
+.. list-table:: Coefficient sets of the acceptance runs
+   :header-rows: 1
+
+   * - Name
+     - Sets
+     - ``COEF_C1``
+     - ``COEF_C2``
+     - ``COEF_C3``
+     - ``COEF_F2``
+     - ``COEF_D1``
+     - ``COEF_D2``
+   * - L1 pull-in
+     - 0
+     - 0x000A0266, K1 0.150
+     - 0x000A00C7, K2 0.0485
+     - 0x00140000, 0
+     - 0x000A0400, F2 0.250
+     - 0x000A0200, K1 0.125 at 0.5 chip
+     - 0x000E0100, K2 0.0039
+   * - L1 tracking
+     - 1
+     - 0x000A01EC, K1 0.120
+     - 0x000E013B, K2 0.0048
+     - 0x0014010C, K3 6.4e-5
+     - 0x000A0000, 0
+     - as L1 pull-in
+     - as L1 pull-in
+   * - L1 slow code
+     - 0 and 1
+     - unchanged
+     - unchanged
+     - unchanged
+     - unchanged
+     - 0x000A0080, K1 0.031 at 0.5 chip
+     - 0x000E0020, K2 0.00049
+   * - L2 standard
+     - 2 and 3
+     - 0x000D01EC, K1 0.300
+     - 0x0014013B, K2 0.030
+     - 0x00000000
+     - 0x00000000
+     - 0x000D019A, K1 0.250 at 0.5 chip
+     - 0x001400A8, K2 0.016
+   * - L2 wide
+     - 2 and 3
+     - 0x000D0384, K1 0.549
+     - 0x001405DC, K2 0.143
+     - 0x00000000
+     - 0x00000000
+     - 0x000D0384, K1 0.549 at 0.5 chip
+     - 0x001405DC, K2 0.143
+   * - L2 narrow arms
+     - 2 and 3
+     - as L2 wide
+     - as L2 wide
+     - 0x00000000
+     - 0x00000000
+     - 0x000D047C, K1 0.400 at 0.125 chip
+     - 0x001405BD, K2 0.080
+   * - L2 slow code
+     - 2 and 3
+     - as L2 wide
+     - as L2 wide
+     - 0x00000000
+     - 0x00000000
+     - 0x000D023E, K1 0.200 at 0.125 chip
+     - 0x0014016F, K2 0.020
+   * - L2 first-order code
+     - 2 and 3
+     - as L2 standard
+     - as L2 standard
+     - 0x00000000
+     - 0x00000000
+     - 0x000D03D7 at 0.5 chip, 0x000D0624 at 0.2 chip, K1 0.599
+     - 0x00000000
+
+The L1 slow code set keeps the carrier gains of the L1 pull-in and tracking
+sets and replaces their code gains.
+
+Tracking runs
+~~~~~~~~~~~~~
+
+``STG_SPACING`` 0x04000200 places the early arms at 0.5 chip and the very
+early arms at 1 chip. The start errors are those of the staged carrier rate
+and code phase against the signal.
+
+.. list-table:: Settings of the tracking runs
+   :header-rows: 1
+
+   * - Runs
+     - Coefficient sets
+     - Channels
+     - Lock and handover registers
+   * - ``loops_l1/steady_rate5_s4``, ``steady_rate0_s5``,
+       ``code_bias_low_s6``, ``code_bias_high_s6``
+     - L1 pull-in, L1 tracking
+     - One C/A channel, ``STG_SPACING`` 0x04000200, started 100 Hz and
+       0.2 chip off (50 Hz and 0.1 chip in the code bias runs)
+     - ``LOCK_PLL_COUNT`` 0x0A08 (PLL after 8 dumps in phase lock, FLL
+       after 10 out of it), ``LOCK_CN0_WIN`` 4 (16 dumps), ``LOCK_BS_MIN``
+       255, ``LOCK_BS_CTRL`` 0x1401 (margin 1, 20 ms after alignment)
+   * - ``loops_l1/cn0_35_s7``, ``cn0_40_s8``, ``cn0_45_s9``, ``cn0_50_s10``
+     - L1 pull-in, L1 tracking
+     - As above, started 30 Hz and 0.1 chip off
+     - As above with ``LOCK_CN0_WIN`` 6 (64 dumps)
+   * - ``loops_l2/l2_lock_s12``, ``l2_lock_cl_s20``, ``l2_aid_switch_s13``
+     - L1 pull-in, L1 tracking, L2 standard
+     - C/A channel i as above, started 5 Hz and 0.05 chip off. Aided L2
+       channel 20+i in CM mode (CL in ``l2_lock_cl_s20``), ``STG_SPACING``
+       0x04000200, committed once channel i has held PLL for 3 dumps,
+       started 1 Hz and 0.2 chip off (0.1 chip in ``l2_aid_switch_s13``).
+       The aiding switch run then commits channel i off, on again on the
+       same satellite, and on a second satellite 3.5 kHz away, 15 ms apart
+       (early spacing 0.5 chip, very early spacing drawn from the seed)
+     - ``LOCK_PLL_COUNT`` 0x0A04, ``LOCK_CN0_WIN`` 2 (4 dumps, which is
+       4 ms on L1 and 80 ms on L2), ``LOCK_BS_MIN`` 255, ``LOCK_BS_CTRL``
+       0x1401
+   * - ``loops_l2/l2_code_bias_cm_s14``, ``l2_code_bias_cl_s15``,
+       ``l2_code_bias_cm_frac_s17``, ``l2_code_bias_cl_frac_s18``
+     - L1 pull-in, L1 tracking, L2 first-order code
+     - C/A channel started on the signal. Aided L2 channel installed in CM
+       or CL mode as the run name says, ``STG_SPACING`` 0x04000200, or
+       0x02CD00CD (early 0.2 chip, very early 0.7 chip) in the two frac
+       runs, started 0.05 chip off
+     - ``LOCK_IQ_SHIFT`` 13, ``LOCK_PLL_COUNT`` 0x0A04, ``LOCK_CN0_WIN`` 2,
+       ``LOCK_BS_MIN`` 255, ``LOCK_BS_CTRL`` 0x1401
+   * - ``loops_l2/tec_s16``, ``tec_long_s16``
+     - L1 pull-in, L1 tracking, L2 standard
+     - C/A channel started 5 Hz and 0.05 chip off. Aided CM channel,
+       ``STG_SPACING`` 0x04000200, committed once the C/A channel has held
+       PLL for 3 dumps, started 0.05 chip off
+     - ``LOCK_IQ_SHIFT`` 13, ``LOCK_PLL_COUNT`` 0x0A08, ``LOCK_CN0_WIN`` 4
+       (16 ms on L1, 320 ms on L2), ``LOCK_BS_MIN`` 255, ``LOCK_BS_CTRL``
+       0x1401
+   * - ``loops_l2/tec_gains_s16``
+     - L1 pull-in, L1 tracking, L2 wide
+     - As ``tec_s16``
+     - As ``tec_s16``
+   * - ``loops_l2/tec_narrow_s16``
+     - L1 pull-in, L1 tracking, L2 narrow arms
+     - As ``tec_s16`` with the CM channel at ``STG_SPACING`` 0x04000080
+       (early 0.125 chip)
+     - As ``tec_s16``
+   * - ``loops_l2/tec_l1_code_s16``, ``tec_iono_fast_s16``
+     - L1 slow code, L2 narrow arms
+     - As ``tec_narrow_s16``
+     - As ``tec_s16``
+   * - ``loops_l2/tec_iono_fast_dll_s16``
+     - L1 slow code, L2 slow code
+     - As ``tec_narrow_s16``
+     - As ``tec_s16``
+   * - ``loops_l2/scint_cl_s19``, ``scint_cm_slip3_s19``, ``scint_cm_s19``
+     - L1 pull-in, L1 tracking, L2 wide. After the L2 commit, set 0 is
+       rewritten with the L1 tracking words
+     - As ``l2_lock_s12`` at 45 dB-Hz, with the aided L2 channel installed
+       in CL mode (``scint_cl_s19``) or CM mode and started 0 Hz and
+       0.05 chip off
+     - As ``l2_lock_s12`` until the L2 commit. Then ``LOCK_CODE_THR``
+       0x15001800 (code lock at 24 dB-Hz, loss below 21 dB-Hz),
+       ``LOCK_CODE_COUNT`` 2, and ``LOCK_SLIP_THR`` 0x4000 (1/4 cycle) on CL,
+       0x3000 (3/16 cycle) in ``scint_cm_slip3_s19`` and 0x2000 (1/8 cycle)
+       in ``scint_cm_s19``. ``LOCK_IQ_SHIFT`` stays at 8
+   * - ``l2_handover/handover_s1``, ``handover_class74_s2``,
+       ``handover_planted_s3``, ``handover_38db_s4``
+     - L2 standard
+     - One unaided CM channel, ``STG_SPACING`` 0x04000200, started 0.5 Hz
+       and 0.1 chip off with its period count a random number of CM
+       periods away. ``JUMP_ROW[0..26]`` hold the matrix of one CM period
+       for the reset ``LFSR_POLY``
+     - ``LOCK_PLL_COUNT`` 0x0A03 (PLL after 3 dumps in phase lock),
+       ``LOCK_CN0_WIN`` 2,
+       ``HO_THR`` 0x0201 (CM power shift 1, runner-up shift 2),
+       ``HO_CTRL`` 0x0201 (enabled, V = 2), or 0x0401 (V = 4) in
+       ``handover_38db_s4``. The code lock, slip and bit sync registers and
+       ``LOCK_IQ_SHIFT`` keep their reset values
+   * - ``l2_handover/pair_38db_s501`` to ``s520``
+     - L1 pull-in, L1 tracking, L2 standard
+     - C/A channel and aided CM channel, both at ``STG_SPACING``
+       0x04000200 and staged on the signal's code, Doppler and carrier
+       phase
+     - As ``handover_38db_s4``, with ``LOCK_BS_MIN`` 40 and
+       ``LOCK_BS_CTRL`` 0x1408 at their reset values
+
+``l2_handover/trials_38db_s200`` runs the reference model alone with the
+L2 standard sets and the lock and handover settings of
+``handover_38db_s4``.
+
+Acquisition and lock unit runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Doppler steps and centres are in the acquisition's rate unit of 2097.152
+per Hz. The C/A channels that these runs track use the L1 pull-in and
+tracking sets and ``STG_SPACING`` 0x04000200.
+
+.. list-table:: Settings of the acquisition and lock unit runs
+   :header-rows: 1
+
+   * - Runs
+     - Registers
+   * - ``top/acq_full``
+     - ``SNAP_L1_IF_RATE`` 0x40501405, ``SNAP_SHIFT`` 8, ``ACQ_MODE`` 0,
+       ``ACQ_PRNS`` 0xFFFFFFFF, ``ACQ_CENTRE`` 0, ``ACQ_STEP`` 1048576
+       (500 Hz), ``ACQ_BINS`` 21, ``ACQ_LENGTH`` 10 (10 ms),
+       ``ACQ_SCHED`` 0x07FF07FF, ``ACQ_SHIFT`` 7
+   * - ``acq_smoke/budget``
+     - ``ACQ_PRNS`` 0xFFFFFFFF, and the reset values of the other request
+       registers (21 bins of 500 Hz, 10 ms, ``ACQ_SCHED`` 0x07AA02AB,
+       ``ACQ_SHIFT`` 16)
+   * - ``acq_track/acq_track_s21``, ``acq_track_s25``
+     - Search as ``top/acq_full`` with two PRNs in ``ACQ_PRNS``,
+       ``ACQ_BINS`` 9, ``ACQ_LENGTH`` 4 and ``ACQ_STEP`` 524288 (250 Hz).
+       The found cell is staged on a C/A channel with ``LOCK_PLL_COUNT``
+       0x0A04, ``LOCK_CN0_WIN`` 2, ``LOCK_BS_MIN`` 1 and ``LOCK_BS_CTRL``
+       0x0201 (margin 1, 2 ms after alignment)
+   * - ``acq_track/acq_cm_l1_s27``
+     - C/A channel and lock registers as ``acq_track_s21``, started 50 Hz
+       and 0.15 chip off, ``EPOCH_PERIOD`` 163840. ``SNAP_SHIFT`` 0x0808
+       with both snapshot IF rates at 0x40501405. An L1 search with
+       ``ACQ_BINS`` 5, ``ACQ_LENGTH`` 2 and ``ACQ_STEP`` 1048576 around the
+       L1 Doppler, then the CM search with ``ACQ_MODE`` 3, one PRN,
+       ``ACQ_BINS`` 3, ``ACQ_LENGTH`` 4, ``ACQ_STEP`` 262144 (125 Hz),
+       ``ACQ_CM_WINDOW`` 0x00080000 (256 positions), ``ACQ_CM_SOURCE`` bit 0
+       set with the C/A channel in [12:8], and ``ACQ_CM_STATE`` the PRN's
+       CM reset state. Both searches use ``ACQ_SCHED`` 0x07FF07FF and
+       ``ACQ_SHIFT`` 7
+   * - ``lock/cn0_20ms_long``, ``lock/cn0_1ms_long``
+     - Lock unit testbench with 20 ms or 1 ms dumps: ``LOCK_CN0_WIN`` 10
+       (1024 dumps), ``LOCK_IQ_SHIFT`` 8, ``LOCK_BS_MIN`` 65535, and the
+       reset values of every other lock register
+
+``fft/throughput_s11`` drives the FFT engine's own ports and has no host
+settings.
+
 Test cost
 ---------
 

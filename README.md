@@ -111,7 +111,9 @@ measured it. Targets are the requirements' figures. Rows measured with
 correlator, acquisition and registered-output changes unless the row says
 otherwise. Those changes keep every result bit exact against the reference
 model, and the rows were not repeated. The analysis behind the misses is in
-`doc/results.rst`.
+`doc/results.rst`, and its section "Host settings" gives the coefficient
+sets, arm spacings and lock, handover and acquisition registers that each
+acceptance run writes.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
