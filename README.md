@@ -225,6 +225,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=dma` | this release, present SDC | 16,543 | 4,086 | 8,702 | 4 | +155.3 ps (+31.1 ps before the output register with its skid entry) | `u_aw_slice.out_valid_o` to `m_axi_awvalid_o` |
 | `make synth UNIT=sp` | this release, present SDC | 19,978 | 4,077 | 29,869 | 8 | +67.2 ps (core clock), +979.6 ps (sample clock) | `u_ring.ring_req_ready_o` to `ring_req_ready_o` |
 | `make synth UNIT=regs` | this release, present SDC | 2,387 | 548 | 375 |  | +75.3 ps | `write_q` to `target_req_o` |
+| `make synth`, whole block | this release before the back end's parts, present SDC | 581,890 | 105,671 | 232,870 | 104 | missed: -126.5 ps on 244 endpoints (TNS -6,737 ps) | `u_be.u_track.u_lock` state RAM to `u_hist.rank_q` (38 levels) |
 | `make synth`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, 150 ps SDC | 577,237 |  | 231,395 | 104 | missed: -77.3 ps |  |
 | `make synth`, whole block | the back end before its circulating CORDIC, 150 ps SDC with the resets at the input budget | 646,217 |  | 236,313 | 101 | missed: -225.2 ps |  |
 
@@ -250,7 +251,18 @@ them one cycle later, which no search sees, because the request cannot be
 written while a search runs. The input registers that the 150 ps input
 budget had required are kept.
 
-The last whole-block synthesis ran before the register block, scheduler,
+The whole block under the present SDC misses 533 MHz by 126.5 ps on 244
+endpoints, all between registers and none at a port. 24 are in the back end:
+the lock unit's bit-sync rank register, 38 levels from its state RAM
+(-126.5 ps), and the 60/77 split's scaled product from the context buffer's
+issue pointer (-37.1 ps). 220 are in the correlator's NCO part, from
+`first_q`, the first-beat select, into the arm state and step registers
+(-72.6 ps, 33 levels), and one in the front part's setup chain (-1.8 ps).
+The NCO part alone meets by 125.2 ps in `make synth UNIT=corr_nco`, so the
+first-beat select loses about 200 ps in the whole block's mapping. Yosys
+took 24 minutes with a peak of 3.3 GB.
+
+The whole-block synthesis before it ran before the register block, scheduler,
 measurement unit and DMA writer registered their inputs, with an input
 budget of 150 ps. It misses on 191
 endpoints (TNS -10,064 ps): 111 in the DMA writer from `m_axi_awready_i`
