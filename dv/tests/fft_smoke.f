@@ -5,4 +5,5 @@ ${HWK_ROOT}/dv/unit/fft/hwk_fft_frame_delay_check.sv
 ${HWK_ROOT}/dv/unit/fft/hwk_fft_inbuf_check.sv
 ${HWK_ROOT}/dv/unit/fft/hwk_fft_reorder_check.sv
 ${HWK_ROOT}/dv/unit/fft/hwk_fft_input_check.sv
+${HWK_ROOT}/dv/unit/fft/hwk_fft_output_check.sv
 ${HWK_ROOT}/dv/unit/fft/tb_fft_smoke.sv
