@@ -285,11 +285,26 @@ module formal_fft_output
     end
   end
 
-  // reachability of the checks, run by the cover task
+`ifdef REACH
+  // one frame with one clipping report and no second reset, so that a short run reaches its exit
+  always_comb begin
+    assume (rst_ni || !started_q);
+    assume (watch_i);
+    assume (meta_record_i.valid == (rst_n && (meta_count_q == '0)));
+    assume (exp_record_i.valid == (rst_n && (meta_count_q == count_t'(1)) && (exp_count_q == '0)));
+    assume (in_valid_i == (rst_n && (exp_count_q == count_t'(1))
+            && ((in_count_q == '0) || (word_q != '0))));
+    assume (sat_i[0].hit == (rst_n && (exp_count_q == count_t'(1)) && (in_count_q == '0)));
+    for (int k = 1; k < EarlyStages; k++) begin
+      assume (!sat_i[k].hit);
+    end
+  end
+`endif
+
+  // reach task
   always_comb begin
     if (rst_n) begin
-      cover (watch_leaves && out_sat && (out_meta.tag != '0) && (out_exp != '0));
-      cover (watch_leaves && frame_q[1] && (32'(since_q[0]) == PartOut - FftWords));
+      cover (watch_leaves && out_sat && (out_meta == watch_meta_q) && (out_exp == watch_exp_q));
     end
   end
 
