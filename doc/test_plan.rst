@@ -498,20 +498,22 @@ state, with counting and history registers in the wrapper where a property
 needs them. Every proved property is also written as a concurrent assertion
 at the end of the RTL module, so the unit benches check it in simulation.
 The properties of the back end's queue and completion stage and of the FFT
-engine's frame delay line, input buffer, reorder buffer and input part are
-written instead in bound checkers (``hwk_be_queue_check``,
+engine's frame delay line, input buffer, reorder buffer, input part and
+output part are written instead in bound checkers (``hwk_be_queue_check``,
 ``hwk_be_done_check``, ``hwk_fft_frame_delay_check``,
-``hwk_fft_inbuf_check``, ``hwk_fft_reorder_check`` and
-``hwk_fft_input_check``), which carry the same counting registers. The
-``be_smoke`` and ``be_model`` benches bind the first two to the back end at
-its full size, and the ``fft`` and ``fft_smoke`` benches bind the other four
-to every instance in the engine.
+``hwk_fft_inbuf_check``, ``hwk_fft_reorder_check``,
+``hwk_fft_input_check`` and ``hwk_fft_output_check``), which carry the same
+counting registers. The ``be_smoke`` and ``be_model`` benches bind the first
+two to the back end at its full size, and the ``fft`` and ``fft_smoke``
+benches bind the other five to every instance in the engine.
 
 RAMs are replaced in proofs by one of two models of ``hwk_ram_sp``. The
-free model leaves the read data undriven, so the prover takes any value on
-every read. The keeping model stores the low 8 bits of each word and reads
-the rest as zero, and it is used only where the wrapper writes data that fit
-in those bits.
+free model leaves the read data undriven. ``prep`` ties an undriven wire to
+a constant x, which its optimizations may resolve differently at each
+reader, so the read data are one free value on every read only in
+``fft_output``, which runs ``setundef -undriven -anyseq`` first. The keeping
+model stores the low 8 bits of each word and reads the rest as zero, and it
+is used only where the wrapper writes data that fit in those bits.
 
 .. list-table::
    :header-rows: 1
@@ -623,6 +625,23 @@ in those bits.
        once, with that id, its direction and its schedule. Two frames in
        the part at once have different ids.
      - smtbmc yices, k-induction of depth 2
+   * - ``fft_output`` (``prove``)
+     - ``hwk_fft_output`` at full size (512-word frames, 8 ids), with the
+       butterflies, the W_8 multipliers and the commutators cut
+     - Every frame leaves once, 529 cycles after its word 0 reached the
+       part, and reads the records of its own id, which follows the id of
+       the frame before. A frame chosen by the prover leaves with the
+       metadata and exponent records sent for its id and with the OR of
+       every clipping report sent for it, from the eight earlier stages and
+       from the part's own three. This holds with frames arriving back to
+       back and up to eight frames between their metadata record and their
+       departure.
+     - smtbmc yices, k-induction of depth 2
+   * - ``fft_output`` (``reach``)
+     - as ``prove``, one frame
+     - Cover: the frame leaves with its clipping flag set and with the
+       metadata and exponent sent for it.
+     - smtbmc yices, cover reached at step 533
 
 The environments are as follows. In ``fifo_async`` the data are a sequence
 number, and the FIFO does not look at its data. In ``regs_top`` a target
@@ -692,15 +711,48 @@ independently of the buffer's OR of magnitudes. The bank RAMs are the free
 model, and the wrappers assert the induction helpers over the write and
 read registers, the norm line and the output delay line.
 
+In ``fft_output`` the records, frames and clipping reports come in
+windows that contain the engine's timing. Metadata records come in id
+order, and a record comes only after the frame that last held its id has
+left the part, so at most eight frames are in flight. The exponent record of
+a frame comes after its metadata record, and the frame reaches the part
+after its exponent record, both in id order. A clipping report from the
+eight earlier stages (``sat_i``) names a frame whose metadata record came in
+an earlier cycle and whose word 0 reached the part at most 512 cycles
+before, which is when the last pair reports the frame's last word. The
+samples are free. The cut modules leave their results undriven, and
+``fft_output.sby`` makes every undriven wire free with ``setundef -undriven
+-anyseq`` before ``prep``. Without it, a clipping flag of a cut stage was
+read as 0 by the wrapper and as 1 by the stage's register. The clipping
+flag of each of the part's own stages is therefore free on every cycle, and
+the wrapper credits it to the frame that the stage latencies place at the
+stage's output. The wrapper keeps what was sent for one frame,
+chosen by the prover at its metadata record, and asserts the induction
+helpers: the delay lines of the three stages and of the reorder buffer
+against the cycles since each of the newest three frames arrived, the
+registered records and reports, and the chosen frame's entries in the
+record arrays. ``hwk_fft_output_check`` asserts these windows on the
+engine's own timing in the benches, and compares every frame that leaves
+with a record of everything sent for each id in flight.
+
+The ``reach`` task of ``fft_output.sby`` shows that the proof's checks can
+be reached. It sends one frame with one clipping report from an earlier
+stage, allows no second reset, and covers the frame leaving with its flag
+set and with the metadata and exponent sent for it. The cover is reached at
+step 533, the first step at which the frame can leave. The first 528 steps
+are only unrolled (``skip``), because a search of every step that deep did
+not reach step 300 in 6 minutes.
+
 The FFT proofs cover the blocks that carry the control record of a frame
 (id, direction and schedule): the frame delay line of every stage and of the
 pad line, the input part with its input buffer and the records it sends,
-and the reorder buffer. The clipping reports, the output part's records of
-metadata, exponent and saturation by id and their lookup at word 0, the
-distinct ids of all five frames in flight and the four-frame latency of the
-whole engine have no proof. A proof of the whole engine with the clipping
-reports of the stages cut did not finish within the 2-minute guide (abc
-pdr).
+the reorder buffer, and the output part with its records by id and their
+lookup at word 0. The clipping reports sent by the pairs, the distinct ids
+of all five frames in flight and the four-frame latency of the whole engine
+have no proof. The output part's proof assumes them in the windows above,
+and only the benches check that the engine keeps to those windows. A proof
+of the whole engine with the clipping reports of the stages cut did not
+finish within the 2-minute guide (abc pdr).
 
 Handover runs
 -------------

@@ -512,15 +512,15 @@ record with the model.
 |---|---|---|
 | Line and branch coverage of the RTL, all 26 CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 187 CI runs | 99.1% of lines (4,361 of 4,400), 98.5% of branches (3,094 of 3,141), every unit at or above 95.8% of each | `make test`, `make coverage` |
 | Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. All 13 cover properties in the RTL are hit | `make test`, `make coverage` |
-| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization) and reorder buffer (control record) | 28 of 28 proofs pass in 152 CPU-s (69 CPU-s the longest, `be_queue dumps`), unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
+| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization), reorder buffer (control record) and output part (metadata, exponent and clipping flag of every frame by id, ids read in order, up to 8 frames in flight and frames back to back, full size with the arithmetic cut) | 30 of 30 runs pass, 29 proofs and the `fft_output reach` cover, in 206 CPU-s (72 CPU-s the longest, `fft_output reach`; 9 CPU-s for `fft_output prove`, k-induction of depth 2), unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
 | Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 40 rows across 14 units | 35 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` |
 
 Each proved property is also a concurrent assertion in its RTL module, or
 for the back-end queue and completion stage and the FFT frame delay line,
-input part and reorder buffer in a checker bound to the module, so the
-unit's Verilator tests check it too. Mutant M04 is proved equivalent by
-eqy, M39 by eqy on `hwk_acq_wipe`, and M40 by a k-induction of depth 2 on
-the latch-register block beside the real latch store
+input part, reorder buffer and output part in a checker bound to the
+module, so the unit's Verilator tests check it too. Mutant M04 is proved
+equivalent by eqy, M39 by eqy on `hwk_acq_wipe`, and M40 by a k-induction
+of depth 2 on the latch-register block beside the real latch store
 (`dv/mutants/prove_context.sh`). M20 and M27 are waived with reasons in
 `dv/mutants/waived.txt`.
 
@@ -675,10 +675,24 @@ reported and do not fail `make test`.
   one dispatch every 2 cycles, back-end completion stage behind a reorder
   buffer of 4 entries), and the scheduler proof assumes its correlator and
   back-end neighbours. The FFT proofs cover the blocks that carry a frame's
-  control record (frame delay lines, input part, reorder buffer). The
-  clipping reports, the output part's records by id and the four-frame
-  latency of the whole engine are not proved, and a proof of the whole
-  engine did not finish. The DMA writer's burst side is not proved.
+  control record (frame delay lines, input part, reorder buffer) and the
+  output part's records by id with their lookup at word 0. The output
+  part's proof assumes the order and the windows in which the input part
+  and the pairs send records, frames and clipping reports, and only the
+  benches check that the engine keeps to them (`hwk_fft_output_check`). The
+  pairs' clipping reports, the distinct ids of the five frames in flight and
+  the four-frame latency of the whole engine are not proved, and a proof of
+  the whole engine did not finish. The DMA writer's burst side is not
+  proved.
+- The free RAM model leaves its read data undriven, and `prep` ties an
+  undriven wire to a constant x, which its optimizations may resolve to a
+  different value at each reader. The proofs that use the model with `prep`
+  alone (`fft_inbuf`, `fft_input`, `fft_reorder`, `sched_top`) therefore do
+  not take one free value on every read, and whether any of their
+  properties depends on read data was not checked.
+  `fft_output` runs `setundef -undriven -anyseq` before `prep`, because a
+  clipping flag of a cut stage was read as 0 by its wrapper and as 1 by the
+  stage's register in the same cycle.
 - The back end's queue takes a marker whatever the fill of its marker FIFO,
   so a marker that arrives while 4 marker blocks are held loses its block.
   The queue proof assumes the specification's marker rate, and
