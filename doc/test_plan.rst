@@ -508,10 +508,11 @@ two to the back end at its full size, and the ``fft`` and ``fft_smoke``
 benches bind the other five to every instance in the engine.
 
 RAMs are replaced in proofs by one of two models of ``hwk_ram_sp``. The
-free model leaves the read data undriven. ``prep`` ties an undriven wire to
-a constant x, which its optimizations may resolve differently at each
-reader, so the read data are one free value on every read only in
-``fft_output``, which runs ``setundef -undriven -anyseq`` first. The keeping
+free model leaves the read data undriven, and every proof that uses it runs
+``setundef -undriven -anyseq`` before ``prep``, so the read data are one
+free value on every read. Without it ``prep`` ties an undriven wire to a
+constant x, which its optimizations may resolve differently at each reader.
+The keeping
 model stores the low 8 bits of each word and reads the rest as zero, and it
 is used only where the wrapper writes data that fit in those bits.
 

@@ -8,6 +8,7 @@ smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -I rtl/common rtl/pkg/hwk_pkg.sv rtl/common/hwk_rst_entry.sv rtl/fft/hwk_fft_pkg.sv rtl/fft/hwk_fft_frame_delay.sv rtl/fft/hwk_fft_delay.sv rtl/fft/hwk_fft_bank.sv rtl/fft/hwk_fft_inbuf.sv rtl/fft/hwk_fft_input.sv hwk_ram_sp_free.sv formal_fft_input.sv --top formal_fft_input
+setundef -undriven -anyseq
 prep -top formal_fft_input
 
 [files]

@@ -8,6 +8,7 @@ smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -I rtl/common rtl/pkg/hwk_pkg.sv rtl/common/hwk_rst_entry.sv rtl/sched/hwk_sched_pkg.sv hwk_ram_sp_free.sv rtl/sched/hwk_sched_compare.sv rtl/sched/hwk_sched_ctx.sv rtl/sched/hwk_sched_regs.sv rtl/sched/hwk_sched_start.sv rtl/sched/hwk_sched_top.sv formal_sched_top.sv --top formal_sched_top
+setundef -undriven -anyseq
 prep -top formal_sched_top
 cutpoint hwk_sched_compare hwk_sched_start hwk_sched_regs
 

@@ -698,15 +698,6 @@ reported and do not fail `make test`.
   the four-frame latency of the whole engine are not proved, and a proof of
   the whole engine did not finish. The DMA writer's burst side is not
   proved.
-- The free RAM model leaves its read data undriven, and `prep` ties an
-  undriven wire to a constant x, which its optimizations may resolve to a
-  different value at each reader. The proofs that use the model with `prep`
-  alone (`fft_inbuf`, `fft_input`, `fft_reorder`, `sched_top`) therefore do
-  not take one free value on every read, and whether any of their
-  properties depends on read data was not checked.
-  `fft_output` runs `setundef -undriven -anyseq` before `prep`, because a
-  clipping flag of a cut stage was read as 0 by its wrapper and as 1 by the
-  stage's register in the same cycle.
 - The back end's queue takes a marker whatever the fill of its marker FIFO,
   so a marker that arrives while 4 marker blocks are held loses its block.
   The queue proof assumes the specification's marker rate, and
