@@ -302,6 +302,8 @@ module hwk_lock_handover
   assign early_chain = (chain_of(early) == ChainVerifyStart) ? ChainNone : chain_of(early);
 
   // first state of the chain, its count of steps and its length
+  localparam int unsigned BaseWrapCounts = CmPeriodsPerCl / 5;
+
   hyp_t verify_start_index;
   logic base_wraps;
   logic ready;
@@ -312,10 +314,18 @@ module hwk_lock_handover
   chain_e plan;
 
   assign verify_start_index = add_periods(st_q.hyp, period_count_t'(VerifyOffset));
-  assign base_wraps = (5 * (32'(st_q.count) + 1)) % CmPeriodsPerCl == 0;
-  assign ready = seq_q == SeqWork && slot_q >= DecideSlot && !stepping_q;
+
+  // the search base moves five periods a count and returns to period 0 every 15 counts
+  always_comb begin
+    base_wraps = 1'b0;
+    for (int unsigned k = BaseWrapCounts; k <= 2 ** HoCountW; k += BaseWrapCounts) begin
+      base_wraps |= 32'(st_q.count) == k - 1;
+    end
+  end
+
+  assign ready  = seq_q == SeqWork && slot_q >= DecideSlot && !stepping_q;
   assign replan = chain_of(action) != ChainNone && chain_of(action) != planned_q;
-  assign plan = (slot_q == PlanSlot) ? early_chain : chain_of(action);
+  assign plan   = (slot_q == PlanSlot) ? early_chain : chain_of(action);
 
   always_comb begin
     first_state = st_q.reset_state;
