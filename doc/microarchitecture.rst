@@ -216,10 +216,12 @@ integrators from the installed rates. For an L1 channel i it also writes, as
 an update with effective block B, the aiding terms of channel 20+i from the
 new L1 rate, or the absorbing update that turns aiding off when channel i is
 switched off. An install of an aided L2 channel takes its aiding terms from
-the newest rate of its L1 channel in the same way. The back end lowers
-``be_idle_o`` within two cycles of taking ``install_t``, and the scheduler
-starts round B only after ``be_idle_i`` is high three or more cycles after
-the transfer.
+the newest rate of its L1 channel in the same way. When the install's last
+write has left and the back end is idle again, it pulses ``install_done_o``
+for one cycle from a register. The scheduler starts round B, or its next
+install, only after that pulse. Because the pulse is the only event that ends
+the wait and exactly one pulse belongs to each transfer, any number of
+registers on the crossing delays round B but can never let it start early.
 
 Back end to scheduler
 ~~~~~~~~~~~~~~~~~~~~~
@@ -231,6 +233,14 @@ scheduler drops a write whose generation differs from the channel's current
 generation. Entries are processed in queue order. The back end accepts a new
 entry every 16 cycles or faster, and an entry's control-context read waits
 for every earlier entry's write to the same context.
+
+Every signal to the scheduler leaves a register. ``release_valid_o`` and
+``release_chan_o`` follow the completion by one cycle. ``be_idle_o`` and
+``install_ready_o`` are one register, which is cleared in the cycle after an
+entry arrives or an install is taken. A delayed copy of ``be_idle_o`` can still show an idle back end
+that has become busy, so the flag only lets the scheduler begin an install
+sequence. The transfer itself waits for ``install_ready_o`` and the end of the
+install for ``install_done_o``.
 
 Back end to measurement
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -200,9 +200,8 @@ channel and performs these steps:
 4. Offer ``install_t`` from a register until the back end takes it.
    ``install_valid_o`` falls in the next cycle, and the sequence moves on one
    cycle later.
-5. Wait two cycles, then wait for ``be_idle_i``, which is sampled through a
-   flop. The first sample of ``be_idle_i`` used is therefore the one three
-   cycles after the transfer.
+5. Wait for the back end's ``install_done_i`` pulse, which is sampled through
+   a flop and kept in a finished flag until the next transfer clears it.
 
 The aiding enable is cleared when an L1 channel is installed, because aiding
 applies to L2 channels only. An install never overlaps a round, so no visit of
@@ -250,8 +249,12 @@ Hazards
      - settle cycles after each advance, and the scan (41 cycles) runs before
        the next advance
    * - back end still busy with an install when the round starts
-     - wait until ``be_idle_i`` is high three or more cycles after the
-       transfer
+     - wait for the ``install_done_i`` pulse of that transfer, which comes
+       exactly once per transfer and so cannot be stale however many
+       registers the crossing has
+   * - stale ``be_idle_i`` at the start of an install
+     - harmless, because the back end takes the offer only with
+       ``install_ready_o`` high
 
 The ring check and the round start use a sample index that is up to three
 cycles old. A stale index is never ahead of the true one, so the round start

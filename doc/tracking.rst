@@ -663,6 +663,6 @@ engine for about 15 cycles and any other dump for about 10, so the back end
 takes one entry every 16 cycles for as long as the scheduler answers a read
 within the merge of the update before it and finishes a write within 3 cycles.
 In the back-end bench a burst of 40 dumps, half of them aided L1 dumps, takes
-737 to 752 cycles (the queue's spacing plus the pipeline latency), both with a
+738 to 753 cycles (the queue's spacing plus the pipeline latency), both with a
 scheduler that answers at once and with one that answers a read after 1 to 4
 cycles and holds off reads and writes a quarter of the time.

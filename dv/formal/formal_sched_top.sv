@@ -19,6 +19,7 @@ module formal_sched_top
     input logic          release_valid_i,
     input channel_t      release_chan_i,
     input logic          be_idle_i,
+    input logic          install_done_i,
     input logic          install_ready_i,
     input reg_req_t      reg_req_i
 );
@@ -89,6 +90,7 @@ module formal_sched_top
       .release_valid_i     (release_valid_i),
       .release_chan_i      (release_chan_i),
       .be_idle_i           (be_idle_i),
+      .install_done_i      (install_done_i),
       .install_valid_o     (install_valid),
       .install_ready_i     (install_ready_i),
       .install_o           (install),
@@ -107,6 +109,19 @@ module formal_sched_top
 
   // reset in the first cycle
   logic started_q = 1'b0;
+
+  // back end: one done pulse for every install it takes
+  logic done_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_owed_q <= 1'b0;
+    end else if (install_valid && install_ready_i) begin
+      done_owed_q <= 1'b1;
+    end else if (install_done_i) begin
+      done_owed_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
@@ -204,6 +219,8 @@ module formal_sched_top
     assume (!ctl_rd_valid_i || (32'(ctl_rd_chan_i) < NumChannels));
     assume (!ctl_rd_wait_q || (ctl_rd_valid_i && (ctl_rd_chan_i == ctl_rd_chan_q)));
     assume (!be_idle_i || holds_none);
+    assume (!install_done_i || (done_owed_q && holds_none));
+    assume (!(install_ready_i && done_owed_q));
     assume (!reg_req_i.valid || !reg_open_q);
   end
 

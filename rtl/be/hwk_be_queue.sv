@@ -41,7 +41,19 @@ module hwk_be_queue
   assign push_dump = push && (be_entry_i.kind == EntryDump);
   assign push_marker = push && (be_entry_i.kind == EntryMarker);
   assign queue_in = '{kind: be_entry_i.kind, chan: be_entry_i.chan, gen: be_entry_i.gen};
-  assign be_ready_o = queue_in_ready;
+
+  // the ready port is a flop that follows the count of the next cycle
+  logic room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b1;
+    end else begin
+      room_q <= 32'(queue_count) + 32'(push) - 32'(dispatch_o) < QueueDepth;
+    end
+  end
+
+  assign be_ready_o = room_q;
 
   hwk_fifo_sync #(
       .Width($bits(queue_word_t)),
@@ -137,6 +149,7 @@ module hwk_be_queue
   assign busy_o = be_valid_i || queue_valid || entry_valid_q;
 
   `HWK_ASSERT(queue_never_full_a, be_valid_i |-> be_ready_o, clk_i, rst_ni)
+  `HWK_ASSERT(room_mirror_a, be_ready_o == queue_in_ready, clk_i, rst_ni)
   `HWK_ASSERT(queue_margin_a, 32'(queue_count) < QueueDepth, clk_i, rst_ni)
   `HWK_ASSERT(marker_never_full_a, push_marker |-> marker_in_ready, clk_i, rst_ni)
   `HWK_ASSERT(marker_margin_a, 32'(marker_count) < MarkerDepth, clk_i, rst_ni)

@@ -25,6 +25,7 @@ module hwk_be_top
     output logic                      release_valid_o,
     output channel_t                  release_chan_o,
     output logic                      be_idle_o,
+    output logic                      install_done_o,
     input  logic                      install_valid_i,
     output logic                      install_ready_o,
     input  install_t                  install_i,
@@ -202,6 +203,9 @@ module hwk_be_top
   logic rob_in_ready;
   logic install_busy;
   logic install_take;
+  logic idle_q;
+  logic install_owed_q;
+  logic install_done_q;
 
   assign dispatch_allow = !done_state_we && !install_busy
       && (32'(rob_count) + 32'(entry_valid_q) < RobDepth);
@@ -505,8 +509,28 @@ module hwk_be_top
   );
 
   assign idle = !queue_busy && !rob_valid && !install_busy && op_ready;
-  assign install_ready_o = idle;
-  assign install_take = install_valid_i && install_ready_o;
+  assign install_take = install_valid_i && idle_q;
+
+  // idle flag, install ready and install done
+  // The flag falls in the cycle after an entry arrives or an install is taken, so it never
+  // shows idle for work that has already reached the port. The scheduler waits on the done pulse.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+      install_owed_q <= 1'b0;
+      install_done_q <= 1'b0;
+    end else begin
+      idle_q <= idle && !be_valid_i && !install_take;
+      install_done_q <= install_owed_q && idle;
+      if (install_take) begin
+        install_owed_q <= 1'b1;
+      end else if (idle) begin
+        install_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  assign install_ready_o = idle_q;
 
   // channel settings and report fields
 
@@ -535,26 +559,32 @@ module hwk_be_top
   // outputs
   // markers leave through flops to stay behind the fields of earlier tokens, which are
   // registered in hwk_be_chan
-  logic   marker_valid_q;
-  block_t marker_block_q;
+  logic     marker_valid_q;
+  block_t   marker_block_q;
+  logic     release_valid_q;
+  channel_t release_chan_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      marker_valid_q <= 1'b0;
+      marker_valid_q  <= 1'b0;
+      release_valid_q <= 1'b0;
     end else begin
-      marker_valid_q <= rob_marker;
+      marker_valid_q  <= rob_marker;
+      release_valid_q <= release_now;
     end
   end
 
   always_ff @(posedge clk_i) begin
     marker_block_q <= marker_fifo_block;
+    release_chan_q <= rob_head.chan;
   end
 
   assign marker_valid_o = marker_valid_q;
   assign marker_block_o = marker_block_q;
-  assign release_valid_o = release_now;
-  assign release_chan_o = rob_head.chan;
-  assign be_idle_o = idle;
+  assign release_valid_o = release_valid_q;
+  assign release_chan_o = release_chan_q;
+  assign be_idle_o = idle_q;
+  assign install_done_o = install_done_q;
 
   `HWK_ASSERT(results_bounded_a, 32'(track_count) <= 32'(rob_count), clk_i, rst_ni)
   `HWK_ASSERT(split_free_a, split_valid |-> split_ready, clk_i, rst_ni)
@@ -565,5 +595,7 @@ module hwk_be_top
   `HWK_ASSERT(install_when_idle_a, install_take |-> !be_valid_i, clk_i, rst_ni)
   `HWK_ASSERT(no_entry_while_install_a, install_busy |-> !rob_valid, clk_i, rst_ni)
   `HWK_ASSERT(install_done_idle_a, install_done |-> done_idle, clk_i, rst_ni)
+  `HWK_ASSERT(install_one_owed_a, install_take |-> !install_owed_q, clk_i, rst_ni)
+  `HWK_ASSERT(idle_flag_a, idle_q |-> !rob_valid && !install_busy && !install_owed_q, clk_i, rst_ni)
 
 endmodule

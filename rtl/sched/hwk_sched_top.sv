@@ -30,6 +30,7 @@ module hwk_sched_top
     input  logic                            release_valid_i,
     input  channel_t                        release_chan_i,
     input  logic                            be_idle_i,
+    input  logic                            install_done_i,
     output logic                            install_valid_o,
     input  logic                            install_ready_i,
     output install_t                        install_o,
@@ -55,7 +56,6 @@ module hwk_sched_top
     InstWait,
     InstWrite,
     InstOffer,
-    InstSettle,
     InstIdle
   } round_state_e;
 
@@ -295,13 +295,25 @@ module hwk_sched_top
   logic        be_idle_q;
   install_t    install_q;
 
-  // the back end's idle flag is taken through a flop, and the install steps
-  // that wait on it allow for the added cycle
+  logic        install_done_q;
+  logic        inst_finished_q;
+
+  // The end of an install is taken from the back end's done pulse and kept until the next
+  // transfer. Unlike the idle flag it cannot be stale, so any number of registers on the
+  // crossing only delays the next round.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       be_idle_q <= 1'b0;
+      install_done_q <= 1'b0;
+      inst_finished_q <= 1'b0;
     end else begin
       be_idle_q <= be_idle_i;
+      install_done_q <= install_done_i;
+      if (offer_q && install_ready_i) begin
+        inst_finished_q <= 1'b0;
+      end else if (install_done_q) begin
+        inst_finished_q <= 1'b1;
+      end
     end
   end
 
@@ -408,7 +420,6 @@ module hwk_sched_top
         end
         InstWrite: begin
           if (inst_done) begin
-            settle_q <= 2'(SettleCycles);
             round_state_q <= InstOffer;
             offer_q <= 1'b1;
           end
@@ -416,17 +427,11 @@ module hwk_sched_top
         // the offer is withdrawn on the transfer, and the state follows a cycle later
         InstOffer: begin
           if (!offer_q) begin
-            round_state_q <= InstSettle;
-          end
-        end
-        InstSettle: begin
-          settle_q <= settle_q - 1'b1;
-          if (settle_q == 2'd1) begin
             round_state_q <= InstIdle;
           end
         end
         InstIdle: begin
-          if (be_idle_q) begin
+          if (inst_finished_q) begin
             round_state_q <= RoundWait;
           end
         end
@@ -666,6 +671,9 @@ module hwk_sched_top
               clk_i, rst_ni)
   `HWK_ASSERT(install_hold_a, install_valid_o && !install_ready_i |=> install_valid_o && $stable
                               (install_o), clk_i, rst_ni)
+  `HWK_ASSERT(install_done_once_a,
+              install_done_q |-> (round_state_q inside {InstOffer, InstIdle}) && !inst_finished_q,
+              clk_i, rst_ni)
   `HWK_ASSERT(offer_mirror_a, install_valid_o |-> round_state_q == InstOffer, clk_i, rst_ni)
   `HWK_ASSERT(offer_ctl_a, install_valid_o |-> install_o.ctl == inst_ctl, clk_i, rst_ni)
   `HWK_ASSERT(visit_snap_mirror_a, visit_o.snap_valid == (round_snap_q && !visit_marker_q && is_l1(

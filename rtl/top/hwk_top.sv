@@ -125,6 +125,7 @@ module hwk_top
   logic                            release_valid;
   channel_t                        release_chan;
   logic                            be_idle;
+  logic                            install_done;
   logic                            install_valid;
   logic                            install_ready;
   install_t                        install;
@@ -166,6 +167,7 @@ module hwk_top
       .release_valid_i     (release_valid),
       .release_chan_i      (release_chan),
       .be_idle_i           (be_idle),
+      .install_done_i      (install_done),
       .install_valid_o     (install_valid),
       .install_ready_i     (install_ready),
       .install_o           (install),
@@ -241,6 +243,7 @@ module hwk_top
       .release_valid_o   (release_valid),
       .release_chan_o    (release_chan),
       .be_idle_o         (be_idle),
+      .install_done_o    (install_done),
       .install_valid_i   (install_valid),
       .install_ready_o   (install_ready),
       .install_i         (install),

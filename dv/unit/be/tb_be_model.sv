@@ -42,6 +42,7 @@ module tb_be_model;
   logic release_valid;
   channel_t release_chan;
   logic be_idle;
+  logic install_done;
   logic install_valid;
   logic install_ready;
   install_t install;
@@ -73,6 +74,7 @@ module tb_be_model;
       .release_valid_o   (release_valid),
       .release_chan_o    (release_chan),
       .be_idle_o         (be_idle),
+      .install_done_o    (install_done),
       .install_valid_i   (install_valid),
       .install_ready_o   (install_ready),
       .install_i         (install),
@@ -273,6 +275,18 @@ module tb_be_model;
     @(negedge clk);
     while (!be_idle) @(negedge clk);
   endtask
+
+  // one done pulse for each install taken, and none before the back end is idle again
+  int unsigned installs_taken = 0;
+  int unsigned installs_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && install_valid && install_ready) installs_taken++;
+    if (rst_n && install_done) begin
+      installs_done++;
+      if (installs_done != installs_taken) fail("install done without an install");
+    end
+  end
 
   // entries follow one another in consecutive cycles when tight is set
   bit tight;
@@ -542,6 +556,7 @@ module tb_be_model;
     while (!be_idle) @(negedge clk);
     repeat (20) @(negedge clk);
     if (exp_fields.size() != 0) fail("fields missing");
+    if (installs_done != installs_taken) fail("install done pulses do not match the installs");
     for (int c = 0; c < NumChannels; c++) begin
       if (count[c] != 0) fail($sformatf("channel %0d not released", c));
       if (chans[c].update_rates.size() != 0 && checked_updates[c] + 1 != chans[c].update_rates.size()) begin

@@ -43,6 +43,7 @@ module tb_be_smoke;
   logic release_valid;
   channel_t release_chan;
   logic be_idle;
+  logic install_done;
   logic install_valid;
   logic install_ready;
   install_t install;
@@ -74,6 +75,7 @@ module tb_be_smoke;
       .release_valid_o   (release_valid),
       .release_chan_o    (release_chan),
       .be_idle_o         (be_idle),
+      .install_done_o    (install_done),
       .install_valid_i   (install_valid),
       .install_ready_o   (install_ready),
       .install_i         (install),

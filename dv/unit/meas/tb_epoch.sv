@@ -44,6 +44,7 @@ module tb_epoch;
   ctl_ctx_t                        ctl_rd_rsp;
   logic                            ctl_wr_ready;
   logic                            install_valid;
+  logic                            install_done = 1'b0;
   install_t                        install;
   lfsr_state_t                     lfsr_poly;
   lfsr_state_t   [      LfsrW-1:0] jump_rows;
@@ -83,6 +84,7 @@ module tb_epoch;
       .release_valid_i     (1'b0),
       .release_chan_i      ('0),
       .be_idle_i           (1'b1),
+      .install_done_i      (install_done),
       .install_valid_o     (install_valid),
       .install_ready_i     (1'b1),
       .install_o           (install),
@@ -98,6 +100,10 @@ module tb_epoch;
       .reg_req_i           ('0),
       .reg_rsp_o           (sched_rsp)
   );
+
+  always @(posedge clk) begin
+    install_done <= install_valid;
+  end
 
   // epoch registers
   logic                req_valid = 1'b0;

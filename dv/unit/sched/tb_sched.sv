@@ -184,6 +184,7 @@ module tb_sched;
   int unsigned seed = 1;
   string test_name = "random";
   int unsigned target_rounds = 400;
+  int unsigned flag_delay = 0;
 
   always #1 clk = ~clk;
 
@@ -214,6 +215,9 @@ module tb_sched;
   logic                            release_valid;
   channel_t                        release_chan;
   logic                            be_idle;
+  logic                            be_idle_port;
+  logic                            install_done;
+  logic                            install_done_port;
   logic                            install_valid;
   logic                            install_ready;
   install_t                        install;
@@ -255,7 +259,8 @@ module tb_sched;
       .ctl_wr_i            (ctl_wr),
       .release_valid_i     (release_valid),
       .release_chan_i      (release_chan),
-      .be_idle_i           (be_idle),
+      .be_idle_i           (be_idle_port),
+      .install_done_i      (install_done_port),
       .install_valid_o     (install_valid),
       .install_ready_i     (install_ready),
       .install_o           (install),
@@ -616,6 +621,25 @@ module tb_sched;
 
   assign be_idle = (be_state == BeIdle) && (unhandled == 0);
 
+  // extra registers on the flag crossing
+  localparam int unsigned MaxFlagDelay = 16;
+
+  logic [MaxFlagDelay-1:0] idle_line;
+  logic [MaxFlagDelay-1:0] done_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_line <= '0;
+      done_line <= '0;
+    end else begin
+      idle_line <= {idle_line[MaxFlagDelay-2:0], be_idle};
+      done_line <= {done_line[MaxFlagDelay-2:0], install_done};
+    end
+  end
+
+  assign be_idle_port = (flag_delay == 0) ? be_idle : idle_line[flag_delay-1];
+  assign install_done_port = (flag_delay == 0) ? install_done : done_line[flag_delay-1];
+
   function automatic ctl_ctx_t update_of(ctl_ctx_t ctl, block_t block);
     ctl_ctx_t result = ctl;
     result.cur.carr_rate = $urandom;
@@ -644,9 +668,11 @@ module tb_sched;
       ctl_wr_valid <= 1'b0;
       release_valid <= 1'b0;
       install_ready <= 1'b0;
+      install_done <= 1'b0;
     end else begin
       release_valid <= 1'b0;
       install_ready <= 1'b0;
+      install_done <= 1'b0;
 
       if (ctl_wr_valid && ctl_wr_ready) begin
         ctl_wr_valid <= 1'b0;
@@ -760,7 +786,10 @@ module tb_sched;
         end
         BeInstWrite: if (ctl_wr_valid && ctl_wr_ready) be_state <= BeInstTail;
         BeInstTail: begin
-          if (be_delay <= 0) be_state <= BeIdle;
+          if (be_delay <= 0) begin
+            install_done <= 1'b1;
+            be_state <= BeIdle;
+          end
           be_delay--;
         end
         default: be_state <= BeIdle;
@@ -813,7 +842,8 @@ module tb_sched;
 
   always @(posedge clk) begin
     install_valid_d <= install_valid;
-    if (rst_n && install_valid && !install_valid_d) begin
+    // a delayed idle flag can be stale when the offer is made, and only the take must wait
+    if (rst_n && install_valid && !install_valid_d && flag_delay == 0) begin
       if (unhandled != 0 || !(be_state inside {BeIdle, BeInstDelay, BeStaleWrite})) begin
         fail("install offered while the back end is busy");
       end
@@ -1178,6 +1208,8 @@ module tb_sched;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("rounds=%d", target_rounds));
+    void'($value$plusargs("flag_delay=%d", flag_delay));
+    if (flag_delay > MaxFlagDelay) fail("flag delay out of range");
     void'($urandom(seed));
     reg_req = '0;
     wb = '0;

@@ -117,7 +117,7 @@ model, and the rows were not repeated. The analysis behind the misses is in
 |---|---|---|---|
 | Correlator engine time, 40 channels, true core-to-sample clock ratio | under 70% | 61.4% | `make test`, `top/engine_load` |
 | Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round | `make test`, `top/dump_round` |
-| Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 737 to 752 cycles over seeds 5 and 11 to 16, against the bench's limit of 760 | `make test`, `be_smoke/smoke_burst_slow`, `smoke_burst_slow_s11` to `s16` |
+| Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 738 to 753 cycles over seeds 5 and 11 to 16, against the bench's limit of 760 | `make test`, `be_smoke/smoke_burst_slow`, `smoke_burst_slow_s11` to `s16` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
 | Visit time with fresh L2 starts on composite chips 0 to 2 on about two visits in three, no port gaps | at most 132 cycles | 130.3 cycles on average | `make test`, `corr/l2_restart_rate_s16` |
 | Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean | `make accept`, `loops_l1/steady_rate5_s4` |
@@ -556,9 +556,10 @@ reported and do not fail `make test`.
   `install_ready_o`, `be_idle_o` and `release_chan_o`. Paths between
   registers have +49.5 ps, from a timing query on the flow netlist that no
   make target runs. It was measured before the scheduler's registered
-  context answers.
-- The back end's 40-dump burst leaves 8 cycles under the bench's limit of
-  760 (752 worst). `be_model/model_s11` can push four round markers in 144
+  context answers, and before those three outputs and `be_ready_o` came
+  from flops. The back end was not synthesized again.
+- The back end's 40-dump burst leaves 7 cycles under the bench's limit of
+  760 (753 worst). `be_model/model_s11` can push four round markers in 144
   cycles, far above the specified marker rate. It tripped `marker_margin_a`
   with an earlier lock unit and passes now, most likely because the lock
   unit's timing changed which dumps the bench sends.
@@ -580,11 +581,6 @@ reported and do not fail `make test`.
   that has internal loads, and that output misses its 300 ps budget by
   79.7 ps (a timing query on the `make synth UNIT=acq_feed` netlist that no
   make target runs).
-- The scheduler samples `be_idle_i` through a register and first uses it
-  three cycles after an install transfer. This holds only while the back
-  end lowers `be_idle_o` within three cycles of taking the install (two
-  now), so a register added on `be_idle_o` leaves one cycle to spare and a
-  second one breaks it.
 - The `be_smoke` bench's scheduler model raises write ready one to four
   cycles after the valid, faster than the scheduler, whose ready now comes
   at least three cycles after it. The back end's burst figure therefore
