@@ -3,7 +3,12 @@
 module hwk_be_queue
   import hwk_pkg::*;
   import hwk_be_pkg::*;
-(
+#(
+    parameter int unsigned Depth    = QueueDepth,
+    parameter int unsigned Markers  = MarkerDepth,
+    parameter int unsigned Channels = NumChannels,
+    parameter int unsigned Spacing  = EntrySpacing
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic        be_valid_i,
@@ -23,9 +28,10 @@ module hwk_be_queue
     output logic        busy_o
 );
 
-  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
-  localparam int unsigned MarkerCountW = $clog2(MarkerDepth + 1);
-  localparam int unsigned SpacingCountW = $clog2(EntrySpacing);
+  localparam int unsigned QueueCountW = $clog2(Depth + 1);
+  localparam int unsigned MarkerCountW = $clog2(Markers + 1);
+  localparam int unsigned BufferAddrW = $clog2(Channels);
+  localparam int unsigned SpacingCountW = $clog2(Spacing);
 
   // entries in arrival order
   queue_word_t queue_in;
@@ -42,14 +48,14 @@ module hwk_be_queue
   assign push_marker = push && (be_entry_i.kind == EntryMarker);
   assign queue_in = '{kind: be_entry_i.kind, chan: be_entry_i.chan, gen: be_entry_i.gen};
 
-  // the ready port is a flop that follows the count of the next cycle
+  // ready follows next cycle's count, low in reset
   logic room_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_q <= 1'b1;
+      room_q <= 1'b0;
     end else begin
-      room_q <= 32'(queue_count) + 32'(push) - 32'(dispatch_o) < QueueDepth;
+      room_q <= 32'(queue_count) + 32'(push) - 32'(dispatch_o) < Depth;
     end
   end
 
@@ -57,11 +63,11 @@ module hwk_be_queue
 
   hwk_fifo_sync #(
       .Width($bits(queue_word_t)),
-      .Depth(QueueDepth)
+      .Depth(Depth)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (be_valid_i),
+      .in_valid_i (push),
       .in_ready_o (queue_in_ready),
       .in_data_i  (queue_in),
       .out_valid_o(queue_valid),
@@ -77,7 +83,7 @@ module hwk_be_queue
 
   hwk_fifo_sync #(
       .Width($bits(block_t)),
-      .Depth(MarkerDepth)
+      .Depth(Markers)
   ) u_marker_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -101,14 +107,14 @@ module hwk_be_queue
       };
 
   hwk_ram_sp #(
-      .Depth(NumChannels),
+      .Depth(Channels),
       .Width(DumpWordW)
   ) u_dump_buffer (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (dump_ram_en),
       .we_i   (push_dump),
-      .addr_i (push_dump ? be_entry_i.chan : queue_head.chan),
+      .addr_i (BufferAddrW'(push_dump ? be_entry_i.chan : queue_head.chan)),
       .wdata_i(dump_ram_in),
       .rdata_o(dump_ram_word)
   );
@@ -131,7 +137,7 @@ module hwk_be_queue
       entry_q <= '0;
     end else begin
       if (dispatch_o) begin
-        spacing_q <= SpacingCountW'(EntrySpacing - 1);
+        spacing_q <= SpacingCountW'(Spacing - 1);
       end else if (spacing_q != '0) begin
         spacing_q <= spacing_q - 1'b1;
       end
@@ -149,12 +155,12 @@ module hwk_be_queue
   assign busy_o = be_valid_i || queue_valid || entry_valid_q;
 
   `HWK_ASSERT(queue_never_full_a, be_valid_i |-> be_ready_o, clk_i, rst_ni)
-  `HWK_ASSERT(room_mirror_a, be_ready_o == queue_in_ready, clk_i, rst_ni)
-  `HWK_ASSERT(queue_margin_a, 32'(queue_count) < QueueDepth, clk_i, rst_ni)
+  `HWK_ASSERT(room_mirror_a, be_ready_o |-> queue_in_ready, clk_i, rst_ni)
+  `HWK_ASSERT(queue_margin_a, 32'(queue_count) < Depth, clk_i, rst_ni)
   `HWK_ASSERT(marker_never_full_a, push_marker |-> marker_in_ready, clk_i, rst_ni)
-  `HWK_ASSERT(marker_margin_a, 32'(marker_count) < MarkerDepth, clk_i, rst_ni)
+  `HWK_ASSERT(marker_margin_a, 32'(marker_count) < Markers, clk_i, rst_ni)
   `HWK_ASSERT(marker_block_ready_a, marker_pop_i |-> marker_fifo_valid, clk_i, rst_ni)
-  `HWK_ASSERT(dump_chan_range_a, push_dump |-> (32'(be_entry_i.chan) < NumChannels), clk_i, rst_ni)
-  `HWK_ASSERT(dispatch_spacing_a, dispatch_o |=> !dispatch_o [* (EntrySpacing - 1)], clk_i, rst_ni)
+  `HWK_ASSERT(dump_chan_range_a, push_dump |-> (32'(be_entry_i.chan) < Channels), clk_i, rst_ni)
+  `HWK_ASSERT(dispatch_spacing_a, dispatch_o |=> !dispatch_o [* (Spacing - 1)], clk_i, rst_ni)
 
 endmodule

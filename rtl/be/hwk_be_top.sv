@@ -38,6 +38,15 @@ module hwk_be_top
     output reg_rsp_t                  reg_rsp_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // the l1 if rate comes from another unit's register and is held here for a cycle, which is
   // harmless for a value that the host changes only while the channels that use it are idle
   carr_rate_t l1_if_rate_q;
@@ -54,7 +63,7 @@ module hwk_be_top
 
   hwk_be_regs u_regs (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .reg_req_i   (reg_req_i),
       .reg_rsp_o   (reg_rsp_o),
       .lock_req_o  (lock_req),
@@ -78,7 +87,7 @@ module hwk_be_top
 
   hwk_be_queue u_queue (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .be_valid_i      (be_valid_i),
       .be_ready_o      (be_ready_o),
       .be_entry_i      (be_entry_i),
@@ -156,7 +165,7 @@ module hwk_be_top
       .Width($bits(prev_state_t))
   ) u_prev_state (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .en_i   (state_en),
       .we_i   (state_we),
       .addr_i (state_addr),
@@ -169,7 +178,7 @@ module hwk_be_top
       .Width($bits(kept_state_t))
   ) u_loop_state (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .en_i   (state_en && (kept_we || !state_we)),
       .we_i   (kept_we),
       .addr_i (state_addr),
@@ -260,7 +269,7 @@ module hwk_be_top
       .Depth(RobDepth)
   ) u_rob (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (entry_valid_q),
       .in_ready_o (rob_in_ready),
       .in_data_i  (rob_in),
@@ -278,8 +287,8 @@ module hwk_be_top
 
   assign rephase = dispatch && !rob_valid && !entry_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       slot_q <= '0;
     end else if (rephase) begin
       slot_q <= DispatchSlot;
@@ -302,7 +311,7 @@ module hwk_be_top
       .NumB(NumMulB)
   ) u_mul (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .req_a_i(mul_a_req),
       .req_b_i(mul_b_req),
       .p_a_o  (mul_a_p),
@@ -321,7 +330,7 @@ module hwk_be_top
 
   hwk_be_track u_track (
       .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(rst_n),
       .l1_if_rate_i(l1_if_rate_q),
       .l2_if_rate_i(l2_if_rate),
       .coef_i(coef),
@@ -368,7 +377,7 @@ module hwk_be_top
 
   hwk_be_ctl u_ctl (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .op_valid_i        (op_valid),
       .op_ready_o        (op_ready),
       .op_i              (op),
@@ -408,7 +417,7 @@ module hwk_be_top
       .TagW(1)
   ) u_split (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .valid_i  (split_valid),
       .ready_o  (split_ready),
       .doppler_i(split_doppler),
@@ -434,7 +443,7 @@ module hwk_be_top
 
   hwk_be_done u_done (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .rob_valid_i      (rob_valid),
       .rob_head_i       (rob_head),
       .rob_pop_o        (rob_pop),
@@ -475,7 +484,7 @@ module hwk_be_top
 
   hwk_be_install u_install (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .install_take_i   (install_take),
       .install_i        (install_i),
       .l1_if_rate_i     (l1_if_rate_q),
@@ -514,8 +523,8 @@ module hwk_be_top
   // idle flag, install ready and install done
   // The flag falls in the cycle after an entry arrives or an install is taken, so it never
   // shows idle for work that has already reached the port. The scheduler waits on the done pulse.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       idle_q <= 1'b0;
       install_owed_q <= 1'b0;
       install_done_q <= 1'b0;
@@ -536,7 +545,7 @@ module hwk_be_top
 
   hwk_be_chan u_chan (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .install_take_i (install_take),
       .install_i      (install_i),
       .aid_on_valid_i (aid_on_valid),
@@ -564,8 +573,8 @@ module hwk_be_top
   logic     release_valid_q;
   channel_t release_chan_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       marker_valid_q  <= 1'b0;
       release_valid_q <= 1'b0;
     end else begin

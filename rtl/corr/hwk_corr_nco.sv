@@ -24,6 +24,15 @@ module hwk_corr_nco
     output latch_t                           latch_o
 );
 
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   beat_t                       beat_q;
   logic                        first_q;
   logic                        last_q;
@@ -72,8 +81,8 @@ module hwk_corr_nco
   // Keep stops a flattened synthesis from merging this counter with the front's, or the flag
   // with one of its copies below, which would add their loads to one flop.
   (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       beat_q  <= '0;
       first_q <= 1'b1;
       last_q  <= 1'b0;
@@ -91,8 +100,8 @@ module hwk_corr_nco
     (* keep *) logic copy_q;
 
     (* keep *)
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         copy_q <= 1'b1;
       end else if (beat_i) begin
         copy_q <= last_q;
@@ -106,10 +115,22 @@ module hwk_corr_nco
     end
   end
 
-  assign param = first_q ? setup_param_i : param_q;
+  // setup copy
+  // The setup stage holds its outputs from the cycle it finishes until beat 0, and beat 0 comes
+  // at least one cycle after the ring request. A copy taken on every cycle therefore holds the
+  // values of beat 0 and keeps the input ports out of the first-beat recurrences.
+  visit_param_t setup_param_q;
+  run_state_t   setup_state_q;
+
+  always_ff @(posedge clk_i) begin
+    setup_param_q <= setup_param_i;
+    setup_state_q <= setup_state_i;
+  end
+
+  assign param = first_q ? setup_param_q : param_q;
 
   always_comb begin
-    source = first_state ? setup_state_i : state_q;
+    source = first_state ? setup_state_q : state_q;
     source.arm = arm_state;
   end
 
@@ -214,10 +235,10 @@ module hwk_corr_nco
 
     hwk_corr_arm u_arm (
         .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
+        .rst_ni       (rst_n),
         .beat_i       (beat_i),
         .first_i      (first_arm[a]),
-        .setup_i      (setup_state_i.arm[a]),
+        .setup_i      (setup_state_q.arm[a]),
         .l2_i         (param.l2),
         .code_rate_i  (param.code_rate),
         .code_rate2_i (param.code_rate2),
@@ -242,8 +263,8 @@ module hwk_corr_nco
     );
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q <= '0;
       param_q <= '0;
       dumped_q <= 1'b0;
@@ -252,7 +273,7 @@ module hwk_corr_nco
     end else if (beat_i) begin
       state_q <= next;
       if (first_q) begin
-        param_q <= setup_param_i;
+        param_q <= setup_param_q;
       end
       dumped_q <= after_odd;
       if (dump_even) begin
@@ -271,8 +292,8 @@ module hwk_corr_nco
   endfunction
 
   // lanes to the datapath
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lane_valid_o <= 1'b0;
       lane_first_o <= 1'b0;
       lane_last_o  <= 1'b0;
@@ -295,8 +316,8 @@ module hwk_corr_nco
   end
 
   // end of visit
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       end_valid_o <= 1'b0;
     end else begin
       end_valid_o <= beat_i && last_q;
@@ -393,8 +414,8 @@ module hwk_corr_nco
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pending_q <= '0;
       ready_valid_q <= '0;
       latch_valid_q <= 1'b0;
@@ -433,6 +454,10 @@ module hwk_corr_nco
 
   `HWK_ASSERT(first_copies_a, first_arm == {NumArms{first_q}} && first_state == first_q, clk_i,
               rst_ni)
+  `HWK_ASSERT(
+      setup_held_a,
+      beat_i && first_q |-> setup_param_q == setup_param_i && setup_state_q == setup_state_i,
+      clk_i, rst_ni)
   `HWK_ASSERT(beat_flags_a,
               first_q == (beat_q == '0) && last_q == (beat_q == beat_t'(VisitBeats - 1)), clk_i,
               rst_ni)

@@ -11,7 +11,7 @@ module tb_be_model;
   localparam logic [15:0] L2IfRateAddr = 16'h0900;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
   int unsigned seed;
   longint unsigned cycle;
 
@@ -433,6 +433,9 @@ module tb_be_model;
   int unsigned same_chan;
 
   initial begin
+    // a falling edge at time zero clears the entry register before the first clock edge
+    rst_n = 1'b0;
+
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle = 0;

@@ -10,7 +10,7 @@ module tb_be_smoke;
   localparam longint AidScaleL2 = 3579139;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
   int unsigned seed;
   longint unsigned cycle;
   bit check_loops;
@@ -818,6 +818,9 @@ module tb_be_smoke;
   initial begin
     logic [31:0] rdata;
     bit error;
+
+    // a falling edge at time zero clears the entry register before the first clock edge
+    rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     check_loops = !$test$plusargs("no_loops");
@@ -924,6 +927,7 @@ module tb_be_smoke;
       clear_model();
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
+      @(negedge clk);
       reg_access(1'b0, L2IfRateAddr, 0, rdata, error);
       if (error || rdata != 0) fail("register after reset");
       if (!be_idle || !be_ready) fail("not idle after reset");
