@@ -251,7 +251,7 @@ Hazards
    * - back end still busy with an install when the round starts
      - wait for the ``install_done_i`` pulse of that transfer, which comes
        exactly once per transfer and so cannot be stale however many
-       registers the crossing has
+       registers the crossing has (assertion ``install_interlock_a``)
    * - stale ``be_idle_i`` at the start of an install
      - harmless, because the back end takes the offer only with
        ``install_ready_o`` high

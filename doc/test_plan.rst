@@ -150,7 +150,11 @@ Benches
    * - ``tb_sched``
      - ``hwk_sched_top``
      - Visit order, the interlock, commits and installs with refusals, ring
-       overrun, epoch and snapshot tags of every visit
+       overrun, epoch and snapshot tags of every visit. With ``+flag_delay=n``
+       the back end's idle flag and install done pulse pass n extra registers
+       on their way to the scheduler (``sched_flag_delay1_s8`` with one,
+       ``sched_flag_delay5_s9`` with five, ``sched_flag_delay_reset_s10``
+       with three and resets)
    * - ``tb_be_model``
      - ``hwk_be_top``
      - Every control write, lock input and output, and epoch field against

@@ -682,6 +682,9 @@ module hwk_sched_top
   `HWK_ASSERT(install_done_once_a,
               install_done_q |-> (round_state_q inside {InstOffer, InstIdle}) && !inst_finished_q,
               clk_i, rst_ni)
+  `HWK_ASSERT(install_interlock_a,
+              (round_state_q == InstIdle) && !inst_finished_q |=> round_state_q == InstIdle, clk_i,
+              rst_ni)
   `HWK_ASSERT(offer_mirror_a, install_valid_o |-> round_state_q == InstOffer, clk_i, rst_ni)
   `HWK_ASSERT(offer_ctl_a, install_valid_o |-> install_o.ctl == inst_ctl, clk_i, rst_ni)
   `HWK_ASSERT(visit_snap_mirror_a, visit_o.snap_valid == (round_snap_q && !visit_marker_q && is_l1(

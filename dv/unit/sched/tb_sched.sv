@@ -700,8 +700,10 @@ module tb_sched;
             be_state <= BeInstDelay;
           end else if ($urandom_range(0, 1999) == 0) begin
             int unsigned c = $urandom_range(0, NumChannels - 1);
+            // a stale write carries an earlier generation, never the one an install is about to
+            // give the channel
             if (model.known[c]) begin
-              issue_write(c, model.gen[c] + 8'd1, {16{$urandom}});
+              issue_write(c, model.gen[c] - 8'd1, {16{$urandom}});
               be_state <= BeStaleWrite;
             end
           end
@@ -1187,7 +1189,8 @@ module tb_sched;
       if (pick < 45) begin
         random_commit(pick < 15 ? 40 : 6);
       end else if (pick < 55) begin
-        lag_limit  = $urandom_range(1, 40);
+        // a round ends only when the written block is two past it
+        lag_limit  = $urandom_range(2, 40);
         ready_bias = $urandom_range(20, 100);
       end else if (pick < 60) begin
         logic [31:0] rdata;
