@@ -112,7 +112,9 @@ measured it. Targets are the requirements' figures. Rows measured with
 correlator, acquisition and registered-output changes unless the row says
 otherwise. Those changes keep every result bit exact against the reference
 model, and the rows were not repeated. The analysis behind the misses is in
-`doc/results.rst`.
+`doc/results.rst`, and its section "Host settings" gives the coefficient
+sets, arm spacings and lock, handover and acquisition registers that each
+acceptance run writes.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -208,30 +210,32 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=corr_nco` | this release, present SDC | 34,928 | 6,637 | 5,215 |  | +125.2 ps (-333.0 ps before its setup copy, from `setup_param_i` into the arm step registers) | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
 | `make synth UNIT=corr_datapath` | this release, present SDC | 26,382 | 2,422 | 3,227 |  | +92.9 ps | `sums_o` to its port |
 | `make synth UNIT=corr_merge` | this release, present SDC | 30,023 | 8,191 | 5,040 |  | +148.6 ps | `wb_valid_o` to its port |
-| `make synth UNIT=acq_feed` | this release, 150 ps SDC | 27,175 |  | 6,950 | 2 | missed: -778.5 ps |  |
+| `make synth UNIT=acq_feed` | this release, present SDC | 27,585 | 4,766 | 7,043 | 2 | +45.8 ps (-71.8 ps on `req_o` before its copy register) | `reg_req_i` to the CM setup's Doppler centre |
 | `make synth UNIT=acq_prod` | this release, present SDC | 31,359 | 2,519 | 17,514 | 4 | +134.3 ps | `out_tag` to `out_meta_o` |
 | `make synth UNIT=acq_search` | this release, present SDC | 21,897 | 3,645 | 8,708 | 16 | +120.1 ps | `u_power.reference_o` to `reference_o` |
 | `make synth UNIT=fft_pair0` | this release, present SDC | 33,220 | 4,466 | 10,879 | 4 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
 | `make synth UNIT=fft_pair2` | this release, present SDC | 32,864 | 8,299 | 7,209 | 1 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
 | `make synth UNIT=fft_input` | this release, present SDC | 4,928 | 1,140 | 7,785 | 17 | +27.9 ps | `in_first_q` to `meta_record_o` |
 | `make synth UNIT=fft_pair1` | this release, present SDC | 31,925 | 5,581 | 9,422 | 3 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
-| `make synth UNIT=fft_pair3` | this release, 150 ps SDC | 29,247 |  | 4,634 |  | +114.8 ps (-919.1 ps before its input registers) |  |
-| `make synth UNIT=fft_output` | this release, present SDC | 14,118 | 3,129 | 7,752 | 16 | +178.6 ps | `out_exp_o` to its port |
+| `make synth UNIT=fft_pair3` | this release, present SDC | 29,291 | 5,671 | 4,649 |  | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
+| `make synth UNIT=fft_output` | this release, present SDC | 16,313 | 3,306 | 8,037 | 16 | +178.6 ps | `out_exp_o` to its port |
 | `make synth UNIT=sched` | this release, present SDC | 32,861 | 6,585 | 13,299 | 4 | +48.9 ps | `round_o` to `visit_o` |
 | `make synth UNIT=meas` | this release, present SDC | 34,742 | 7,007 | 12,035 | 3 | +119.1 ps | `u_epoch.epoch_next_o` to `epoch_next_o` |
 | `make synth UNIT=snap` | this release, present SDC | 11,193 | 1,677 | 35,094 | 10 | +64.7 ps | `u_regs.release_o` to `release_o` |
-| `make synth UNIT=dma` | this release, present SDC | 16,590 | 4,096 | 8,721 | 4 | +31.1 ps | `u_aw_slice.g_group[1].select_q` through the slice select to `m_axi_awaddr_o` |
+| `make synth UNIT=dma` | this release, present SDC | 16,543 | 4,086 | 8,702 | 4 | +155.3 ps (+31.1 ps before the output register with its skid entry) | `u_aw_slice.out_valid_o` to `m_axi_awvalid_o` |
 | `make synth UNIT=sp` | this release, present SDC | 19,978 | 4,077 | 29,869 | 8 | +67.2 ps (core clock), +979.6 ps (sample clock) | `u_ring.ring_req_ready_o` to `ring_req_ready_o` |
 | `make synth UNIT=regs` | this release, present SDC | 2,387 | 548 | 375 |  | +75.3 ps | `write_q` to `target_req_o` |
+| `make synth`, whole block | this release before the back end's parts, present SDC | 581,890 | 105,671 | 232,870 | 104 | missed: -126.5 ps on 244 endpoints (TNS -6,737 ps) | `u_be.u_track.u_lock` state RAM to `u_hist.rank_q` (38 levels) |
 | `make synth`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, 150 ps SDC | 577,237 |  | 231,395 | 104 | missed: -77.3 ps |  |
 | `make synth`, whole block | the back end before its circulating CORDIC, 150 ps SDC with the resets at the input budget | 646,217 |  | 236,313 | 101 | missed: -225.2 ps |  |
 
 Every unit and part run on this release with the present SDC meets
-533 MHz. In `unregistered_outputs.txt` only the DMA writer lists outputs,
-its 106 payload bits behind the slice select. No path runs from an input
-port to an output port in any of these runs, which a timing query on each
-run's netlist shows (`find_timing_paths` from every input to every output,
-run by no make target). At the fast corner with ideal clocks, outputs
+533 MHz, and no run lists an output in `unregistered_outputs.txt`. That
+report also lists every path from an input port to an output port, which
+`make synth` finds with `find_timing_paths` since the feed part, the third
+FFT pair, the FFT output part, the DMA writer and the register block were
+run on this release. The earlier runs were checked for such paths by the
+same query run by hand, and none was found. At the fast corner with ideal clocks, outputs
 driven straight from a flop and RAM macro pins show -1.0 to -3.1 ps of hold
 slack against the 50 ps hold budget, which is left to hold repair after the
 clock tree.
@@ -247,7 +251,18 @@ them one cycle later, which no search sees, because the request cannot be
 written while a search runs. The input registers that the 150 ps input
 budget had required are kept.
 
-The last whole-block synthesis ran before the register block, scheduler,
+The whole block under the present SDC misses 533 MHz by 126.5 ps on 244
+endpoints, all between registers and none at a port. 24 are in the back end:
+the lock unit's bit-sync rank register, 38 levels from its state RAM
+(-126.5 ps), and the 60/77 split's scaled product from the context buffer's
+issue pointer (-37.1 ps). 220 are in the correlator's NCO part, from
+`first_q`, the first-beat select, into the arm state and step registers
+(-72.6 ps, 33 levels), and one in the front part's setup chain (-1.8 ps).
+The NCO part alone meets by 125.2 ps in `make synth UNIT=corr_nco`, so the
+first-beat select loses about 200 ps in the whole block's mapping. Yosys
+took 24 minutes with a peak of 3.3 GB.
+
+The whole-block synthesis before it ran before the register block, scheduler,
 measurement unit and DMA writer registered their inputs, with an input
 budget of 150 ps. It misses on 191
 endpoints (TNS -10,064 ps): 111 in the DMA writer from `m_axi_awready_i`
@@ -359,12 +374,19 @@ It also prints the built clock tree's insertion delay (minimum, mean and
 maximum over the register clock pins) at both corners. It fails on a missing
 or unreadable report, on a missed sign-off and on a port reference pin more
 than 50 ps from the mean insertion delay. The small units are laid out whole
-and the FFT engine and acquisition controller as their cut parts. The back end (148,848 cells), the lock
-unit, the correlator's four parts, two of the acquisition controller's three
-parts and three of the FFT engine's six parts have not been laid out on this
-release.
+and the FFT engine, correlator and acquisition controller as their cut
+parts. The back end (148,848 cells) has not been cut into its layout parts
+on this release and has no layout run.
 
-Runs on this release, each on the RTL of the unit as it is now:
+Runs with the present SDC and the reset entry registers, which are the runs
+that count for sign-off. Each gives the RTL it ran on:
+
+| Run | Result | Figures |
+|---|---|---|
+| `make pnr UNIT=regs` | routed and filled, met, this release | 2,387 cells after synthesis, 3,348 after placement, 5,389 MB peak, 454 um2, 36.7% utilization, setup WNS 52.8 ps and TNS 0.0 ps (slow), hold WNS 11.9 ps (fast), 0 unrouted nets, 0 router DRC violations, 0 hold buffers, reset recovery WNS 986.2 ps (slow) and 992.9 ps (fast), 0 input-to-output paths, 1.142 mW slow, 1.807 mW fast, clock insertion 135.4 / 137.5 / 140.1 ps (min, mean, max, slow) and 63.5 / 65.1 / 66.9 ps (fast) |
+
+Runs under the earlier 150 ps input budget, without the reset entry
+registers, which do not count:
 
 | Run | Result | Figures |
 |---|---|---|
@@ -380,8 +402,8 @@ Runs on this release, each on the RTL of the unit as it is now:
 | `make pnr UNIT=sched` | stopped in global routing | 33,011 cells after synthesis, 39,704 after placement, 4 RAM macros, setup WNS -178.7 ps on 549 endpoints after the clock tree, from `wb_i` into the context store's word register, 1,101 hold buffers at RAM data pins, then global routing ended with four overflowing edges (one track each, on M3, M5 and M7 vertical) after its 30 extra iterations |
 | `make pnr UNIT=sched`, second run, global routing allowed to end with overflow | stopped in global routing | from the first run's clock tree: global routing passed with the same four edges, and the incremental routing after design repair (155 buffers on 118 nets) failed on congestion again |
 
-The register block, `hwk_fft_input`, `hwk_fft_output` and
-`hwk_acq_search` meet setup and hold at both corners with every net routed
+Under the 150 ps input budget the register block, `hwk_fft_input`,
+`hwk_fft_output` and `hwk_acq_search` met setup and hold at both corners with every net routed
 and no router violation. Every unit that missed did so
 on paths from an input port to the register that takes it, through at most
 three gates. In the snapshot decimator, whose ten macros make the die
@@ -574,10 +596,6 @@ reported and do not fail `make test`.
   at least three cycles after it. The back end's burst figure therefore
   does not include the scheduler's pace, and `top/dump_round` is the
   whole-block measure.
-- The DMA writer's `m_axi_awid_o`, `m_axi_awaddr_o`, `m_axi_wdata_o` and
-  `m_axi_wlast_o` pass one and-or gate after their registers, the select
-  between the two entries of each output slice (106 bits in
-  `unregistered_outputs.txt` of `make synth UNIT=dma`).
 - `loops_l2/l2_lock_s12` (`make accept`) fails on this release's RTL: the
   aided CM channel is still in FLL after its 16 dumps (0.959 Hz at the
   end), while every dump, latch and record matches the model. It passed on
@@ -656,9 +674,10 @@ reported and do not fail `make test`.
   both directions) by 1.43 dB, and the worst of 1000 per level within
   0.1 bin of a bin in `fft_budget.py --wide`, which no make target runs, by
   0.62 dB. The reset schedules are tied for best, not uniquely best. The
-  synthesis, part and layout figures of `hwk_fft_output` and the engine's
-  cell counts predate the two fraction bits from stage 10 to stage 11
-  (about 170 more flops by the register widths) and were not repeated.
+  layout figures of `hwk_fft_output` and the engine's cell counts by
+  submodule predate the two fraction bits from stage 10 to stage 11 and
+  were not repeated (`make synth UNIT=fft_output` was, 2,195 cells and
+  177 flops more).
 - The users of `hwk_ram_sp` outside the FFT engine and the acquisition
   buffers keep the read hold register, because their reads were not checked.
 - Formal proofs run at reduced sizes (async FIFO of 4 entries, DMA FIFO of 4
