@@ -364,8 +364,14 @@ against the plan once the first whole-block synthesis had been run.
      - data corruption
      - Every interlock between units is a handshake or a registered flag
        that the receiver waits on.
-     - Not yet covered. The scheduler side still samples ``be_idle_i`` after
-       three cycles, which the README lists as a known issue.
+     - The back end takes an install only with ``install_ready_o`` high and
+       ends it with one registered ``install_done_o`` pulse, and the
+       scheduler leaves its install wait only on that pulse (assertion
+       ``install_interlock_a``). ``be_idle_i`` only lets an install sequence
+       begin. The scheduler bench passes the idle flag and the pulse through
+       one, three and five extra registers (``make test``,
+       ``sched/sched_flag_delay1_s8``, ``sched_flag_delay_reset_s10``,
+       ``sched_flag_delay5_s9``).
    * - CR8
      - Three back-end parts of 40,000 cells cannot hold 148,848 cells, and
        moving the queue and context buffer into RAM saves about 31,000,

@@ -582,7 +582,10 @@ reported and do not fail `make test`.
   760 (753 worst). `be_model/model_s11` can push four round markers in 144
   cycles, far above the specified marker rate. It tripped `marker_margin_a`
   with an earlier lock unit and passes now, most likely because the lock
-  unit's timing changed which dumps the bench sends.
+  unit's timing changed which dumps the bench sends. `be_model/model_s15`
+  trips the same assertion since the back end takes its reset through an
+  entry register, which moves its timing by one cycle, and is listed as a
+  known issue.
 - Whole block: `make synth` misses 533 MHz by 77.3 ps on 191 endpoints,
   on the RTL before the registered inputs of the register block, scheduler,
   measurement unit and DMA writer (second attempt, -225.2 ps on the RTL
