@@ -25,6 +25,7 @@ module hwk_be_top
     output logic                      release_valid_o,
     output channel_t                  release_chan_o,
     output logic                      be_idle_o,
+    output logic                      install_done_o,
     input  logic                      install_valid_i,
     output logic                      install_ready_o,
     input  install_t                  install_i,
@@ -36,6 +37,15 @@ module hwk_be_top
     input  reg_req_t                  reg_req_i,
     output reg_rsp_t                  reg_rsp_o
 );
+
+  // reset entry
+  logic rst_n;
+
+  hwk_rst_entry u_rst_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
 
   // the l1 if rate comes from another unit's register and is held here for a cycle, which is
   // harmless for a value that the host changes only while the channels that use it are idle
@@ -53,7 +63,7 @@ module hwk_be_top
 
   hwk_be_regs u_regs (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .reg_req_i   (reg_req_i),
       .reg_rsp_o   (reg_rsp_o),
       .lock_req_o  (lock_req),
@@ -77,7 +87,7 @@ module hwk_be_top
 
   hwk_be_queue u_queue (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .be_valid_i      (be_valid_i),
       .be_ready_o      (be_ready_o),
       .be_entry_i      (be_entry_i),
@@ -155,7 +165,7 @@ module hwk_be_top
       .Width($bits(prev_state_t))
   ) u_prev_state (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .en_i   (state_en),
       .we_i   (state_we),
       .addr_i (state_addr),
@@ -168,7 +178,7 @@ module hwk_be_top
       .Width($bits(kept_state_t))
   ) u_loop_state (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .en_i   (state_en && (kept_we || !state_we)),
       .we_i   (kept_we),
       .addr_i (state_addr),
@@ -202,6 +212,9 @@ module hwk_be_top
   logic rob_in_ready;
   logic install_busy;
   logic install_take;
+  logic idle_q;
+  logic install_owed_q;
+  logic install_done_q;
 
   assign dispatch_allow = !done_state_we && !install_busy
       && (32'(rob_count) + 32'(entry_valid_q) < RobDepth);
@@ -256,7 +269,7 @@ module hwk_be_top
       .Depth(RobDepth)
   ) u_rob (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (entry_valid_q),
       .in_ready_o (rob_in_ready),
       .in_data_i  (rob_in),
@@ -274,8 +287,8 @@ module hwk_be_top
 
   assign rephase = dispatch && !rob_valid && !entry_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       slot_q <= '0;
     end else if (rephase) begin
       slot_q <= DispatchSlot;
@@ -298,7 +311,7 @@ module hwk_be_top
       .NumB(NumMulB)
   ) u_mul (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .req_a_i(mul_a_req),
       .req_b_i(mul_b_req),
       .p_a_o  (mul_a_p),
@@ -317,7 +330,7 @@ module hwk_be_top
 
   hwk_be_track u_track (
       .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(rst_n),
       .l1_if_rate_i(l1_if_rate_q),
       .l2_if_rate_i(l2_if_rate),
       .coef_i(coef),
@@ -364,7 +377,7 @@ module hwk_be_top
 
   hwk_be_ctl u_ctl (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .op_valid_i        (op_valid),
       .op_ready_o        (op_ready),
       .op_i              (op),
@@ -404,7 +417,7 @@ module hwk_be_top
       .TagW(1)
   ) u_split (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .valid_i  (split_valid),
       .ready_o  (split_ready),
       .doppler_i(split_doppler),
@@ -430,7 +443,7 @@ module hwk_be_top
 
   hwk_be_done u_done (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .rob_valid_i      (rob_valid),
       .rob_head_i       (rob_head),
       .rob_pop_o        (rob_pop),
@@ -471,7 +484,7 @@ module hwk_be_top
 
   hwk_be_install u_install (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .install_take_i   (install_take),
       .install_i        (install_i),
       .l1_if_rate_i     (l1_if_rate_q),
@@ -505,14 +518,34 @@ module hwk_be_top
   );
 
   assign idle = !queue_busy && !rob_valid && !install_busy && op_ready;
-  assign install_ready_o = idle;
-  assign install_take = install_valid_i && install_ready_o;
+  assign install_take = install_valid_i && idle_q;
+
+  // idle flag, install ready and install done
+  // The flag falls in the cycle after an entry arrives or an install is taken, so it never
+  // shows idle for work that has already reached the port. The scheduler waits on the done pulse.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b0;
+      install_owed_q <= 1'b0;
+      install_done_q <= 1'b0;
+    end else begin
+      idle_q <= idle && !be_valid_i && !install_take;
+      install_done_q <= install_owed_q && idle;
+      if (install_take) begin
+        install_owed_q <= 1'b1;
+      end else if (idle) begin
+        install_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  assign install_ready_o = idle_q;
 
   // channel settings and report fields
 
   hwk_be_chan u_chan (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .install_take_i (install_take),
       .install_i      (install_i),
       .aid_on_valid_i (aid_on_valid),
@@ -535,26 +568,32 @@ module hwk_be_top
   // outputs
   // markers leave through flops to stay behind the fields of earlier tokens, which are
   // registered in hwk_be_chan
-  logic   marker_valid_q;
-  block_t marker_block_q;
+  logic     marker_valid_q;
+  block_t   marker_block_q;
+  logic     release_valid_q;
+  channel_t release_chan_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      marker_valid_q <= 1'b0;
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_valid_q  <= 1'b0;
+      release_valid_q <= 1'b0;
     end else begin
-      marker_valid_q <= rob_marker;
+      marker_valid_q  <= rob_marker;
+      release_valid_q <= release_now;
     end
   end
 
   always_ff @(posedge clk_i) begin
     marker_block_q <= marker_fifo_block;
+    release_chan_q <= rob_head.chan;
   end
 
   assign marker_valid_o = marker_valid_q;
   assign marker_block_o = marker_block_q;
-  assign release_valid_o = release_now;
-  assign release_chan_o = rob_head.chan;
-  assign be_idle_o = idle;
+  assign release_valid_o = release_valid_q;
+  assign release_chan_o = release_chan_q;
+  assign be_idle_o = idle_q;
+  assign install_done_o = install_done_q;
 
   `HWK_ASSERT(results_bounded_a, 32'(track_count) <= 32'(rob_count), clk_i, rst_ni)
   `HWK_ASSERT(split_free_a, split_valid |-> split_ready, clk_i, rst_ni)
@@ -565,5 +604,7 @@ module hwk_be_top
   `HWK_ASSERT(install_when_idle_a, install_take |-> !be_valid_i, clk_i, rst_ni)
   `HWK_ASSERT(no_entry_while_install_a, install_busy |-> !rob_valid, clk_i, rst_ni)
   `HWK_ASSERT(install_done_idle_a, install_done |-> done_idle, clk_i, rst_ni)
+  `HWK_ASSERT(install_one_owed_a, install_take |-> !install_owed_q, clk_i, rst_ni)
+  `HWK_ASSERT(idle_flag_a, idle_q |-> !rob_valid && !install_busy && !install_owed_q, clk_i, rst_ni)
 
 endmodule

@@ -30,6 +30,7 @@ module hwk_sched_top
     input  logic                            release_valid_i,
     input  channel_t                        release_chan_i,
     input  logic                            be_idle_i,
+    input  logic                            install_done_i,
     output logic                            install_valid_o,
     input  logic                            install_ready_i,
     output install_t                        install_o,
@@ -64,7 +65,6 @@ module hwk_sched_top
     InstWait,
     InstWrite,
     InstOffer,
-    InstSettle,
     InstIdle
   } round_state_e;
 
@@ -304,13 +304,24 @@ module hwk_sched_top
   logic        be_idle_q;
   install_t    install_q;
 
-  // the back end's idle flag is taken through a flop, and the install steps
-  // that wait on it allow for the added cycle
+  logic        install_done_q;
+  logic        inst_finished_q;
+
+  // an install ends on the back end's done pulse, which unlike the idle flag
+  // cannot be stale, so extra registers on the crossing only delay the round
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       be_idle_q <= 1'b0;
+      install_done_q <= 1'b0;
+      inst_finished_q <= 1'b0;
     end else begin
       be_idle_q <= be_idle_i;
+      install_done_q <= install_done_i;
+      if (offer_q && install_ready_i) begin
+        inst_finished_q <= 1'b0;
+      end else if (install_done_q) begin
+        inst_finished_q <= 1'b1;
+      end
     end
   end
 
@@ -417,7 +428,6 @@ module hwk_sched_top
         end
         InstWrite: begin
           if (inst_done) begin
-            settle_q <= 2'(SettleCycles);
             round_state_q <= InstOffer;
             offer_q <= 1'b1;
           end
@@ -425,17 +435,11 @@ module hwk_sched_top
         // the offer is withdrawn on the transfer, and the state follows a cycle later
         InstOffer: begin
           if (!offer_q) begin
-            round_state_q <= InstSettle;
-          end
-        end
-        InstSettle: begin
-          settle_q <= settle_q - 1'b1;
-          if (settle_q == 2'd1) begin
             round_state_q <= InstIdle;
           end
         end
         InstIdle: begin
-          if (be_idle_q) begin
+          if (inst_finished_q) begin
             round_state_q <= RoundWait;
           end
         end
@@ -675,6 +679,12 @@ module hwk_sched_top
               clk_i, rst_ni)
   `HWK_ASSERT(install_hold_a, install_valid_o && !install_ready_i |=> install_valid_o && $stable
                               (install_o), clk_i, rst_ni)
+  `HWK_ASSERT(install_done_once_a,
+              install_done_q |-> (round_state_q inside {InstOffer, InstIdle}) && !inst_finished_q,
+              clk_i, rst_ni)
+  `HWK_ASSERT(install_interlock_a,
+              (round_state_q == InstIdle) && !inst_finished_q |=> round_state_q == InstIdle, clk_i,
+              rst_ni)
   `HWK_ASSERT(offer_mirror_a, install_valid_o |-> round_state_q == InstOffer, clk_i, rst_ni)
   `HWK_ASSERT(offer_ctl_a, install_valid_o |-> install_o.ctl == inst_ctl, clk_i, rst_ni)
   `HWK_ASSERT(visit_snap_mirror_a, visit_o.snap_valid == (round_snap_q && !visit_marker_q && is_l1(

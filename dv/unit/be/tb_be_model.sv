@@ -11,7 +11,7 @@ module tb_be_model;
   localparam logic [15:0] L2IfRateAddr = 16'h0900;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
   int unsigned seed;
   longint unsigned cycle;
 
@@ -42,6 +42,7 @@ module tb_be_model;
   logic release_valid;
   channel_t release_chan;
   logic be_idle;
+  logic install_done;
   logic install_valid;
   logic install_ready;
   install_t install;
@@ -73,6 +74,7 @@ module tb_be_model;
       .release_valid_o   (release_valid),
       .release_chan_o    (release_chan),
       .be_idle_o         (be_idle),
+      .install_done_o    (install_done),
       .install_valid_i   (install_valid),
       .install_ready_o   (install_ready),
       .install_i         (install),
@@ -274,6 +276,18 @@ module tb_be_model;
     while (!be_idle) @(negedge clk);
   endtask
 
+  // one done pulse for each install taken, and none before the back end is idle again
+  int unsigned installs_taken = 0;
+  int unsigned installs_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && install_valid && install_ready) installs_taken++;
+    if (rst_n && install_done) begin
+      installs_done++;
+      if (installs_done != installs_taken) fail("install done without an install");
+    end
+  end
+
   // entries follow one another in consecutive cycles when tight is set
   bit tight;
 
@@ -419,6 +433,9 @@ module tb_be_model;
   int unsigned same_chan;
 
   initial begin
+    // a falling edge at time zero clears the entry register before the first clock edge
+    rst_n = 1'b0;
+
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle = 0;
@@ -542,6 +559,7 @@ module tb_be_model;
     while (!be_idle) @(negedge clk);
     repeat (20) @(negedge clk);
     if (exp_fields.size() != 0) fail("fields missing");
+    if (installs_done != installs_taken) fail("install done pulses do not match the installs");
     for (int c = 0; c < NumChannels; c++) begin
       if (count[c] != 0) fail($sformatf("channel %0d not released", c));
       if (chans[c].update_rates.size() != 0 && checked_updates[c] + 1 != chans[c].update_rates.size()) begin
