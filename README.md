@@ -384,6 +384,7 @@ that count for sign-off. Each gives the RTL it ran on:
 | Run | Result | Figures |
 |---|---|---|
 | `make pnr UNIT=regs` | routed and filled, met, this release | 2,387 cells after synthesis, 3,348 after placement, 5,389 MB peak, 454 um2, 36.7% utilization, setup WNS 52.8 ps and TNS 0.0 ps (slow), hold WNS 11.9 ps (fast), 0 unrouted nets, 0 router DRC violations, 0 hold buffers, reset recovery WNS 986.2 ps (slow) and 992.9 ps (fast), 0 input-to-output paths, 1.142 mW slow, 1.807 mW fast, clock insertion 135.4 / 137.5 / 140.1 ps (min, mean, max, slow) and 63.5 / 65.1 / 66.9 ps (fast) |
+| `make pnr UNIT=fft_input` | routed and filled, met, this release | 4,928 cells after synthesis, 5,644 after placement, 8,657 MB peak, 8,137 um2, 30.8% utilization, setup WNS 83.9 ps and TNS 0.0 ps (slow), hold WNS 12.7 ps (fast), 0 unrouted nets, 0 router DRC violations, 398 hold buffers, reset recovery WNS 964.2 ps (slow) and 983.6 ps (fast), 0 input-to-output paths, 28.043 mW slow, 28.898 mW fast, clock insertion 224.5 / 241.8 / 277.2 ps (min, mean, max, slow) and 126.2 / 138.8 / 165.3 ps (fast) |
 
 Runs under the earlier 150 ps input budget, without the reset entry
 registers, which do not count:
