@@ -9,6 +9,8 @@ ideal apart from the CM slot's early and late arms, which also take the CL
 chips beside each CM chip. --sampled sums the early and late arms over the
 samples with the specified code dither, --quantized gives the L1 arms the
 generator's 4-bit samples and --quantized-l2 does the same for the CM arms.
+--pull-in runs the aided CM pull-in alone from a set of carrier phases, with the
+lock unit's phase-lock filter and lock states.
 """
 
 import argparse
@@ -520,6 +522,122 @@ def steady_state(params, l2_sets, args, before, after):
     return lines
 
 
+def segment_phasor(start, stop):
+    """Mean of exp(2 pi j phase) while the phase moves linearly from start to stop."""
+    span = stop - start
+    scale = 1.0 if abs(span) < 1e-12 else math.sin(math.pi * span) / (math.pi * span)
+    return scale * np.exp(1j * math.pi * (start + stop))
+
+
+class LockModel:
+    """Phase-lock indicator and lock state of the lock unit, on unscaled prompts."""
+
+    def __init__(self, shift, fraction, pll_on, cn0_window):
+        self.shift = shift
+        self.fraction = fraction
+        self.pll_on = pll_on
+        self.code_lock_dump = 2 ** cn0_window + 1
+        self.diff = 0.0
+        self.power = 0.0
+        self.run = 0
+        self.state = 0
+        self.dumps = 0
+
+    def step(self, prompt):
+        """Lock state after this dump: 0 LockNone, 1 LockFll, 2 LockPll."""
+        self.diff += (prompt.real ** 2 - prompt.imag ** 2 - self.diff) / 2.0 ** self.shift
+        self.power += (abs(prompt) ** 2 - self.power) / 2.0 ** self.shift
+        phase_lock = 256.0 * self.diff > self.fraction * self.power
+        self.run = self.run + 1 if phase_lock else 0
+        # the C/N0 window of 2^k dumps after the first sets code lock, assumed above threshold
+        if self.dumps < self.code_lock_dump:
+            self.state = 0
+        elif self.state == 0:
+            self.state = 1
+        elif self.state == 1 and self.run >= self.pll_on:
+            self.state = 2
+        self.dumps += 1
+        return phase_lock, self.state
+
+
+def pull_in_case(sets, args, phase, offset_hz, rng=None, trace=False):
+    """Aided CM pull-in from a carrier phase (signal minus replica) and a carrier error.
+
+    The L1 aiding is taken as exact, so the L2 loop sees only its own install error. Dumps are
+    20 ms long and every update takes effect one block after its dump. Returns the dump
+    (from 1) from which the channel stays in LockPll, or None, and the first phase error.
+    """
+    dump_samples = EPOCH_SAMPLES * 2
+    loop = Loop(sets, 20, args.l2_early, L2_CYCLES_PER_CHIP)
+    lock = LockModel(args.pli_shift, args.pli_fraction, args.pll_on, args.cn0_window)
+    rate = offset_hz / SAMPLE_RATE
+    loop.freq = rate
+    error = phase
+    previous = None
+    noise = 0.0
+    if rng is not None:
+        noise = 1.0 / math.sqrt(2.0 * 0.01 * 10.0 ** (args.cn0 / 10.0))
+    pll_from = None
+    first = None
+    for dump in range(args.dumps):
+        stop = error - rate * dump_samples
+        prompt = segment_phasor(error, stop)
+        error = stop
+        if rng is not None:
+            prompt += noise * complex(rng.normal(), rng.normal())
+        angle = costas(math.atan2(prompt.imag, prompt.real) / (2.0 * math.pi))
+        freq_error = 0.0
+        if previous is not None:
+            change = np.conj(previous) * prompt
+            freq_error = costas(math.atan2(change.imag, change.real) / (2.0 * math.pi))
+        previous = prompt
+        phase_lock, state = lock.step(prompt)
+        new_rate, _ = loop.update(state == 2, angle, freq_error, 0.0, 0.0)
+        error += (new_rate - rate) * BLOCK
+        rate = new_rate
+        if first is None:
+            first = angle
+        if state != 2:
+            pll_from = None
+        elif pll_from is None:
+            pll_from = dump + 1
+        if trace:
+            print(f"offset {offset_hz:+.2f} Hz phase {phase:.4f}: dump {dump + 1} e_p "
+                  f"{angle:+.4f} e_f {freq_error:+.4f} pl {int(phase_lock)} state {state} "
+                  f"rate {rate * SAMPLE_RATE:+.3f} Hz")
+    return pll_from, first
+
+
+def pull_in_phases(count):
+    """count phases over the cycle, the upper half moved by half a step.
+
+    Phases half a cycle apart start a Costas loop alike, so the move makes them distinct.
+    """
+    return [k / count + (0.5 / count if 2 * k >= count else 0.0) for k in range(count)]
+
+
+def pull_in(args):
+    tracking = parse_gains(args.gains)
+    pull = dict(tracking, **parse_gains(args.pull_gains)) if args.pull_gains else tracking
+    sets = (pull, tracking)
+    offsets = [float(value) for value in args.offsets.split(",")]
+    for offset in offsets:
+        for phase in pull_in_phases(args.phases):
+            if args.seeds:
+                results = [pull_in_case(sets, args, phase, offset, np.random.default_rng(seed))
+                           for seed in range(args.seeds)]
+                known = [value for value, _ in results if value is not None]
+                worst = None if len(known) < len(results) else max(known)
+                first = results[0][1]
+                spread = f", {sum(known) / max(len(known), 1):.1f} mean over {args.seeds} seeds"
+            else:
+                worst, first = pull_in_case(sets, args, phase, offset, trace=args.trace)
+                spread = ""
+            print(f"MODEL pull_in offset {offset:+.2f} Hz phase {phase:.4f} cycle first e_p "
+                  f"{first:+.4f}: PLL from dump {worst if worst else 'none'} of "
+                  f"{args.dumps}{spread}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--log", help="run log to take the truth and the starts from")
@@ -547,7 +665,22 @@ def main():
     parser.add_argument("--quantized-l2", action="store_true",
                         help="with --sampled, L2 samples at the generator's 4-bit levels")
     parser.add_argument("--trace", action="store_true", help="print every epoch and L2 dump")
+    parser.add_argument("--pull-in", action="store_true",
+                        help="aided CM pull-in from --phases carrier phases and --offsets")
+    parser.add_argument("--pull-gains", default="",
+                        help="L2 gains of the pull-in set where they differ from --gains")
+    parser.add_argument("--phases", type=int, default=8)
+    parser.add_argument("--offsets", default="1.0,-2.5", help="carrier errors at install, Hz")
+    parser.add_argument("--dumps", type=int, default=16)
+    parser.add_argument("--pli-shift", type=int, default=3)
+    parser.add_argument("--pli-fraction", type=int, default=205)
+    parser.add_argument("--cn0", type=float, default=50.0)
+    parser.add_argument("--seeds", type=int, default=0,
+                        help="with --pull-in, noisy runs per case at --cn0, worst reported")
     args = parser.parse_args()
+    if args.pull_in:
+        pull_in(args)
+        return
 
     params = {"doppler": args.doppler, "rate": args.rate, "l1_code": 0.0, "l2_code": 0.0,
               "offset": 0, "cm_reset": 1, "cl_reset": 2, "l1_block": 8, "l1_carrier_hz": 5.0,
