@@ -432,9 +432,38 @@
     end
   endtask
 
-  // stage an L2 channel on the truth of sat_l2 with the given errors
+  // The CM pull-in set 2 adds an FLL that removes half of the frequency error per dump, and
+  // C2 is raised to K2 0.23 per dump to leave 0.08 net of the FLL's share of the proportional
+  // step. The phase-lock filter is cut to a shift of 1, because at 3 the large phase errors of
+  // the first 20 ms dumps hold the indicator low for about ten dumps after the phase settles.
+  // Set 3 keeps the tracking gains of program_l2_loops.
+  task automatic program_l2_pull_in();
+    /*verilator no_inline_task*/
+    int carrier_k1;
+    int carrier_k2;
+    int fll;
+    int pli_shift;
+    carrier_k1 = 492;
+    carrier_k2 = 2400;
+    fll = 1640;
+    pli_shift = 1;
+    void'($value$plusargs("pull_c1=%d", carrier_k1));
+    void'($value$plusargs("pull_c2=%d", carrier_k2));
+    void'($value$plusargs("pull_f2=%d", fll));
+    void'($value$plusargs("pli_shift=%d", pli_shift));
+    write_gain(2, hwk_model_be_pkg::GainC1, carrier_k1, 13);
+    write_gain(2, hwk_model_be_pkg::GainC2, carrier_k2, 20);
+    write_gain(2, hwk_model_be_pkg::GainF2, fll, 14);
+    expect_write(RegLockPli, (32'(pli_shift) << 8) | 32'd205, RespOkay, "LOCK_PLI");
+    be_cfg.pli_shift = pli_shift;
+    be_cfg.pli_fraction = 205;
+  endtask
+
+  // stage an L2 channel on the truth of sat_l2 with the given errors, and with the given carrier
+  // phase against the truth when phase_cycles is not negative
   task automatic start_l2(int unsigned chan, longint start, chan_mode_e mode, bit aided,
-                          real carrier_error_hz, real code_error_chips);
+                          real carrier_error_hz, real code_error_chips,
+                          real phase_cycles = -1.0);
     /*verilator no_inline_task*/
     real position;
     real doppler;
@@ -462,6 +491,13 @@
     l2_cfg.code_chip = int'($floor(position)) % L2CompositeLength;
     l2_cfg.code_period = int'($floor(position / real'(L2CompositeLength))) % CmPeriodsPerCl;
     l2_cfg.code_frac = int'(longint'((position - $floor(position)) * 4294967296.0));
+    if (phase_cycles >= 0.0) begin
+      real replica;
+      replica = true_carrier_l2(256 * start) - phase_cycles;
+      replica -= 4294967296.0 * $floor(replica / 4294967296.0);
+      l2_cfg.carr_int = int'(longint'($floor(replica)));
+      l2_cfg.carr_frac = int'(longint'((replica - $floor(replica)) * 4294967296.0));
+    end
     l2_cfg.set_code_state();
     $display("start %s, aided %0d, carrier error %0.2f Hz, code error %0.3f chip",
              l2_cfg.describe(), aided, carrier_error_hz, code_error_chips);
@@ -513,7 +549,7 @@
 
   // L1 and L2 of one satellite; the L1 channel locks first, then the aided CM channel starts
   task automatic start_pair(real cn0, real l2_carrier_error, real l2_code_error, bit aided,
-                            chan_mode_e l2_mode = ModeCm);
+                            chan_mode_e l2_mode = ModeCm, bit pull_in = 1'b0);
     longint lock_block;
     longint round;
     sat = new_sat(cn0);
@@ -523,6 +559,7 @@
     reset_all();
     program_loops(2, 4, 255, 1, 20);
     program_l2_loops();
+    if (pull_in) program_l2_pull_in();
     start_tracking(5.0, 0.05);
     wait_pll(3, longint'(track_cfg.start_block) + 64 * 200, lock_block);
     if (lock_block < 0) begin

@@ -8,7 +8,8 @@
     if (!$value$plusargs("dumps=%d", dumps)) dumps = 16;
     aided = !$test$plusargs("unaided");
     u_rf.set_ratio(4.0);
-    start_pair(50.0, aided ? 1.0 : 0.5, 0.2, aided, $test$plusargs("cl") ? ModeCl : ModeCm);
+    start_pair(50.0, aided ? 1.0 : 0.5, 0.2, aided, $test$plusargs("cl") ? ModeCl : ModeCm,
+               aided && !$test$plusargs("cl"));
     if (l2_cfg == null) return;
     chan = int'(l2_cfg.chan);
     end_block = longint'(l2_cfg.start_block) + 64 * 20 * dumps + 64;

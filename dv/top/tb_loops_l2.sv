@@ -2,10 +2,12 @@ module tb_loops_l2;
   `include "hwk_top_harness.svh"
   `include "loops_common.svh"
   `include "loops_l2_tests.svh"
+  `include "loops_pull_in.svh"
 
   task automatic run_test();
     case (test_name)
       "l2_lock": test_l2_lock();
+      "l2_pull_in": test_l2_pull_in();
       "l2_aid_switch": test_l2_aid_switch();
       "l2_code_bias": test_l2_code_bias();
       "tec": test_tec();
