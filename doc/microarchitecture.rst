@@ -324,36 +324,42 @@ set in ``syn/constraint.sdc``.
      - Meaning
    * - Output
      - 300 ps
-     - clock edge to output port, at the slow corner
+     - clock at the unit's registers to output port, at the slow corner
+   * - Wire
+     - 476 ps
+     - output port of one unit to input port of the next
+   * - Skew
+     - 100 ps
+     - between the clock trees of units laid out in separate runs
    * - Input
-     - 150 ps
+     - 1,000 ps
      - input port to the first register, setup included, at the slow corner
    * - Hold
      - 50 ps
      - an output holds this long after the clock edge, and an input may
        change this early, at the fast corner
 
-The rest of the 1876 ps cycle is left to the wire between units. Outputs
-are therefore driven straight from registers, through buffers at most.
+The four budgets fill the 1876 ps cycle. The block's own core-domain inputs
+get 400 ps instead, as the interface specification gives under "Port
+timing". Outputs are driven straight from registers, through buffers at
+most, and no path may run from an input of a unit or part to one of its
+outputs in the same cycle.
 ``make synth UNIT=name`` writes every output that is not to
-``unregistered_outputs.txt`` among the flow's reports. The scheduler's
-control context read port is the exception. Its ``ctl_rd_ready_o`` is
-decoded in the cycle of the requests, because the port grants the back
-end's read against the install, prefetch and write requests of that same
-cycle, and its ``ctl_rd_rsp_valid_o`` and ``ctl_rd_rsp_o`` come from the
-context ram in the cycle of the last beat. The DMA writer's AW and W payloads
-(``m_axi_awid_o``, ``m_axi_awaddr_o``, ``m_axi_wdata_o`` and
-``m_axi_wlast_o``) pass one and-or gate that selects between the two entries
-of an output slice, because a slice that held the payload in one register
-would need ``awready`` or ``wready`` to enable every bit of it.
+``unregistered_outputs.txt`` among the flow's reports. The DMA writer's AW
+and W payloads (``m_axi_awid_o``, ``m_axi_awaddr_o``, ``m_axi_wdata_o`` and
+``m_axi_wlast_o``) are the exception. They pass one and-or gate that selects
+between the two entries of an output slice, because a slice that held the
+payload in one register would need ``awready`` or ``wready`` to enable every
+bit of it.
 
 A valid or ready output is registered from the next state of the logic
 behind it, so every handshake keeps its cycle. The merged register-bus
 answers of the DMA writer and the measurement unit are registered once
 more, which the register bus allows.
 
-Inputs whose logic does not fit the input budget are registered at the port
-where the interface allows a cycle of delay:
+Inputs whose logic did not fit the earlier input budget of 150 ps are
+registered at the port where the interface allows a cycle of delay, and the
+registers are kept:
 
 * the snapshot decimator delays the sample stream, its index and the loss
   flag together, and takes its register requests and the search busy flags
@@ -377,3 +383,23 @@ their ready and held flags. An empty channel register loads in every cycle,
 and no valid input reaches a load enable. A read is ordered against a
 waiting write in the cycle after its AR transfer, from the held flags, which
 gives the same order as a decision in the cycle of the transfer.
+
+The synchronized core reset leaves the one synchronizer in ``hwk_top`` and
+passes through one entry register (``hwk_rst_entry``) at the input of every
+unit laid out whole and every cut part. The number is the same everywhere, so
+every unit leaves reset on the same edge, and the reset tree of each part
+starts from its own register. The registers of a unit take the entry
+register's output ``rst_n`` (``rst_core_n`` in the sample port), while the
+assertions keep the port reset. The logic of a unit therefore leaves reset one
+core cycle after its reset port rises. No neighbour sends in that cycle,
+because it is still in reset too, and a unit testbench that plays the
+neighbours drives requests and valid signals only from the second cycle after
+it releases the unit's reset port. A parent of cut parts passes its raw port
+reset to each part, so two entry registers are never in series.
+
+A ready output must come from a register that is low in reset. A ready that
+is high in reset, or decoded from anything else, would accept a transfer in
+the cycle after the reset port rises, while the logic behind it is still in
+reset. For this reason the scheduler's ``ctl_rd_ready_o`` has its own register
+rather than the inverse of its pending flag, and the correlator front's
+``visit_ready_o`` resets low.

@@ -138,14 +138,59 @@ match a capture in progress.
 FFT engine
 ----------
 
-The arithmetic of the FFT specification reaches -60.09 dB error vector
+The arithmetic of the FFT specification reaches -62.69 dB error vector
 magnitude on the acceptance's off-bin tone (bin 137.37, schedule
-``11111111111``), against -60 dB. The error budget in the FFT specification
-("Error budget") shows why the margin is small: eleven stages that each drop
-one bit give -60.15 dB in theory, and the specified arithmetic is within
-0.1 dB of that. Over 40 further off-bin tones at random bins and phases
-(``dv/unit/fft/fft_budget.py --spread``) the worst reaches -59.1 dB, so a tone
-at an unlucky bin and phase misses the target. Only bin 137.37 is in CI.
+``11111111111``), against -60 dB (``fft/evm_tone_off``). With one fraction
+bit between the stages of each radix-2^2 element only, the same tone gave
+-60.09 dB and its theoretical floor was -60.15 dB, set by stages 11 and 10,
+which each dropped bits at full output scale. Stage 10 now passes two
+fraction bits to stage 11 inside the output part, so stage 10 no longer
+rounds and stage 11 rounds once. The error budget in the FFT specification
+("Error budget") gives the split.
+
+Off-bin tones vary with bin and phase, because their rounding errors are not
+white. The ``fft/evm_tone_spread`` run (``make test``, ``tb_fft
++test=tones``) sends 40 tones at random bins and phases at each of 0, -12 and
+-24 dB through the engine in both directions and fails if any of the 240
+frames exceeds -60 dB. It took 3 CPU-s.
+
+.. list-table:: Worst EVM of the off-bin tone set, both directions (dB)
+   :header-rows: 1
+
+   * - RTL
+     - 0 dB
+     - -12 dB
+     - -24 dB
+     - Frames above -60 dB
+   * - One fraction bit (before)
+     - -59.10
+     - -59.20
+     - -59.41
+     - 24 of 240
+   * - Two fraction bits into stage 11
+     - -62.61
+     - -61.43
+     - -62.16
+     - 0 of 240
+
+The first row is the same run, built from the RTL and models before the
+change. Both rows equal ``dv/unit/fft/fft_budget.py --spread`` for the two
+arithmetics.
+
+Tones outside the set come closer to the bound. ``fft_budget.py --wide``,
+which no make target runs, draws 1000 tones per level across the band (bins
+1 to 2047) and 1000 within 0.1 bin of a bin. None exceeds -60 dB, and the
+worst are -60.83 dB across the band and -60.62 dB near a bin (bin 1870.03 at
+0 dB, both directions). With one fraction bit 70 to 141 of each thousand
+across the band and 178 to 285 near a bin exceeded -60 dB. Tones a few
+hundredths of a bin from a bin are the worst. One of them (bin 722.0124 at
+0 dB) was searched over phase. At 1.5318 rad it gives -59.95 dB forward at
+0 dB and -59.99 dB at -12 dB in both directions, and the engine gives the
+same in ``fft/evm_tone_tuned`` (``make test``), a known issue. In its 0 dB
+forward frame the rounding of stage 11 meets a tie in 46% of its components
+instead of about 12%. The error of stage 11 alone is then -61.3 dB instead
+of the -63.97 dB of uniform rounding (``fft_budget.py --budget``), and
+the sources together give 0.75 dB more than their powers added.
 
 The schedule search finds inverse schedules tied with the reset schedule
 (11110100101 and 11110101010 both give -67.72 dB on product frames), so the
@@ -175,28 +220,29 @@ butterflies and missed by 579 to 941 ps.
 Cut parts
 ---------
 
-The correlator's front, NCO and merge parts and the acquisition feed part
-miss 533 MHz with the present SDC (``make synth UNIT=name``), by 173 to
-1,161 ps, and every path listed in their timing reports starts at an input
-port. The product part meets it (+114.8 ps, from -213.0 ps) since it takes
-the whole FFT output through a register and runs one cycle later. The merge
-part registers every input except its two ready inputs, which takes its
-finish step a cycle later and its worst slack from -535.2 to -172.5 ps, now
-on ``be_ready_i`` into the entry output register and the dump sum queue. The
-front registers ``lfsr_poly_i`` and ``jump_row_i``, which took its worst
-slack from -956.6 to -271.5 ps, now on the visit handshake into the ring
-request. The NCO part takes the setup parameters and state (2,160 bits)
-into its recurrences on the first beat of a visit, so a fix needs a register
-copy of them or a cut that moves the first-beat selection into the front.
-The feed part decodes register requests straight from the bus, and
-registering them moves every status read by a cycle. These were not
-changed. With the front, merge and product changes, the ``corr``,
-``corr_smoke``, ``acq_smoke`` and ``acq_engine`` benches and the top-level
-runs of the CI lists ``top`` and ``acq_top`` passed (``acq_engine`` built
-without coverage, because its coverage build had not compiled after
-25 minutes on the loaded machine). The merge returns queue room one cycle
-later, and the ``l2_restart_rate_s16`` visit time rose from 130.2 to
-130.3 cycles.
+With the present SDC, which gives an input 1,000 ps of logic to its first
+register, every cut part of the correlator and the acquisition unit meets
+533 MHz in ``make synth UNIT=name``. The front and merge parts, which missed
+by 271.5 and 172.5 ps with an input budget of 150 ps, meet without a change
+(+139.1 and +148.6 ps), and their input registers are kept. Two parts were
+changed.
+
+The NCO part took the setup parameters and state (2,160 bits) from its ports
+into its recurrences on the first beat of a visit and missed by 333.0 ps,
+from ``setup_param_i`` through 28 levels into the arm step registers. It now
+takes them through a copy register that loads on every cycle, and meets by
+125.2 ps with 2,160 more flops. The setup stage holds its outputs from the
+cycle it finishes until beat 0, and beat 0 comes at least one cycle after
+the ring request, so the copy costs no cycle. The ``l2_restart_rate_s16``
+visit time stays at 130.3 cycles.
+
+The feed part drove ``req_o`` from the request registers, which also load the
+sequencer, the CM setup and the record. Five buffers and inverters behind the
+flop took the output 71.8 ps past its 300 ps budget. The part now sends a
+copy that follows the request registers one cycle later, and meets by
+45.8 ps, on ``reg_req_i`` into the CM setup's Doppler centre. A request
+cannot be written while a search runs, so the product and search parts do
+not see the lag.
 
 Back end
 --------

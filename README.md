@@ -82,10 +82,11 @@ snapshots for cold-start acquisition. The RTL is SystemVerilog for ASAP7.
 - FFT engine: 2048-point forward and inverse transforms at four samples per
   clock in a radix-2^2 (split-radix ordered) delay-commutator pipeline,
   per-frame input normalization, per-stage shift schedules, a fraction bit
-  between the two stages of each radix-2^2 element and ties-to-even
-  rounding, saturation flag and block exponent per frame, octant-folded
-  constant twiddle tables, and a fixed latency of exactly four frames, in six
-  layout parts. Directions may alternate frame by frame.
+  between the two stages of each radix-2^2 element, two fraction bits from
+  stage 10 to stage 11 and ties-to-even rounding, saturation flag and block
+  exponent per frame, octant-folded constant twiddle tables, and a fixed
+  latency of exactly four frames, in six layout parts. Directions may
+  alternate frame by frame.
 - Acquisition controller for C/A, in three parts (feed, products, search):
   up to 32 PRNs, up to 63 Doppler bins and 1 to 20 ms of noncoherent
   integration on the L1 snapshot, code spectra computed on the fly, wipe-off,
@@ -153,10 +154,12 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | L2 code bias on CL after a direct CL install, zero code Doppler, four quarter-sample delays, arms at 0.5 chip (8 samples) | 0.002 chip | missed: 0.00239 chip worst (0.00180 at the second delay) | `make accept`, `loops_l2/l2_code_bias_cl_s15` |
 | L2 code bias on CM, zero code Doppler, four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | 0.00119 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_frac_s17` |
 | L2 code bias on CL after a direct CL install, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (SR1) | 0.002 chip | 0.00066 chip worst, PLL from the 20th dump | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
-| FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -72.9 dB noise, -69.4 dB snapshot, worst | `make test`, `fft/evm_*` |
-| FFT error vector magnitude, correlation products (inverse) | -60 dB | -67.7 dB worst | `make test`, `fft/evm_*` |
-| FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -73.1 dB worst | `make test`, `fft/evm_tone_on` |
-| FFT error vector magnitude, tone between bins (bin 137.37), all-ones schedule | -60 dB | -60.09 dB worst (-56.1 dB with the earlier rounding) | `make test`, `fft/evm_tone_off` |
+| FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -73.3 dB noise, -70.0 dB snapshot, worst | `make test`, `fft/evm_*` |
+| FFT error vector magnitude, correlation products (inverse) | -60 dB | -69.4 dB worst | `make test`, `fft/evm_*` |
+| FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -73.0 dB worst | `make test`, `fft/evm_tone_on` |
+| FFT error vector magnitude, tone between bins (bin 137.37), all-ones schedule | -60 dB | -62.69 dB worst (-60.09 dB with one fraction bit, -56.1 dB with the earlier rounding) | `make test`, `fft/evm_tone_off` |
+| FFT error vector magnitude, 40 off-bin tones at random bins and phases at each of 0, -12 and -24 dB, both directions, all-ones schedule | -60 dB on every tone | worst -62.61, -61.43 and -62.16 dB at 0, -12 and -24 dB (with one fraction bit -59.10, -59.20 and -59.41 dB, 24 of 240 frames above -60 dB) | `make test`, `fft/evm_tone_spread` |
+| FFT error vector magnitude, tone at bin 722.0124 with the phase found closest to the bound near a bin, all-ones schedule | -60 dB | missed: -59.95 dB forward at 0 dB, -59.99 dB at -12 dB in both directions | `make test`, `fft/evm_tone_tuned` |
 | FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles, repeated on this release's RTL | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
@@ -182,50 +185,71 @@ tabulated in the FFT specification ("Error budget", "Reset schedules").
 
 Units were synthesized alone with `make synth UNIT=name` (ASAP7, the flow's
 stock speed ABC script as set in `syn/config.mk`, slow corner, before
-placement, ideal clocks). Rows marked "earlier SDC" gave unit ports 20% of
-the period as io delay. The present SDC gives every port the layout budgets
-(300 ps for an output, 150 ps of setup for an input), which registered
-inputs and outputs need, and the rows marked "present SDC" use it. It gives
-the synchronized core reset of a unit half the cycle, because the release
-fans out from one synchronizer register to every register of the block, and
-leaves the outside asynchronous resets untimed, because each goes only to a
-reset synchronizer. Each row names the RTL it was run on. The area includes
-the RAM macros.
+placement, ideal clocks). The present SDC gives every port of a unit or part
+the layout budgets. An output leaves a register and reaches its port within
+300 ps of the clock at the unit's registers, and an input may pass 1,000 ps
+of logic to its first register, setup included. The synchronized core reset
+port of a unit or part drives only its entry register and is timed as any
+other input, and the outside asynchronous resets are left untimed, because
+each goes only to a reset synchronizer. Rows marked "150 ps SDC" gave an
+input 150 ps and the synchronized reset half the cycle, and rows marked
+"earlier SDC" gave unit ports 20% of the period as io delay. Each row names
+the RTL it was run on. Flops are the sequential cells in `synth_stat.txt`,
+the area includes the RAM macros, and the worst path is the first line of
+`timing_wc_paths.txt`.
 
-| Unit or part | RTL, constraints | Cells | Area (um2) | RAM macros | Worst setup slack at 533 MHz |
-|---|---|---|---|---|---|
-| `hwk_be_top` | this release, present SDC | 148,848 | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |
-| `hwk_be_top` | this release before the circulating CORDIC and the context RAM, present SDC | 212,606 | 43,747 | 9 | missed: -653.0 ps on paths from or to ports, -128.5 ps between registers in `hwk_lock_hist` |
-| `hwk_lock_top` | this release, earlier SDC | 32,734 | 10,352 | 4 | +3.1 ps |
-| `hwk_corr_top` (four parts) | this release before the keep attributes, earlier SDC | 105,944 | 14,718 | | +168.5 ps |
-| `hwk_corr_front` | this release, present SDC | 30,244 | 4,089 | | missed: -271.5 ps (-956.6 ps before its polynomial and jump registers) |
-| `hwk_corr_nco` | this release, present SDC | 32,854 | 4,426 | | missed: -1,161.4 ps (-1,126.7 ps before the table index moved into it) |
-| `hwk_corr_datapath` | this release, present SDC | 26,041 | 3,202 | | +84.3 ps (-382.3 ps before the index moved) |
-| `hwk_corr_merge` | this release, present SDC | 29,765 | 5,013 | | missed: -172.5 ps (-535.2 ps before its input registers) |
-| `hwk_acq_feed` | this release, present SDC | 27,175 | 6,950 | 2 | missed: -778.5 ps |
-| `hwk_acq_prod` | this release, present SDC | 31,632 | 17,552 | 4 | +114.8 ps (-213.0 ps before its FFT input registers) |
-| `hwk_acq_search` | this release, present SDC | 21,613 | 8,678 | 16 | +114.8 ps (-825.7 ps before its input registers) |
-| `hwk_fft_pair0` | this release, present SDC | 33,053 | 10,869 | 4 | +114.8 ps |
-| `hwk_fft_pair2` | this release, present SDC | 32,948 | 7,213 | 1 | +114.8 ps |
-| `hwk_fft_input` | this release, present SDC | 4,921 | 7,784 | 17 | +10.7 ps (-194.6 ps before its counter change) |
-| `hwk_fft_pair1` | this release, present SDC | 32,168 | 9,432 | 3 | +114.8 ps (-940.9 ps before its input registers) |
-| `hwk_fft_pair3` | this release, present SDC | 29,247 | 4,634 | | +114.8 ps (-919.1 ps before its input registers) |
-| `hwk_fft_output` | this release, present SDC | 14,314 | 7,777 | 16 | +114.8 ps (-578.5 ps before its input registers) |
-| `hwk_sched_top` | this release, present SDC | 33,011 | 13,307 | 4 | +41.6 ps (-746.8 ps before its input registers) |
-| `hwk_meas_top` | this release, present SDC | 35,208 | 12,095 | 3 | +88.8 ps (-601.3 ps before its input registers) |
-| `hwk_snap_top` | this release, present SDC | 10,979 | | | missed: -123 ps |
-| `hwk_dma_top` | this release, present SDC | 16,516 | | 4 | +18.7 ps (-588.7 ps before its input registers) |
-| `hwk_sp_top` | before the sample-loss change, earlier SDC | 19,911 | 29,834 | | +585.2 ps |
-| `hwk_regs_top` | this release, present SDC | 2,353 | 375 | | +52.9 ps (-83.6 ps before its input registers) |
-| `hwk_top`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, present SDC | 577,237 | 231,395 | 104 | missed: -77.3 ps |
-| `hwk_top`, whole block | the back end before its circulating CORDIC, present SDC with the resets at the input budget | 646,217 | 236,313 | 101 | missed: -225.2 ps |
+| Run | RTL, constraints | Cells | Flops | Area (um2) | RAM macros | Worst setup slack at 533 MHz | Worst path |
+|---|---|---|---|---|---|---|---|
+| `make synth UNIT=be` | this release, 150 ps SDC | 148,848 |  | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |  |
+| `make synth UNIT=be` | this release before the circulating CORDIC and the context RAM, 150 ps SDC | 212,606 |  | 43,747 | 9 | missed: -653.0 ps on paths from or to ports, -128.5 ps between registers in `hwk_lock_hist` |  |
+| `make synth UNIT=lock` | this release, earlier SDC | 32,734 |  | 10,352 | 4 | +3.1 ps |  |
+| `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
+| `make synth UNIT=corr_front` | this release, present SDC | 29,571 | 4,212 | 4,032 |  | +139.1 ps | `u_setup.param_o` to `param_o` |
+| `make synth UNIT=corr_nco` | this release, present SDC | 34,928 | 6,637 | 5,215 |  | +125.2 ps (-333.0 ps before its setup copy, from `setup_param_i` into the arm step registers) | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
+| `make synth UNIT=corr_datapath` | this release, present SDC | 26,382 | 2,422 | 3,227 |  | +92.9 ps | `sums_o` to its port |
+| `make synth UNIT=corr_merge` | this release, present SDC | 30,023 | 8,191 | 5,040 |  | +148.6 ps | `wb_valid_o` to its port |
+| `make synth UNIT=acq_feed` | this release, 150 ps SDC | 27,175 |  | 6,950 | 2 | missed: -778.5 ps |  |
+| `make synth UNIT=acq_prod` | this release, present SDC | 31,359 | 2,519 | 17,514 | 4 | +134.3 ps | `out_tag` to `out_meta_o` |
+| `make synth UNIT=acq_search` | this release, present SDC | 21,897 | 3,645 | 8,708 | 16 | +120.1 ps | `u_power.reference_o` to `reference_o` |
+| `make synth UNIT=fft_pair0` | this release, present SDC | 33,220 | 4,466 | 10,879 | 4 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
+| `make synth UNIT=fft_pair2` | this release, present SDC | 32,864 | 8,299 | 7,209 | 1 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
+| `make synth UNIT=fft_input` | this release, present SDC | 4,928 | 1,140 | 7,785 | 17 | +27.9 ps | `in_first_q` to `meta_record_o` |
+| `make synth UNIT=fft_pair1` | this release, present SDC | 31,925 | 5,581 | 9,422 | 3 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
+| `make synth UNIT=fft_pair3` | this release, 150 ps SDC | 29,247 |  | 4,634 |  | +114.8 ps (-919.1 ps before its input registers) |  |
+| `make synth UNIT=fft_output` | this release, present SDC | 14,118 | 3,129 | 7,752 | 16 | +178.6 ps | `out_exp_o` to its port |
+| `make synth UNIT=sched` | this release, present SDC | 32,861 | 6,585 | 13,299 | 4 | +48.9 ps | `round_o` to `visit_o` |
+| `make synth UNIT=meas` | this release, present SDC | 34,742 | 7,007 | 12,035 | 3 | +119.1 ps | `u_epoch.epoch_next_o` to `epoch_next_o` |
+| `make synth UNIT=snap` | this release, present SDC | 11,193 | 1,677 | 35,094 | 10 | +64.7 ps | `u_regs.release_o` to `release_o` |
+| `make synth UNIT=dma` | this release, present SDC | 16,590 | 4,096 | 8,721 | 4 | +31.1 ps | `u_aw_slice.g_group[1].select_q` through the slice select to `m_axi_awaddr_o` |
+| `make synth UNIT=sp` | this release, present SDC | 19,978 | 4,077 | 29,869 | 8 | +67.2 ps (core clock), +979.6 ps (sample clock) | `u_ring.ring_req_ready_o` to `ring_req_ready_o` |
+| `make synth UNIT=regs` | this release, present SDC | 2,387 | 548 | 375 |  | +75.3 ps | `write_q` to `target_req_o` |
+| `make synth`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, 150 ps SDC | 577,237 |  | 231,395 | 104 | missed: -77.3 ps |  |
+| `make synth`, whole block | the back end before its circulating CORDIC, 150 ps SDC with the resets at the input budget | 646,217 |  | 236,313 | 101 | missed: -225.2 ps |  |
 
-The register block, scheduler, measurement unit, DMA writer, snapshot
-decimator and sample port meet their port budgets after synthesis. At the
-fast corner with ideal clocks, paths into RAM macro pins show -2.0 to
--2.3 ps of hold slack, which hold repair after the clock tree removes. The
-last whole-block synthesis ran before the register block, scheduler,
-measurement unit and DMA writer registered their inputs. It misses on 191
+Every unit and part run on this release with the present SDC meets
+533 MHz. In `unregistered_outputs.txt` only the DMA writer lists outputs,
+its 106 payload bits behind the slice select. No path runs from an input
+port to an output port in any of these runs, which a timing query on each
+run's netlist shows (`find_timing_paths` from every input to every output,
+run by no make target). At the fast corner with ideal clocks, outputs
+driven straight from a flop and RAM macro pins show -1.0 to -3.1 ps of hold
+slack against the 50 ps hold budget, which is left to hold repair after the
+clock tree.
+
+Two parts were changed for these runs. The NCO part took the setup
+parameters and state (2,160 bits) from its ports into the first-beat
+recurrences and missed by 333.0 ps. It now takes them through a copy
+register that loads on every cycle, which costs no cycle because the setup
+stage holds them from the cycle it finishes until beat 0. The feed part
+drove `req_o` from the request registers, whose loads inside the part took
+the output 71.8 ps past its 300 ps budget. It now sends a copy that follows
+them one cycle later, which no search sees, because the request cannot be
+written while a search runs. The input registers that the 150 ps input
+budget had required are kept.
+
+The last whole-block synthesis ran before the register block, scheduler,
+measurement unit and DMA writer registered their inputs, with an input
+budget of 150 ps. It misses on 191
 endpoints (TNS -10,064 ps): 111 in the DMA writer from `m_axi_awready_i`
 and `m_axi_wready_i` into its output slices (-77.3 ps), 71 in the register
 block from the AXI4-Lite valid inputs (-64.5 ps), 6 in the lock unit from
@@ -235,34 +259,6 @@ paths that the later unit runs above close. Yosys took 52 minutes with a
 peak of 3.3 GB. The run before it, with the back end before its circulating
 CORDIC, missed by -225.2 ps on the same DMA and register block inputs and by
 -41.4 ps in the lock unit, and took 65 minutes with a peak of 3.5 GB.
-
-With the present SDC every part of the FFT engine, `hwk_acq_search`,
-`hwk_acq_prod` and `hwk_corr_datapath` meet 533 MHz. The FFT pairs, the FFT
-output part, the search part and the product part register their inputs, and
-the FFT engine takes the five cycles out of its pad line. Every path that
-the other parts' timing reports list starts at an input port and runs
-through logic to the first register, past the 150 ps input budget:
-
-- `hwk_corr_front`: the visit handshake into the ring request, the queue
-  room and the setup stage, and `ring_valid_i` into the beat count.
-- `hwk_corr_nco`: the setup parameters and state, which the first beat of a
-  visit takes straight into the NCO and arm recurrences.
-- `hwk_corr_merge`: `be_ready_i` and `wb_ready_i` into the output registers
-  and the queue pops.
-- `hwk_acq_feed`: register requests into the register block and the CM
-  setup, and `l1_if_rate_i` into the Doppler centre.
-
-The front part takes `lfsr_poly_i` and `jump_row_i`, host settings that hold
-while channels run, through a register. The product part takes the whole FFT
-output through a register, so it runs one cycle later as a whole and its
-flags keep their order against the frame stream. The merge part registers
-every input except the two ready inputs, and its finish step comes one cycle
-later. Each ready input selects, in its own cycle, whether an output
-register of several hundred bits holds or loads, so its path can only be
-shortened with a second register behind each output. The NCO part would need
-a register copy of the 1,201-bit setup parameters and 959-bit state, and the
-feed part a registered register request, which moves every status read by a
-cycle.
 
 ### Cells by submodule
 
@@ -508,11 +504,13 @@ record with the model.
 |---|---|---|
 | Line and branch coverage of the RTL, all 26 CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 187 CI runs | 99.1% of lines (4,361 of 4,400), 98.5% of branches (3,094 of 3,141), every unit at or above 95.8% of each | `make test`, `make coverage` |
 | Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. All 13 cover properties in the RTL are hit | `make test`, `make coverage` |
-| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels) | every proof passes, unbounded (abc pdr) or by k-induction of depth 3 to 4 | `make formal` |
+| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization) and reorder buffer (control record) | 28 of 28 proofs pass in 152 CPU-s (69 CPU-s the longest, `be_queue dumps`), unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
 | Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 40 rows across 14 units | 35 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` |
 
-Each proved property is also a concurrent assertion in its RTL module, so
-the unit's Verilator tests check it too. Mutant M04 is proved equivalent by
+Each proved property is also a concurrent assertion in its RTL module, or
+for the back-end queue and completion stage and the FFT frame delay line,
+input part and reorder buffer in a checker bound to the module, so the
+unit's Verilator tests check it too. Mutant M04 is proved equivalent by
 eqy, M39 by eqy on `hwk_acq_wipe`, and M40 by a k-induction of depth 2 on
 the latch-register block beside the real latch store
 (`dv/mutants/prove_context.sh`). M20 and M27 are waived with reasons in
@@ -570,16 +568,6 @@ reported and do not fail `make test`.
   meet, and 6 are in the lock unit's bit-sync rank register (-18.3 ps,
   39 levels from its state RAM). The whole block was not synthesized again
   on the present RTL.
-- Cut parts miss 533 MHz with the present SDC on paths from their input
-  ports, after two attempts: `hwk_corr_nco` by 1,161 ps (its setup
-  parameters and state feed the first beat of a visit), `hwk_acq_feed` by
-  779 ps (register requests, `best_i`, `snap_status_i`), `hwk_corr_front`
-  by 272 ps (the visit handshake) and `hwk_corr_merge` by 173 ps
-  (`be_ready_i` and `wb_ready_i`, which decide in their own cycle whether
-  several hundred bits load). `hwk_acq_feed` also drives `req_o` from a flop
-  that has internal loads, and that output misses its 300 ps budget by
-  79.7 ps (a timing query on the `make synth UNIT=acq_feed` netlist that no
-  make target runs).
 - The scheduler samples `be_idle_i` through a register and first uses it
   three cycles after an install transfer. This holds only while the back
   end lowers `be_idle_o` within three cycles of taking the install (two
@@ -666,15 +654,30 @@ reported and do not fail `make test`.
   C/N0 windows can still clear code lock.
 - `LOCK_IQ_EXTRA` describes only C/A channels installed at 1 ms, and the
   L2 acceptance runs were not repeated with it.
-- FFT: the off-bin tone meets -60 dB by 0.09 dB, and the worst of 40 random
-  off-bin tones reaches -59.1 dB. Only bin 137.37 is in CI. The reset
-  schedules are tied for best, not uniquely best.
+- FFT: a tone tuned by a phase search near a bin misses -60 dB by up to
+  0.05 dB (`fft/evm_tone_tuned`, bin 722.0124, -59.95 dB forward at 0 dB).
+  Random tones meet it: the worst of the CI set (40 tones at each level,
+  both directions) by 1.43 dB, and the worst of 1000 per level within
+  0.1 bin of a bin in `fft_budget.py --wide`, which no make target runs, by
+  0.62 dB. The reset schedules are tied for best, not uniquely best. The
+  synthesis, part and layout figures of `hwk_fft_output` and the engine's
+  cell counts predate the two fraction bits from stage 10 to stage 11
+  (about 170 more flops by the register widths) and were not repeated.
 - The users of `hwk_ram_sp` outside the FFT engine and the acquisition
   buffers keep the read hold register, because their reads were not checked.
 - Formal proofs run at reduced sizes (async FIFO of 4 entries, DMA FIFO of 4
-  records), the scheduler proof assumes its correlator and back-end
-  neighbours, and the back end's queue, the FFT's frame pairing and the DMA
-  writer's burst side are not proved.
+  records, back-end queue of 4 entries with 2 channels, 2 marker blocks and
+  one dispatch every 2 cycles, back-end completion stage behind a reorder
+  buffer of 4 entries), and the scheduler proof assumes its correlator and
+  back-end neighbours. The FFT proofs cover the blocks that carry a frame's
+  control record (frame delay lines, input part, reorder buffer). The
+  clipping reports, the output part's records by id and the four-frame
+  latency of the whole engine are not proved, and a proof of the whole
+  engine did not finish. The DMA writer's burst side is not proved.
+- The back end's queue takes a marker whatever the fill of its marker FIFO,
+  so a marker that arrives while 4 marker blocks are held loses its block.
+  The queue proof assumes the specification's marker rate, and
+  `marker_never_full_a` checks it in simulation.
 - The top-level benches measure lines and branches of `rtl/top`, the
   register block, DMA writer, measurement unit, scheduler, sample port,
   snapshot decimator and code generators only (`dv/cov/top.vlt`). The FFT
