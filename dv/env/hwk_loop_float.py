@@ -10,7 +10,8 @@ chips beside each CM chip. --sampled sums the early and late arms over the
 samples with the specified code dither, --quantized gives the L1 arms the
 generator's 4-bit samples and --quantized-l2 does the same for the CM arms.
 --pull-in runs the aided CM pull-in alone from a set of carrier phases, with the
-lock unit's phase-lock filter and lock states.
+lock unit's phase-lock filter and lock states. --pli-hold runs the phase-lock
+filter and lock states alone on the noisy prompts of a locked carrier.
 """
 
 import argparse
@@ -638,6 +639,45 @@ def pull_in(args):
                   f"{args.dumps}{spread}")
 
 
+def pli_hold(args):
+    """Share of dumps in LockPll and drops to LockFll of a channel whose carrier is locked.
+
+    The prompt carries no phase error, only the noise of --cn0 over a dump of the given
+    coherent length, so the figures show the phase-lock filter and counters alone.
+    """
+    rng = np.random.default_rng(1)
+    for name, coherent_s in (("C/A 1 ms", 0.001), ("CM 20 ms", 0.01), ("C/A 20 ms", 0.02)):
+        for cn0 in [float(value) for value in args.hold_cn0.split(",")]:
+            noise = 1.0 / math.sqrt(2.0 * coherent_s * 10.0 ** (cn0 / 10.0))
+            prompts = 1.0 + noise * (rng.normal(size=args.hold_dumps)
+                                     + 1j * rng.normal(size=args.hold_dumps))
+            cells = []
+            for shift in [int(value) for value in args.hold_shifts.split(",")]:
+                diff = 0.0
+                power = 0.0
+                run = 0
+                loss = 0
+                locked = True
+                in_pll = 0
+                drops = 0
+                for prompt in prompts:
+                    diff += (prompt.real ** 2 - prompt.imag ** 2 - diff) / 2.0 ** shift
+                    power += (abs(prompt) ** 2 - power) / 2.0 ** shift
+                    phase_lock = 256.0 * diff > args.pli_fraction * power
+                    run = run + 1 if phase_lock else 0
+                    loss = 0 if phase_lock else loss + 1
+                    if locked and loss >= args.pll_off:
+                        locked = False
+                        drops += 1
+                    elif not locked and run >= args.pll_on:
+                        locked = True
+                    in_pll += locked
+                dump_s = 0.001 if coherent_s < 0.005 else 0.02
+                cells.append(f"shift {shift} PLL {in_pll / len(prompts):.3f} drops "
+                             f"{drops / (len(prompts) * dump_s):.3f}/s")
+            print(f"MODEL pli_hold {name} {cn0:.0f} dB-Hz: " + ", ".join(cells))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--log", help="run log to take the truth and the starts from")
@@ -677,7 +717,16 @@ def main():
     parser.add_argument("--cn0", type=float, default=50.0)
     parser.add_argument("--seeds", type=int, default=0,
                         help="with --pull-in, noisy runs per case at --cn0, worst reported")
+    parser.add_argument("--pli-hold", action="store_true",
+                        help="time in LockPll of a locked carrier for --hold-shifts")
+    parser.add_argument("--pll-off", type=int, default=10)
+    parser.add_argument("--hold-shifts", default="3,1")
+    parser.add_argument("--hold-cn0", default="25,30,35,38,40,45")
+    parser.add_argument("--hold-dumps", type=int, default=100000)
     args = parser.parse_args()
+    if args.pli_hold:
+        pli_hold(args)
+        return
     if args.pull_in:
         pull_in(args)
         return
