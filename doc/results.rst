@@ -8,6 +8,228 @@ figure names the make target and run that measured it.
 Tracking loops
 --------------
 
+Aided CM pull-in
+~~~~~~~~~~~~~~~~
+
+An aided CM channel starts with the carrier error of its install and an
+arbitrary carrier phase against the signal. The loop benches gave sets 2
+and 3 the same second-order PLL (K1 0.3 and K2 0.03 per 20 ms dump) and
+left ``LOCK_PLI`` at its reset value, and the CL variant of ``l2_lock`` still
+does. With a carrier error
+of 1 Hz the proportional step of the first dumps then overshoots, and the
+phase error returns through the slow root of the loop, about K2/K1 = 0.1 per
+dump. From some starting phases the error stays between 0.05 and 0.1 cycle
+for ten dumps or more, where cos 2 phi is below the 0.8 of the phase-lock
+fraction, so the indicator stays low and the channel stays in
+``LockFll``. The phase-lock filter at the reset shift of 3 averages over
+about eight dumps, which is 160 ms on L2. It keeps the indicator low for
+about ten dumps after the large errors of the first dumps, even behind a
+loop that settles in three.
+
+The double-precision loop model with the lock unit's phase-lock filter and
+lock states (test plan, "Aided CM pull-in runs") gives this with the earlier
+settings. At +1 Hz, 4 of the 8 phases do not reach ``LockPll`` within 16
+dumps and two more need 13 and 15 dumps. At -2 Hz none of them does. At
+0 and 9/16 cycle, where the first phase error is small, PLL follows from the
+7th dump. ``loops_l2/l2_lock_s12`` starts its CM channel at a phase error of
++0.14 cycle (e_p +9145 on the first dump) and stayed in ``LockFll`` with
+those settings. Its
+earlier run on the RTL before the measurement unit's registered inputs had
+-0.18 cycle (e_p -11616) and reached PLL. The bench's host draws its
+AXI4-Lite delays from the same random generator as the installed carrier
+phase, so a change in the number of register accesses before the L2 install
+changes that phase. Which access changed with the registered inputs was not
+traced, because the phase at install is arbitrary in operation and the loop
+must pull in from any of them.
+
+The fix is in the host settings and needs no RTL change. Set 2 gets an FLL
+that removes half of the frequency error per dump and a K2 of 0.23 per dump,
+0.08 net of the FLL's share of the proportional step, and ``LOCK_PLI`` gets
+a filter shift of 1. The model then reaches ``LockPll`` from the 9th dump at
+the latest at 1 Hz and -2 Hz, over 20 noise seeds at 50 dB-Hz. The runs
+below install four pairs each at 50 dB-Hz with a code error of 0.2 chip and
+check every dump, write-back, latch and record against the model.
+
+.. list-table:: Aided CM pull-in at 50 dB-Hz, PLL limit 10 dumps
+   :header-rows: 1
+
+   * - Carrier error
+     - Phase (cycle)
+     - First e_p (cycle)
+     - PLL from dump
+     - Model, worst of 20 seeds
+     - Run
+   * - +1 Hz
+     - 0
+     - -0.0043
+     - 7
+     - 7
+     - ``l2_pull_in_1hz_low_s21``
+   * - +1 Hz
+     - 0.125
+     - +0.1112
+     - 7
+     - 7
+     - ``l2_pull_in_1hz_low_s21``
+   * - +1 Hz
+     - 0.25
+     - +0.2325
+     - 9
+     - 9
+     - ``l2_pull_in_1hz_low_s21``
+   * - +1 Hz
+     - 0.375
+     - -0.1444
+     - 7
+     - 8
+     - ``l2_pull_in_1hz_low_s21``
+   * - +1 Hz
+     - 0.5625
+     - +0.0582
+     - 7
+     - 7
+     - ``l2_pull_in_1hz_high_s21``
+   * - +1 Hz
+     - 0.6875
+     - +0.1737
+     - 8
+     - 8
+     - ``l2_pull_in_1hz_high_s21``
+   * - +1 Hz
+     - 0.8125
+     - -0.2050
+     - 8
+     - 9
+     - ``l2_pull_in_1hz_high_s21``
+   * - +1 Hz
+     - 0.9375
+     - -0.0819
+     - 7
+     - 7
+     - ``l2_pull_in_1hz_high_s21``
+   * - -2 Hz
+     - 0
+     - +0.0049
+     - 8
+     - 8
+     - ``l2_pull_in_neg2hz_low_s22``
+   * - -2 Hz
+     - 0.125
+     - +0.1394
+     - 8
+     - 9
+     - ``l2_pull_in_neg2hz_low_s22``
+   * - -2 Hz
+     - 0.25
+     - -0.2400
+     - 9
+     - 9
+     - ``l2_pull_in_neg2hz_low_s22``
+   * - -2 Hz
+     - 0.375
+     - -0.1174
+     - 8
+     - 8
+     - ``l2_pull_in_neg2hz_low_s22``
+   * - -2 Hz
+     - 0.5625
+     - +0.0674
+     - 8
+     - 8
+     - ``l2_pull_in_neg2hz_high_s22``
+   * - -2 Hz
+     - 0.6875
+     - +0.2019
+     - 8
+     - 9
+     - ``l2_pull_in_neg2hz_high_s22``
+   * - -2 Hz
+     - 0.8125
+     - -0.1775
+     - 8
+     - 9
+     - ``l2_pull_in_neg2hz_high_s22``
+   * - -2 Hz
+     - 0.9375
+     - -0.0549
+     - 8
+     - 8
+     - ``l2_pull_in_neg2hz_high_s22``
+
+Every run keeps its channels in ``LockPll`` from the dump given to the end,
+and every dump, write-back, latch and record matches the model (205 records
+and the 60/77 split at 88 epochs in each run). Every run in the table ran on
+the present RTL, and a run of four pairs took 727 to 756 CPU-s
+(``make accept``). The CI run ``loops/l2_pull_in_hard_s21``
+installs the pair at 1/4 cycle and +1 Hz alone and reached ``LockPll`` from
+the 9th of its 10 dumps (first e_p +0.2382 cycle). With the same settings
+``loops_l2/l2_lock_s12`` now starts at +0.154 cycle (e_p +10064) and is in
+``LockPll`` from the 8th of its 16 dumps. Dumps are counted from the first
+dump after the install, which is shorter than 20 ms. Phases half a cycle
+apart start a Costas loop alike, so the eight phases of each carrier error
+fall on every sixteenth of a cycle of the Costas range.
+
+Neither change is enough alone. In the same model sweep over 20 seeds and
+20 dumps, the pull-in gains with the filter shift of 3 reach ``LockPll`` from
+the 16th dump at the latest, and the shift of 1 with the earlier gains
+leaves four of the sixteen cases outside ``LockPll`` after 20 dumps.
+
+``LOCK_PLI`` is one register for both bands, so the shift of 1 also shortens
+the filter of every C/A channel. The fix was kept in the settings and the
+register was not split per band, for two reasons. The filter runs once per
+dump, and a C/A channel dumps at 20 ms after bit sync, so in steady tracking
+both bands see the same filter length in time. On the 1 ms C/A dumps before
+bit sync the shorter filter holds a locked carrier in ``LockPll`` at least as
+well as the shift of 3, because its low dumps rarely come ten in a row, which
+the off count of ``LOCK_PLL_COUNT`` needs before the state falls to
+``LockFll``. The loop model's hold run shows this on a carrier with no phase
+error, with on 4, off 10 and 100,000 dumps per case:
+
+.. list-table:: Share of dumps in ``LockPll`` of a locked carrier
+   :header-rows: 1
+
+   * - Dump
+     - C/N0 (dB-Hz)
+     - Shift 3
+     - Shift 1
+   * - C/A, 1 ms
+     - 30
+     - 0.011
+     - 0.189
+   * - C/A, 1 ms
+     - 35
+     - 0.497
+     - 0.893
+   * - C/A, 1 ms
+     - 38
+     - 0.981
+     - 0.998
+   * - C/A, 1 ms
+     - 40
+     - 1.000
+     - 1.000
+   * - CM, 20 ms
+     - 25
+     - 0.492
+     - 0.891
+   * - CM, 20 ms
+     - 30
+     - 1.000
+     - 1.000
+   * - C/A, 20 ms
+     - 25
+     - 0.981
+     - 0.999
+
+The table comes from
+``python3 dv/env/hwk_loop_float.py --pli-hold --pll-on 4``, which no make
+target runs. The cost of the shorter filter is an indicator that asserts
+sooner on a carrier that is not yet locked, and so a channel can take the
+tracking set before its loop has settled. The model's hold run does not
+cover that case, and the closed-loop runs with the pull-in settings ran only
+at 50 dB-Hz. A separate shift for L2 dumps is the change to make if a C/A
+channel shows such an early PLL at lower C/N0.
+
 Dual-frequency runs
 ~~~~~~~~~~~~~~~~~~~
 
@@ -384,10 +606,15 @@ Test cost
 ---------
 
 A top-level L2 run needs about 3 s of CPU per millisecond of signal, so the
-L2 acceptance runs take 20 to 56 CPU-minutes each and none is in CI. The
-closed-loop CI runs take 110 to 173 CPU-s each and the acquisition runs of
-``tb_top`` and ``tb_acq_track`` 65 to 85 CPU-s, above the 60 s guide
-(``top/host_errors`` took 85 CPU-s, nearly all of it the 20 ms capture). Their
-lengths are set by what they check (pull-in and bit sync over 20 ms data
-bits, an epoch after the phase step, two epochs 16 ms apart), and four core
-cycles per sample is the fastest ratio the sample port allows.
+L2 acceptance runs take 12 to 56 CPU-minutes each (12 for a pull-in run of
+four pairs). The only L2 run in CI is the CM pull-in from one hard phase
+(``loops/l2_pull_in_hard_s21``), which took 276 and 292 CPU-s in two runs.
+Its limit of 10 dumps is 200 ms of L2 signal, so no shorter run checks it,
+and the run takes two core cycles per sample, as the handover runs do,
+instead of four (520 CPU-s). The closed-loop CI runs take 110 to 173 CPU-s
+each and the acquisition runs of ``tb_top`` and ``tb_acq_track`` 65 to 85
+CPU-s, above the 60 s guide (``top/host_errors`` took 85 CPU-s, nearly all
+of it the 20 ms capture). Their lengths are set by what they check (pull-in
+and bit sync over 20 ms data bits, an epoch after the phase step, two epochs
+16 ms apart), and four core cycles per sample is the lowest ratio at which
+the sample port streams without gaps, which the captures need.

@@ -28,7 +28,8 @@ generation (IS-GPS-200, Table 3-Ia) are in ``hwk_model_code_pkg``, which the
 model, the signal generator and the code, correlator and acquisition unit
 benches import. Each of the top-level benches compiles only its own tests
 (``tb_loops`` the CI runs, ``tb_loops_l1`` and ``tb_loops_l2`` the L1 and L2
-acceptance runs), because Verilator inlines every test task into one
+acceptance runs, and the CM pull-in test is in both ``tb_loops`` and
+``tb_loops_l2``), because Verilator inlines every test task into one
 coroutine and gcc takes many minutes on a coroutine that holds all of them.
 
 Benches
@@ -93,7 +94,8 @@ Benches
      - ``hwk_top``
      - Closed-loop C/A tracking against the channel and back-end models,
        pull-in, lock, bit synchronization and the slip flag on a phase step,
-       and an epoch early in a block with a dump later in the same block (DR3)
+       an epoch early in a block with a dump later in the same block (DR3),
+       and aided CM pull-in from one hard carrier phase
    * - ``tb_loops_l1``
      - ``hwk_top``
      - The L1 acceptance figures in closed loop: steady-state carrier and
@@ -101,6 +103,7 @@ Benches
    * - ``tb_loops_l2``
      - ``hwk_top``
      - Aided CM pull-in and lock with the 60/77 split checked at every epoch,
+       the same pull-in from eight carrier phases and two carrier errors,
        the same pull-in to PLL for a channel installed in CL mode, aiding
        turned off and on and the L1 channel reassigned under a
        running L2 channel (DR7), the L2 code bias on CM and CL with whole and
@@ -1283,6 +1286,76 @@ the same sample.
 
 Every run above passed on the branch with the CM search merged. The CPU
 times were measured on a shared, heavily loaded machine.
+
+Aided CM pull-in runs
+---------------------
+
+``test_l2_pull_in`` (``tb_loops_l2`` for the acceptance runs, ``tb_loops``
+for the CI run) tracks one satellite at 50 dB-Hz on several L1 channels at
+once. Each L1 channel aids its own CM channel, and the CM channels are
+installed in one block, each with its own carrier phase against the signal
+and a common carrier error. ``+phases`` sets the number of phases n,
+``+first`` and ``+pairs`` the phases that a run takes, ``+offset_mhz`` the
+carrier error and ``+dumps`` the length of the run in L2 dumps. Phase k is
+k/n cycle, and the upper half of the phases is moved by 1/(2n) cycle, because
+phases half a cycle apart start a Costas loop alike. With n = 8 the eight
+phases therefore fall on every sixteenth of the Costas range. The core clock
+runs at 0.55 cycles per sample for every channel and the guide, and at no
+fewer than 4, which leaves at least 10% spare in the correlator. ``+ratio``
+sets it instead. The CI run uses 2.0, as the handover runs do, which halves
+its cost. Below four core cycles per sample the ring streams can have gaps,
+so the visits take longer, but the three channels of that run still make
+every dump they are due, as the check of every dump against the model
+shows.
+
+The runs program the pull-in settings of ``program_l2_pull_in``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - Set 2 (``LockNone``, ``LockFll``)
+     - C1 492 (shift 13), C2 2400 (shift 20), F2 1640 (shift 14)
+     - K1 0.3 per dump, an FLL that removes half of the frequency error per
+       dump, and K2 0.23 per dump, which leaves 0.08 after the FLL's share
+       of the proportional step
+   * - Set 3 (``LockPll``)
+     - tracking gains of ``program_l2_loops``
+     - unchanged
+   * - ``LOCK_PLI``
+     - fraction 205, filter shift 1
+     - At the reset shift of 3 the large phase errors of the first 20 ms
+       dumps keep the indicator low for about ten dumps after the loop has
+       settled.
+   * - ``LOCK_PLL_COUNT``, ``LOCK_CN0_WIN``
+     - on 4, off 10, windows of 4 dumps
+     - as in the other closed-loop runs
+
+Every L2 dump, write-back, latch and record is compared with the model, and
+the 60/77 split is checked at every epoch of every pair. A run fails when a
+CM channel does not stay in ``LockPll`` from dump ``+pll_limit`` (10) to the
+end, and it reports the dump from which each channel stays in PLL in
+``FIGURE l2_pull_in``. ``l2_lock_s12`` writes the same settings, and its
+``+cl`` variant keeps the tracking gains in both sets.
+
+The double-precision loop model gives the same sweep without the
+correlator::
+
+    python3 dv/env/hwk_loop_float.py --pull-in --pll-on 4 --cn0-window 2 \
+        --offsets 1.0,-2.0 --pull-gains C2:2400:20,F2:1640:14 --pli-shift 1 --seeds 20
+
+It runs the loop equations of both sets, the lock unit's phase-lock filter
+and lock states, and code lock after the first C/N0 window, with ideal
+aiding and the noise of the given C/N0 on each prompt. Without
+``--pull-gains`` and ``--pli-shift`` it runs the earlier settings.
+
+With ``--pli-hold`` the model runs the phase-lock filter and lock states
+alone on the noisy prompts of a carrier with no phase error, for C/A dumps
+of 1 ms and 20 ms and for CM dumps, and gives the share of dumps in
+``LockPll`` for each filter shift of ``--hold-shifts``. The comparison of
+the shifts in "Aided CM pull-in" of the results comes from it.
 
 Dual-frequency loops
 --------------------

@@ -130,7 +130,12 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | Phase-lock indicator on both bands with the prompt shift per dump length (`LOCK_IQ_EXTRA` x2 = 3), 50 and 85 dB-Hz | same indicator on both bands | C/A and L2 in phase lock on 40 of 40 settled dumps at both levels (L2 on 0 of 40 with x2 = 0) | `make test`, `lock/iq_band_s1` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
-| Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | fails on this release's RTL: every dump, latch and record bit exact, but the channel is still in FLL after 16 dumps. It passed on the RTL before the measurement unit's registered inputs | `make accept`, `loops_l2/l2_lock_s12` |
+| Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes with the pull-in settings below on the present RTL, PLL from the 8th of 16 dumps (first e_p +0.154 cycle), 100 records | `make accept`, `loops_l2/l2_lock_s12` |
+| Aided CM pull-in at 50 dB-Hz with the pull-in settings below, carrier error +1 Hz at install, phases 0, 1/8, 1/4 and 3/8 cycle, four pairs in one run, every dump, latch, write-back and record bit exact | PLL by dump 10 | PLL from dumps 7, 7, 9 and 7 on the present RTL | `make accept`, `loops_l2/l2_pull_in_1hz_low_s21` |
+| Same, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 7, 8, 8 and 7 on the present RTL | `make accept`, `loops_l2/l2_pull_in_1hz_high_s21` |
+| Same, carrier error -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 8, 8, 9 and 8 on the present RTL | `make accept`, `loops_l2/l2_pull_in_neg2hz_low_s22` |
+| Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 8, 8, 8 and 8 on the present RTL | `make accept`, `loops_l2/l2_pull_in_neg2hz_high_s22` |
+| Same, carrier error +1 Hz, one pair at 1/4 cycle (the slowest phase of the runs above), 10 dumps at 2 core cycles per sample | PLL by dump 10 | PLL from dump 9 on the present RTL, 276 and 292 CPU-s in two runs | `make test`, `loops/l2_pull_in_hard_s21` |
 | Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, every dump, latch, write-back and record bit exact | | passes, PLL from the 16th of 24 dumps, 148 records | `make accept`, `loops_l2/l2_lock_cl_s20` |
 | L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0034 Hz off, +0.0014 Hz on | `make accept`, `loops_l2/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000077 cycle rms (0.00017 worst), 0.00056 chip rms (0.0010 worst) | `make accept`, `loops_l2/tec_l1_code_s16` |
@@ -175,6 +180,30 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | Searched cell staged on an L1 channel, 9 bins of 250 Hz, 4 ms, 50 dB-Hz | lock and bit sync | passes, staged 17 Hz and 0.058 chip off, 1.2 Hz and 0.019 chip at the end | `make accept`, `acq_track/acq_track_s21` |
 | Snapshot latch store against the epoch latches and records of the same sample | field by field | passes, 4 L1 channels | `make test`, `acq_track/acq_latches_s22` |
 | CM search with the window from a bit-synchronized L1 channel, records bit exact | true position within 2 samples | 22593 against 22593.4, search done within 34,118 cycles of polling | `make accept`, `acq_track/acq_cm_l1_s27` |
+
+Aided CM pull-in meets its limit of 10 dumps at 50 dB-Hz with the host
+settings below, which `program_l2_pull_in` of the loop benches writes. The
+CM channel is installed with `coef_set` 1, so it takes set 2 in `LockNone`
+and `LockFll` and set 3 in `LockPll`. `doc/results.rst` ("Aided CM
+pull-in") gives the analysis.
+
+| Register | Value | Use |
+|---|---|---|
+| `COEF_C1[2]`, `COEF_C2[2]`, `COEF_F2[2]` | 492 (shift 13), 2400 (shift 20), 1640 (shift 14) | pull-in: K1 0.3 and K2 0.23 per 20 ms dump, FLL that removes half of the frequency error per dump |
+| `COEF_C1[3]`, `COEF_C2[3]` | 492 (shift 13), 315 (shift 20) | tracking: K1 0.3 and K2 0.03 per dump |
+| `COEF_D1`, `COEF_D2` of sets 2 and 3 | 410 (shift 13), 168 (shift 20) | code loop, K1 0.25 and K2 0.016 per dump |
+| `COEF_C3`, `COEF_F3` of sets 2 and 3, `COEF_F2[3]` | 0 | |
+| `LOCK_PLI` | 0x1CD | fraction 205, filter shift 1 |
+| `LOCK_PLL_COUNT` | 0xA04 | on 4, off 10 |
+| `LOCK_CN0_WIN` | 2 | windows of 4 dumps |
+| `LOCK_IQ_SHIFT`, `LOCK_IQ_EXTRA`, `LOCK_CODE_THR` | reset values | |
+
+With the tracking gains in set 2 and `LOCK_PLI` at its reset value the
+channel stays in `LockFll` from some starting phases, as
+`loops_l2/l2_lock_s12` did on this release's RTL before these settings.
+The settings are host values and need no RTL change. `LOCK_PLI` is one
+register for both bands, and `doc/results.rst` gives the reason its shift
+of 1 is kept for C/A channels too.
 
 The FFT error budget, the arithmetic variants and the reset schedules are
 tabulated in the FFT specification ("Error budget", "Reset schedules").
@@ -582,16 +611,13 @@ reported and do not fail `make test`.
   `m_axi_wlast_o` pass one and-or gate after their registers, the select
   between the two entries of each output slice (106 bits in
   `unregistered_outputs.txt` of `make synth UNIT=dma`).
-- `loops_l2/l2_lock_s12` (`make accept`) fails on this release's RTL: the
-  aided CM channel is still in FLL after its 16 dumps (0.959 Hz at the
-  end), while every dump, latch and record matches the model. It passed on
-  the RTL before the measurement unit registered its inputs, the only RTL
-  difference between the two runs, with the same start block and settings.
-  The first L2 dump already shows another carrier phase error (e_p +9145
-  against -11616), so the change moves something that sets the L2 carrier
-  phase before the first dump. The cause was not found. Of the other
-  accept rows only `loops_l2/tec_iono_fast_dll_s16` was repeated on this
-  RTL, and it passes.
+- Aided CM pull-in was run only at 50 dB-Hz with the pull-in settings
+  above. `LOCK_PLI` is one register for both bands, so its filter shift of
+  1 also shortens the C/A indicator's filter. The loop model shows a locked
+  C/A carrier held in PLL at least as well as with the reset shift, but a
+  shorter filter can also declare PLL sooner on a carrier that is not yet
+  locked, and no closed-loop run checks that below 50 dB-Hz. The CL variant
+  of `l2_lock` keeps the tracking gains in set 2 and the reset `LOCK_PLI`.
 - Layout (`make pnr`): only the register block, `hwk_fft_input`,
   `hwk_fft_output` and `hwk_acq_search` are routed and meet timing on this
   release. The
@@ -628,9 +654,10 @@ reported and do not fail `make test`.
   `s513` and `s518`, whose logs carry no trace to confirm the cause.
 - `design_trials_38db_s410` to `s413` need more than the 7,200 s run limit
   and were not repeated.
-- Only two `make accept` rows ran on the present RTL:
-  `loops_l2/tec_iono_fast_dll_s16` passes and `loops_l2/l2_lock_s12` fails
-  (above). The handover, C/N0 and FFT throughput rows ran on the RTL before
+- Only these `make accept` rows ran on the present RTL:
+  `loops_l2/l2_lock_s12` and the four `loops_l2/l2_pull_in` rows.
+  `loops_l2/tec_iono_fast_dll_s16` ran on the RTL before the reset entry
+  registers of every unit. The handover, C/N0 and FFT throughput rows ran on the RTL before
   this release's back-end, part and registered-input changes, and every
   other `loops_l1` and `loops_l2` row, `top/acq_full`,
   `acq_track/acq_track_s21` and `acq_track/acq_cm_l1_s27` on earlier RTL.
@@ -701,7 +728,10 @@ reported and do not fail `make test`.
   test.
 - The closed-loop and acquisition CI runs take 65 to 173 CPU-s each, above
   the 60 s guide (`top/host_errors` 85 CPU-s, most of it the 20 ms capture
-  that its acquisition records need), and the L2 acceptance runs 20 to 56 CPU-minutes each.
+  that its acquisition records need), and the L2 acceptance runs 12 to 56 CPU-minutes each.
+  The CI row of the CM pull-in (`loops/l2_pull_in_hard_s21`) takes 276 to
+  292 CPU-s at two core cycles per sample, because its limit of 10 dumps is
+  200 ms of L2 signal.
 
 ## Repository layout
 
