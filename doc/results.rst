@@ -174,6 +174,14 @@ Neither change is enough alone. In the same model sweep over 20 seeds and
 the 16th dump at the latest, and the shift of 1 with the earlier gains
 leaves four of the sixteen cases outside ``LockPll`` after 20 dumps.
 
+Below 50 dB-Hz the pull-in settings need more dumps. In the model sweep of
+the test plan with ``--cn0 40`` the worst of 20 seeds reaches ``LockPll``
+from the 12th dump, and with ``--cn0 35`` from the 15th, except at 3/8
+cycle and +1 Hz, where one seed is still outside ``LockPll`` after 16
+dumps. The earlier settings leave 13 of the 16 cases at 40 dB-Hz and 15 at
+35 dB-Hz outside ``LockPll`` after 16 dumps in at least one seed. No
+closed-loop run was made below 50 dB-Hz.
+
 ``LOCK_PLI`` is one register for both bands, so the shift of 1 also shortens
 the filter of every C/A channel. The fix was kept in the settings and the
 register was not split per band, for two reasons. The filter runs once per

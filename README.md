@@ -612,7 +612,9 @@ reported and do not fail `make test`.
   between the two entries of each output slice (106 bits in
   `unregistered_outputs.txt` of `make synth UNIT=dma`).
 - Aided CM pull-in was run only at 50 dB-Hz with the pull-in settings
-  above. `LOCK_PLI` is one register for both bands, so its filter shift of
+  above. Below that the loop model needs more than the 10 dumps (up to 12
+  at 40 dB-Hz and 15 at 35 dB-Hz over 20 seeds, and one phase at 35 dB-Hz
+  not in PLL after 16 dumps). `LOCK_PLI` is one register for both bands, so its filter shift of
   1 also shortens the C/A indicator's filter. The loop model shows a locked
   C/A carrier held in PLL at least as well as with the reset shift, but a
   shorter filter can also declare PLL sooner on a carrier that is not yet
