@@ -124,22 +124,37 @@
   endtask
 
   // the design's dumps of one channel against the direct reading of the rules
+  // Dumps from sample 256 last_block on are left out on both sides, because the bench stops
+  // collecting the design's dumps a few rounds after last_block.
   task automatic cross_check(hwk_env_chan_cfg cfg, longint last_block);
     hwk_env_ca_ref ref_chan;
     acc_t          dump;
     dump_obs_t     seen[$];
+    longint        window_end;
     int            agree;
+    int            missing;
+    longint        first_missing;
     ref_chan = new(cfg);
+    window_end = 256 * last_block;
     foreach (entry_log[k]) begin
-      if (entry_log[k].entry.chan == cfg.chan && entry_log[k].entry.kind == EntryDump) begin
+      if (entry_log[k].entry.chan == cfg.chan && entry_log[k].entry.kind == EntryDump
+          && 256 * longint'(entry_log[k].entry.block) + longint'(entry_log[k].entry.offset)
+          < window_end) begin
         seen.push_back(entry_log[k]);
       end
     end
+
     agree = 0;
-    for (longint sample = 256 * cfg.start_block; sample < 256 * last_block && seen.size() > 0;
-         sample++) begin
+    missing = 0;
+    first_missing = -1;
+    for (longint sample = 256 * cfg.start_block; sample < window_end; sample++) begin
       if (ref_chan.step(sample, history(BandL1, sample_offset + sample), dump)) begin
         dump_obs_t item;
+        if (seen.size() == 0) begin
+          if (missing == 0) first_missing = sample;
+          missing++;
+          continue;
+        end
         item = seen.pop_front();
         if (256 * longint'(item.entry.block) + longint'(item.entry.offset) != sample
             || item.acc !== dump) begin
@@ -152,6 +167,17 @@
         end
       end
     end
+
+    // leftovers on either side
+    if (missing > 0) begin
+      note_error($sformatf("direct reference: %0d dumps from sample %0d on have no design dump",
+                           missing, first_missing));
+    end
+    if (seen.size() > 0) begin
+      note_error($sformatf("direct reference: %0d design dumps after its last dump, first %s",
+                           seen.size(), hwk_env_scoreboard::entry_text(seen[0].entry)));
+    end
+    if (agree == 0) note_error("direct reference agrees with no design dump");
     $display("direct reference agrees with %0d design dumps", agree);
   endtask
 
