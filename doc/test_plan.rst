@@ -15,10 +15,12 @@ runs are listed in ``dv/tests/ci/*.list`` and the long runs in
 
 ``tb_top``, ``tb_l2_handover``, ``tb_acq_track`` and the closed-loop benches
 share one harness (``dv/top/hwk_top_harness.svh``) with the DUT, the AXI
-memory, the monitors, the model feed and the end of run. The closed-loop
-benches, ``tb_l2_handover`` and ``tb_acq_track`` add the back-end model behind
-the channel models, and the closed-loop benches share the helpers in
-``dv/top/loops_common.svh``. All of their file lists include
+memory, the monitors, the model feed and the end of run. At the end of run
+a test that started a channel fails unless the scoreboard compared at least
+one dump with the model. A test that starts no channel declares it, and it
+fails if it starts one. The closed-loop benches, ``tb_l2_handover`` and
+``tb_acq_track`` add the back-end model behind the channel models, and the
+closed-loop benches share the helpers in ``dv/top/loops_common.svh``. All of their file lists include
 ``dv/tests/top_env.f``.
 Register addresses come from the package ``hwk_env_regs_pkg``, which
 ``dv/env/gen_regs_pkg.py`` writes from ``sw/include/hwk_regs.h``, so a header

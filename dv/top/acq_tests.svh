@@ -233,6 +233,7 @@
     acq_result_t results[$];
     acq_record_t last;
 
+    needs_dumps = 1'b0;
     if (!$value$plusargs("prns=%h", prns)) prns = 32'h0020_0C44;
     if (!$value$plusargs("bins=%d", bin_count)) bin_count = 5;
     if (!$value$plusargs("length=%d", length)) length = 10;
@@ -357,6 +358,7 @@
     acq_result_t results[$];
     hwk_env_sat  sat;
 
+    needs_dumps = 1'b0;
     sat = new();
     sat.prn = 5;
     sat.doppler_hz = 0.0;
@@ -469,6 +471,7 @@
     longint unsigned block;
     longint unsigned start;
 
+    needs_dumps = 1'b0;
     snap_model = new();
     acq_model = new();
     u_rf.set_ratio(4.0);

@@ -459,6 +459,7 @@
     int     found;
     int     wrong;
     int     failed;
+    needs_dumps = 1'b0;
     if (!$value$plusargs("trials=%d", trials)) trials = 20;
     if (!$value$plusargs("cn0=%f", cn0)) cn0 = 38.0;
     if (!$value$plusargs("periods=%d", ho_periods)) ho_periods = 4;

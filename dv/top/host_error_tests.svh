@@ -77,6 +77,7 @@
     int              acq_bursts[$];
     logic [15:0]     addresses[$];
 
+    needs_dumps = 1'b0;
     sat = new();
     sat.prn = 5;
     sat.doppler_hz = 0.0;

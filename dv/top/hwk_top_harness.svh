@@ -160,6 +160,11 @@
   int                 errors = 0;
   string              first_error = "";
 
+  // A test that starts no channel clears needs_dumps. Every other test fails unless the
+  // scoreboard compared at least one dump, so a run whose channels never dumped cannot pass.
+  bit                 needs_dumps = 1'b1;
+  int                 channels_started = 0;
+
   // per-channel reference state
   chan_model_t        models[NumChannels];
   hwk_env_chan_cfg    installs[NumChannels][$];
@@ -403,6 +408,7 @@
     generation[cfg.chan] = int'(status[15:8]) + 1;
     cfg.gen = generation[cfg.chan];
     installs[cfg.chan].push_back(cfg);
+    if (cfg.mode != ModeOff) channels_started++;
   endtask
 
   function automatic block_result_t run_model(int chan, longint block, sample_t samples[256]);
@@ -724,6 +730,13 @@
     if (host.timeouts > 0) begin
       if (first_error == "") first_error = $sformatf("no AXI4-Lite answer to the %s", host.first_timeout);
       errors += host.timeouts;
+    end
+
+    // minimum comparison
+    if (needs_dumps && sb.dumps_checked == 0) note_error("no dump compared with the model");
+    if (!needs_dumps && channels_started > 0) begin
+      note_error($sformatf("%0d channels started in a test marked as starting none",
+                           channels_started));
     end
     $display("checked: %0d dumps, %0d entries, %0d latches, %0d write-backs, %0d ring streams",
              sb.dumps_checked, sb.entries_checked, sb.latches_checked, sb.wbs_checked,

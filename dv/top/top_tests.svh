@@ -7,6 +7,7 @@
     longint      round;
     hwk_env_chan_cfg cfg;
 
+    needs_dumps = 1'b0;
     u_rf.set_ratio(4.0);
     reset_all();
 
@@ -316,6 +317,7 @@
     int unsigned     lengths[6] = '{1, 2, 4, 5, 10, 20};
     bit              dump_seen;
     bit              epoch_seen;
+    bit              latch_seen;
     int              edge_offset;
     int              sixteenths;
 
@@ -355,17 +357,20 @@
         if (entry_log[k].entry.kind == EntryEpoch) epoch_seen = 1'b1;
       end
     end
-    if (!dump_seen) note_error("no dump at the bit bit_edge");
-    if (!epoch_seen) note_error("no epoch entry at the bit bit_edge");
+    if (!dump_seen) note_error("no dump at the bit edge");
+    if (!epoch_seen) note_error("no epoch entry at the bit edge");
+    latch_seen = 1'b0;
     foreach (latch_log[k]) begin
       if (latch_log[k].chan == cfg.chan && latch_log[k].sample == bit_edge) begin
+        latch_seen = 1'b1;
         if (latch_log[k].nco.code_chip != 0 || latch_log[k].nco.code_period != 0
             || latch_log[k].nco.code_frac != 0) begin
-          note_error($sformatf("latch at the bit bit_edge: %s",
+          note_error($sformatf("latch at the bit edge: %s",
                                hwk_env_scoreboard::nco_text(latch_log[k].nco)));
         end
       end
     end
+    if (!latch_seen) note_error("no latch at the bit edge");
   endtask
 
   // an aided L2 channel while the L1 rate steps through zero Doppler
@@ -1085,6 +1090,7 @@
     longint unsigned index_before;
     longint unsigned index_after;
 
+    needs_dumps = 1'b0;
     u_rf.set_ratio(4.0);
     reset_all();
     expect_write(RegIrqEnable, 32'h4, RespOkay, "enable FIFO_OVERFLOW");

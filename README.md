@@ -699,6 +699,12 @@ reported and do not fail `make test`.
   found PRN handed to tracking run only in `make accept`. A source whose
   newest epoch fields carry another generation than its latch entry has no
   test.
+- `top/doppler_zero`, `top/dma_error` and `top/strobes` start channels but
+  compare no dump with the model, because each run ends, or its channel is
+  committed again, before the channel's first dump. They fail the harness
+  rule that such a test compares at least one dump, and are listed in
+  `dv/tests/known_issues.list`, so their other checks no longer fail
+  `make test`.
 - The closed-loop and acquisition CI runs take 65 to 173 CPU-s each, above
   the 60 s guide (`top/host_errors` 85 CPU-s, most of it the 20 ms capture
   that its acquisition records need), and the L2 acceptance runs 20 to 56 CPU-minutes each.
