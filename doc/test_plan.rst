@@ -475,18 +475,28 @@ register block's checker is bound in the top-level benches only, because
 Cases not yet covered
 ---------------------
 
-The following cases are planned and have no test because the logic they
-need is not built. They are also in the README's known-issues list.
+The following case is planned and has no test. It is also in the README's
+known-issues list.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 20 35 45
 
    * - Case
      - Test to write
+     - What is missing
    * - Aiding mid-track
      - Aiding switched on and off and the L1 channel reassigned, with the
        60/77 invariant checked on every sample.
+     - The switching is built, and ``loops_l2/l2_aid_switch_s13`` in
+       ``make accept`` runs it, checking the invariant at every epoch latch
+       of the pair and, in the back-end model, at every L1 dump that writes
+       the aiding terms. A check on every sample needs the carrier phase and
+       aiding remainder of each sample of both channels. The top-level
+       monitors give one write-back per visit and one latch per epoch, and
+       the channel model returns the state only at the end of each block
+       and at its latches, so a per-sample trace must first be added to the
+       model, or a monitor to the correlator's carrier NCO.
 
 Formal proofs
 -------------

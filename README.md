@@ -699,6 +699,11 @@ reported and do not fail `make test`.
   found PRN handed to tracking run only in `make accept`. A source whose
   newest epoch fields carry another generation than its latch entry has no
   test.
+- The 60/77 aiding invariant is not checked on every sample while aiding
+  is switched and the L1 channel reassigned, because neither the top-level
+  monitors nor the channel model give the phase of each sample.
+  `loops_l2/l2_aid_switch_s13` checks it at every epoch latch and, in the
+  back-end model, at every L1 dump that writes the aiding terms.
 - `top/doppler_zero`, `top/dma_error` and `top/strobes` start channels but
   compare no dump with the model, because each run ends, or its channel is
   committed again, before the channel's first dump. They fail the harness
