@@ -745,7 +745,10 @@
       $display("TEST PASSED %s", test_name);
       $finish;
     end else begin
-      fail_now($sformatf("%0d errors, first: %s", errors,
-                         first_error == "" ? "monitor or memory check" : first_error));
+      // A known issue in a CI list must still leave its coverage file, which $fatal skips, so
+      // a run that reaches its end fails through $finish.
+      $display("TEST FAILED %0d errors, first: %s", errors,
+               first_error == "" ? "monitor or memory check" : first_error);
+      $finish;
     end
   endtask
