@@ -15,10 +15,12 @@ runs are listed in ``dv/tests/ci/*.list`` and the long runs in
 
 ``tb_top``, ``tb_l2_handover``, ``tb_acq_track`` and the closed-loop benches
 share one harness (``dv/top/hwk_top_harness.svh``) with the DUT, the AXI
-memory, the monitors, the model feed and the end of run. The closed-loop
-benches, ``tb_l2_handover`` and ``tb_acq_track`` add the back-end model behind
-the channel models, and the closed-loop benches share the helpers in
-``dv/top/loops_common.svh``. All of their file lists include
+memory, the monitors, the model feed and the end of run. At the end of run
+a test that started a channel fails unless the scoreboard compared at least
+one dump with the model. A test that starts no channel declares it, and it
+fails if it starts one. The closed-loop benches, ``tb_l2_handover`` and
+``tb_acq_track`` add the back-end model behind the channel models, and the
+closed-loop benches share the helpers in ``dv/top/loops_common.svh``. All of their file lists include
 ``dv/tests/top_env.f``.
 Register addresses come from the package ``hwk_env_regs_pkg``, which
 ``dv/env/gen_regs_pkg.py`` writes from ``sw/include/hwk_regs.h``, so a header
@@ -480,18 +482,28 @@ register block's checker is bound in the top-level benches only, because
 Cases not yet covered
 ---------------------
 
-The following cases are planned and have no test because the logic they
-need is not built. They are also in the README's known-issues list.
+The following case is planned and has no test. It is also in the README's
+known-issues list.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 20 35 45
 
    * - Case
      - Test to write
+     - What is missing
    * - Aiding mid-track
      - Aiding switched on and off and the L1 channel reassigned, with the
        60/77 invariant checked on every sample.
+     - The switching is built, and ``loops_l2/l2_aid_switch_s13`` in
+       ``make accept`` runs it, checking the invariant at every epoch latch
+       of the pair and, in the back-end model, at every L1 dump that writes
+       the aiding terms. A check on every sample needs the carrier phase and
+       aiding remainder of each sample of both channels. The top-level
+       monitors give one write-back per visit and one latch per epoch, and
+       the channel model returns the state only at the end of each block
+       and at its latches, so a per-sample trace must first be added to the
+       model, or a monitor to the correlator's carrier NCO.
 
 Formal proofs
 -------------
