@@ -404,3 +404,40 @@ against the plan once the first whole-block synthesis had been run.
        recovery slack at both corners for every ``make pnr`` run and fails
        a run with negative recovery slack. The runs on
        this release are in the README ("Layout").
+
+Implementation review
+---------------------
+
+The RTL was read against the specification for the crossings between clock
+domains and between units, without running it. Each row is a fault found in
+that reading, the change to the RTL and the specification, and the run that
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IR1
+     - The L1 and L2 samples crossed to the core clock in two asynchronous
+       FIFOs, each with its own write-pointer synchronizer, and only the L1
+       valid decided whether a pair was kept. In silicon the synchronizers
+       can settle on different core edges, so a pair could take an L2
+       sample from a slot not yet written (the pair from eight pushes
+       earlier) and pass it to the rings, the stream and the snapshot with
+       no flag. An overflow looked only at the L1 write ready, so a refusal
+       by the L2 FIFO alone left L2 one pair behind until reset. RTL
+       simulation cannot show either case, because both synchronizers
+       behave alike there.
+     - data corruption (high)
+     - Both bands, the discard bit and the lost bit share one entry of one
+       ``hwk_fifo_async`` of eight entries of 18 bits, so one pointer pair
+       crosses and one write ready decides an overflow. The sample port's
+       ports and depth are unchanged, and the SDC names the one FIFO.
+     - The structure itself. ``overflow_marks_next_a`` checks the lost mark
+       behind every refused pair. The ``sp``, ``snap`` and ``top`` CI lists
+       and the ``fifo_async`` proof pass on the changed RTL.

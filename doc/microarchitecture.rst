@@ -2,13 +2,13 @@ Hawick-GNSS microarchitecture
 =============================
 
 The block has two clock domains. The sample domain holds the capture
-registers and the write side of the sample FIFOs. Everything else runs on the
+registers and the write side of the sample FIFO. Everything else runs on the
 core clock, including both AXI ports. Types and widths named here are defined
 in ``hwk_pkg``.
 
 .. code-block:: text
 
-   L1/L2 samples -> hwk_sp (FIFOs, rings, histograms) -> hwk_corr <-> hwk_sched (contexts)
+   L1/L2 samples -> hwk_sp (FIFO, rings, histograms) -> hwk_corr <-> hwk_sched (contexts)
                                                             |            ^
                                                             v            | control-context writes
                                                          hwk_be (disc, loop, lock) --+
@@ -27,7 +27,7 @@ Units
      - Owns
    * - Sample port
      - ``hwk_sp_top``
-     - CDC FIFOs, sample rings, sample index, histograms, loss flags
+     - CDC FIFO, sample rings, sample index, histograms, loss flags
    * - Code generators
      - ``hwk_code_*``
      - no state; instantiated inside the correlator and the lock unit
@@ -100,12 +100,19 @@ the flag from its core-domain synchronizer of the sample reset, not from the
 first pair after it, so a capture hit by the reset is marked invalid while
 the reset is still asserted.
 
+Both bands cross to the core clock in one asynchronous FIFO
+(``hwk_fifo_async``) of eight 18-bit entries, each holding the L1 and L2
+samples of one pair, a discard bit and a lost bit. One pair of Gray pointers
+carries both bands, so the two samples of a pair always reach the core on the
+same edge, and the FIFO's one write ready decides an overflow for both bands.
+The lost bit marks the first pair written after a dropped one.
+
 A sample reset reaches the FIFO write pointers only through synchronizers,
 so the capture keeps writing for two sample clocks after the reset asserts.
-Every pair written while the synchronized sample reset is asserted carries a
-discard bit in the L1 FIFO, and the core side drops such pairs before the
-rings. No pair captured after the reset asserts is written into a ring or
-counted in ``sample_index_o``.
+Every pair written while the synchronized sample reset is asserted carries
+the discard bit, and the core side drops such pairs before the rings. No pair
+captured after the reset asserts is written into a ring or counted in
+``sample_index_o``.
 
 Scheduler to correlator
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -104,9 +104,9 @@ set_load 4 [all_outputs]
 # The two clocks are left related, not grouped as asynchronous, so that a
 # crossing missing from the list below fails setup instead of going untimed.
 if { [llength $sample_clock_port] > 0 } {
-  set fifo_write_syncs [get_cells -hierarchical {*u_capture.u_l?_fifo.u_rd_ptr_sync.meta_q*}]
-  set fifo_read_syncs [get_cells -hierarchical {*u_capture.u_l?_fifo.u_wr_ptr_sync.meta_q*}]
-  set fifo_words [get_cells -hierarchical {*u_capture.u_l?_fifo.mem_q*}]
+  set fifo_write_syncs [get_cells -hierarchical {*u_capture.u_pair_fifo.u_rd_ptr_sync.meta_q*}]
+  set fifo_read_syncs [get_cells -hierarchical {*u_capture.u_pair_fifo.u_wr_ptr_sync.meta_q*}]
+  set fifo_words [get_cells -hierarchical {*u_capture.u_pair_fifo.mem_q*}]
 
   # The clocks have no phase relation, so a hold check between them means
   # nothing. The receiving synchronizers take the place of the check.

@@ -39,10 +39,14 @@ module hwk_sp_capture
   // Pairs written after a sample reset asserts carry a discard tag and are
   // dropped on the core side, because the write pointers see the reset only
   // through synchronizers and must not take it asynchronously.
+  // Both bands share one entry, so a single pointer pair crosses and the
+  // bands cannot settle on different core edges. Lost marks the first pair
+  // after a dropped one.
   typedef struct packed {
-    logic        discard;
-    fifo_entry_t entry;
-  } l1_entry_t;
+    logic       discard;
+    logic       lost;
+    band_pair_t pair;
+  } pair_entry_t;
 
   // capture
   sample_t     l1_q;
@@ -52,11 +56,9 @@ module hwk_sp_capture
   logic        write_up_q;
   logic        dropped_q;
   logic        write_valid;
-  logic        l1_write_ready;
-  logic        l2_write_ready;
+  logic        write_ready;
   logic        overflow;
-  l1_entry_t   l1_write;
-  fifo_entry_t l2_write;
+  pair_entry_t write_entry;
 
   always_ff @(posedge clk_sample_i) begin
     l1_q <= '{i: sample_code_t'(l1_i_i), q: sample_code_t'(l1_q_i)};
@@ -87,9 +89,8 @@ module hwk_sp_capture
   end
 
   assign write_valid = sample_run && write_up_q;
-  assign overflow = write_valid && !l1_write_ready;
-  assign l1_write = '{discard: !sample_up_q, entry: '{lost: dropped_q, sample : l1_q}};
-  assign l2_write = '{lost: dropped_q, sample : l2_q};
+  assign overflow = write_valid && !write_ready;
+  assign write_entry = '{discard: !sample_up_q, lost: dropped_q, pair: '{l1: l1_q, l2: l2_q}};
 
   // drop flag rides on the next pair that fits
   always_ff @(posedge clk_sample_i or negedge rst_fifo_write_n) begin
@@ -102,44 +103,26 @@ module hwk_sp_capture
     end
   end
 
-  // band fifos in lockstep
-  logic        l1_read_valid;
-  logic        l2_read_valid;
+  // pair fifo
+  logic        read_valid;
   logic        read_ready;
-  l1_entry_t   l1_read;
-  fifo_entry_t l2_read;
+  pair_entry_t read_entry;
   logic        read_keep;
 
   hwk_fifo_async #(
-      .Width    ($bits(l1_entry_t)),
+      .Width    ($bits(pair_entry_t)),
       .DepthLog2(FifoDepthLog2)
-  ) u_l1_fifo (
+  ) u_pair_fifo (
       .wr_clk_i  (clk_sample_i),
       .wr_rst_ni (rst_fifo_write_n),
       .wr_valid_i(write_valid),
-      .wr_ready_o(l1_write_ready),
-      .wr_data_i (l1_write),
+      .wr_ready_o(write_ready),
+      .wr_data_i (write_entry),
       .rd_clk_i  (clk_core_i),
       .rd_rst_ni (rst_core_ni),
-      .rd_valid_o(l1_read_valid),
+      .rd_valid_o(read_valid),
       .rd_ready_i(read_ready),
-      .rd_data_o (l1_read)
-  );
-
-  hwk_fifo_async #(
-      .Width    ($bits(fifo_entry_t)),
-      .DepthLog2(FifoDepthLog2)
-  ) u_l2_fifo (
-      .wr_clk_i  (clk_sample_i),
-      .wr_rst_ni (rst_fifo_write_n),
-      .wr_valid_i(write_valid),
-      .wr_ready_o(l2_write_ready),
-      .wr_data_i (l2_write),
-      .rd_clk_i  (clk_core_i),
-      .rd_rst_ni (rst_core_ni),
-      .rd_valid_o(l2_read_valid),
-      .rd_ready_i(read_ready),
-      .rd_data_o (l2_read)
+      .rd_data_o (read_entry)
   );
 
   // sample reset seen from the core
@@ -155,7 +138,7 @@ module hwk_sp_capture
   );
 
   assign read_ready = 1'b1;
-  assign read_keep = l1_read_valid && !l1_read.discard;
+  assign read_keep = read_valid && !read_entry.discard;
 
   // the loss is taken from the falling edge of the synchronized reset, not from the next pair,
   // so the flag is up while the sample reset is still asserted
@@ -174,17 +157,14 @@ module hwk_sp_capture
       pair_after_overflow_o <= 1'b0;
       if (read_keep) begin
         started_q <= 1'b1;
-        pair_o <= '{l1: l1_read.entry.sample, l2: l2_read.sample};
-        pair_after_overflow_o <= l1_read.entry.lost;
+        pair_o <= read_entry.pair;
+        pair_after_overflow_o <= read_entry.lost;
       end
     end
   end
 
-  `HWK_ASSERT(write_lockstep_a, l1_write_ready == l2_write_ready, clk_sample_i, rst_fifo_write_n)
-  `HWK_ASSERT(
-      read_lockstep_a,
-      (l1_read_valid == l2_read_valid) && (!l1_read_valid || l1_read.entry.lost == l2_read.lost),
-      clk_core_i, rst_core_ni)
+  // a refused pair always leaves the lost mark for the next pair written
+  `HWK_ASSERT(overflow_marks_next_a, overflow |=> dropped_q, clk_sample_i, rst_fifo_write_n)
   `HWK_ASSERT_KNOWN(pair_valid_known_a, pair_valid_o, clk_core_i, rst_core_ni)
   `HWK_ASSERT(loss_pulse_a, loss_o |=> !loss_o, clk_core_i, rst_core_ni)
 

@@ -23,12 +23,6 @@ package hwk_sp_pkg;
   localparam logic [RegAddrW-1:0] AddrHistSeq = 16'h040C;
   localparam logic [RegAddrW-1:0] AddrHistBin = 16'h0500;
 
-  // lost marks the first pair after a dropped one
-  typedef struct packed {
-    logic    lost;
-    sample_t sample;
-  } fifo_entry_t;
-
   typedef logic [BinCountW-1:0] bin_count_t;
 
   // bin index is 32 band + 16 component + code + 8

@@ -10,7 +10,7 @@ snapshots for cold-start acquisition. The RTL is SystemVerilog for ASAP7.
 
 ```
  L1/L2 4-bit I/Q ──► hwk_sp ──────────────► hwk_corr ◄──────► hwk_sched
- (clk_sample)        CDC FIFOs,             2 samples/clk,     rounds, contexts,
+ (clk_sample)        CDC FIFO,              2 samples/clk,     rounds, contexts,
                      2 ms rings,            5 arms, NCOs,      staging, install,
                      histograms             dumps, latches     interlock
                         │                      │        ▲
@@ -29,10 +29,10 @@ snapshots for cold-start acquisition. The RTL is SystemVerilog for ASAP7.
 
 ## Features
 
-- Sample port with per-band CDC FIFOs, 2 ms rings (128 blocks of 256 samples
-  per band), level histograms, FIFO overflow and sample-loss flags, separate
-  core and sample resets, and no pair written into a ring after a sample
-  reset asserts.
+- Sample port with one CDC FIFO for both bands, 2 ms rings (128 blocks of
+  256 samples per band), level histograms, FIFO overflow and sample-loss
+  flags, separate core and sample resets, and no pair written into a ring
+  after a sample reset asserts.
 - Context-switched tracking engine for 40 channels: rounds in ascending
   channel order, prefetch and write-back of control and dynamic contexts,
   at most 4 idle cycles between visits, the dump interlock, the ring-validity
