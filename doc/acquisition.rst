@@ -564,10 +564,14 @@ pulses. The scheduler then latches every enabled L1 channel at s0 (latch kind
 ``LatchSnapshot``) as the round of block B passes it. A band shows
 ``capturing`` from the command until its last word is written, and then
 ``valid`` until the release. The acquisition controller reads a band only
-while it is valid, one word per cycle, and the data appears
+while it is valid, at most one word per cycle. Each word comes back on
+``rd_data_o`` with ``rd_valid_o`` asserted, in request order and
 ``SnapReadLatency`` (three) cycles after the request. The request is
 registered at the decimator's port before it reaches either RAM, the RAM
 read takes the second cycle and the band select of the read data the third.
+The controller matches each returned word to its request by ``rd_valid_o``
+alone and never counts on the latency, so a register added on the read path
+in either direction changes no result.
 
 The bands and the latches form one snapshot, which is held until the host
 releases it. A capture command is refused with SLVERR and sets the refusal
@@ -642,10 +646,11 @@ index 1 is L2.
      - in
      - logic, ``snap_rd_req_t``
      - read request (band and word address), one per cycle
-   * - ``rd_data_o``
+   * - ``rd_valid_o``, ``rd_data_o``
      - out
-     - ``snap_word_t``
-     - read data, ``SnapReadLatency`` cycles after the request
+     - logic, ``snap_word_t``
+     - read data and its valid, in request order, ``SnapReadLatency``
+       cycles after the request
    * - ``status_o``
      - out
      - ``snap_status_t`` [1:0]
@@ -977,8 +982,16 @@ two words into the same buffer.
 
 Every output of the unit and of each of its three parts comes from a flop.
 The FFT input is registered after the choice between the wipe-off and the
-multiplier, and the snapshot read request leaves from a register, so the
-side band that meets the read data is four cycles deep. The register bus is
+multiplier, and the snapshot read request leaves from a register. The
+controller reads the snapshot for every word it issues, code frames
+included, and a code frame ignores its data. The side band of each word (tag,
+code flag, chips, zero flags and carrier phases) waits in a seven-entry FIFO
+(``hwk_fifo_sync``) that the returned ``rd_valid_o`` pops, so the side band
+meets its data whatever the read latency is. The FIFO holds the four words in
+flight, two more for registers added on the read path, and one because it
+takes no push while full even when it pops in the same cycle. Assertions check
+that it never overflows, is never popped empty and is empty while the
+controller is idle. The register bus is
 registered in both directions. The controller answers its own registers two
 cycles after a request, forwards an access to the decimator's range one cycle
 after it arrives, and passes the decimator's answer on one cycle later. The

@@ -441,3 +441,23 @@ covers it.
      - The structure itself. ``overflow_marks_next_a`` checks the lost mark
        behind every refused pair. The ``sp``, ``snap`` and ``top`` CI lists
        and the ``fifo_async`` proof pass on the changed RTL.
+   * - IR2
+     - The snapshot read port returned no valid. The acquisition controller
+       kept its side band in a shift register ``SnapReadLatency + 1`` deep
+       and assumed the data came back exactly three cycles after its
+       request, so a register added on the read data for layout would have
+       shifted every word against its tag, chips and phases with no check
+       firing.
+     - data corruption (medium)
+     - The decimator returns a registered ``rd_valid_o`` with
+       ``rd_data_o``. The controller reads the snapshot for every word it
+       issues, code frames included, and keeps the side band in a seven-entry
+       FIFO that the returned valid pops. Assertions check that the FIFO
+       never overflows, is never popped empty and is empty while the
+       controller is idle.
+     - ``acq_smoke/search_read_delay1``,
+       ``acq_smoke/cm_host_read_delay2`` and
+       ``acq_engine/search_read_delay1`` run with one or two registers
+       added on the bench's read path and stay bit exact. ``tb_snap``
+       checks ``rd_valid_o`` against every word it reads. The ``acq``,
+       ``acq_top``, ``acq_track``, ``snap`` and ``top`` CI lists pass.

@@ -269,7 +269,11 @@ Benches
        then CM searches on the same snapshot with the window and Doppler
        centre from an L1 latch, each of the three source statuses, a
        positive and a negative L1 Doppler, and the search itself bit exact
-       against the model.
+       against the model. The bench's snapshot store returns the read data
+       and its valid ``SnapReadLatency`` cycles after the request, plus the
+       registers that ``+read_delay`` adds. ``search_read_delay1`` (both
+       benches) and ``cm_host_read_delay2`` repeat their runs with one and
+       two added registers and must stay bit exact.
 
 Coverage
 --------

@@ -20,6 +20,7 @@ module hwk_acq_ctrl
     output logic                        error_record_o,
     output logic                        snap_rd_valid_o,
     output snap_rd_req_t                snap_rd_req_o,
+    input  logic                        snap_data_valid_i,
     output logic                        issue_valid_o,
     output fft_meta_t                   issue_meta_o,
     output logic                        issue_code_o,
@@ -34,7 +35,9 @@ module hwk_acq_ctrl
   localparam int unsigned GenCountW = 10;
   localparam int unsigned CodeStep = FftLanes * CaLength - FftPoints;
   localparam int unsigned SegmentShift = $clog2(CmSegmentSamples);
-  localparam int unsigned IssueDepth = SnapReadLatency + 1;
+  // The fifo takes no push while full, even with a pop in the same cycle, so it holds one entry
+  // more than the four words in flight and the two registers that may be added on the way.
+  localparam int unsigned IssueDepth = 7;
 
   typedef enum logic [3:0] {
     MainIdle,
@@ -488,8 +491,9 @@ module hwk_acq_ctrl
   end
 
   // issue: snapshot read and the side band that meets its data
+  // Every issued word reads the snapshot, code frames included, so the returned valid pops the
+  // side band in issue order whatever the read latency is. A code frame ignores its data.
   typedef struct packed {
-    logic                       valid;
     fft_meta_t                  meta;
     logic                       code;
     logic [FftLanes-1:0]        chips;
@@ -497,9 +501,12 @@ module hwk_acq_ctrl
     phase_frac_t [FftLanes-1:0] phase;
   } issue_t;
 
+  logic issue_valid;
   issue_t issue;
-  issue_t [IssueDepth-1:0] issue_q;
-  logic snap_rd_valid;
+  logic issue_ready;
+  logic issue_held;
+  logic [$clog2(IssueDepth+1)-1:0] issue_count;
+  issue_t issue_head;
   snap_rd_req_t snap_rd_req;
   acq_tag_t issue_tag;
 
@@ -518,7 +525,7 @@ module hwk_acq_ctrl
       issue_tag.last_ms = item_last_ms;
       issue_tag.bin = bin_q;
     end
-    issue.valid = (main_q == MainCode) || (main_q == MainFeed);
+    issue_valid = (main_q == MainCode) || (main_q == MainFeed);
     issue.meta  = '{inverse: 1'b0, tag: issue_tag};
     issue.code  = (main_q == MainCode) || cm_code_frame;
     issue.chips = cm ? cm_chips : lane_chips;
@@ -526,19 +533,21 @@ module hwk_acq_ctrl
     issue.phase = phase_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_q <= '0;
-    end else begin
-      issue_q[0] <= issue;
-      for (int unsigned k = 1; k < IssueDepth; k++) begin
-        issue_q[k] <= issue_q[k-1];
-      end
-    end
-  end
+  hwk_fifo_sync #(
+      .Width($bits(issue_t)),
+      .Depth(IssueDepth)
+  ) u_issue_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (issue_valid),
+      .in_ready_o (issue_ready),
+      .in_data_i  (issue),
+      .out_valid_o(issue_held),
+      .out_ready_i(snap_data_valid_i),
+      .out_data_o (issue_head),
+      .count_o    (issue_count)
+  );
 
-  // the snapshot read leaves from a register, so the side band waits one cycle more
-  assign snap_rd_valid = (main_q == MainFeed) && !cm_code_q;
   assign snap_rd_req = '{
           band: req_i.band,
           addr:
@@ -557,18 +566,21 @@ module hwk_acq_ctrl
       snap_rd_valid_o <= 1'b0;
       snap_rd_req_o   <= '0;
     end else begin
-      snap_rd_valid_o <= snap_rd_valid;
+      snap_rd_valid_o <= issue_valid;
       snap_rd_req_o   <= snap_rd_req;
     end
   end
 
-  assign issue_valid_o = issue_q[IssueDepth-1].valid;
-  assign issue_meta_o  = issue_q[IssueDepth-1].meta;
-  assign issue_code_o  = issue_q[IssueDepth-1].code;
-  assign issue_chips_o = issue_q[IssueDepth-1].chips;
-  assign issue_zero_o  = issue_q[IssueDepth-1].zero;
-  assign issue_phase_o = issue_q[IssueDepth-1].phase;
+  assign issue_valid_o = snap_data_valid_i;
+  assign issue_meta_o  = issue_head.meta;
+  assign issue_code_o  = issue_head.code;
+  assign issue_chips_o = issue_head.chips;
+  assign issue_zero_o  = issue_head.zero;
+  assign issue_phase_o = issue_head.phase;
 
+  `HWK_ASSERT(issue_no_overflow_a, issue_valid |-> issue_ready, clk_i, rst_ni)
+  `HWK_ASSERT(issue_no_empty_pop_a, snap_data_valid_i |-> issue_held, clk_i, rst_ni)
+  `HWK_ASSERT(issue_empty_when_idle_a, main_q == MainIdle |-> issue_count == '0, clk_i, rst_ni)
   `HWK_ASSERT(group_done_bounded_a, main_q == MainWait |-> group_done_q <= group_fed_q, clk_i,
               rst_ni)
   `HWK_ASSERT(code_ready_before_feed_a, main_q == MainCode |-> gen_q != GenRun, clk_i, rst_ni)

@@ -16,6 +16,7 @@ module hwk_snap_top
     input  logic          [NumBands-1:0] search_busy_i,
     input  logic                         rd_valid_i,
     input  snap_rd_req_t                 rd_req_i,
+    output logic                         rd_valid_o,
     output snap_word_t                   rd_data_o,
     output snap_status_t  [NumBands-1:0] status_o,
     output logic                         release_o,
@@ -36,7 +37,7 @@ module hwk_snap_top
   // 64-bit index compares behind them do not fit the input budget. The pair
   // and its index are delayed together, and the bus allows the extra cycle.
   // The read request is registered too, because its band select and address
-  // fan out to both rams, and SnapReadLatency counts the extra cycle.
+  // fan out to both rams.
   logic                         stream_valid_q;
   band_pair_t                   stream_q;
   sample_index_t                sample_index_q;
@@ -122,26 +123,34 @@ module hwk_snap_top
     );
   end
 
-  // read data, three cycles after the request
+  // read data with its valid, SnapReadLatency cycles after the request
   band_e      rd_band_q;
+  logic       rd_ram_valid_q;
+  logic       rd_data_valid_q;
   snap_word_t rd_data_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       rd_band_q <= BandL1;
+      rd_ram_valid_q <= 1'b0;
+      rd_data_valid_q <= 1'b0;
       rd_data_q <= '0;
     end else begin
       if (rd_valid_q) begin
         rd_band_q <= rd_req_q.band;
       end
+      rd_ram_valid_q <= rd_valid_q;
+      rd_data_valid_q <= rd_ram_valid_q;
       rd_data_q <= band_rdata[rd_band_q];
     end
   end
 
-  assign rd_data_o = rd_data_q;
-  assign release_o = release_pulse;
+  assign rd_valid_o = rd_data_valid_q;
+  assign rd_data_o  = rd_data_q;
+  assign release_o  = release_pulse;
 
   `HWK_ASSERT(read_in_range_a, rd_valid_i |-> (32'(rd_req_i.addr) < SnapWords), clk_i, rst_ni)
-  `HWK_ASSERT_KNOWN(outputs_known_a, {snap_next_valid_o, release_o, reg_rsp_o.ready}, clk_i, rst_ni)
+  `HWK_ASSERT_KNOWN(outputs_known_a, {snap_next_valid_o, release_o, reg_rsp_o.ready, rd_valid_o},
+                    clk_i, rst_ni)
 
 endmodule

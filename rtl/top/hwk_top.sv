@@ -328,6 +328,7 @@ module hwk_top
   logic         [1:0] search_busy;
   logic               snap_rd_valid;
   snap_rd_req_t       snap_rd_req;
+  logic               snap_data_valid;
   snap_word_t         snap_rd_data;
   snap_status_t [1:0] snap_status;
   logic               snap_release;
@@ -347,6 +348,7 @@ module hwk_top
       .search_busy_i    (search_busy),
       .rd_valid_i       (snap_rd_valid),
       .rd_req_i         (snap_rd_req),
+      .rd_valid_o       (snap_data_valid),
       .rd_data_o        (snap_rd_data),
       .status_o         (snap_status),
       .release_o        (snap_release),
@@ -385,38 +387,39 @@ module hwk_top
 
   // acquisition controller
   hwk_acq_top u_acq (
-      .clk_i          (clk_core_i),
-      .rst_ni         (rst_n),
-      .reg_req_i      (target_req[RegAcq]),
-      .reg_rsp_o      (target_rsp[RegAcq]),
-      .snap_reg_req_o (snap_reg_req),
-      .snap_reg_rsp_i (snap_reg_rsp),
-      .snap_status_i  (snap_status),
-      .search_busy_o  (search_busy),
-      .snap_rd_valid_o(snap_rd_valid),
-      .snap_rd_req_o  (snap_rd_req),
-      .snap_rd_data_i (snap_rd_data),
-      .fft_sched_fwd_o(fft_sched_fwd),
-      .fft_sched_inv_o(fft_sched_inv),
-      .fft_in_valid_o (fft_in_valid),
-      .fft_in_meta_o  (fft_in_meta),
-      .fft_in_data_o  (fft_in_data),
-      .fft_out_valid_i(fft_out_valid),
-      .fft_out_first_i(fft_out_first),
-      .fft_out_meta_i (fft_out_meta),
-      .fft_out_exp_i  (fft_out_exp),
-      .fft_out_sat_i  (fft_out_sat),
-      .fft_out_data_i (fft_out_data),
-      .rec_valid_o    (acq_rec_valid),
-      .rec_o          (acq_rec),
-      .irq_done_o     (irq_acq_done),
-      .latch_valid_i  (latch_valid),
-      .latch_i        (latch),
-      .snap_release_i (snap_release),
-      .lfsr_poly_i    (lfsr_poly),
-      .l1_if_rate_i   (l1_if_rate),
-      .fields_valid_i (fields_valid),
-      .fields_i       (fields)
+      .clk_i            (clk_core_i),
+      .rst_ni           (rst_n),
+      .reg_req_i        (target_req[RegAcq]),
+      .reg_rsp_o        (target_rsp[RegAcq]),
+      .snap_reg_req_o   (snap_reg_req),
+      .snap_reg_rsp_i   (snap_reg_rsp),
+      .snap_status_i    (snap_status),
+      .search_busy_o    (search_busy),
+      .snap_rd_valid_o  (snap_rd_valid),
+      .snap_rd_req_o    (snap_rd_req),
+      .snap_data_valid_i(snap_data_valid),
+      .snap_rd_data_i   (snap_rd_data),
+      .fft_sched_fwd_o  (fft_sched_fwd),
+      .fft_sched_inv_o  (fft_sched_inv),
+      .fft_in_valid_o   (fft_in_valid),
+      .fft_in_meta_o    (fft_in_meta),
+      .fft_in_data_o    (fft_in_data),
+      .fft_out_valid_i  (fft_out_valid),
+      .fft_out_first_i  (fft_out_first),
+      .fft_out_meta_i   (fft_out_meta),
+      .fft_out_exp_i    (fft_out_exp),
+      .fft_out_sat_i    (fft_out_sat),
+      .fft_out_data_i   (fft_out_data),
+      .rec_valid_o      (acq_rec_valid),
+      .rec_o            (acq_rec),
+      .irq_done_o       (irq_acq_done),
+      .latch_valid_i    (latch_valid),
+      .latch_i          (latch),
+      .snap_release_i   (snap_release),
+      .lfsr_poly_i      (lfsr_poly),
+      .l1_if_rate_i     (l1_if_rate),
+      .fields_valid_i   (fields_valid),
+      .fields_i         (fields)
   );
 
   // interrupt causes

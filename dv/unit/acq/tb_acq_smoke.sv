@@ -29,6 +29,7 @@ module tb_acq_smoke #(
   logic [1:0] search_busy;
   logic snap_rd_valid;
   snap_rd_req_t snap_rd_req;
+  logic snap_data_valid;
   snap_word_t snap_rd_data;
   fft_sched_t sched_fwd;
   fft_sched_t sched_inv;
@@ -63,6 +64,7 @@ module tb_acq_smoke #(
       .search_busy_o  (search_busy),
       .snap_rd_valid_o(snap_rd_valid),
       .snap_rd_req_o  (snap_rd_req),
+      .snap_data_valid_i(snap_data_valid),
       .snap_rd_data_i (snap_rd_data),
       .fft_sched_fwd_o(sched_fwd),
       .fft_sched_inv_o(sched_inv),
@@ -373,17 +375,30 @@ module tb_acq_smoke #(
   end
 
   // snapshot store stand-in
-  snap_word_t snap_mem [2] [SnapWords];
-  snap_word_t snap_pipe[SnapReadLatency];
+  // +read_delay adds registers on the returned data and valid, as layout might
+  localparam int unsigned MaxReadDelay = 2;
+
+  int unsigned read_delay;
+  snap_word_t snap_mem[2][SnapWords];
+  snap_word_t snap_pipe[SnapReadLatency+MaxReadDelay];
+  logic snap_valid_pipe[SnapReadLatency+MaxReadDelay];
+
+  initial begin
+    if (!$value$plusargs("read_delay=%d", read_delay)) read_delay = 0;
+    if (read_delay > MaxReadDelay) $fatal(1, "read_delay above %0d", MaxReadDelay);
+  end
 
   always_ff @(posedge clk) begin
     snap_pipe[0] <= snap_rd_valid ? snap_mem[snap_rd_req.band][snap_rd_req.addr] : 'x;
-    for (int unsigned k = 1; k < SnapReadLatency; k++) begin
+    snap_valid_pipe[0] <= rst_n && snap_rd_valid;
+    for (int unsigned k = 1; k < SnapReadLatency + MaxReadDelay; k++) begin
       snap_pipe[k] <= snap_pipe[k-1];
+      snap_valid_pipe[k] <= rst_n && snap_valid_pipe[k-1];
     end
   end
 
-  assign snap_rd_data = snap_pipe[SnapReadLatency-1];
+  assign snap_rd_data = snap_pipe[SnapReadLatency-1+read_delay];
+  assign snap_data_valid = snap_valid_pipe[SnapReadLatency-1+read_delay];
 
   // decimator registers answer with their own address
   always_ff @(posedge clk) begin

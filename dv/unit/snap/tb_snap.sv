@@ -45,6 +45,7 @@ module tb_snap;
   logic          [1:0] search_busy;
   logic                rd_valid;
   snap_rd_req_t        rd_req;
+  logic                rd_data_valid;
   snap_word_t          rd_data;
   snap_status_t  [1:0] status;
   logic                release_pulse;
@@ -64,6 +65,7 @@ module tb_snap;
       .search_busy_i    (search_busy),
       .rd_valid_i       (rd_valid),
       .rd_req_i         (rd_req),
+      .rd_valid_o       (rd_data_valid),
       .rd_data_o        (rd_data),
       .status_o         (status),
       .release_o        (release_pulse),
@@ -293,6 +295,9 @@ module tb_snap;
     sum_abs = 0.0;
     rd_req.band = band_e'(band);
     for (int w = 0; w < Words + SnapReadLatency; w++) begin
+      if (rd_data_valid != (w >= SnapReadLatency)) begin
+        fail($sformatf("band %0d: read valid %0d in cycle %0d of the read", band, rd_data_valid, w));
+      end
       if (w >= SnapReadLatency) begin
         if (rd_data != expect_words[band][w-SnapReadLatency]) begin
           fail($sformatf(
@@ -324,6 +329,7 @@ module tb_snap;
       @(negedge clk);
     end
     rd_valid = 1'b0;
+    if (rd_data_valid) fail($sformatf("band %0d: read valid after the last word", band));
     if ($sqrt(sum_re * sum_re + sum_im * sum_im) < 0.2 * sum_abs) begin
       fail($sformatf("band %0d: tone not at zero frequency after mixing", band));
     end
@@ -566,7 +572,10 @@ module tb_snap;
     @(negedge clk);
     rd_valid = 1'b0;
     repeat (SnapReadLatency - 1) @(negedge clk);
+    if (!rd_data_valid) fail("no read valid with l2 word 0");
     if (rd_data != expect_words[1][0]) fail("l2 word 0 after the l1 capture");
+    @(negedge clk);
+    if (rd_data_valid) fail("read valid held after l2 word 0");
 
     // an l2 capture alone also holds the snapshot
     block = next_block(2);

@@ -702,6 +702,15 @@ reported and do not fail `make test`.
 - The closed-loop and acquisition CI runs take 65 to 173 CPU-s each, above
   the 60 s guide (`top/host_errors` 85 CPU-s, most of it the 20 ms capture
   that its acquisition records need), and the L2 acceptance runs 20 to 56 CPU-minutes each.
+- The sample port's single FIFO for both bands removes a fault that shows
+  only when the two bands' pointer synchronizers settle on different core
+  edges. RTL simulation cannot reach that case, so no run shows the fault
+  or its absence, and the fix rests on the structure.
+- The acquisition controller reads the snapshot for code frames too and
+  discards the data, so that every issued word has a returned valid. Added
+  registers on the snapshot read path are tested in the acquisition unit
+  benches only, whose snapshot store is a bench model, and not at the top
+  level with the decimator.
 
 ## Repository layout
 
