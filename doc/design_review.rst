@@ -461,3 +461,17 @@ covers it.
        added on the bench's read path and stay bit exact. ``tb_snap``
        checks ``rd_valid_o`` against every word it reads. The ``acq``,
        ``acq_top``, ``acq_track``, ``snap`` and ``top`` CI lists pass.
+   * - IR3
+     - A write response whose ID is neither ring's was accepted and dropped.
+       Only an assertion noticed it. The in-flight count of the ring it
+       belonged to never came back down, so after four such responses that
+       ring stalled with no status bit.
+     - stalled ring (low)
+     - A response with an unknown ID stops both rings as an error response
+       does and raises both error causes. Because the burst it answers
+       cannot be known, resuming or enabling either ring is refused with
+       SLVERR until a core reset. The assertion is now a cover point.
+     - ``dma/unknown_id_s11`` checks the stopped bits, the error interrupts,
+       the write indices and drop counts, the refused writes and a clean
+       restart after a core reset. The ``dma`` and ``top`` CI lists and
+       the ``dma_ring`` proofs pass.

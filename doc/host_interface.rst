@@ -162,6 +162,9 @@ gate.
    * - Response codes
      - ``bresp[1]`` set (SLVERR or DECERR) is an error. EXOKAY is not
        expected and is flagged by an assertion.
+   * - Response IDs
+     - A response with an ID other than 0 or 1 stops both rings (see below).
+       A cover point counts it in simulation.
    * - Latency
      - ``awvalid`` rises five cycles after the record arrives at an idle
        writer, and the first W beat can follow three cycles after the AW
@@ -184,6 +187,15 @@ stopped bit resumes at ``WR`` at once, even while lost bursts are still
 outstanding, because their responses are already marked. Enabling a ring
 while bursts of an earlier enable are still in flight marks them lost as
 well, so they never move the new ``WR``.
+
+A response with an unknown ID answers a burst of one of the rings, but which
+one cannot be known, so neither ring's in-flight count can be corrected.
+Both rings therefore stop as on an error response, mark their bursts in
+flight lost and raise their error interrupts, and each keeps an unknown-ID
+flag until a core reset. While the flag is set, a ``CTRL`` write that sets
+the resume bit or enables a disabled ring is refused with SLVERR, so the
+rings stay stopped. The record of the burst whose response was lost is
+neither written nor counted as a drop.
 
 ``MEAS_DROPS`` and ``ACQ_DROPS`` saturate at 2^32 - 1. A clear and a new drop
 in the same cycle leave the count at the new drops. The drop interrupt is
@@ -235,6 +247,11 @@ host that polls ``WR``, checks every record it takes and moves ``RD``.
    * - ``dma/full_s1``
      - latency and unbroken W beats, full ring with exact drop counts, drops
        on a stop, full FIFOs under a stalled memory
+   * - ``dma/unknown_id_s11``
+     - a response with an unknown ID: both rings stopped with one error
+       interrupt each, write indices and drop counts, resume and enable
+       refused, disable and drop clear taken, and a clean restart after a
+       core reset
    * - ``dma/registers_s1``
      - refusals and read-back
    * - ``dma/reset_*``

@@ -1173,8 +1173,9 @@ DMA writer
      - ``MEAS_CTRL``
      - RW
      - 0
-     - [0] enable, [1] stopped by an error response (write one to clear),
-       [2] write one to clear ``MEAS_DROPS``
+     - [0] enable, [1] stopped by an error response or an unknown response
+       ID (write one to clear, refused after an unknown ID), [2] write one
+       to clear ``MEAS_DROPS``
    * - 0x0720 to 0x0738
      - ``ACQ_*``
      -
@@ -1202,6 +1203,13 @@ is set and the error cause raised, and later responses of that ring do not
 advance the index. The record of the failed burst and of every burst after it
 are lost and counted as dropped, and so are the records waiting in the ring's
 FIFO. Clearing the stopped bit resumes the ring at its write index.
+
+A response whose ID is neither 0 nor 1 stops both rings in the same way and
+raises both error causes. The response cannot be matched to a burst, so the
+rings then stay stopped until a core reset. A write of ``CTRL`` that clears
+the stopped bit or enables a disabled ring is refused with SLVERR, while a
+disable and a drop clear are accepted. The record of the burst that the
+response answered is neither written nor counted as dropped.
 
 A record that meets a full ring, a full record FIFO, a disabled ring or a
 stopped ring is dropped, counted and raises ``MEAS_DROP`` or ``ACQ_DROP``.

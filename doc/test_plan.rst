@@ -227,7 +227,8 @@ Benches
      - ``hwk_meas_top``, ``hwk_dma_top``
      - Record sets and the view, epoch scheduling and refusals, snapshot
        latches on the epoch sample left out of records, ring pointers, full
-       ring and FIFO, error responses, reset under traffic
+       ring and FIFO, error responses, a response with an unknown ID, reset
+       under traffic
    * - ``tb_epoch``
      - ``hwk_sched_top`` and ``hwk_meas_epoch``
      - ``EPOCH_START_HI`` rebases to the next block with the decision swept
@@ -455,7 +456,8 @@ register block's checker is bound in the top-level benches only, because
        ``hwk_dma_ring``
      - A record on a full ring, on a full FIFO and on a stopped ring, a failed
        burst, a resume after a stop, drops and error stops of each ring, an
-       SLVERR and a DECERR response, and a reset with a burst in flight.
+       SLVERR and a DECERR response, a response with an unknown ID, and a
+       reset with a burst in flight.
    * - Acquisition records
      - ``hwk_cov_acq``, ``hwk_acq_top``
      - A C/A record, a CM record, each CM error status (no latch, no lock, no

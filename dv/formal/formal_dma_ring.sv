@@ -13,7 +13,8 @@ module formal_dma_ring
     input logic [           31:0] reg_wdata_i,
     input logic                   pop_i,
     input logic                   b_valid_i,
-    input logic                   b_error_i
+    input logic                   b_error_i,
+    input logic                   b_unknown_i
 );
 
   localparam int unsigned SeqW = 8;
@@ -49,6 +50,7 @@ module formal_dma_ring
       .pop_addr_o  (pop_addr),
       .b_valid_i   (b_valid_i),
       .b_error_i   (b_error_i),
+      .b_unknown_i (b_unknown_i),
       .irq_drop_o  (irq_drop),
       .irq_err_o   (irq_err)
   );
@@ -79,6 +81,7 @@ module formal_dma_ring
     assume (started_q || !rst_ni);
     assume (!pop_i || can_pop);
     assume (!b_valid_i || (bursts_q != '0));
+    assume (!(b_valid_i && b_unknown_i));
   end
 
   // scoreboard

@@ -25,6 +25,7 @@ module hwk_dma_ring
     output axi_addr_t                   pop_addr_o,
     input  logic                        b_valid_i,
     input  logic                        b_error_i,
+    input  logic                        b_unknown_i,
     output logic                        irq_drop_o,
     output logic                        irq_err_o
 );
@@ -41,6 +42,7 @@ module hwk_dma_ring
   logic        [    DropsW-1:0] drops_q;
   logic                         enable_q;
   logic                         stopped_q;
+  logic                         unknown_id_q;
 
   // a full ring is judged on slots already handed out, so alloc_next_q runs
   // ahead of the write index by the records in the fifo and in flight
@@ -119,7 +121,8 @@ module hwk_dma_ring
       CtrlOffset: begin
         reg_rdata = {30'b0, stopped_q, enable_q};
         reg_error = reg_write_i && reg_wdata_i[0] && !enable_q
-                 && ((32'(size_q) < RingSizeMin) || (rd_q >= size_q));
+                 && ((32'(size_q) < RingSizeMin) || (rd_q >= size_q) || unknown_id_q);
+        reg_error = reg_error || (reg_write_i && reg_wdata_i[1] && unknown_id_q);
       end
       default: reg_error = 1'b1;
     endcase
@@ -160,6 +163,7 @@ module hwk_dma_ring
       drops_q <= '0;
       enable_q <= 1'b0;
       stopped_q <= 1'b0;
+      unknown_id_q <= 1'b0;
       alloc_next_q <= '0;
       issue_q <= '0;
       inflight_q <= '0;
@@ -169,7 +173,7 @@ module hwk_dma_ring
     end else begin
       inflight_q <= inflight_next;
       irq_drop_o <= (drop_inc != '0);
-      irq_err_o <= b_fail;
+      irq_err_o <= b_fail || b_unknown_i;
       drops_q <= drops_sum[DropsW] ? '1 : drops_sum[DropsW-1:0];
 
       if (reg_write_ok) begin
@@ -207,7 +211,12 @@ module hwk_dma_ring
 
       // stop on the first error, and let every burst still in flight drain
       // without moving the write index
-      if (b_fail) begin
+      // A response with an unknown id answers one burst of either ring, which can never be known,
+      // so both rings stay stopped until reset to keep their in-flight counts from going wrong.
+      if (b_unknown_i) begin
+        unknown_id_q <= 1'b1;
+      end
+      if (b_fail || b_unknown_i) begin
         stopped_q <= 1'b1;
         stale_q   <= inflight_next;
       end else if (enable_rise) begin
@@ -290,6 +299,8 @@ module hwk_dma_ring
               rst_ni)
   `HWK_ASSERT(no_pop_while_stopped_a, stopped_q |-> !pop_i, clk_i, rst_ni)
   `HWK_ASSERT(stopped_drains_a, stopped_q |-> !b_okay, clk_i, rst_ni)
+  `HWK_ASSERT(unknown_id_stays_stopped_a, unknown_id_q |-> stopped_q, clk_i, rst_ni)
+  `HWK_ASSERT(one_response_source_a, !(b_valid_i && b_unknown_i), clk_i, rst_ni)
 
   // record order and slots
   logic        [FifoPtrW+1:0] accept_count_q;

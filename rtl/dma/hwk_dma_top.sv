@@ -127,6 +127,7 @@ module hwk_dma_top
   axi_addr_t [NumRings-1:0] pop_addr;
   logic      [NumRings-1:0] b_valid;
   logic                     b_error;
+  logic                     b_unknown;
   logic      [NumRings-1:0] irq_drop;
   logic      [NumRings-1:0] irq_err;
 
@@ -151,6 +152,7 @@ module hwk_dma_top
         .pop_addr_o  (pop_addr[r]),
         .b_valid_i   (b_valid[r]),
         .b_error_i   (b_error),
+        .b_unknown_i (b_unknown),
         .irq_drop_o  (irq_drop[r]),
         .irq_err_o   (irq_err[r])
     );
@@ -404,6 +406,7 @@ module hwk_dma_top
   assign b_error = b_error_q;
   assign b_valid[RingMeas] = b_valid_q && (b_id_q == AxiIdW'(RingMeas));
   assign b_valid[RingAcq] = b_valid_q && (b_id_q == AxiIdW'(RingAcq));
+  assign b_unknown = b_valid_q && (32'(b_id_q) >= NumRings);
 
   // protocol checks
   logic [BeatW-1:0] check_beat_q;
@@ -454,7 +457,7 @@ module hwk_dma_top
   `HWK_ASSERT(w_after_aw_a, m_axi_wvalid_o |-> (aw_ahead_q != '0), clk_i, rst_ni)
   `HWK_ASSERT(aw_ahead_bound_a, 32'(aw_ahead_q) <= NumEntries + 1, clk_i, rst_ni)
   `HWK_ASSERT(aw_aligned_a, m_axi_awvalid_o |-> (m_axi_awaddr_o[5:0] == '0), clk_i, rst_ni)
-  `HWK_ASSERT(b_known_id_a, b_fire |-> (32'(m_axi_bid_i) < NumRings), clk_i, rst_ni)
+  `HWK_COVER(b_unknown_id_c, b_fire && (32'(m_axi_bid_i) >= NumRings), clk_i, rst_ni)
   `HWK_ASSERT(b_no_exokay_a, b_fire |-> (m_axi_bresp_i != RespExOkay), clk_i, rst_ni)
   `HWK_ASSERT(one_pop_a, !(pop[RingMeas] && pop[RingAcq]), clk_i, rst_ni)
   `HWK_ASSERT(one_response_a, $onehot0({miss_rsp_q, ring_rsp_valid}), clk_i, rst_ni)

@@ -125,6 +125,7 @@ module tb_dma;
     bit                          hold_aw;
     bit                          hold_w;
     int unsigned                 force_error  [NumRings];
+    int unsigned                 force_unknown[NumRings];
     logic                 [63:0] mem[logic                [39:0]];
     logic                 [39:0] aw_addr_q    [       $];
     int unsigned                 aw_id_q      [       $];
@@ -163,6 +164,7 @@ module tb_dma;
         b_time_q[r].delete();
         outstanding[r] = 0;
         force_error[r] = 0;
+        force_unknown[r] = 0;
       end
     endfunction
 
@@ -262,6 +264,10 @@ module tb_dma;
             b_ring = r;
             vif.bid   <= 4'(r);
             vif.bresp <= b_q[r][0].resp;
+            if (force_unknown[r] > 0) begin
+              force_unknown[r]--;
+              vif.bid <= 4'hA;
+            end
           end
         end
       end
@@ -681,6 +687,74 @@ module tb_dma;
     check_read(model[0].reg_addr(WrReg), 5);
   endtask
 
+  // A response whose id is neither ring's stops both rings until reset. Its burst is neither
+  // written nor dropped, so the ring it belonged to is one record short.
+  task automatic test_unknown_id();
+    logic [31:0] drops[NumRings];
+    logic [31:0] wr;
+    configure(0, 40'h00_6000_0000, 100, 0);
+    configure(1, 40'h00_7000_0000, 8, 0);
+    reset_counters();
+    slave.b_delay_max = 40;
+    slave.force_unknown[0] = 1;
+    fork
+      produce(0, 6, 6, 1);
+      produce(1, 3, 3, 1);
+    join
+    quiesce();
+    for (int r = 0; r < NumRings; r++) begin
+      check_read(model[r].reg_addr(CtrlReg), 32'h3);
+      if (irq_err_count[r] != 1)
+        fail($sformatf("%s: %0d error interrupts for one unknown id", model[r].name,
+                       irq_err_count[r]));
+      model[r].stopped = 1;
+      model[r].unknown_id = 1;
+      consume(r, 1'b1);
+      reg_read(model[r].reg_addr(DropsReg), drops[r]);
+      if (model[r].produced != model[r].consumed + drops[r] + ((r == 0) ? 1 : 0)) begin
+        fail($sformatf(
+             "%s: produced %0d, written %0d, dropped %0d after an unknown id",
+             model[r].name,
+             model[r].produced,
+             model[r].consumed,
+             drops[r]
+             ));
+      end
+    end
+    check_read(model[0].reg_addr(WrReg), 0);
+
+    // resume and enable are refused, a disable and a drop clear are taken
+    for (int r = 0; r < NumRings; r++) begin
+      model_write(r, CtrlReg, 32'h3);
+      model_write(r, CtrlReg, 32'h4);
+      check_read(model[r].reg_addr(DropsReg), 0);
+      model_write(r, CtrlReg, 32'h0);
+      model_write(r, CtrlReg, 32'h1);
+      check_read(model[r].reg_addr(CtrlReg), 32'h2);
+    end
+    produce(0, 2, 2, 1);
+    quiesce();
+    reg_read(model[0].reg_addr(WrReg), wr);
+    if (wr != model[0].wr) fail("write index moved after an unknown id");
+    check_read(model[0].reg_addr(DropsReg), 2);
+    if (slave.pending(0) != 0 || slave.pending(1) != 0) fail("bursts issued after an unknown id");
+
+    // a core reset clears the state and the rings run again
+    #0.5 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    for (int r = 0; r < NumRings; r++) begin
+      model[r] = new(r);
+    end
+    configure(0, 40'h00_6000_0000, 100, 0);
+    reset_counters();
+    produce(0, 5, 5, 1);
+    finish_ring(0);
+    check_read(model[0].reg_addr(WrReg), 5);
+    slave.b_delay_max = 20;
+  endtask
+
   // memory stalled: the fifo takes its capacity and drops the rest
   task automatic test_full_fifo(int unsigned ring, int unsigned depth, int unsigned count);
     int unsigned written;
@@ -822,6 +896,7 @@ module tb_dma;
         test_full_fifo(1, 8, 20);
       end
       "registers": test_registers();
+      "unknown_id": test_unknown_id();
       "reset": begin
         run_traffic(count / 4, size_max);
         test_reset();

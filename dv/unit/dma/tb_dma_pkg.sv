@@ -90,6 +90,7 @@ package tb_dma_pkg;
     int unsigned        wr;
     bit                 enable;
     bit                 stopped;
+    bit                 unknown_id;
     int unsigned        produced;
     int unsigned        consumed;
     longint             last_seq;
@@ -105,6 +106,7 @@ package tb_dma_pkg;
       wr = 0;
       enable = 0;
       stopped = 0;
+      unknown_id = 0;
       produced = 0;
       consumed = 0;
       last_seq = -1;
@@ -122,7 +124,9 @@ package tb_dma_pkg;
         BaseHiReg: return enable || (value > 255);
         SizeReg: return enable || (value < 2) || (value > 65535);
         RdReg: return value >= size;
-        CtrlReg: return value[0] && !enable && ((size < 2) || (rd >= size));
+        CtrlReg:
+        return (value[0] && !enable && ((size < 2) || (rd >= size) || unknown_id))
+            || (value[1] && unknown_id);
         default: return 1;
       endcase
     endfunction

@@ -711,6 +711,9 @@ reported and do not fail `make test`.
   registers on the snapshot read path are tested in the acquisition unit
   benches only, whose snapshot store is a bench model, and not at the top
   level with the decimator.
+- After a DMA write response with an unknown ID both rings stay stopped
+  until a core reset, and the record of the burst it answered is neither
+  written nor counted as dropped.
 
 ## Repository layout
 
