@@ -410,3 +410,74 @@ against the plan once the first whole-block synthesis had been run.
        recovery slack at both corners for every ``make pnr`` run and fails
        a run with negative recovery slack. The runs on
        this release are in the README ("Layout").
+
+Implementation review
+---------------------
+
+The RTL was read against the specification for the crossings between clock
+domains and between units, without running it. Each row is a fault found in
+that reading, the change to the RTL and the specification, and the run that
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IR1
+     - The L1 and L2 samples crossed to the core clock in two asynchronous
+       FIFOs, each with its own write-pointer synchronizer, and only the L1
+       valid decided whether a pair was kept. In silicon the synchronizers
+       can settle on different core edges, so a pair could take an L2
+       sample from a slot not yet written (the pair from eight pushes
+       earlier) and pass it to the rings, the stream and the snapshot with
+       no flag. An overflow looked only at the L1 write ready, so a refusal
+       by the L2 FIFO alone left L2 one pair behind until reset. RTL
+       simulation cannot show either case, because both synchronizers
+       behave alike there.
+     - data corruption (high)
+     - Both bands, the discard bit and the lost bit share one entry of one
+       ``hwk_fifo_async`` of eight entries of 18 bits, so one pointer pair
+       crosses and one write ready decides an overflow. The sample port's
+       ports and depth are unchanged, and the SDC names the one FIFO.
+     - The structure itself. ``overflow_marks_next_a`` checks the lost mark
+       behind every refused pair. The ``sp``, ``snap`` and ``top`` CI lists
+       and the ``fifo_async`` proof pass on the changed RTL.
+   * - IR2
+     - The snapshot read port returned no valid. The acquisition controller
+       kept its side band in a shift register ``SnapReadLatency + 1`` deep
+       and assumed the data came back exactly three cycles after its
+       request, so a register added on the read data for layout would have
+       shifted every word against its tag, chips and phases with no check
+       firing.
+     - data corruption (medium)
+     - The decimator returns a registered ``rd_valid_o`` with
+       ``rd_data_o``. The controller reads the snapshot for every word it
+       issues, code frames included, and keeps the side band in a seven-entry
+       FIFO that the returned valid pops. Assertions check that the FIFO
+       never overflows, is never popped empty and is empty while the
+       controller is idle.
+     - ``acq_smoke/search_read_delay1``,
+       ``acq_smoke/cm_host_read_delay2`` and
+       ``acq_engine/search_read_delay1`` run with one or two registers
+       added on the bench's read path and stay bit exact. ``tb_snap``
+       checks ``rd_valid_o`` against every word it reads. The ``acq``,
+       ``acq_top``, ``acq_track``, ``snap`` and ``top`` CI lists pass.
+   * - IR3
+     - A write response whose ID is neither ring's was accepted and dropped.
+       Only an assertion noticed it. The in-flight count of the ring it
+       belonged to never came back down, so after four such responses that
+       ring stalled with no status bit.
+     - stalled ring (low)
+     - A response with an unknown ID stops both rings as an error response
+       does and raises both error causes. Because the burst it answers
+       cannot be known, resuming or enabling either ring is refused with
+       SLVERR until a core reset. The assertion is now a cover point.
+     - ``dma/unknown_id_s11`` checks the stopped bits, the error interrupts,
+       the write indices and drop counts, the refused writes and a clean
+       restart after a core reset. The ``dma`` and ``top`` CI lists and
+       the ``dma_ring`` proofs pass.

@@ -236,7 +236,8 @@ Benches
      - ``hwk_meas_top``, ``hwk_dma_top``
      - Record sets and the view, epoch scheduling and refusals, snapshot
        latches on the epoch sample left out of records, ring pointers, full
-       ring and FIFO, error responses, reset under traffic
+       ring and FIFO, error responses, a response with an unknown ID, reset
+       under traffic
    * - ``tb_epoch``
      - ``hwk_sched_top`` and ``hwk_meas_epoch``
      - ``EPOCH_START_HI`` rebases to the next block with the decision swept
@@ -278,7 +279,11 @@ Benches
        then CM searches on the same snapshot with the window and Doppler
        centre from an L1 latch, each of the three source statuses, a
        positive and a negative L1 Doppler, and the search itself bit exact
-       against the model.
+       against the model. The bench's snapshot store returns the read data
+       and its valid ``SnapReadLatency`` cycles after the request, plus the
+       registers that ``+read_delay`` adds. ``search_read_delay1`` (both
+       benches) and ``cm_host_read_delay2`` repeat their runs with one and
+       two added registers and must stay bit exact.
 
 Coverage
 --------
@@ -460,7 +465,8 @@ register block's checker is bound in the top-level benches only, because
        ``hwk_dma_ring``
      - A record on a full ring, on a full FIFO and on a stopped ring, a failed
        burst, a resume after a stop, drops and error stops of each ring, an
-       SLVERR and a DECERR response, and a reset with a burst in flight.
+       SLVERR and a DECERR response, a response with an unknown ID, and a
+       reset with a burst in flight.
    * - Acquisition records
      - ``hwk_cov_acq``, ``hwk_acq_top``
      - A C/A record, a CM record, each CM error status (no latch, no lock, no

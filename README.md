@@ -10,7 +10,7 @@ snapshots for cold-start acquisition. The RTL is SystemVerilog for ASAP7.
 
 ```
  L1/L2 4-bit I/Q ──► hwk_sp ──────────────► hwk_corr ◄──────► hwk_sched
- (clk_sample)        CDC FIFOs,             2 samples/clk,     rounds, contexts,
+ (clk_sample)        CDC FIFO,              2 samples/clk,     rounds, contexts,
                      2 ms rings,            5 arms, NCOs,      staging, install,
                      histograms             dumps, latches     interlock
                         │                      │        ▲
@@ -29,10 +29,10 @@ snapshots for cold-start acquisition. The RTL is SystemVerilog for ASAP7.
 
 ## Features
 
-- Sample port with per-band CDC FIFOs, 2 ms rings (128 blocks of 256 samples
-  per band), level histograms, FIFO overflow and sample-loss flags, separate
-  core and sample resets, and no pair written into a ring after a sample
-  reset asserts.
+- Sample port with one CDC FIFO for both bands, 2 ms rings (128 blocks of
+  256 samples per band), level histograms, FIFO overflow and sample-loss
+  flags, separate core and sample resets, and no pair written into a ring
+  after a sample reset asserts.
 - Context-switched tracking engine for 40 channels: rounds in ascending
   channel order, prefetch and write-back of control and dynamic contexts,
   at most 4 idle cycles between visits, the dump interlock, the ring-validity
@@ -769,6 +769,18 @@ reported and do not fail `make test`.
   The CI row of the CM pull-in (`loops/l2_pull_in_hard_s21`) takes 276 to
   292 CPU-s at two core cycles per sample, because its limit of 10 dumps is
   200 ms of L2 signal.
+- The sample port's single FIFO for both bands removes a fault that shows
+  only when the two bands' pointer synchronizers settle on different core
+  edges. RTL simulation cannot reach that case, so no run shows the fault
+  or its absence, and the fix rests on the structure.
+- The acquisition controller reads the snapshot for code frames too and
+  discards the data, so that every issued word has a returned valid. Added
+  registers on the snapshot read path are tested in the acquisition unit
+  benches only, whose snapshot store is a bench model, and not at the top
+  level with the decimator.
+- After a DMA write response with an unknown ID both rings stay stopped
+  until a core reset, and the record of the burst it answered is neither
+  written nor counted as dropped.
 
 ## Repository layout
 
