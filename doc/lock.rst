@@ -153,6 +153,10 @@ a dump that declares bit sync) use the same slots. A dump that does not count
 for bit sync still ranks the histogram and discards the result, and the
 products of m are discarded when no window closes.
 
+The histogram bins, the bumped bin and the bit-sync eligibility are
+registered from the RAM outputs on every cycle, so the ranking in slots 9 to
+13 starts from registers and not from the state RAM.
+
 C/N0 job frames
 ~~~~~~~~~~~~~~~
 

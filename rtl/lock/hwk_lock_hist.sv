@@ -46,11 +46,12 @@ module hwk_lock_hist
   endfunction
 
   // count the change
-  // The bumped bin and its select are registered from slot 2 on, while the inputs are steady, to
-  // keep the ram output out of the ranking path.
+  // The bins, the bumped bin and its select are registered on every cycle, so they are valid from
+  // slot 2 on while the inputs are steady, and the ram output stays out of the ranking path.
   bin_t bumped;
   bin_t bumped_q;
   logic [NumBins-1:0] select_q;
+  bin_t [NumBins-1:0] hist_q;
   bin_t [NumBins-1:0] hist;
 
   always_comb begin
@@ -61,6 +62,7 @@ module hwk_lock_hist
   end
 
   always_ff @(posedge clk_i) begin
+    hist_q   <= hist_i;
     bumped_q <= bumped;
     for (int unsigned k = 0; k < NumBins; k++) begin
       select_q[k] <= bin_i == bin_index_t'(k);
@@ -69,7 +71,7 @@ module hwk_lock_hist
 
   always_comb begin
     for (int unsigned k = 0; k < NumBins; k++) begin
-      hist[k] = (change_i && select_q[k]) ? bumped_q : hist_i[k];
+      hist[k] = (change_i && select_q[k]) ? bumped_q : hist_q[k];
     end
   end
 
@@ -114,7 +116,7 @@ module hwk_lock_hist
   assign declare_o = declare_q;
   assign best_o    = best_q;
 
-  `HWK_ASSERT(bin_range_a, change_i |-> (bin_i < bin_index_t'(NumBins)), clk_i, rst_ni)
+  `HWK_ASSERT(bin_range_a, change_i |-> select_q != '0, clk_i, rst_ni)
   `HWK_ASSERT(best_range_a,
               active_i && slot_i == '1 && declare_o |-> (best_o < bin_index_t'(NumBins)), clk_i,
               rst_ni)

@@ -492,8 +492,18 @@ module hwk_lock_top
   logic [TotalW-1:0] total;
   logic declare_q;
   bin_index_t best_q;
+  logic eligible_q;
 
-  assign change = eligible && dot_negative_q;
+  // the eligibility is taken from slot 2 on, like the bins, to keep the ram out of the ranking
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_q <= 1'b0;
+    end else begin
+      eligible_q <= eligible;
+    end
+  end
+
+  assign change = eligible_q && dot_negative_q;
 
   hwk_lock_hist u_hist (
       .clk_i    (clk_i),
@@ -504,7 +514,7 @@ module hwk_lock_top
       .total_i  (st.total),
       .change_i (change),
       .bin_i    (bin_index_t'(st.period_prev)),
-      .test_i   (eligible),
+      .test_i   (eligible_q),
       .min_i    (held_cfg_q.bs_min),
       .margin_i (held_cfg_q.bs_margin),
       .hist_o   (hist),
