@@ -154,8 +154,11 @@ for bit sync still ranks the histogram and discards the result, and the
 products of m are discarded when no window closes.
 
 The histogram bins, the bumped bin and the bit-sync eligibility are
-registered from the RAM outputs on every cycle, so the ranking in slots 9 to
-13 starts from registers and not from the state RAM.
+registered from the RAM outputs on every cycle. Each group of four bins is
+ranked one slot before the slot that the table gives, once as read and once
+with the increment, and the sign change found in slot 8 selects one of the
+two ranks. The ranking therefore starts from registers and not from the
+state RAM.
 
 C/N0 job frames
 ~~~~~~~~~~~~~~~

@@ -30,6 +30,8 @@ module hwk_lock_hist
     bin_t       second;
   } rank_t;
 
+  typedef bin_t [BinsPerSlot-1:0] group_t;
+
   // the lower index wins a tie, so low must hold the lower bins
   function automatic rank_t combine(rank_t low, rank_t high);
     rank_t result;
@@ -79,6 +81,23 @@ module hwk_lock_hist
   assign total_o = (change_i && total_i != '1) ? total_i + 1'b1 : total_i;
 
   // rank four bins per slot from slot 9, test in slot 14
+  // Each group is ranked one slot ahead, once as read and once with the bumped bin, because the
+  // change is known only from slot 9. The change then selects one of the two registered ranks.
+  function automatic rank_t rank_group(group_t values, int unsigned first);
+    rank_t pair[2];
+    for (int unsigned k = 0; k < 2; k++) begin
+      pair[k] = combine(
+          '{values[2*k], bin_index_t'(first + 2 * k), '0},
+          '{values[2*k+1], bin_index_t'(first + 2 * k + 1), '0}
+      );
+    end
+    return combine(pair[0], pair[1]);
+  endfunction
+
+  group_t read_bins;
+  group_t bump_bins;
+  rank_t read_rank_q;
+  rank_t bump_rank_q;
   rank_t group_rank;
   rank_t rank_q;
   logic declare_q;
@@ -86,19 +105,22 @@ module hwk_lock_hist
   int unsigned group;
 
   always_comb begin
-    rank_t pair[2];
-    group = 32'(slot_i - RankSlot);
+    group = 32'(slot_i) + 1 - 32'(RankSlot);
     if (group >= RankSlots) begin
       group = 0;
     end
-    for (int unsigned k = 0; k < 2; k++) begin
-      pair[k] = combine(
-        '{hist[BinsPerSlot*group+2*k], bin_index_t'(BinsPerSlot * group + 2 * k), '0},
-        '{hist[BinsPerSlot*group+2*k+1], bin_index_t'(BinsPerSlot * group + 2 * k + 1), '0}
-      );
+    for (int unsigned k = 0; k < BinsPerSlot; k++) begin
+      read_bins[k] = hist_q[BinsPerSlot*group+k];
+      bump_bins[k] = select_q[BinsPerSlot*group+k] ? bumped_q : hist_q[BinsPerSlot*group+k];
     end
-    group_rank = combine(pair[0], pair[1]);
   end
+
+  always_ff @(posedge clk_i) begin
+    read_rank_q <= rank_group(read_bins, BinsPerSlot * group);
+    bump_rank_q <= rank_group(bump_bins, BinsPerSlot * group);
+  end
+
+  assign group_rank = change_i ? bump_rank_q : read_rank_q;
 
   always_ff @(posedge clk_i) begin
     if (active_i) begin
