@@ -66,19 +66,20 @@ about two visits in three starting fresh on composite chip 0, 1 or 2, and no
 gaps at the ports, a visit takes 130.3 cycles on average
 (``corr/l2_restart_rate_s16``).
 
-The beat counter marks beat 0 and beat 127 of each stream. On beat 0 every
-NCO, arm and parameter register takes its value from the setup stage instead
-of from its own output, which is a 2:1 multiplexer in front of each recurrence
-and costs no cycle. The setup stage is released on that beat. Beats can have
-gaps, and every register in the NCO stage advances only on a beat.
+The beat counter marks beat 0 and beat 127 of each stream. Beats can have
+gaps, and every register in the NCO stage advances only on a beat, except
+for the setup load described next. The setup stage is released on beat 0.
 
-The NCO stage takes the setup parameters and state (2,160 bits) through a
-copy register that loads on every cycle, and beat 0 selects the copy. The
-setup stage holds its outputs from the cycle it finishes until beat 0, and
-beat 0 comes at least one cycle after the ring request, so the copy already
-holds the values of beat 0 and the visit takes no extra cycle
-(``setup_held_a``). The copy keeps the first-beat recurrences off the
-ports between the front and the NCO part.
+Every NCO, arm and parameter register of the NCO stage loads the setup
+parameters and state (2,160 bits) from the ports on the last beat of a visit
+and on every cycle after it until the cycle before beat 0. The setup stage
+holds its outputs from the cycle it finishes until beat 0, and beat 0 comes
+at least one cycle after the ring request, so the registers hold the values
+of beat 0 when it starts and the visit takes no extra cycle
+(``setup_held_a``). The recurrences therefore run from the registers alone,
+and the setup values pass through only the 2:1 multiplexer in front of each
+register. The end-of-visit fields and the latches, which are formed after
+the last beat, read a copy of the parameters taken on beat 0.
 
 After beat 127 the NCO state for sample 256(b+1) and the block partial sums
 reach the finish step, which adds the partial sums to the context
@@ -164,11 +165,13 @@ when it is used (``step_current_a``). The generator step is formed for both
 places an edge can take in the beat, and the signs only select between them,
 so the distance subtract and the generator step are not in series.
 
-The first-beat flag selects the setup values or the registers for every
-recurrence in the arms and the NCO. The NCO stage forms it from its own beat
-counter, and keeps it in one flop per arm and one for the NCO state besides
-the original, all loaded identically, to limit the fan-out of each. The copies
-sit in the same module as the selects they drive. The flag, its copies and
+The first-beat flag and the last beat together select the setup load of
+every register in the arms and the NCO. The NCO stage forms the flag from
+its own beat counter, and keeps it in one flop per arm, one for the NCO
+state and one for the parameters besides the original, all loaded
+identically, to limit the fan-out of each. The copies sit in the same module
+as the selects they drive. An arm keeps its loaded step on beat 0 and
+rebuilds it from the chip index on every other cycle. The flag, its copies and
 the beat counter carry a keep attribute, and so does the front's own beat
 counter for the setup release and the ring request. Without it a flattened
 synthesis merges the identical flops, so that one of them takes the loads of
@@ -363,10 +366,10 @@ Hazards
    * - Hazard
      - Handling
    * - next stream starts on the cycle after the last beat
-     - beat 0 takes every recurrence input from the setup stage
+     - the last beat loads every recurrence register from the setup stage
    * - setup overwritten before its first beat
      - next visit accepted only after beat 0 of the current one
-   * - NCO copy of the setup one cycle behind the setup stage
+   * - NCO registers load the setup one cycle before beat 0
      - setup finishes before the ring request, and beat 0 follows the
        request by at least one cycle
    * - partial sums of two visits meet in stage 9

@@ -9,6 +9,7 @@ module hwk_corr_arm
     input  logic          rst_ni,
     input  logic          beat_i,
     input  logic          first_i,
+    input  logic          load_i,
     input  arm_state_t    setup_i,
     input  logic          l2_i,
     input  code_rate_t    code_rate_i,
@@ -36,7 +37,6 @@ module hwk_corr_arm
   dist_t      remaining_q;
   dist_t      step_q;
   gen_pos_t   pos_q;
-  arm_state_t stored;
   arm_state_t source;
   arm_state_t next;
   arm_state_t at_even;
@@ -54,17 +54,14 @@ module hwk_corr_arm
   logic       take_unstepped;
 
   // a lagging arm never stays armed past its beat, so armed and held are not stored
-  always_comb begin
-    stored = '{remaining: remaining_q, step: step_q, pos: pos_q, armed: 1'b0, held: 1'b0};
-    source = first_i ? setup_i : stored;
-  end
+  assign source = '{remaining: remaining_q, step: step_q, pos: pos_q, armed: 1'b0, held: 1'b0};
 
   // edge decisions
-  assign after_one  = source.remaining - dist_t'({1'b0, code_rate_i});
-  assign after_two  = source.remaining - dist_t'({1'b0, code_rate2_i});
+  assign after_one = source.remaining - dist_t'({1'b0, code_rate_i});
+  assign after_two = source.remaining - dist_t'({1'b0, code_rate2_i});
   assign after_edge = source.remaining + source.step;
   assign edge_first = (after_one < 0);
-  assign edge_any   = (after_two < 0);
+  assign edge_any = (after_two < 0);
 
   // a search load lands on the sample of the cm epoch
   function automatic arm_state_t load(arm_state_t arm, logic hit, logic [LfsrW-1:0] state,
@@ -139,33 +136,39 @@ module hwk_corr_arm
   assign take_even_o = before_take(at_even, take_i, take_load_i, chip_last_i, period_last_i);
   assign take_odd_o = edge_first ? take_stepped : take_unstepped;
 
-  // the step for the next edge is rebuilt from the chip index one cycle after it moves
+  // the setup state loads from the last beat of a visit until beat 0
+  // The step for the next edge is rebuilt from the chip index one cycle after it moves, except on
+  // beat 0, where the setup step loaded before it stays in use.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       remaining_q <= '0;
       step_q <= '0;
       pos_q <= '0;
     end else begin
-      if (beat_i) begin
+      if (load_i) begin
+        remaining_q <= setup_i.remaining;
+        pos_q <= setup_i.pos;
+      end else if (beat_i) begin
         remaining_q <= next.remaining;
         pos_q <= next.pos;
       end
-      if (beat_i && first_i) begin
+      if (load_i) begin
         step_q <= setup_i.step;
-      end else begin
+      end else if (!(beat_i && first_i)) begin
         step_q <= edge_step(pos_q.idx, chip_last_i, l2_i, span_i);
       end
     end
   end
 
   assign next_o  = next;
-  assign state_o = stored;
+  assign state_o = source;
 
   // the step register must be current whenever an edge uses it
   `HWK_ASSERT(step_current_a, beat_i && edge_any |-> source.step == edge_step(
                               source.pos.idx, chip_last_i, l2_i, span_i), clk_i, rst_ni)
   // a lagging arm reaches chip 0 within the beat of the load while the code rate is at least 2^27
   `HWK_ASSERT(armed_within_beat_a, beat_i |-> !next.armed, clk_i, rst_ni)
+  `HWK_ASSERT(setup_unarmed_a, beat_i && first_i |-> !setup_i.armed && !setup_i.held, clk_i, rst_ni)
   `HWK_ASSERT(dist_positive_a, beat_i |-> !source.remaining[DistW-1], clk_i, rst_ni)
   `HWK_ASSERT(dist_bounded_a, beat_i |-> !next.remaining[DistW-1], clk_i, rst_ni)
 

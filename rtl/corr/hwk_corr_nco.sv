@@ -33,49 +33,53 @@ module hwk_corr_nco
       .rst_no(rst_n)
   );
 
-  beat_t                       beat_q;
-  logic                        first_q;
-  logic                        last_q;
-  logic                        first_state;
-  logic          [NumArms-1:0] first_arm;
-  visit_param_t                param_q;
-  visit_param_t                param;
-  run_state_t                  state_q;
-  run_state_t                  source;
-  run_state_t                  next;
-  arm_set_t                    arm_state;
-  arm_set_t                    arm_next;
-  arm_replica_t                lane0;
-  arm_replica_t                lane1;
-  arm_replica_t                arm_lane0;
-  arm_replica_t                arm_lane1;
+  localparam int unsigned CopyState = NumArms;
+  localparam int unsigned CopyParam = NumArms + 1;
+  localparam int unsigned NumCopies = NumArms + 2;
+
+  beat_t                         beat_q;
+  logic                          first_q;
+  logic                          last_q;
+  logic          [NumCopies-1:0] first_copy;
+  logic          [NumCopies-1:0] load_copy;
+  visit_param_t                  param_q;
+  visit_param_t                  param;
+  run_state_t                    state_q;
+  run_state_t                    source;
+  run_state_t                    next;
+  arm_set_t                      arm_state;
+  arm_set_t                      arm_next;
+  arm_replica_t                  lane0;
+  arm_replica_t                  lane1;
+  arm_replica_t                  arm_lane0;
+  arm_replica_t                  arm_lane1;
 
   // carrier
-  logic          [       32:0] carr_odd;
-  logic          [       32:0] carr_pair;
-  logic          [  AidRemW:0] rem_third;
-  logic          [  AidRemW:0] rem_fourth;
+  logic          [         32:0] carr_odd;
+  logic          [         32:0] carr_pair;
+  logic          [    AidRemW:0] rem_third;
+  logic          [    AidRemW:0] rem_fourth;
 
   // code
-  logic          [       32:0] code_odd;
-  logic          [       32:0] code_pair;
-  logic                        carry_first;
-  logic                        carry_any;
-  logic                        wrap;
-  chip_count_t                 chip_inc;
-  period_count_t               period_inc;
-  chip_count_t                 chip_odd;
-  period_count_t               period_odd;
+  logic          [         32:0] code_odd;
+  logic          [         32:0] code_pair;
+  logic                          carry_first;
+  logic                          carry_any;
+  logic                          wrap;
+  chip_count_t                   chip_inc;
+  period_count_t                 period_inc;
+  chip_count_t                   chip_odd;
+  period_count_t                 period_odd;
 
   // dumps
-  logic                        dumped_q;
-  offset_t                     dump_offset_q;
-  period_count_t               dump_period_q;
-  logic                        dumped;
-  logic                        dump_even;
-  logic                        dump_odd;
-  logic                        after_even;
-  logic                        after_odd;
+  logic                          dumped_q;
+  offset_t                       dump_offset_q;
+  period_count_t                 dump_period_q;
+  logic                          dumped;
+  logic                          dump_even;
+  logic                          dump_odd;
+  logic                          after_even;
+  logic                          after_odd;
 
   // beat position of the running stream
   // Keep stops a flattened synthesis from merging this counter with the front's, or the flag
@@ -93,10 +97,10 @@ module hwk_corr_nco
     end
   end
 
-  // The first-beat flag selects the setup values of every recurrence, so it is copied once per
-  // arm and once for the state. The copies carry keep so that a flattened synthesis of the whole
-  // block does not merge them back into one flop.
-  for (genvar a = 0; a <= NumArms; a++) begin : g_first_copy
+  // The first-beat flag is copied once per arm, once for the state and once for the parameters,
+  // because each copy drives the load select of several hundred flops. The copies carry keep so
+  // that a flattened synthesis of the whole block does not merge them back into one flop.
+  for (genvar a = 0; a < NumCopies; a++) begin : g_first_copy
     (* keep *) logic copy_q;
 
     (* keep *)
@@ -108,29 +112,29 @@ module hwk_corr_nco
       end
     end
 
-    if (a < NumArms) begin : g_arm
-      assign first_arm[a] = copy_q;
-    end else begin : g_state
-      assign first_state = copy_q;
+    assign first_copy[a] = copy_q;
+    assign load_copy[a]  = beat_i ? last_q : copy_q;
+  end
+
+  // setup load
+  // The setup stage holds its outputs from the cycle it finishes until beat 0, and beat 0 comes
+  // at least one cycle after the ring request. The running parameters and state therefore load
+  // the setup values on every cycle from the last beat of a visit until the cycle before beat 0,
+  // so no first-beat select sits in front of the recurrences.
+  visit_param_t run_param_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      run_param_q <= '0;
+    end else if (load_copy[CopyParam]) begin
+      run_param_q <= setup_param_i;
     end
   end
 
-  // setup copy
-  // The setup stage holds its outputs from the cycle it finishes until beat 0, and beat 0 comes
-  // at least one cycle after the ring request. A copy taken on every cycle therefore holds the
-  // values of beat 0 and keeps the input ports out of the first-beat recurrences.
-  visit_param_t setup_param_q;
-  run_state_t   setup_state_q;
-
-  always_ff @(posedge clk_i) begin
-    setup_param_q <= setup_param_i;
-    setup_state_q <= setup_state_i;
-  end
-
-  assign param = first_q ? setup_param_q : param_q;
+  assign param = run_param_q;
 
   always_comb begin
-    source = first_state ? setup_state_q : state_q;
+    source = state_q;
     source.arm = arm_state;
   end
 
@@ -162,7 +166,7 @@ module hwk_corr_nco
     return l2 || padded[period];
   endfunction
 
-  assign dumped = first_q ? 1'b0 : dumped_q;
+  assign dumped = dumped_q;
   assign dump_even = source.epoch_pend && dump_at(param.dump_mask, param.l2, source.code_period);
   assign dump_odd = carry_first && wrap && dump_at(param.dump_mask, param.l2, period_inc);
   assign after_even = dumped || dump_even;
@@ -237,8 +241,9 @@ module hwk_corr_nco
         .clk_i        (clk_i),
         .rst_ni       (rst_n),
         .beat_i       (beat_i),
-        .first_i      (first_arm[a]),
-        .setup_i      (setup_state_q.arm[a]),
+        .first_i      (first_copy[a]),
+        .load_i       (load_copy[a]),
+        .setup_i      (setup_state_i.arm[a]),
         .l2_i         (param.l2),
         .code_rate_i  (param.code_rate),
         .code_rate2_i (param.code_rate2),
@@ -265,17 +270,27 @@ module hwk_corr_nco
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= '0;
-      param_q <= '0;
+      state_q  <= '0;
       dumped_q <= 1'b0;
+    end else if (load_copy[CopyState]) begin
+      state_q  <= setup_state_i;
+      dumped_q <= 1'b0;
+    end else if (beat_i) begin
+      state_q  <= next;
+      dumped_q <= after_odd;
+    end
+  end
+
+  // the visit copy serves the end and the latches, which outlast the last beat
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      param_q <= '0;
       dump_offset_q <= '0;
       dump_period_q <= '0;
     end else if (beat_i) begin
-      state_q <= next;
       if (first_q) begin
-        param_q <= setup_param_q;
+        param_q <= param;
       end
-      dumped_q <= after_odd;
       if (dump_even) begin
         dump_offset_q <= {beat_q, 1'b0};
         dump_period_q <= source.code_period;
@@ -452,12 +467,10 @@ module hwk_corr_nco
   assign latch_valid_o = latch_valid_q;
   assign latch_o = latch_q;
 
-  `HWK_ASSERT(first_copies_a, first_arm == {NumArms{first_q}} && first_state == first_q, clk_i,
+  `HWK_ASSERT(first_copies_a, first_copy == {NumCopies{first_q}}, clk_i, rst_ni)
+  `HWK_ASSERT(setup_held_a,
+              beat_i && first_q |-> param == setup_param_i && state_q == setup_state_i, clk_i,
               rst_ni)
-  `HWK_ASSERT(
-      setup_held_a,
-      beat_i && first_q |-> setup_param_q == setup_param_i && setup_state_q == setup_state_i,
-      clk_i, rst_ni)
   `HWK_ASSERT(beat_flags_a,
               first_q == (beat_q == '0) && last_q == (beat_q == beat_t'(VisitBeats - 1)), clk_i,
               rst_ni)

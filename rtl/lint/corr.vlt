@@ -1,6 +1,8 @@
 `verilator_config
 // the selected visit parameters feed the recurrences, and the finish fields are taken from param_q
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/corr/hwk_corr_nco.sv" -match "*'param'*"
+// the visit copy is read only for the end and the latches
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/corr/hwk_corr_nco.sv" -match "*'param_q'*"
 // the merge reads only the marker fields of a visit
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/corr/hwk_corr_merge.sv" -match "*'visit_i'*"
 // a marker never reaches the setup stage
