@@ -189,7 +189,10 @@ selected threshold. In CL search and CL verify the offsets are zero.
 
 The generator states of the arms are stepped forward from a base position
 three chips behind the prompt chip, along a chain of eight positions that
-applies the period restarts of every code. The base is kept in the context
+applies the period restarts of every code. Setup steps the first four
+positions in its second cycle and the last four in its third, from the
+registered fourth position, so that no more than four generator steps are in
+series. The arms take the chain in the fourth cycle. The base is kept in the context
 and advanced with the prompt chip during the visit.
 
 A fresh context carries the state of chip K, and setup steps it back three

@@ -22,6 +22,8 @@ module hwk_corr_setup
   localparam logic [PhaseW-1:0] PhaseDone = 3'd6;
   localparam logic [PhaseW-1:0] PhaseJump = 3'd7;
 
+  localparam int unsigned ChainSplit = ChainLen / 2;
+
   typedef gen_pos_t [ChainLen-1:0] chain_t;
 
   // visit parameters formed in the first stage, the others are read from visit_q
@@ -180,8 +182,12 @@ module hwk_corr_setup
   end
 
   // chain of generator positions from the base, with the indices formed in parallel
+  // The second half of the chain steps on from the registered end of the first half, one stage
+  // later, to halve the generator steps in series. The arms take the chain only in the fourth
+  // stage, so the split costs no cycle.
   always_comb begin
     gen_pos_t pos;
+    gen_pos_t from;
     pos = state_q.base;
     for (int unsigned t = 0; t < ChainLen; t++) begin
       chain[t] = pos;
@@ -190,8 +196,9 @@ module hwk_corr_setup
       if (t > 0 && chip_wraps_ahead(state_q.base.idx, param.chip_last, t)) begin
         chain[t].period = period_next(state_q.base.period, param.period_last);
       end
+      from = (t + 1 == ChainSplit) ? chain_q[t] : chain[t];
       pos = gen_advance(
-        chain[t],
+        from,
         param.l2,
         param.chip_last,
         param.period_last,
@@ -199,7 +206,7 @@ module hwk_corr_setup
         param.cm_reset,
         param.cl_reset
       );
-      pos = gen_take(chain[t], pos, param.chip_last, param.cl_take, param.cl_load);
+      pos = gen_take(from, pos, param.chip_last, param.cl_take, param.cl_load);
     end
   end
 
@@ -319,7 +326,9 @@ module hwk_corr_setup
     // second stage
     if (phase_q == 3'd2) begin
       state_q.carr_lag <= state_q.carr_lag + {32{step_neg_q}} + 32'(frac_carry_q);
-      chain_q <= chain;
+      for (int unsigned t = 0; t < ChainSplit; t++) begin
+        chain_q[t] <= chain[t];
+      end
       for (int unsigned a = 0; a < NumArms; a++) begin
         dither_lo_q[a] <= edge_dither(
             chain_at(chain, 3 + int'($signed(arm_phase_q[a][34:32]))).idx, param.l2
@@ -335,6 +344,9 @@ module hwk_corr_setup
 
     // third stage
     if (phase_q == 3'd3) begin
+      for (int unsigned t = ChainSplit; t < ChainLen; t++) begin
+        chain_q[t] <= chain[t];
+      end
       for (int unsigned a = 0; a < NumArms; a++) begin
         whole_q[a] <= whole[a];
         dither_sel_q[a] <= dither_sel[a];
