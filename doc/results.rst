@@ -236,6 +236,28 @@ cycle it finishes until beat 0, and beat 0 comes at least one cycle after
 the ring request, so the copy costs no cycle. The ``l2_restart_rate_s16``
 visit time stays at 130.3 cycles.
 
+The copy was later replaced by a setup load. The NCO part's registers load
+the setup values on every cycle from the last beat of a visit until the
+cycle before beat 0, so the recurrences start from their own registers and
+no first-beat select sits in front of them. The whole block had missed by
+72.6 ps from ``first_q`` through 33 levels, about 200 ps worse than the
+part's own run. In ``make synth UNIT=corr_nco`` the paths from ``first_q``
+went from 29 levels (+429.1 ps) to 6 levels (+1,509.9 ps), the worst
+register path is from the parameter register into an arm step register
+(27 levels, +502.0 ps), and the part has 5,307 flops instead of 6,637.
+
+The lock unit's bit-sync rank register missed by 126.5 ps in the whole
+block, 38 levels from the state RAM. The unit now registers the histogram
+bins, the bumped bin and the eligibility from the RAM outputs, and ranks
+each group of four bins one slot ahead, with and without the increment. In
+``make synth UNIT=lock`` the rank register's worst path has 19 levels
+(+999.5 ps) and no path from the RAM reaches it, and the group rank
+registers have 28 levels (+584.0 ps). The front part's setup chain, which
+missed by 1.8 ps through 39 levels in the whole block, now steps its eight
+positions in two halves over two setup cycles. That change was not
+synthesized, and the whole block was not synthesized after any of the
+three.
+
 The feed part drove ``req_o`` from the request registers, which also load the
 sequencer, the CM setup and the record. Five buffers and inverters behind the
 flop took the output 71.8 ps past its 300 ps budget. The part now sends a

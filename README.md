@@ -204,10 +204,12 @@ the area includes the RAM macros, and the worst path is the first line of
 |---|---|---|---|---|---|---|---|
 | `make synth UNIT=be` | this release, 150 ps SDC | 148,848 |  | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |  |
 | `make synth UNIT=be` | this release before the circulating CORDIC and the context RAM, 150 ps SDC | 212,606 |  | 43,747 | 9 | missed: -653.0 ps on paths from or to ports, -128.5 ps between registers in `hwk_lock_hist` |  |
-| `make synth UNIT=lock` | this release, earlier SDC | 32,734 |  | 10,352 | 4 | +3.1 ps |  |
+| `make synth UNIT=lock` | this release, present SDC | 33,214 | 4,096 | 10,447 | 4 | missed: -938.0 ps on 146 endpoints, all to the handover outputs `ho_o` and `ho_ready_o`; `u_hist.rank_q` +999.5 ps (19 levels) | `u_regs.ho_cfg_o` to `ho_o` (25 levels) |
+| `make synth UNIT=lock` | this release before the lock unit's registered ranking, earlier SDC | 32,734 |  | 10,352 | 4 | +3.1 ps |  |
 | `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
 | `make synth UNIT=corr_front` | this release, present SDC | 29,571 | 4,212 | 4,032 |  | +139.1 ps | `u_setup.param_o` to `param_o` |
-| `make synth UNIT=corr_nco` | this release, present SDC | 34,928 | 6,637 | 5,215 |  | +125.2 ps (-333.0 ps before its setup copy, from `setup_param_i` into the arm step registers) | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
+| `make synth UNIT=corr_nco` | this release, present SDC | 32,820 | 5,307 | 4,655 |  | +125.2 ps; from `first_q` +1,509.9 ps (6 levels) | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
+| `make synth UNIT=corr_nco` | this release before the setup load, present SDC | 34,928 | 6,637 | 5,215 |  | +125.2 ps; from `first_q` +429.1 ps (29 levels); -333.0 ps before its setup copy, from `setup_param_i` into the arm step registers | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
 | `make synth UNIT=corr_datapath` | this release, present SDC | 26,382 | 2,422 | 3,227 |  | +92.9 ps | `sums_o` to its port |
 | `make synth UNIT=corr_merge` | this release, present SDC | 30,023 | 8,191 | 5,040 |  | +148.6 ps | `wb_valid_o` to its port |
 | `make synth UNIT=acq_feed` | this release, present SDC | 27,585 | 4,766 | 7,043 | 2 | +45.8 ps (-71.8 ps on `req_o` before its copy register) | `reg_req_i` to the CM setup's Doppler centre |
@@ -248,8 +250,9 @@ stage holds them from the cycle it finishes until beat 0. The feed part
 drove `req_o` from the request registers, whose loads inside the part took
 the output 71.8 ps past its 300 ps budget. It now sends a copy that follows
 them one cycle later, which no search sees, because the request cannot be
-written while a search runs. The input registers that the 150 ps input
-budget had required are kept.
+written while a search runs. The NCO part's copy register has since been
+replaced by the setup load described below. The input registers that the
+150 ps input budget had required are kept.
 
 The whole block under the present SDC misses 533 MHz by 126.5 ps on 244
 endpoints, all between registers and none at a port. 24 are in the back end:
@@ -261,6 +264,25 @@ issue pointer (-37.1 ps). 220 are in the correlator's NCO part, from
 The NCO part alone meets by 125.2 ps in `make synth UNIT=corr_nco`, so the
 first-beat select loses about 200 ps in the whole block's mapping. Yosys
 took 24 minutes with a peak of 3.3 GB.
+
+Three later changes shorten those register paths. Each was measured in its
+unit run only, and the whole block was not synthesized again. The lock unit
+registers its histogram bins, the bumped bin and the bit-sync eligibility
+from the state RAM outputs, and ranks each group of four bins one slot
+ahead, with and without the increment, so the sign change only selects one
+of two registered ranks. In `make synth UNIT=lock` no path from the state
+RAM reaches `u_hist.rank_q`, whose worst path has 19 levels and +999.5 ps.
+The new group rank registers are the deepest paths of the ranking, with 28
+levels and +584.0 ps from the slot count. The NCO part's registers load the
+setup values on every cycle from the last beat of a visit until the cycle
+before beat 0, which replaces the setup copy and takes the first-beat select
+out of the recurrences. In `make synth UNIT=corr_nco` the paths from
+`first_q` have 6 levels and +1,509.9 ps, and those from its copies 8 levels
+and +1,427.9 ps, against 29 levels and +429.1 ps before. The part's worst
+register path is now from the parameter register into an arm step register
+(27 levels, +502.0 ps), and it has 1,330 fewer flops. The front part's setup
+stage steps its chain of eight generator positions in two halves, in its
+second and third cycles. That change was not synthesized.
 
 The whole-block synthesis before it ran before the register block, scheduler,
 measurement unit and DMA writer registered their inputs, with an input
@@ -582,14 +604,21 @@ reported and do not fail `make test`.
   cycles, far above the specified marker rate. It tripped `marker_margin_a`
   with an earlier lock unit and passes now, most likely because the lock
   unit's timing changed which dumps the bench sends.
-- Whole block: `make synth` misses 533 MHz by 77.3 ps on 191 endpoints,
-  on the RTL before the registered inputs of the register block, scheduler,
-  measurement unit and DMA writer (second attempt, -225.2 ps on the RTL
-  before). 182 of them are the DMA writer's AXI ready inputs and the
-  register block's AXI4-Lite valid inputs, which those units' own runs now
-  meet, and 6 are in the lock unit's bit-sync rank register (-18.3 ps,
-  39 levels from its state RAM). The whole block was not synthesized again
-  on the present RTL.
+- Whole block: `make synth` misses 533 MHz by 126.5 ps on 244 endpoints
+  on the RTL before the back end's parts, the lock unit's registered
+  ranking, the NCO part's setup load and the split setup chain (-77.3 ps
+  and -225.2 ps on earlier RTL). The last three changes target 221 of those
+  endpoints and were measured only in `make synth UNIT=lock` and
+  `make synth UNIT=corr_nco`. The split chain was not synthesized, and the
+  whole block was not synthesized again. The 60/77 split's scaled product
+  (-37.1 ps from the context buffer's issue pointer) was not changed.
+- `make synth UNIT=lock` misses by 938.0 ps on the handover outputs `ho_o`
+  and `ho_ready_o`, which are formed without a register from the handover
+  configuration and `clear_valid_i`. The lock unit is not a layout part, and
+  these outputs feed logic inside the back end, whose own run and the whole
+  block's time those paths. The new group rank registers of the bit-sync
+  ranking have 28 levels from the slot count, above the 25 levels aimed
+  for, with +584.0 ps in the unit run.
 - The scheduler samples `be_idle_i` through a register and first uses it
   three cycles after an install transfer. This holds only while the back
   end lowers `be_idle_o` within three cycles of taking the install (two
