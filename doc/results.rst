@@ -254,9 +254,9 @@ each group of four bins one slot ahead, with and without the increment. In
 (+999.5 ps) and no path from the RAM reaches it, and the group rank
 registers have 28 levels (+584.0 ps). The front part's setup chain, which
 missed by 1.8 ps through 39 levels in the whole block, now steps its eight
-positions in two halves over two setup cycles. That change was not
-synthesized, and the whole block was not synthesized after any of the
-three.
+positions in two halves over two setup cycles, and ``make synth
+UNIT=corr_front`` gives the chain register 25 levels (+623.0 ps). The whole
+block was not synthesized after any of the three changes.
 
 The feed part drove ``req_o`` from the request registers, which also load the
 sequencer, the CM setup and the record. Five buffers and inverters behind the

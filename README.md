@@ -207,7 +207,8 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=lock` | this release, present SDC | 33,214 | 4,096 | 10,447 | 4 | missed: -938.0 ps on 146 endpoints, all to the handover outputs `ho_o` and `ho_ready_o`; `u_hist.rank_q` +999.5 ps (19 levels) | `u_regs.ho_cfg_o` to `ho_o` (25 levels) |
 | `make synth UNIT=lock` | this release before the lock unit's registered ranking, earlier SDC | 32,734 |  | 10,352 | 4 | +3.1 ps |  |
 | `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
-| `make synth UNIT=corr_front` | this release, present SDC | 29,571 | 4,212 | 4,032 |  | +139.1 ps | `u_setup.param_o` to `param_o` |
+| `make synth UNIT=corr_front` | this release, present SDC | 29,806 | 4,212 | 4,028 |  | +131.2 ps; `u_setup.state_o` to `u_setup.chain_q` +623.0 ps (25 levels) | `u_setup.param_o` to `param_o` |
+| `make synth UNIT=corr_front` | this release before the split setup chain, present SDC | 29,571 | 4,212 | 4,032 |  | +139.1 ps | `u_setup.param_o` to `param_o` |
 | `make synth UNIT=corr_nco` | this release, present SDC | 32,820 | 5,307 | 4,655 |  | +125.2 ps; from `first_q` +1,509.9 ps (6 levels) | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
 | `make synth UNIT=corr_nco` | this release before the setup load, present SDC | 34,928 | 6,637 | 5,215 |  | +125.2 ps; from `first_q` +429.1 ps (29 levels); -333.0 ps before its setup copy, from `setup_param_i` into the arm step registers | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
 | `make synth UNIT=corr_datapath` | this release, present SDC | 26,382 | 2,422 | 3,227 |  | +92.9 ps | `sums_o` to its port |
@@ -282,7 +283,9 @@ and +1,427.9 ps, against 29 levels and +429.1 ps before. The part's worst
 register path is now from the parameter register into an arm step register
 (27 levels, +502.0 ps), and it has 1,330 fewer flops. The front part's setup
 stage steps its chain of eight generator positions in two halves, in its
-second and third cycles. That change was not synthesized.
+second and third cycles. In `make synth UNIT=corr_front` the chain register
+is then 25 levels from the setup state (+623.0 ps), where the whole block
+had 39 levels.
 
 The whole-block synthesis before it ran before the register block, scheduler,
 measurement unit and DMA writer registered their inputs, with an input
@@ -608,8 +611,8 @@ reported and do not fail `make test`.
   on the RTL before the back end's parts, the lock unit's registered
   ranking, the NCO part's setup load and the split setup chain (-77.3 ps
   and -225.2 ps on earlier RTL). The last three changes target 221 of those
-  endpoints and were measured only in `make synth UNIT=lock` and
-  `make synth UNIT=corr_nco`. The split chain was not synthesized, and the
+  endpoints and were measured only in `make synth UNIT=lock`,
+  `make synth UNIT=corr_nco` and `make synth UNIT=corr_front`, and the
   whole block was not synthesized again. The 60/77 split's scaled product
   (-37.1 ps from the context buffer's issue pointer) was not changed.
 - `make synth UNIT=lock` misses by 938.0 ps on the handover outputs `ho_o`
