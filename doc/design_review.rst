@@ -415,9 +415,11 @@ Implementation review
 ---------------------
 
 The RTL was read against the specification for the crossings between clock
-domains and between units, without running it. Each row is a fault found in
-that reading, the change to the RTL and the specification, and the run that
-covers it.
+domains and between units, for logic depth at 533 MHz and for testbench
+checks that cannot fail, and the whole block's first synthesis under the
+present SDC was read for its failing paths. Each row is a fault found in
+that reading, the change to the RTL, the testbench or the specification,
+and the run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -481,3 +483,48 @@ covers it.
        the write indices and drop counts, the refused writes and a clean
        restart after a core reset. The ``dma`` and ``top`` CI lists and
        the ``dma_ring`` proofs pass.
+   * - IR4
+     - The lock unit ranked its bit-sync histogram in the cycle of the state
+       RAM read, through the bump select, a five-way group select and three
+       compare-selects, 38 levels in the whole block (-126.5 ps).
+     - missed clock
+     - The bins, the bumped bin and the eligibility are registered from the
+       RAM outputs, and each group of four bins is ranked a slot ahead both
+       as read and with the increment, so the sign change only selects
+       between two registered ranks. No slot of the lock unit moves.
+     - The lock, ``be_lock``, ``be_model`` and ``be_smoke`` CI lists bit
+       exact, and ``make synth UNIT=lock`` (no path from the RAM reaches the
+       rank register, +999.5 ps at 19 levels into it). The whole block's
+       ``make synth`` is in the README.
+   * - IR5
+     - The NCO part's first-beat flag selected, on beat 0 of a visit,
+       between the setup copy and the running recurrences for every arm,
+       the NCO state and the lane outputs, about 2,000 mux bits behind one
+       flag, 31 to 33 levels in the whole block (-72.6 ps on 220 endpoints).
+     - missed clock
+     - The recurrence registers load the setup values from the last beat of
+       a visit until the cycle before beat 0, which replaces the copy and
+       the beat-0 select. The front part steps its setup chain in two
+       halves in the second and third setup cycles (-1.8 ps before).
+     - The corr, ``corr_model``, top, loops and sched CI lists bit exact, and
+       ``make synth UNIT=corr_nco`` (+1,509.9 ps at 6 levels from the flag)
+       and ``UNIT=corr_front`` (+623.0 ps on the chain).
+   * - IR6
+     - The direct-reference check of a C/A channel (``cross_check``) stopped
+       at the design's last dump, so it passed with a missing or extra dump
+       and with no dump agreeing.
+     - test cannot fail
+     - The check compares the whole window on both sides and fails unless
+       at least one dump agrees.
+     - ``top/ca_open`` and ``ca_open_seed2``. A dropped, removed or added
+       dump, each planted in a copy of the bench, failed the check.
+   * - IR7
+     - The bit-edge latch check of ``top/events`` passed when no latch was
+       logged at the bit edge, and the top-level harness passed a test that
+       started a channel and compared no dump with the model.
+     - test cannot fail
+     - The latch check needs the latch. The harness fails a test that starts
+       a channel and compares no dump, and a test that starts none says so.
+     - ``top/events`` and every top-level run. A removed latch and an unfed
+       model, planted in a copy of the bench, failed. Three runs that
+       compared no dump fail the rule and are known issues in the README.
