@@ -72,7 +72,20 @@ Benches
        must take effect. The register block's own registers, the sample
        port, the snapshot decimator and the acquisition controller have no
        stated rule for such a write, so only an answer is required there
-       and the run prints what it saw
+       and the run prints what it saw. ``doppler_zero`` commits an L1
+       channel eight times, stepping its Doppler through zero, with a code
+       epoch in the fourth block of each commit, and checks the aided phase
+       advance of its L2 channel against the 60/77 split in every block from
+       the second commit on (at least 40 blocks). The aiding terms are written by the back end, so this run adds
+       the back-end model, and the L2 channel's write-backs and its CM dump
+       are compared like those of the L1 channel. The ``dma`` runs start
+       each CM channel so that its first dump falls between the first two
+       epochs, and the records carry its prompt from then on. ``strobes``
+       starts its C/A channel about four blocks before a code epoch, so that
+       it dumps before the run ends.
+       ``doppler_zero``, ``dma`` and ``strobes`` fail unless every channel
+       they start has a dump compared with the model, and ``doppler_zero``
+       requires one for each commit of the L1 channel
    * - ``tb_top`` (``acq_*`` runs)
      - ``hwk_top``
      - An L1 capture of satellites at known code phase and Doppler, a search

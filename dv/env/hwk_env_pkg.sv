@@ -792,6 +792,7 @@ package hwk_env_pkg;
     int         prompt_cl_differences;
     int         entries_checked;
     int         dumps_checked;
+    int         chan_dumps_checked[NumChannels];
     int         latches_checked;
     int         wbs_checked;
     int         errors;
@@ -897,7 +898,10 @@ package hwk_env_pkg;
           want.acc = mask_acc(want.acc, mask);
           seen.acc = mask_acc(seen.acc, mask);
           entries_checked++;
-          if (want.entry.kind == EntryDump) dumps_checked++;
+          if (want.entry.kind == EntryDump) begin
+            dumps_checked++;
+            chan_dumps_checked[chan]++;
+          end
           if (seen.entry !== want.entry || seen.acc !== want.acc) begin
             fail($sformatf("entry: expected %s%s, seen %s%s", entry_text(want.entry),
                            acc_text(want.acc), entry_text(seen.entry), acc_text(seen.acc)));

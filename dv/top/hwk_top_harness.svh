@@ -628,6 +628,15 @@
     end
   endtask
 
+  // a channel had at least min_dumps dumps compared with the model
+  function automatic void expect_dumps_compared(int chan, int min_dumps = 1);
+    /*verilator no_inline_task*/
+    if (sb.chan_dumps_checked[chan] < min_dumps) begin
+      note_error($sformatf("%0d dumps of channel %0d compared with the model, expected %0d",
+                           sb.chan_dumps_checked[chan], chan, min_dumps));
+    end
+  endfunction
+
   // resets
   task automatic reset_all();
     rst_core_n = 1'b0;

@@ -118,10 +118,10 @@
                 "COMMIT_REFUSED after partial commits");
     expect_write(RegIrqStatus, 32'h7FF, RespOkay, "clear the causes");
 
-    // one channel and one epoch give a record dropped on the disabled ring
+    // one channel with a dump and one epoch give a record dropped on the disabled ring
     current_round(round);
     start = round + 6;
-    cfg = new_ca(0, start, 1200.0, 37.5);
+    cfg = new_ca(0, start, 1200.0, 955.5);
     start_channel(cfg);
     epoch = 256 * (start + 3) + 17;
     enable_epochs(epoch, 163680);
@@ -175,4 +175,5 @@
     expect_write(RegEpochCtrl, 32'd0, RespOkay, "disable epochs");
     current_round(round);
     settle(round - 1);
+    expect_dumps_compared(0);
   endtask

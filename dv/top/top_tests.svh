@@ -393,27 +393,37 @@
     if_rate = int'(longint'(IfL1Hz / SampleRateHz * 4294967296.0));
     host.write(RegL1IfRate, if_rate, resp);
     if (resp != RespOkay) note_error("L1_IF_RATE write refused");
+
+    // The aiding terms of the L2 channel are written by the back end, so its model runs here.
+    be_cfg = new();
+    be_cfg.l1_if_rate = if_rate;
+    be = new(be_cfg);
+    foreach (models[chan]) begin
+      models[chan] = new(chan);
+      be.attach(chan, models[chan]);
+    end
+
     wait_cycles(256 * 3 * 5);
     current_round(round);
     start = round + 5;
     l1_chan = rng.below(NumL1Channels);
-    l1_cfg = new_ca(l1_chan, start, 0.0, 100.5);
+    l1_cfg = new_ca(l1_chan, start, 0.0, 960.5);
     l1_cfg.carr_rate = if_rate + 5000;
     l1_cfg.hold = !$test$plusargs("l1_loop");
     start_channel(l1_cfg);
     l2_cfg = new_cm(l1_chan + NumL1Channels, start + 2, 0.0);
+    l2_cfg.code_chip = L2CompositeLength - 16 * 30;
+    l2_cfg.set_code_state();
     l2_cfg.aid_en = 1'b1;
     start_channel(l2_cfg);
-    model_skip[l2_cfg.chan] = 1'b1;
-    sb.ignore[l2_cfg.chan] = 1'b1;
     checking = 1'b1;
     align();
 
-    // successive commits on the tracking L1 channel
+    // successive commits on the tracking L1 channel, each with a code epoch in its fourth block
     foreach (doppler_steps[k]) begin
       hwk_env_chan_cfg next;
       current_round(round);
-      next = new_ca(l1_chan, round + 4, 0.0, 200.25);
+      next = new_ca(l1_chan, round + 4, 0.0, 970.25);
       next.carr_rate = if_rate + doppler_steps[k];
       next.hold = !$test$plusargs("l1_loop");
       start_channel(next);
@@ -425,7 +435,7 @@
     settle(round - 1);
 
     // the aided phase advance of every later block follows the aiding terms
-    foreach (sb.seen_wbs[l2_cfg.chan][k]) l2_wbs.push_back(sb.seen_wbs[l2_cfg.chan][k]);
+    foreach (wb_log[l2_cfg.chan][k]) l2_wbs.push_back(wb_log[l2_cfg.chan][k]);
     for (int k = 1; k < l2_wbs.size(); k++) begin
       longint block;
       int     index;
@@ -473,6 +483,8 @@
       end
     end
     if (checked_blocks < 40) note_error($sformatf("only %0d aided blocks checked", checked_blocks));
+    expect_dumps_compared(l1_chan, 1 + doppler_steps.size());
+    expect_dumps_compared(l2_cfg.chan);
   endtask
 
   // all channels enabled
@@ -784,7 +796,14 @@
         cfg = new_ca(channels[k], start, real'(rng.range(-3000, 3000)), 5.5 + 100.0 * k);
       end else begin
         cfg = new_cm(channels[k], start, real'(rng.range(-3000, 3000)));
+
+        // the first CM dump falls between the first two epochs
+        if (16 * (3 + period / 512) < L2CompositeLength) begin
+          cfg.code_chip = L2CompositeLength - 16 * (3 + period / 512);
+          cfg.set_code_state();
+        end
       end
+      $display("start %s", cfg.describe());
       start_channel(cfg);
     end
     first_epoch = 256 * (start + 3) + rng.below(256);
@@ -943,6 +962,7 @@
       host.read_value(RegViewSeq, sequence_after);
       if (sequence_after != sequence_before) note_error("VIEW_SEQ moved during the view reads");
     end
+    foreach (channels[k]) expect_dumps_compared(channels[k]);
   endtask
 
   // each reset alone under traffic, with a register access in the first cycle after it

@@ -757,12 +757,6 @@ reported and do not fail `make test`.
   monitors nor the channel model give the phase of each sample.
   `loops_l2/l2_aid_switch_s13` checks it at every epoch latch and, in the
   back-end model, at every L1 dump that writes the aiding terms.
-- `top/doppler_zero`, `top/dma_error` and `top/strobes` start channels but
-  compare no dump with the model, because each run ends, or its channel is
-  committed again, before the channel's first dump. They fail the harness
-  rule that such a test compares at least one dump, and are listed in
-  `dv/tests/known_issues.list`, so their other checks no longer fail
-  `make test`.
 - The closed-loop and acquisition CI runs take 65 to 173 CPU-s each, above
   the 60 s guide (`top/host_errors` 85 CPU-s, most of it the 20 ms capture
   that its acquisition records need), and the L2 acceptance runs 12 to 56 CPU-minutes each.
