@@ -257,7 +257,8 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=dma` | this release, present SDC | 16,543 | 4,086 | 8,702 | 4 | +155.3 ps (+31.1 ps before the output register with its skid entry) | `u_aw_slice.out_valid_o` to `m_axi_awvalid_o` |
 | `make synth UNIT=sp` | this release, present SDC | 19,978 | 4,077 | 29,869 | 8 | +67.2 ps (core clock), +979.6 ps (sample clock) | `u_ring.ring_req_ready_o` to `ring_req_ready_o` |
 | `make synth UNIT=regs` | this release, present SDC | 2,387 | 548 | 375 |  | +75.3 ps | `write_q` to `target_req_o` |
-| `make synth`, whole block | this release before the back end's parts, present SDC | 581,890 | 105,671 | 232,870 | 104 | missed: -126.5 ps on 244 endpoints (TNS -6,737 ps) | `u_be.u_track.u_lock` state RAM to `u_hist.rank_q` (38 levels) |
+| `make synth`, whole block | this release (commit ddb5cba), present SDC | 579,382 | 104,825 | 232,422 | 104 | +62.8 ps, 0 failing endpoints | `u_be.u_loop_state` RAM to the 60/77 split's `scaled_q` (34 levels) |
+| `make synth`, whole block | the RTL before the lock unit's registered ranking and the NCO part's setup load, present SDC | 581,890 | 105,671 | 232,870 | 104 | missed: -126.5 ps on 244 endpoints (TNS -6,737 ps) | `u_be.u_track.u_lock` state RAM to `u_hist.rank_q` (38 levels) |
 | `make synth`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, 150 ps SDC | 577,237 |  | 231,395 | 104 | missed: -77.3 ps |  |
 | `make synth`, whole block | the back end before its circulating CORDIC, 150 ps SDC with the resets at the input budget | 646,217 |  | 236,313 | 101 | missed: -225.2 ps |  |
 
@@ -284,8 +285,19 @@ written while a search runs. The NCO part's copy register has since been
 replaced by the setup load described below. The input registers that the
 150 ps input budget had required are kept.
 
-The whole block under the present SDC misses 533 MHz by 126.5 ps on 244
-endpoints, all between registers and none at a port. 24 are in the back end:
+The whole block meets 533 MHz at the slow corner under the present SDC, with
++62.8 ps of setup slack and no failing endpoint (`make synth` on commit
+ddb5cba). The worst paths are between registers: the loop-state RAM into the
+60/77 split's scaled product (+62.8 ps, 34 levels), an acquisition power
+buffer RAM into its sum (+86.1 ps) and a CORDIC stage (+102.1 ps). The
+worst port paths are the DMA writer's ready inputs into the skid entries
+(+128.1 ps) and `m_axi_bready_o` (+147.2 ps), and `unregistered_outputs.txt`
+lists no output and no path from an input to an output. Yosys took
+28 minutes with a peak of 3.1 GB.
+
+The run before it, on the RTL before the lock unit's registered ranking, the
+NCO part's setup load and the front part's split setup chain, missed by
+126.5 ps on 244 endpoints, all between registers and none at a port. 24 are in the back end:
 the lock unit's bit-sync rank register, 38 levels from its state RAM
 (-126.5 ps), and the 60/77 split's scaled product from the context buffer's
 issue pointer (-37.1 ps). 220 are in the correlator's NCO part, from
@@ -295,8 +307,8 @@ The NCO part alone meets by 125.2 ps in `make synth UNIT=corr_nco`, so the
 first-beat select loses about 200 ps in the whole block's mapping. Yosys
 took 24 minutes with a peak of 3.3 GB.
 
-Three later changes shorten those register paths. Each was measured in its
-unit run only, and the whole block was not synthesized again. The lock unit
+Three changes shortened those register paths before the run that meets.
+The lock unit
 registers its histogram bins, the bumped bin and the bit-sync eligibility
 from the state RAM outputs, and ranks each group of four bins one slot
 ahead, with and without the increment, so the sign change only selects one
@@ -316,7 +328,7 @@ second and third cycles. In `make synth UNIT=corr_front` the chain register
 is then 25 levels from the setup state (+623.0 ps), where the whole block
 had 39 levels.
 
-The whole-block synthesis before it ran before the register block, scheduler,
+The earlier whole-block synthesis ran before the register block, scheduler,
 measurement unit and DMA writer registered their inputs, with an input
 budget of 150 ps. It misses on 191
 endpoints (TNS -10,064 ps): 111 in the DMA writer from `m_axi_awready_i`
@@ -641,14 +653,6 @@ reported and do not fail `make test`.
   trips the same assertion since the back end takes its reset through an
   entry register, which moves its timing by one cycle, and is listed as a
   known issue.
-- Whole block: `make synth` misses 533 MHz by 126.5 ps on 244 endpoints
-  on the RTL before the back end's parts, the lock unit's registered
-  ranking, the NCO part's setup load and the split setup chain (-77.3 ps
-  and -225.2 ps on earlier RTL). The last three changes target 221 of those
-  endpoints and were measured only in `make synth UNIT=lock`,
-  `make synth UNIT=corr_nco` and `make synth UNIT=corr_front`, and the
-  whole block was not synthesized again. The 60/77 split's scaled product
-  (-37.1 ps from the context buffer's issue pointer) was not changed.
 - `make synth UNIT=lock` misses by 938.0 ps on the handover outputs `ho_o`
   and `ho_ready_o`, which are formed without a register from the handover
   configuration and `clear_valid_i`. The lock unit is not a layout part, and
