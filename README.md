@@ -811,6 +811,18 @@ reported and do not fail `make test`.
 - After a DMA write response with an unknown ID both rings stay stopped
   until a core reset, and the record of the burst it answered is neither
   written nor counted as dropped.
+- The scheduler's `lowest_channel` picks the lowest pending channel of 40
+  in one priority loop that feeds its prefetch and install channel
+  registers. The unit meets 533 MHz with it (`make synth UNIT=sched`,
+  +48.9 ps on another path), and it was not written as a tree.
+- `hwk_sched_top.sv` has about 600 lines of logic, at the limit of the house
+  rule, and was not split.
+- The back end's throughput runs (`be_smoke/smoke_burst_slow` and
+  `smoke_burst_fast`) time a whole 40-dump burst against a limit of 19 or
+  20 cycles per dump, not the interval between dispatches against the
+  16-cycle target, so a back end that dispatched one dump every 18 cycles
+  would pass them. `top/dump_round` measures the whole round at the true
+  clock ratio.
 
 ## Repository layout
 
