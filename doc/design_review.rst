@@ -381,8 +381,10 @@ against the plan once the first whole-block synthesis had been run.
        with the control-context engine, lock and handover, sequencer front
        (queue, context buffer, completion) and sequencer settings (install,
        channel settings, register block).
-     - Not yet covered. The back end is still one layout unit of
-       148,848 cells (README, known issues).
+     - Partly covered. The lock and handover part is cut
+       (``hwk_be_lock``, 37,514 cells after ``make synth UNIT=be_lock``).
+       The other three parts are still one block of about 111,000 cells
+       (README, known issues).
    * - CR9
      - Operands sent from the sequencer to the shared multipliers and the
        CORDIC come back on fixed slots. A register added later on that
@@ -392,7 +394,11 @@ against the plan once the first whole-block synthesis had been run.
      - Every user of a shared multiplier or the CORDIC sits in the same part
        as it. Only registered, tagged entries cross forward, and write-backs
        carry their channel and field.
-     - Not yet covered, with CR8.
+     - Covered for the lock part only, which uses no shared multiplier or
+       CORDIC. Its inputs are registered, credited entries, and its results
+       return in order with their channel. ``make test`` runs the model
+       bench with one extra register on every crossing of the part
+       (``be_model_cross``). The other crossings wait for the rest of CR8.
    * - CR10
      - A RAM word sent from the macro (about 220 ps clock to data) straight
        to another part leaves about 80 ps for the wrapper and the route,

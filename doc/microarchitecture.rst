@@ -42,8 +42,9 @@ Units
      - ``hwk_be_top``
      - back-end queue, dump buffer, loop state, report fields, issue slots,
        two shared multipliers (``hwk_loop_mul_pair``), dump path
-       (``hwk_be_track``) with the discriminators (``hwk_disc_*``), loop
-       filters (``hwk_loop_*``) and lock and sync (``hwk_lock_*``)
+       (``hwk_be_track``) with the discriminators (``hwk_disc_*``) and loop
+       filters (``hwk_loop_*``), and the lock and handover part
+       (``hwk_be_lock``) with lock and sync (``hwk_lock_*``)
    * - Measurement
      - ``hwk_meas_top``
      - epoch schedule, latch buffer, record assembly, record view

@@ -350,6 +350,19 @@ cells. It needs the queue and the rest of the context buffer in RAM behind
 the wrapper with a read-ahead word per step, the coefficient sets in a RAM
 read ahead of the filter, and a smaller lock unit. None of this was built.
 
+The lock and handover part (``hwk_be_lock``) was cut first, because the lock
+unit shares no multiplier or CORDIC with the rest. Its dumps and handover
+inputs cross as registered entries against two credits each, and its results
+return in order from flops. The crossing adds two cycles before the lock
+unit, so the issue-slot counter now starts at 9 instead of 11 on a dispatch
+into an empty back end, and a burst entry still reaches the loop filter in
+slot 0. With one extra register on every crossing (``be_model_cross``) the
+records stay bit exact against the model. ``make synth UNIT=be_lock`` misses
+533 MHz inside the lock unit on the path from its state RAM to the bit-sync
+rank register, which the part's own run shows at 35 levels. The arithmetic
+part, the sequencer front and the sequencer settings were not cut, and the
+rest of the back end was not synthesized again.
+
 The paths between registers have +49.5 ps of slack in the present
 synthesis and -128.5 ps before these changes, both in the lock unit's bit-sync
 histogram. These two figures come from an OpenSTA query on the netlist of

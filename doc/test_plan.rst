@@ -165,7 +165,9 @@ Benches
        epoch token, with phase steps that raise slips on the dump, and the
        run requires a slip in the token right behind its dump
        (``same_chan_slip_s7``). With ``+partner`` the aided L2 channel's dumps
-       and tokens and the aiding writes go in between (``same_chan_aid_s8``)
+       and tokens and the aiding writes go in between (``same_chan_aid_s8``).
+       ``tb_be_model_cross`` runs the same bench with one extra register on
+       every crossing of the lock part (``CrossStages`` of 1)
    * - ``tb_be_smoke``, ``tb_be_lock``
      - ``hwk_be_top``
      - Loop arithmetic, installs with aiding on and off, hold, stale entries,

@@ -558,8 +558,8 @@ aiding arithmetic share two pipelined multipliers, A and B
 returns the exact 64-bit product five cycles later. The cycles are counted
 modulo 16 in issue slots, and every user issues only in its own slots, so the
 two multipliers never have two users in one cycle. The slot counter runs
-freely and is set to 11 when an entry is dispatched into an empty back end.
-With the lock unit's latency an entry of a burst then reaches the loop filter
+freely and is set to 9 when an entry is dispatched into an empty back end.
+With the lock part's latency an entry of a burst then reaches the loop filter
 in slot 0.
 
 The loop filter of a dump starts in slot 0 or slot 8, and at least 16 cycles
@@ -663,6 +663,58 @@ engine for about 15 cycles and any other dump for about 10, so the back end
 takes one entry every 16 cycles for as long as the scheduler answers a read
 within the merge of the update before it and finishes a write within 3 cycles.
 In the back-end bench a burst of 40 dumps, half of them aided L1 dumps, takes
-738 to 753 cycles (the queue's spacing plus the pipeline latency), both with a
+740 to 757 cycles (the queue's spacing plus the pipeline latency), both with a
 scheduler that answers at once and with one that answers a read after 1 to 4
-cycles and holds off reads and writes a quarter of the time.
+cycles and holds off reads and writes a quarter of the time (``make test``,
+``be_smoke/smoke_burst_fast`` and ``smoke_burst_slow``, seeds 5 and 11 to 16).
+
+Layout parts
+------------
+
+The lock and handover unit is a layout part of its own (``hwk_be_lock``),
+which ``make synth UNIT=be_lock`` takes. The rest of the back end is still
+one part. Every signal between the two leaves a register, and the part has
+its own reset entry register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Direction
+     - Flow control
+   * - dump to the lock unit (``lock_in_t``)
+     - into the part
+     - two credits, one returned when the part's FIFO hands the dump on
+   * - dump to the handover sequencer (``ho_in_t``)
+     - into the part
+     - two credits, returned in the same way
+   * - lock flags and C/N0 (``lock_out_t``)
+     - out of the part
+     - none, written in order into the context buffer
+   * - handover result (``ho_out_t``)
+     - out of the part
+     - none, taken in order into the handover FIFO
+   * - install of a channel (``install_t``)
+     - into the part
+     - none, sent the cycle after the install is taken
+   * - lock register requests and answers
+     - both
+     - one request at a time, answered when ready
+
+The dumps and handover inputs enter a FIFO of two in the part, so a dump
+reaches the lock unit two cycles after it leaves the discriminator FIFO, and
+a handover result reaches the handover FIFO one cycle after the sequencer
+writes it. A lock register access takes two cycles more than before the cut.
+A dump's results come back in order and carry their channel, and no
+multiplier, CORDIC or issue slot is shared across the crossing, so extra
+registers on a crossing delay a result but never misplace it. An install
+reaches the part before any later dump, because the back end is idle during
+an install and the next dump comes only after the scheduler's next round
+starts.
+
+``hwk_be_top`` has the parameter ``CrossStages`` (default 0). It is a
+structural latency parameter and not a mode: it places that many extra
+registers on every crossing between the parts. The bench ``be_model_cross``
+sets it to 1 and checks the back end against the reference model as
+``be_model`` does.
+

@@ -7,4 +7,6 @@ ${HWK_ROOT}/rtl/be/hwk_be_done.sv
 ${HWK_ROOT}/rtl/be/hwk_be_ctx_buf.sv
 ${HWK_ROOT}/rtl/be/hwk_be_queue.sv
 ${HWK_ROOT}/rtl/be/hwk_be_track.sv
+${HWK_ROOT}/rtl/be/hwk_be_cross.sv
+${HWK_ROOT}/rtl/be/hwk_be_lock.sv
 ${HWK_ROOT}/rtl/be/hwk_be_top.sv

@@ -11,7 +11,7 @@ package hwk_be_pkg;
 
   // slot of a dispatch into an empty back end, so that the entry reaches the loop filter in
   // slot 0
-  localparam issue_slot_t DispatchSlot = 4'd11;
+  localparam issue_slot_t DispatchSlot = 4'd9;
 
   typedef struct packed {
     be_entry_kind_e kind;
@@ -66,6 +66,12 @@ package hwk_be_pkg;
   // loop results and handover changes waiting for their updates
   localparam int unsigned ResultDepth = 4;
   localparam int unsigned HoDepth = ResultDepth + 1;
+
+  // fifo places at the lock part's inputs
+  localparam int unsigned LockCredits = 2;
+  localparam int unsigned LockCreditW = $clog2(LockCredits + 1);
+  localparam int unsigned HoCredits = 2;
+  localparam int unsigned HoCreditW = $clog2(HoCredits + 1);
 
   typedef struct packed {
     be_entry_kind_e kind;

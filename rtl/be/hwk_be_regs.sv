@@ -19,6 +19,8 @@ module hwk_be_regs
   carr_rate_t l2_if_rate_q;
   reg_rsp_t rsp_q;
   logic forward_q;
+  logic lock_valid_q;
+  reg_req_t lock_req_q;
 
   logic in_lock_range;
   logic in_coef_range;
@@ -54,12 +56,15 @@ module hwk_be_regs
       l2_if_rate_q <= '0;
       rsp_q <= '0;
       forward_q <= 1'b0;
+      lock_valid_q <= 1'b0;
     end else begin
       rsp_q <= '0;
+      lock_valid_q <= reg_req_i.valid && in_lock_range;
       if (reg_req_i.valid && in_lock_range) begin
         forward_q <= 1'b1;
       end else if (forward_q && lock_rsp_i.ready) begin
         forward_q <= 1'b0;
+        rsp_q <= lock_rsp_i;
       end
 
       if (reg_req_i.valid && !in_lock_range) begin
@@ -81,12 +86,19 @@ module hwk_be_regs
     end
   end
 
-  always_comb begin
-    lock_req_o = reg_req_i;
-    lock_req_o.valid = reg_req_i.valid && in_lock_range;
+  // requests to the lock part and its answers pass through flops
+  always_ff @(posedge clk_i) begin
+    if (reg_req_i.valid && in_lock_range) begin
+      lock_req_q <= reg_req_i;
+    end
   end
 
-  assign reg_rsp_o = forward_q ? lock_rsp_i : rsp_q;
+  always_comb begin
+    lock_req_o = lock_req_q;
+    lock_req_o.valid = lock_valid_q;
+  end
+
+  assign reg_rsp_o = rsp_q;
   assign coef_o = coef_q;
   assign l2_if_rate_o = l2_if_rate_q;
 

@@ -5,7 +5,9 @@ module hwk_be_top
   import hwk_loop_pkg::*;
   import hwk_lock_pkg::*;
   import hwk_be_pkg::*;
-(
+#(
+    parameter int unsigned CrossStages = 0
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  carr_rate_t                l1_if_rate_i,
@@ -328,17 +330,33 @@ module hwk_be_top
   logic [RobCountW+1:0] track_count;
   logic [RobCountW-1:0] ho_count;
 
+  logic lock_send_valid;
+  lock_in_t lock_send_entry;
+  logic lock_credit;
+  logic lock_back_valid;
+  lock_out_t lock_back;
+  logic ho_send_valid;
+  ho_in_t ho_send_entry;
+  logic ho_credit;
+  logic ho_back_valid;
+  ho_out_t ho_back;
+
   hwk_be_track u_track (
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .l1_if_rate_i(l1_if_rate_q),
       .l2_if_rate_i(l2_if_rate),
       .coef_i(coef),
-      .jump_row_i(jump_row_i),
-      .lock_req_i(lock_req),
-      .lock_rsp_o(lock_rsp),
-      .install_take_i(install_take),
-      .install_i(install_i),
+      .lock_valid_o(lock_send_valid),
+      .lock_o(lock_send_entry),
+      .lock_credit_i(lock_credit),
+      .lock_valid_i(lock_back_valid),
+      .lock_i(lock_back),
+      .ho_in_valid_o(ho_send_valid),
+      .ho_in_o(ho_send_entry),
+      .ho_in_credit_i(ho_credit),
+      .ho_out_valid_i(ho_back_valid),
+      .ho_out_i(ho_back),
       .entry_dump_i(entry_dump),
       .entry_ctx_i(entry_ctx),
       .entry_early_i  ((entry_cfg.mode == ModeCl) ?
@@ -359,6 +377,119 @@ module hwk_be_top
       .done_ctx_o(done_ctx),
       .in_flight_o(track_count),
       .ho_count_o(ho_count)
+  );
+
+  // lock and handover part
+  // Every crossing to and from the part can take extra register stages in a bench build. Each
+  // one only delays its entries, because the part takes entries against credits and returns its
+  // results in order.
+  logic clear_valid_q;
+  install_t clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_valid_q <= 1'b0;
+    end else begin
+      clear_valid_q <= install_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (install_take) begin
+      clear_q <= install_i;
+    end
+  end
+
+  localparam int unsigned ToLockW = 2 + $bits(
+      install_t
+  ) + $bits(
+      lock_in_t
+  ) + 1 + $bits(
+      ho_in_t
+  ) + $bits(
+      reg_req_t
+  );
+  localparam int unsigned FromLockW = 2 + $bits(
+      lock_out_t
+  ) + 2 + $bits(
+      ho_out_t
+  ) + $bits(
+      reg_rsp_t
+  );
+
+  logic part_clear_valid;
+  install_t part_clear;
+  logic part_dump_valid;
+  lock_in_t part_dump;
+  logic part_ho_valid;
+  ho_in_t part_ho;
+  reg_req_t part_req;
+  logic part_dump_credit;
+  logic part_lock_valid;
+  lock_out_t part_lock;
+  logic part_ho_credit;
+  logic part_ho_out_valid;
+  ho_out_t part_ho_out;
+  reg_rsp_t part_rsp;
+
+  hwk_be_cross #(
+      .Width (ToLockW),
+      .Stages(CrossStages)
+  ) u_to_lock (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .data_i({
+        clear_valid_q,
+        lock_send_valid,
+        clear_q,
+        lock_send_entry,
+        ho_send_valid,
+        ho_send_entry,
+        lock_req
+      }),
+      .data_o({
+        part_clear_valid, part_dump_valid, part_clear, part_dump, part_ho_valid, part_ho, part_req
+      })
+  );
+
+  hwk_be_lock u_lock (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .jump_row_i   (jump_row_i),
+      .clear_valid_i(part_clear_valid),
+      .clear_i      (part_clear),
+      .dump_valid_i (part_dump_valid),
+      .dump_i       (part_dump),
+      .dump_credit_o(part_dump_credit),
+      .lock_valid_o (part_lock_valid),
+      .lock_o       (part_lock),
+      .ho_valid_i   (part_ho_valid),
+      .ho_i         (part_ho),
+      .ho_credit_o  (part_ho_credit),
+      .ho_valid_o   (part_ho_out_valid),
+      .ho_o         (part_ho_out),
+      .reg_req_i    (part_req),
+      .reg_rsp_o    (part_rsp)
+  );
+
+  hwk_be_cross #(
+      .Width (FromLockW),
+      .Stages(CrossStages)
+  ) u_from_lock (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .data_i({
+        part_dump_credit,
+        part_lock_valid,
+        part_lock,
+        part_ho_credit,
+        part_ho_out_valid,
+        part_ho_out,
+        part_rsp
+      }),
+      .data_o({
+        lock_credit, lock_back_valid, lock_back, ho_credit, ho_back_valid, ho_back, lock_rsp
+      })
   );
 
   // control-context engine, shared by completions and installs

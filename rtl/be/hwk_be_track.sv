@@ -11,11 +11,16 @@ module hwk_be_track
     input  carr_rate_t                     l1_if_rate_i,
     input  carr_rate_t                     l2_if_rate_i,
     input  coef_set_t    [NumCoefSets-1:0] coef_i,
-    input  lfsr_state_t  [      LfsrW-1:0] jump_row_i,
-    input  reg_req_t                       lock_req_i,
-    output reg_rsp_t                       lock_rsp_o,
-    input  logic                           install_take_i,
-    input  install_t                       install_i,
+    output logic                           lock_valid_o,
+    output lock_in_t                       lock_o,
+    input  logic                           lock_credit_i,
+    input  logic                           lock_valid_i,
+    input  lock_out_t                      lock_i,
+    output logic                           ho_in_valid_o,
+    output ho_in_t                         ho_in_o,
+    input  logic                           ho_in_credit_i,
+    input  logic                           ho_out_valid_i,
+    input  ho_out_t                        ho_out_i,
     input  logic                           entry_dump_i,
     input  dump_ctx_t                      entry_ctx_i,
     input  iq_t                            entry_early_i,
@@ -127,12 +132,67 @@ module hwk_be_track
 
   assign disc_fifo_valid = (disc_count != '0);
 
-  // lock unit
+  // lock part crossing
   lock_in_t lock_in;
-  logic lock_in_ready;
+  logic ho_send;
+  ho_in_t ho_in;
+  logic ho_out_valid;
+  ho_out_t ho_out;
   logic lock_fifo_valid;
+  logic lock_room;
+  logic ho_room;
+  logic ho_take;
+  logic [LockCreditW-1:0] lock_credit_q;
+  logic [HoCreditW-1:0] ho_credit_q;
 
-  assign lock_send = disc_fifo_valid && lock_in_ready;
+  // the lock part returns one credit for every entry it takes from its own fifo
+  assign lock_room = (lock_credit_q != '0);
+  assign ho_room   = (ho_credit_q != '0);
+  assign lock_send = disc_fifo_valid && lock_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_credit_q <= LockCreditW'(LockCredits);
+      ho_credit_q   <= HoCreditW'(HoCredits);
+    end else begin
+      lock_credit_q <= lock_credit_q - LockCreditW'(lock_send) + LockCreditW'(lock_credit_i);
+      ho_credit_q   <= ho_credit_q - HoCreditW'(ho_take) + HoCreditW'(ho_in_credit_i);
+    end
+  end
+
+  // entries to the lock part
+  logic lock_valid_q;
+  lock_in_t lock_q;
+  logic ho_in_valid_q;
+  ho_in_t ho_in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_valid_q  <= 1'b0;
+      ho_in_valid_q <= 1'b0;
+    end else begin
+      lock_valid_q  <= lock_send;
+      ho_in_valid_q <= ho_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lock_send) begin
+      lock_q <= lock_in;
+    end
+    if (ho_take) begin
+      ho_in_q <= ho_in;
+    end
+  end
+
+  assign lock_valid_o = lock_valid_q;
+  assign lock_o = lock_q;
+  assign ho_in_valid_o = ho_in_valid_q;
+  assign ho_in_o = ho_in_q;
+  assign lock_out_valid = lock_valid_i;
+  assign lock_out = lock_i;
+  assign ho_out_valid = ho_out_valid_i;
+  assign ho_out = ho_out_i;
 
   always_comb begin
     lock_in = '0;
@@ -145,35 +205,6 @@ module hwk_be_track
     lock_in.phase_err = lock_phase_err;
     lock_in.code_err = lock_code_err;
   end
-
-  logic ho_in_ready;
-  logic ho_send;
-  ho_in_t ho_in;
-  logic ho_out_valid;
-  ho_out_t ho_out;
-
-  hwk_lock_top u_lock (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_valid_i   (install_take_i),
-      .clear_chan_i    (install_i.chan),
-      .clear_mode_i    (install_i.ctl.mode),
-      .clear_hold_i    (install_i.ctl.hold),
-      .clear_cl_reset_i(install_i.ctl.cl_reset),
-      .jump_row_i      (jump_row_i),
-      .in_valid_i      (disc_fifo_valid),
-      .in_ready_o      (lock_in_ready),
-      .in_i            (lock_in),
-      .out_valid_o     (lock_out_valid),
-      .out_o           (lock_out),
-      .ho_valid_i      (ho_send),
-      .ho_ready_o      (ho_in_ready),
-      .ho_i            (ho_in),
-      .ho_valid_o      (ho_out_valid),
-      .ho_o            (ho_out),
-      .reg_req_i       (lock_req_i),
-      .reg_rsp_o       (lock_rsp_o)
-  );
 
   // lock outputs also go straight into the context buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,7 +238,8 @@ module hwk_be_track
 
   assign result_room = (32'(result_count) + 32'(filter_flight_q) < ResultDepth);
   assign ho_send = lock_fifo_valid && filter_fetched && !ho_sent_q;
-  assign filter_issue = lock_fifo_valid && filter_fetched && (ho_sent_q || ho_in_ready)
+  assign ho_take = ho_send && ho_room;
+  assign filter_issue = lock_fifo_valid && filter_fetched && (ho_sent_q || ho_room)
       && filter_ready && result_room && SlotsFilter[slot_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -223,7 +255,7 @@ module hwk_be_track
     if (!rst_ni) begin
       ho_sent_q <= 1'b0;
     end else begin
-      ho_sent_q <= (ho_sent_q || (ho_send && ho_in_ready)) && !filter_issue;
+      ho_sent_q <= (ho_sent_q || ho_take) && !filter_issue;
     end
   end
   assign set_index = {filter_ctx.coef_set, lock_head_flags.state == LockPll};

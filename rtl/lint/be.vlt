@@ -3,7 +3,7 @@
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_top.sv" -match "*'entry_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_track.sv" -match "*'lock_ctx'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_track.sv" -match "*'filter_ctx'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_track.sv" -match "*'install_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_lock.sv" -match "*'clear_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'issue_ctx_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'retire_ctx_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/be/hwk_be_done.sv" -match "*'partner_cfg_i'*"

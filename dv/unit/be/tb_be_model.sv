@@ -1,7 +1,9 @@
 `include "hwk_assert.svh"
 
 // hwk_be_top with the lock unit, checked against the reference model of the back end
-module tb_be_model;
+module tb_be_model #(
+    parameter int unsigned CrossStages = 0
+);
   import hwk_pkg::*;
   import hwk_model_pkg::*;
   import hwk_model_be_pkg::*;
@@ -54,7 +56,9 @@ module tb_be_model;
   reg_req_t reg_req;
   reg_rsp_t reg_rsp;
 
-  hwk_be_top u_dut (
+  hwk_be_top #(
+      .CrossStages(CrossStages)
+  ) u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .l1_if_rate_i      (l1_if_rate),
@@ -203,8 +207,8 @@ module tb_be_model;
       if (cn0_free) e.cn0 = u_dut.u_track.lock_out.cn0;
       if (u_dut.u_track.lock_out != e) begin
         $display("lock out chan %0d got cn0 %0d want %0d (lock in block %0d offset %0d)", e.chan,
-                 u_dut.u_track.lock_out.cn0, e.cn0, u_dut.u_track.u_lock.in_i.block,
-                 u_dut.u_track.u_lock.in_i.offset);
+                 u_dut.u_track.lock_out.cn0, e.cn0, u_dut.u_lock.u_lock.in_i.block,
+                 u_dut.u_lock.u_lock.in_i.offset);
         $display("got  %p", u_dut.u_track.lock_out);
         $display("want %p", e);
         fail("lock output");

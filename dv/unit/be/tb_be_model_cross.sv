@@ -1,0 +1,6 @@
+// the model bench with one extra register on every crossing of the lock part
+module tb_be_model_cross;
+
+  tb_be_model #(.CrossStages(1)) u_bench ();
+
+endmodule

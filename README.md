@@ -120,7 +120,7 @@ acceptance run writes.
 |---|---|---|---|
 | Correlator engine time, 40 channels, true core-to-sample clock ratio | under 70% | 61.4% | `make test`, `top/engine_load` |
 | Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round | `make test`, `top/dump_round` |
-| Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 738 to 753 cycles over seeds 5 and 11 to 16, against the bench's limit of 760 | `make test`, `be_smoke/smoke_burst_slow`, `smoke_burst_slow_s11` to `s16` |
+| Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 740 to 757 cycles over seeds 5 and 11 to 16, against the bench's limit of 760 | `make test`, `be_smoke/smoke_burst_slow`, `smoke_burst_slow_s11` to `s16` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
 | Visit time with fresh L2 starts on composite chips 0 to 2 on about two visits in three, no port gaps | at most 132 cycles | 130.3 cycles on average | `make test`, `corr/l2_restart_rate_s16` |
 | Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean | `make accept`, `loops_l1/steady_rate5_s4` |
@@ -205,6 +205,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=be` | this release, 150 ps SDC | 148,848 |  | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |  |
 | `make synth UNIT=be` | this release before the circulating CORDIC and the context RAM, 150 ps SDC | 212,606 |  | 43,747 | 9 | missed: -653.0 ps on paths from or to ports, -128.5 ps between registers in `hwk_lock_hist` |  |
 | `make synth UNIT=lock` | this release, earlier SDC | 32,734 |  | 10,352 | 4 | +3.1 ps |  |
+| `make synth UNIT=be_lock` | this release, present SDC | 37,514 | 4,992 | 11,060 | 4 | missed: -51.4 ps, 35 levels | `u_lock.u_state_ram` macro to `u_lock.u_hist.rank_q` |
 | `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
 | `make synth UNIT=corr_front` | this release, present SDC | 29,571 | 4,212 | 4,032 |  | +139.1 ps | `u_setup.param_o` to `param_o` |
 | `make synth UNIT=corr_nco` | this release, present SDC | 34,928 | 6,637 | 5,215 |  | +125.2 ps (-333.0 ps before its setup copy, from `setup_param_i` into the arm step registers) | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
@@ -229,7 +230,8 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, 150 ps SDC | 577,237 |  | 231,395 | 104 | missed: -77.3 ps |  |
 | `make synth`, whole block | the back end before its circulating CORDIC, 150 ps SDC with the resets at the input budget | 646,217 |  | 236,313 | 101 | missed: -225.2 ps |  |
 
-Every unit and part run on this release with the present SDC meets
+Every unit and part run on this release with the present SDC, except the
+back end's lock part (`hwk_be_lock`, -51.4 ps inside the lock unit), meets
 533 MHz, and no run lists an output in `unregistered_outputs.txt`. That
 report also lists every path from an input port to an output port, which
 `make synth` finds with `find_timing_paths` since the feed part, the third
@@ -566,11 +568,17 @@ reported and do not fail `make test`.
 - Area: the back end is 148,848 cells after `make synth UNIT=be`, against
   40,000 for one layout, after two attempts (212,606 before the circulating
   CORDIC, the context RAM and the smaller result buffers of this release).
-  The lock unit (27,300 cells in the yosys count of `syn/parts_be.sh`), the
-  context buffer's flop fields (16,900), the shared multipliers (12,000),
-  the control-context engine (10,500) and the 96-entry queue in flops are
-  the largest parts. A cut into an arithmetic part and a sequencer part
-  leaves the sequencer at about 110,000 cells and was not built.
+  Of the four planned layout parts only the lock and handover part
+  (`hwk_be_lock`, 37,514 cells after `make synth UNIT=be_lock`) is cut, with
+  registered, credited crossings. The arithmetic part, the sequencer front
+  and the sequencer settings are still one block of about 111,000 cells in
+  `hwk_be_top`, which was not synthesized again, and the queue and the
+  context buffer's wide fields are still in flops. `hwk_be_top` holds about
+  750 lines of logic, past the 600 at which a module is split.
+- The lock and handover part misses 533 MHz by 51.4 ps at
+  `make synth UNIT=be_lock`, from the lock state RAM through 35 levels into
+  the bit-sync rank register `u_hist.rank_q`, the path that the whole
+  block's run also gave (-18.3 ps). Its outputs all leave flops.
 - The back end misses setup by 637.9 ps at `make synth UNIT=be`, on paths
   from `ctl_wr_ready_i` and `reg_req_i` and to the combinational outputs
   `install_ready_o`, `be_idle_o` and `release_chan_o`. Paths between
@@ -578,14 +586,13 @@ reported and do not fail `make test`.
   make target runs. It was measured before the scheduler's registered
   context answers, and before those three outputs and `be_ready_o` came
   from flops. The back end was not synthesized again.
-- The back end's 40-dump burst leaves 7 cycles under the bench's limit of
-  760 (753 worst). `be_model/model_s11` can push four round markers in 144
+- The back end's 40-dump burst leaves 3 cycles under the bench's limit of
+  760 (757 worst). `be_model/model_s11` can push four round markers in 144
   cycles, far above the specified marker rate. It tripped `marker_margin_a`
   with an earlier lock unit and passes now, most likely because the lock
   unit's timing changed which dumps the bench sends. `be_model/model_s15`
-  trips the same assertion since the back end takes its reset through an
-  entry register, which moves its timing by one cycle, and is listed as a
-  known issue.
+  tripped the same assertion on the RTL between the back end's reset entry
+  register and its lock part, and passes again since the cut.
 - Whole block: `make synth` misses 533 MHz by 77.3 ps on 191 endpoints,
   on the RTL before the registered inputs of the register block, scheduler,
   measurement unit and DMA writer (second attempt, -225.2 ps on the RTL
