@@ -15,10 +15,12 @@ runs are listed in ``dv/tests/ci/*.list`` and the long runs in
 
 ``tb_top``, ``tb_l2_handover``, ``tb_acq_track`` and the closed-loop benches
 share one harness (``dv/top/hwk_top_harness.svh``) with the DUT, the AXI
-memory, the monitors, the model feed and the end of run. The closed-loop
-benches, ``tb_l2_handover`` and ``tb_acq_track`` add the back-end model behind
-the channel models, and the closed-loop benches share the helpers in
-``dv/top/loops_common.svh``. All of their file lists include
+memory, the monitors, the model feed and the end of run. At the end of run
+a test that started a channel fails unless the scoreboard compared at least
+one dump with the model. A test that starts no channel declares it, and it
+fails if it starts one. The closed-loop benches, ``tb_l2_handover`` and
+``tb_acq_track`` add the back-end model behind the channel models, and the
+closed-loop benches share the helpers in ``dv/top/loops_common.svh``. All of their file lists include
 ``dv/tests/top_env.f``.
 Register addresses come from the package ``hwk_env_regs_pkg``, which
 ``dv/env/gen_regs_pkg.py`` writes from ``sw/include/hwk_regs.h``, so a header
@@ -28,7 +30,8 @@ generation (IS-GPS-200, Table 3-Ia) are in ``hwk_model_code_pkg``, which the
 model, the signal generator and the code, correlator and acquisition unit
 benches import. Each of the top-level benches compiles only its own tests
 (``tb_loops`` the CI runs, ``tb_loops_l1`` and ``tb_loops_l2`` the L1 and L2
-acceptance runs), because Verilator inlines every test task into one
+acceptance runs, and the CM pull-in test is in both ``tb_loops`` and
+``tb_loops_l2``), because Verilator inlines every test task into one
 coroutine and gcc takes many minutes on a coroutine that holds all of them.
 
 Benches
@@ -93,7 +96,8 @@ Benches
      - ``hwk_top``
      - Closed-loop C/A tracking against the channel and back-end models,
        pull-in, lock, bit synchronization and the slip flag on a phase step,
-       and an epoch early in a block with a dump later in the same block (DR3)
+       an epoch early in a block with a dump later in the same block (DR3),
+       and aided CM pull-in from one hard carrier phase
    * - ``tb_loops_l1``
      - ``hwk_top``
      - The L1 acceptance figures in closed loop: steady-state carrier and
@@ -101,6 +105,7 @@ Benches
    * - ``tb_loops_l2``
      - ``hwk_top``
      - Aided CM pull-in and lock with the 60/77 split checked at every epoch,
+       the same pull-in from eight carrier phases and two carrier errors,
        the same pull-in to PLL for a channel installed in CL mode, aiding
        turned off and on and the L1 channel reassigned under a
        running L2 channel (DR7), the L2 code bias on CM and CL with whole and
@@ -479,18 +484,28 @@ register block's checker is bound in the top-level benches only, because
 Cases not yet covered
 ---------------------
 
-The following cases are planned and have no test because the logic they
-need is not built. They are also in the README's known-issues list.
+The following case is planned and has no test. It is also in the README's
+known-issues list.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 20 35 45
 
    * - Case
      - Test to write
+     - What is missing
    * - Aiding mid-track
      - Aiding switched on and off and the L1 channel reassigned, with the
        60/77 invariant checked on every sample.
+     - The switching is built, and ``loops_l2/l2_aid_switch_s13`` in
+       ``make accept`` runs it, checking the invariant at every epoch latch
+       of the pair and, in the back-end model, at every L1 dump that writes
+       the aiding terms. A check on every sample needs the carrier phase and
+       aiding remainder of each sample of both channels. The top-level
+       monitors give one write-back per visit and one latch per epoch, and
+       the channel model returns the state only at the end of each block
+       and at its latches, so a per-sample trace must first be added to the
+       model, or a monitor to the correlator's carrier NCO.
 
 Formal proofs
 -------------
@@ -504,20 +519,23 @@ state, with counting and history registers in the wrapper where a property
 needs them. Every proved property is also written as a concurrent assertion
 at the end of the RTL module, so the unit benches check it in simulation.
 The properties of the back end's queue and completion stage and of the FFT
-engine's frame delay line, input buffer, reorder buffer and input part are
-written instead in bound checkers (``hwk_be_queue_check``,
+engine's frame delay line, input buffer, reorder buffer, input part and
+output part are written instead in bound checkers (``hwk_be_queue_check``,
 ``hwk_be_done_check``, ``hwk_fft_frame_delay_check``,
-``hwk_fft_inbuf_check``, ``hwk_fft_reorder_check`` and
-``hwk_fft_input_check``), which carry the same counting registers. The
-``be_smoke`` and ``be_model`` benches bind the first two to the back end at
-its full size, and the ``fft`` and ``fft_smoke`` benches bind the other four
-to every instance in the engine.
+``hwk_fft_inbuf_check``, ``hwk_fft_reorder_check``,
+``hwk_fft_input_check`` and ``hwk_fft_output_check``), which carry the same
+counting registers. The ``be_smoke`` and ``be_model`` benches bind the first
+two to the back end at its full size, and the ``fft`` and ``fft_smoke``
+benches bind the other five to every instance in the engine.
 
 RAMs are replaced in proofs by one of two models of ``hwk_ram_sp``. The
-free model leaves the read data undriven, so the prover takes any value on
-every read. The keeping model stores the low 8 bits of each word and reads
-the rest as zero, and it is used only where the wrapper writes data that fit
-in those bits.
+free model leaves the read data undriven, and every proof that uses it runs
+``setundef -undriven -anyseq`` before ``prep``, so the read data are one
+free value on every read. Without it ``prep`` ties an undriven wire to a
+constant x, which its optimizations may resolve differently at each reader.
+The keeping
+model stores the low 8 bits of each word and reads the rest as zero, and it
+is used only where the wrapper writes data that fit in those bits.
 
 .. list-table::
    :header-rows: 1
@@ -629,6 +647,23 @@ in those bits.
        once, with that id, its direction and its schedule. Two frames in
        the part at once have different ids.
      - smtbmc yices, k-induction of depth 2
+   * - ``fft_output`` (``prove``)
+     - ``hwk_fft_output`` at full size (512-word frames, 8 ids), with the
+       butterflies, the W_8 multipliers and the commutators cut
+     - Every frame leaves once, 529 cycles after its word 0 reached the
+       part, and reads the records of its own id, which follows the id of
+       the frame before. A frame chosen by the prover leaves with the
+       metadata and exponent records sent for its id and with the OR of
+       every clipping report sent for it, from the eight earlier stages and
+       from the part's own three. This holds with frames arriving back to
+       back and up to eight frames between their metadata record and their
+       departure.
+     - smtbmc yices, k-induction of depth 2
+   * - ``fft_output`` (``reach``)
+     - as ``prove``, one frame
+     - Cover: the frame leaves with its clipping flag set and with the
+       metadata and exponent sent for it.
+     - smtbmc yices, cover reached at step 533
 
 The environments are as follows. In ``fifo_async`` the data are a sequence
 number, and the FIFO does not look at its data. In ``regs_top`` a target
@@ -698,15 +733,48 @@ independently of the buffer's OR of magnitudes. The bank RAMs are the free
 model, and the wrappers assert the induction helpers over the write and
 read registers, the norm line and the output delay line.
 
+In ``fft_output`` the records, frames and clipping reports come in
+windows that contain the engine's timing. Metadata records come in id
+order, and a record comes only after the frame that last held its id has
+left the part, so at most eight frames are in flight. The exponent record of
+a frame comes after its metadata record, and the frame reaches the part
+after its exponent record, both in id order. A clipping report from the
+eight earlier stages (``sat_i``) names a frame whose metadata record came in
+an earlier cycle and whose word 0 reached the part at most 512 cycles
+before, which is when the last pair reports the frame's last word. The
+samples are free. The cut modules leave their results undriven, and
+``fft_output.sby`` makes every undriven wire free with ``setundef -undriven
+-anyseq`` before ``prep``. Without it, a clipping flag of a cut stage was
+read as 0 by the wrapper and as 1 by the stage's register. The clipping
+flag of each of the part's own stages is therefore free on every cycle, and
+the wrapper credits it to the frame that the stage latencies place at the
+stage's output. The wrapper keeps what was sent for one frame,
+chosen by the prover at its metadata record, and asserts the induction
+helpers: the delay lines of the three stages and of the reorder buffer
+against the cycles since each of the newest three frames arrived, the
+registered records and reports, and the chosen frame's entries in the
+record arrays. ``hwk_fft_output_check`` asserts these windows on the
+engine's own timing in the benches, and compares every frame that leaves
+with a record of everything sent for each id in flight.
+
+The ``reach`` task of ``fft_output.sby`` shows that the proof's checks can
+be reached. It sends one frame with one clipping report from an earlier
+stage, allows no second reset, and covers the frame leaving with its flag
+set and with the metadata and exponent sent for it. The cover is reached at
+step 533, the first step at which the frame can leave. The first 528 steps
+are only unrolled (``skip``), because a search of every step that deep did
+not reach step 300 in 6 minutes.
+
 The FFT proofs cover the blocks that carry the control record of a frame
 (id, direction and schedule): the frame delay line of every stage and of the
 pad line, the input part with its input buffer and the records it sends,
-and the reorder buffer. The clipping reports, the output part's records of
-metadata, exponent and saturation by id and their lookup at word 0, the
-distinct ids of all five frames in flight and the four-frame latency of the
-whole engine have no proof. A proof of the whole engine with the clipping
-reports of the stages cut did not finish within the 2-minute guide (abc
-pdr).
+the reorder buffer, and the output part with its records by id and their
+lookup at word 0. The clipping reports sent by the pairs, the distinct ids
+of all five frames in flight and the four-frame latency of the whole engine
+have no proof. The output part's proof assumes them in the windows above,
+and only the benches check that the engine keeps to those windows. A proof
+of the whole engine with the clipping reports of the stages cut did not
+finish within the 2-minute guide (abc pdr).
 
 Handover runs
 -------------
@@ -1289,6 +1357,76 @@ the same sample.
 
 Every run above passed on the branch with the CM search merged. The CPU
 times were measured on a shared, heavily loaded machine.
+
+Aided CM pull-in runs
+---------------------
+
+``test_l2_pull_in`` (``tb_loops_l2`` for the acceptance runs, ``tb_loops``
+for the CI run) tracks one satellite at 50 dB-Hz on several L1 channels at
+once. Each L1 channel aids its own CM channel, and the CM channels are
+installed in one block, each with its own carrier phase against the signal
+and a common carrier error. ``+phases`` sets the number of phases n,
+``+first`` and ``+pairs`` the phases that a run takes, ``+offset_mhz`` the
+carrier error and ``+dumps`` the length of the run in L2 dumps. Phase k is
+k/n cycle, and the upper half of the phases is moved by 1/(2n) cycle, because
+phases half a cycle apart start a Costas loop alike. With n = 8 the eight
+phases therefore fall on every sixteenth of the Costas range. The core clock
+runs at 0.55 cycles per sample for every channel and the guide, and at no
+fewer than 4, which leaves at least 10% spare in the correlator. ``+ratio``
+sets it instead. The CI run uses 2.0, as the handover runs do, which halves
+its cost. Below four core cycles per sample the ring streams can have gaps,
+so the visits take longer, but the three channels of that run still make
+every dump they are due, as the check of every dump against the model
+shows.
+
+The runs program the pull-in settings of ``program_l2_pull_in``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - Set 2 (``LockNone``, ``LockFll``)
+     - C1 492 (shift 13), C2 2400 (shift 20), F2 1640 (shift 14)
+     - K1 0.3 per dump, an FLL that removes half of the frequency error per
+       dump, and K2 0.23 per dump, which leaves 0.08 after the FLL's share
+       of the proportional step
+   * - Set 3 (``LockPll``)
+     - tracking gains of ``program_l2_loops``
+     - unchanged
+   * - ``LOCK_PLI``
+     - fraction 205, filter shift 1
+     - At the reset shift of 3 the large phase errors of the first 20 ms
+       dumps keep the indicator low for about ten dumps after the loop has
+       settled.
+   * - ``LOCK_PLL_COUNT``, ``LOCK_CN0_WIN``
+     - on 4, off 10, windows of 4 dumps
+     - as in the other closed-loop runs
+
+Every L2 dump, write-back, latch and record is compared with the model, and
+the 60/77 split is checked at every epoch of every pair. A run fails when a
+CM channel does not stay in ``LockPll`` from dump ``+pll_limit`` (10) to the
+end, and it reports the dump from which each channel stays in PLL in
+``FIGURE l2_pull_in``. ``l2_lock_s12`` writes the same settings, and its
+``+cl`` variant keeps the tracking gains in both sets.
+
+The double-precision loop model gives the same sweep without the
+correlator::
+
+    python3 dv/env/hwk_loop_float.py --pull-in --pll-on 4 --cn0-window 2 \
+        --offsets 1.0,-2.0 --pull-gains C2:2400:20,F2:1640:14 --pli-shift 1 --seeds 20
+
+It runs the loop equations of both sets, the lock unit's phase-lock filter
+and lock states, and code lock after the first C/N0 window, with ideal
+aiding and the noise of the given C/N0 on each prompt. Without
+``--pull-gains`` and ``--pli-shift`` it runs the earlier settings.
+
+With ``--pli-hold`` the model runs the phase-lock filter and lock states
+alone on the noisy prompts of a carrier with no phase error, for C/A dumps
+of 1 ms and 20 ms and for CM dumps, and gives the share of dumps in
+``LockPll`` for each filter shift of ``--hold-shifts``. The comparison of
+the shifts in "Aided CM pull-in" of the results comes from it.
 
 Dual-frequency loops
 --------------------

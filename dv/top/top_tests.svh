@@ -7,6 +7,7 @@
     longint      round;
     hwk_env_chan_cfg cfg;
 
+    needs_dumps = 1'b0;
     u_rf.set_ratio(4.0);
     reset_all();
 
@@ -124,22 +125,37 @@
   endtask
 
   // the design's dumps of one channel against the direct reading of the rules
+  // Dumps from sample 256 last_block on are left out on both sides, because the bench stops
+  // collecting the design's dumps a few rounds after last_block.
   task automatic cross_check(hwk_env_chan_cfg cfg, longint last_block);
     hwk_env_ca_ref ref_chan;
     acc_t          dump;
     dump_obs_t     seen[$];
+    longint        window_end;
     int            agree;
+    int            missing;
+    longint        first_missing;
     ref_chan = new(cfg);
+    window_end = 256 * last_block;
     foreach (entry_log[k]) begin
-      if (entry_log[k].entry.chan == cfg.chan && entry_log[k].entry.kind == EntryDump) begin
+      if (entry_log[k].entry.chan == cfg.chan && entry_log[k].entry.kind == EntryDump
+          && 256 * longint'(entry_log[k].entry.block) + longint'(entry_log[k].entry.offset)
+          < window_end) begin
         seen.push_back(entry_log[k]);
       end
     end
+
     agree = 0;
-    for (longint sample = 256 * cfg.start_block; sample < 256 * last_block && seen.size() > 0;
-         sample++) begin
+    missing = 0;
+    first_missing = -1;
+    for (longint sample = 256 * cfg.start_block; sample < window_end; sample++) begin
       if (ref_chan.step(sample, history(BandL1, sample_offset + sample), dump)) begin
         dump_obs_t item;
+        if (seen.size() == 0) begin
+          if (missing == 0) first_missing = sample;
+          missing++;
+          continue;
+        end
         item = seen.pop_front();
         if (256 * longint'(item.entry.block) + longint'(item.entry.offset) != sample
             || item.acc !== dump) begin
@@ -152,6 +168,17 @@
         end
       end
     end
+
+    // leftovers on either side
+    if (missing > 0) begin
+      note_error($sformatf("direct reference: %0d dumps from sample %0d on have no design dump",
+                           missing, first_missing));
+    end
+    if (seen.size() > 0) begin
+      note_error($sformatf("direct reference: %0d design dumps after its last dump, first %s",
+                           seen.size(), hwk_env_scoreboard::entry_text(seen[0].entry)));
+    end
+    if (agree == 0) note_error("direct reference agrees with no design dump");
     $display("direct reference agrees with %0d design dumps", agree);
   endtask
 
@@ -290,6 +317,7 @@
     int unsigned     lengths[6] = '{1, 2, 4, 5, 10, 20};
     bit              dump_seen;
     bit              epoch_seen;
+    bit              latch_seen;
     int              edge_offset;
     int              sixteenths;
 
@@ -329,17 +357,20 @@
         if (entry_log[k].entry.kind == EntryEpoch) epoch_seen = 1'b1;
       end
     end
-    if (!dump_seen) note_error("no dump at the bit bit_edge");
-    if (!epoch_seen) note_error("no epoch entry at the bit bit_edge");
+    if (!dump_seen) note_error("no dump at the bit edge");
+    if (!epoch_seen) note_error("no epoch entry at the bit edge");
+    latch_seen = 1'b0;
     foreach (latch_log[k]) begin
       if (latch_log[k].chan == cfg.chan && latch_log[k].sample == bit_edge) begin
+        latch_seen = 1'b1;
         if (latch_log[k].nco.code_chip != 0 || latch_log[k].nco.code_period != 0
             || latch_log[k].nco.code_frac != 0) begin
-          note_error($sformatf("latch at the bit bit_edge: %s",
+          note_error($sformatf("latch at the bit edge: %s",
                                hwk_env_scoreboard::nco_text(latch_log[k].nco)));
         end
       end
     end
+    if (!latch_seen) note_error("no latch at the bit edge");
   endtask
 
   // an aided L2 channel while the L1 rate steps through zero Doppler
@@ -1059,6 +1090,7 @@
     longint unsigned index_before;
     longint unsigned index_after;
 
+    needs_dumps = 1'b0;
     u_rf.set_ratio(4.0);
     reset_all();
     expect_write(RegIrqEnable, 32'h4, RespOkay, "enable FIFO_OVERFLOW");
