@@ -73,6 +73,27 @@ package hwk_be_pkg;
   localparam int unsigned HoCredits = 2;
   localparam int unsigned HoCreditW = $clog2(HoCredits + 1);
 
+  // crossings of the lock part
+  typedef struct packed {
+    logic     clear_valid;
+    install_t clear;
+    logic     dump_valid;
+    lock_in_t dump;
+    logic     ho_valid;
+    ho_in_t   ho;
+    reg_req_t req;
+  } to_lock_t;
+
+  typedef struct packed {
+    logic      dump_credit;
+    logic      lock_valid;
+    lock_out_t lock;
+    logic      ho_credit;
+    logic      ho_valid;
+    ho_out_t   ho;
+    reg_rsp_t  rsp;
+  } from_lock_t;
+
   typedef struct packed {
     be_entry_kind_e kind;
     channel_t       chan;

@@ -400,97 +400,68 @@ module hwk_be_top
     end
   end
 
-  localparam int unsigned ToLockW = 2 + $bits(
-      install_t
-  ) + $bits(
-      lock_in_t
-  ) + 1 + $bits(
-      ho_in_t
-  ) + $bits(
-      reg_req_t
-  );
-  localparam int unsigned FromLockW = 2 + $bits(
-      lock_out_t
-  ) + 2 + $bits(
-      ho_out_t
-  ) + $bits(
-      reg_rsp_t
-  );
+  to_lock_t   to_lock;
+  to_lock_t   part_in;
+  from_lock_t part_out;
+  from_lock_t from_lock;
 
-  logic part_clear_valid;
-  install_t part_clear;
-  logic part_dump_valid;
-  lock_in_t part_dump;
-  logic part_ho_valid;
-  ho_in_t part_ho;
-  reg_req_t part_req;
-  logic part_dump_credit;
-  logic part_lock_valid;
-  lock_out_t part_lock;
-  logic part_ho_credit;
-  logic part_ho_out_valid;
-  ho_out_t part_ho_out;
-  reg_rsp_t part_rsp;
+  assign to_lock = '{
+          clear_valid: clear_valid_q,
+          clear: clear_q,
+          dump_valid: lock_send_valid,
+          dump: lock_send_entry,
+          ho_valid: ho_send_valid,
+          ho: ho_send_entry,
+          req: lock_req
+      };
 
   hwk_be_cross #(
-      .Width (ToLockW),
+      .Width ($bits(to_lock_t)),
       .Stages(CrossStages)
   ) u_to_lock (
-      .clk_i(clk_i),
+      .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i({
-        clear_valid_q,
-        lock_send_valid,
-        clear_q,
-        lock_send_entry,
-        ho_send_valid,
-        ho_send_entry,
-        lock_req
-      }),
-      .data_o({
-        part_clear_valid, part_dump_valid, part_clear, part_dump, part_ho_valid, part_ho, part_req
-      })
+      .data_i(to_lock),
+      .data_o(part_in)
   );
 
   hwk_be_lock u_lock (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .jump_row_i   (jump_row_i),
-      .clear_valid_i(part_clear_valid),
-      .clear_i      (part_clear),
-      .dump_valid_i (part_dump_valid),
-      .dump_i       (part_dump),
-      .dump_credit_o(part_dump_credit),
-      .lock_valid_o (part_lock_valid),
-      .lock_o       (part_lock),
-      .ho_valid_i   (part_ho_valid),
-      .ho_i         (part_ho),
-      .ho_credit_o  (part_ho_credit),
-      .ho_valid_o   (part_ho_out_valid),
-      .ho_o         (part_ho_out),
-      .reg_req_i    (part_req),
-      .reg_rsp_o    (part_rsp)
+      .clear_valid_i(part_in.clear_valid),
+      .clear_i      (part_in.clear),
+      .dump_valid_i (part_in.dump_valid),
+      .dump_i       (part_in.dump),
+      .dump_credit_o(part_out.dump_credit),
+      .lock_valid_o (part_out.lock_valid),
+      .lock_o       (part_out.lock),
+      .ho_valid_i   (part_in.ho_valid),
+      .ho_i         (part_in.ho),
+      .ho_credit_o  (part_out.ho_credit),
+      .ho_valid_o   (part_out.ho_valid),
+      .ho_o         (part_out.ho),
+      .reg_req_i    (part_in.req),
+      .reg_rsp_o    (part_out.rsp)
   );
 
   hwk_be_cross #(
-      .Width (FromLockW),
+      .Width ($bits(from_lock_t)),
       .Stages(CrossStages)
   ) u_from_lock (
-      .clk_i(clk_i),
+      .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i({
-        part_dump_credit,
-        part_lock_valid,
-        part_lock,
-        part_ho_credit,
-        part_ho_out_valid,
-        part_ho_out,
-        part_rsp
-      }),
-      .data_o({
-        lock_credit, lock_back_valid, lock_back, ho_credit, ho_back_valid, ho_back, lock_rsp
-      })
+      .data_i(part_out),
+      .data_o(from_lock)
   );
+
+  assign lock_credit = from_lock.dump_credit;
+  assign lock_back_valid = from_lock.lock_valid;
+  assign lock_back = from_lock.lock;
+  assign ho_credit = from_lock.ho_credit;
+  assign ho_back_valid = from_lock.ho_valid;
+  assign ho_back = from_lock.ho;
+  assign lock_rsp = from_lock.rsp;
 
   // control-context engine, shared by completions and installs
   logic op_valid;

@@ -603,8 +603,8 @@ reported and do not fail `make test`.
   registered, credited crossings. The arithmetic part, the sequencer front
   and the sequencer settings are still one block of about 111,000 cells in
   `hwk_be_top`, which was not synthesized again, and the queue and the
-  context buffer's wide fields are still in flops. `hwk_be_top` holds about
-  750 lines of logic, past the 600 at which a module is split.
+  context buffer's wide fields are still in flops. `hwk_be_top` is about
+  700 lines long, past the 600 lines of logic at which a module is split.
 - The lock and handover part misses 533 MHz by 51.4 ps at
   `make synth UNIT=be_lock`, from the lock state RAM through 35 levels into
   the bit-sync rank register `u_hist.rank_q`, the path that the whole
