@@ -416,3 +416,121 @@ against the plan once the first whole-block synthesis had been run.
        recovery slack at both corners for every ``make pnr`` run and fails
        a run with negative recovery slack. The runs on
        this release are in the README ("Layout").
+
+Implementation review
+---------------------
+
+The RTL was read against the specification for the crossings between clock
+domains and between units, for logic depth at 533 MHz and for testbench
+checks that cannot fail, and the whole block's first synthesis under the
+present SDC was read for its failing paths. Each row is a fault found in
+that reading, the change to the RTL, the testbench or the specification,
+and the run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IR1
+     - The L1 and L2 samples crossed to the core clock in two asynchronous
+       FIFOs, each with its own write-pointer synchronizer, and only the L1
+       valid decided whether a pair was kept. In silicon the synchronizers
+       can settle on different core edges, so a pair could take an L2
+       sample from a slot not yet written (the pair from eight pushes
+       earlier) and pass it to the rings, the stream and the snapshot with
+       no flag. An overflow looked only at the L1 write ready, so a refusal
+       by the L2 FIFO alone left L2 one pair behind until reset. RTL
+       simulation cannot show either case, because both synchronizers
+       behave alike there.
+     - data corruption (high)
+     - Both bands, the discard bit and the lost bit share one entry of one
+       ``hwk_fifo_async`` of eight entries of 18 bits, so one pointer pair
+       crosses and one write ready decides an overflow. The sample port's
+       ports and depth are unchanged, and the SDC names the one FIFO.
+     - The structure itself. ``overflow_marks_next_a`` checks the lost mark
+       behind every refused pair. The ``sp``, ``snap`` and ``top`` CI lists
+       and the ``fifo_async`` proof pass on the changed RTL.
+   * - IR2
+     - The snapshot read port returned no valid. The acquisition controller
+       kept its side band in a shift register ``SnapReadLatency + 1`` deep
+       and assumed the data came back exactly three cycles after its
+       request, so a register added on the read data for layout would have
+       shifted every word against its tag, chips and phases with no check
+       firing.
+     - data corruption (medium)
+     - The decimator returns a registered ``rd_valid_o`` with
+       ``rd_data_o``. The controller reads the snapshot for every word it
+       issues, code frames included, and keeps the side band in a seven-entry
+       FIFO that the returned valid pops. Assertions check that the FIFO
+       never overflows, is never popped empty and is empty while the
+       controller is idle.
+     - ``acq_smoke/search_read_delay1``,
+       ``acq_smoke/cm_host_read_delay2`` and
+       ``acq_engine/search_read_delay1`` run with one or two registers
+       added on the bench's read path and stay bit exact. ``tb_snap``
+       checks ``rd_valid_o`` against every word it reads. The ``acq``,
+       ``acq_top``, ``acq_track``, ``snap`` and ``top`` CI lists pass.
+   * - IR3
+     - A write response whose ID is neither ring's was accepted and dropped.
+       Only an assertion noticed it. The in-flight count of the ring it
+       belonged to never came back down, so after four such responses that
+       ring stalled with no status bit.
+     - stalled ring (low)
+     - A response with an unknown ID stops both rings as an error response
+       does and raises both error causes. Because the burst it answers
+       cannot be known, resuming or enabling either ring is refused with
+       SLVERR until a core reset. The assertion is now a cover point.
+     - ``dma/unknown_id_s11`` checks the stopped bits, the error interrupts,
+       the write indices and drop counts, the refused writes and a clean
+       restart after a core reset. The ``dma`` and ``top`` CI lists and
+       the ``dma_ring`` proofs pass.
+   * - IR4
+     - The lock unit ranked its bit-sync histogram in the cycle of the state
+       RAM read, through the bump select, a five-way group select and three
+       compare-selects, 38 levels in the whole block (-126.5 ps).
+     - missed clock
+     - The bins, the bumped bin and the eligibility are registered from the
+       RAM outputs, and each group of four bins is ranked a slot ahead both
+       as read and with the increment, so the sign change only selects
+       between two registered ranks. No slot of the lock unit moves.
+     - The lock, ``be_lock``, ``be_model`` and ``be_smoke`` CI lists bit
+       exact, and ``make synth UNIT=lock`` (no path from the RAM reaches the
+       rank register, +999.5 ps at 19 levels into it). The whole block's
+       ``make synth`` is in the README.
+   * - IR5
+     - The NCO part's first-beat flag selected, on beat 0 of a visit,
+       between the setup copy and the running recurrences for every arm,
+       the NCO state and the lane outputs, about 2,000 mux bits behind one
+       flag, 31 to 33 levels in the whole block (-72.6 ps on 220 endpoints).
+     - missed clock
+     - The recurrence registers load the setup values from the last beat of
+       a visit until the cycle before beat 0, which replaces the copy and
+       the beat-0 select. The front part steps its setup chain in two
+       halves in the second and third setup cycles (-1.8 ps before).
+     - The corr, ``corr_model``, top, loops and sched CI lists bit exact, and
+       ``make synth UNIT=corr_nco`` (+1,509.9 ps at 6 levels from the flag)
+       and ``UNIT=corr_front`` (+623.0 ps on the chain).
+   * - IR6
+     - The direct-reference check of a C/A channel (``cross_check``) stopped
+       at the design's last dump, so it passed with a missing or extra dump
+       and with no dump agreeing.
+     - test cannot fail
+     - The check compares the whole window on both sides and fails unless
+       at least one dump agrees.
+     - ``top/ca_open`` and ``ca_open_seed2``. A dropped, removed or added
+       dump, each planted in a copy of the bench, failed the check.
+   * - IR7
+     - The bit-edge latch check of ``top/events`` passed when no latch was
+       logged at the bit edge, and the top-level harness passed a test that
+       started a channel and compared no dump with the model.
+     - test cannot fail
+     - The latch check needs the latch. The harness fails a test that starts
+       a channel and compares no dump, and a test that starts none says so.
+     - ``top/events`` and every top-level run. A removed latch and an unfed
+       model, planted in a copy of the bench, failed. Three runs that
+       compared no dump fail the rule and are known issues in the README.

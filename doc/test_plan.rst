@@ -72,7 +72,20 @@ Benches
        must take effect. The register block's own registers, the sample
        port, the snapshot decimator and the acquisition controller have no
        stated rule for such a write, so only an answer is required there
-       and the run prints what it saw
+       and the run prints what it saw. ``doppler_zero`` commits an L1
+       channel eight times, stepping its Doppler through zero, with a code
+       epoch in the fourth block of each commit, and checks the aided phase
+       advance of its L2 channel against the 60/77 split in every block from
+       the second commit on (at least 40 blocks). The aiding terms are written by the back end, so this run adds
+       the back-end model, and the L2 channel's write-backs and its CM dump
+       are compared like those of the L1 channel. The ``dma`` runs start
+       each CM channel so that its first dump falls between the first two
+       epochs, and the records carry its prompt from then on. ``strobes``
+       starts its C/A channel about four blocks before a code epoch, so that
+       it dumps before the run ends.
+       ``doppler_zero``, ``dma`` and ``strobes`` fail unless every channel
+       they start has a dump compared with the model, and ``doppler_zero``
+       requires one for each commit of the L1 channel
    * - ``tb_top`` (``acq_*`` runs)
      - ``hwk_top``
      - An L1 capture of satellites at known code phase and Doppler, a search
@@ -238,7 +251,8 @@ Benches
      - ``hwk_meas_top``, ``hwk_dma_top``
      - Record sets and the view, epoch scheduling and refusals, snapshot
        latches on the epoch sample left out of records, ring pointers, full
-       ring and FIFO, error responses, reset under traffic
+       ring and FIFO, error responses, a response with an unknown ID, reset
+       under traffic
    * - ``tb_epoch``
      - ``hwk_sched_top`` and ``hwk_meas_epoch``
      - ``EPOCH_START_HI`` rebases to the next block with the decision swept
@@ -280,7 +294,11 @@ Benches
        then CM searches on the same snapshot with the window and Doppler
        centre from an L1 latch, each of the three source statuses, a
        positive and a negative L1 Doppler, and the search itself bit exact
-       against the model.
+       against the model. The bench's snapshot store returns the read data
+       and its valid ``SnapReadLatency`` cycles after the request, plus the
+       registers that ``+read_delay`` adds. ``search_read_delay1`` (both
+       benches) and ``cm_host_read_delay2`` repeat their runs with one and
+       two added registers and must stay bit exact.
 
 Coverage
 --------
@@ -462,7 +480,8 @@ register block's checker is bound in the top-level benches only, because
        ``hwk_dma_ring``
      - A record on a full ring, on a full FIFO and on a stopped ring, a failed
        burst, a resume after a stop, drops and error stops of each ring, an
-       SLVERR and a DECERR response, and a reset with a burst in flight.
+       SLVERR and a DECERR response, a response with an unknown ID, and a
+       reset with a burst in flight.
    * - Acquisition records
      - ``hwk_cov_acq``, ``hwk_acq_top``
      - A C/A record, a CM record, each CM error status (no latch, no lock, no
