@@ -382,7 +382,7 @@ against the plan once the first whole-block synthesis had been run.
        (queue, context buffer, completion) and sequencer settings (install,
        channel settings, register block).
      - Partly covered. The lock and handover part is cut
-       (``hwk_be_lock``, 37,514 cells after ``make synth UNIT=be_lock``).
+       (``hwk_be_lock``, 37,893 cells after ``make synth UNIT=be_lock``).
        The other three parts are still one block of about 111,000 cells
        (README, known issues).
    * - CR9

@@ -609,9 +609,11 @@ return in order from flops. The crossing adds two cycles before the lock
 unit, so the issue-slot counter now starts at 9 instead of 11 on a dispatch
 into an empty back end, and a burst entry still reaches the loop filter in
 slot 0. With one extra register on every crossing (``be_model_cross``) the
-records stay bit exact against the model. ``make synth UNIT=be_lock`` misses
-533 MHz inside the lock unit on the path from its state RAM to the bit-sync
-rank register, which the part's own run shows at 35 levels. The arithmetic
+records stay bit exact against the model. Before the lock unit's registered ranking
+``make synth UNIT=be_lock`` missed 533 MHz by 51.4 ps inside the lock unit,
+from its state RAM to the bit-sync rank register, and it now meets it. The
+part registers its handover output, so the lock unit's own ``ho_o`` and
+``ho_ready_o`` paths stay inside the part. The arithmetic
 part, the sequencer front and the sequencer settings were not cut, and the
 rest of the back end was not synthesized again.
 
