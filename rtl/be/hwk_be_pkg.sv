@@ -11,7 +11,7 @@ package hwk_be_pkg;
 
   // slot of a dispatch into an empty back end, so that the entry reaches the loop filter in
   // slot 0
-  localparam issue_slot_t DispatchSlot = 4'd11;
+  localparam issue_slot_t DispatchSlot = 4'd9;
 
   typedef struct packed {
     be_entry_kind_e kind;
@@ -66,6 +66,33 @@ package hwk_be_pkg;
   // loop results and handover changes waiting for their updates
   localparam int unsigned ResultDepth = 4;
   localparam int unsigned HoDepth = ResultDepth + 1;
+
+  // fifo places at the lock part's inputs
+  localparam int unsigned LockCredits = 2;
+  localparam int unsigned LockCreditW = $clog2(LockCredits + 1);
+  localparam int unsigned HoCredits = 2;
+  localparam int unsigned HoCreditW = $clog2(HoCredits + 1);
+
+  // crossings of the lock part
+  typedef struct packed {
+    logic     clear_valid;
+    install_t clear;
+    logic     dump_valid;
+    lock_in_t dump;
+    logic     ho_valid;
+    ho_in_t   ho;
+    reg_req_t req;
+  } to_lock_t;
+
+  typedef struct packed {
+    logic      dump_credit;
+    logic      lock_valid;
+    lock_out_t lock;
+    logic      ho_credit;
+    logic      ho_valid;
+    ho_out_t   ho;
+    reg_rsp_t  rsp;
+  } from_lock_t;
 
   typedef struct packed {
     be_entry_kind_e kind;

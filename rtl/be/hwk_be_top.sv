@@ -5,7 +5,9 @@ module hwk_be_top
   import hwk_loop_pkg::*;
   import hwk_lock_pkg::*;
   import hwk_be_pkg::*;
-(
+#(
+    parameter int unsigned CrossStages = 0
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  carr_rate_t                l1_if_rate_i,
@@ -328,17 +330,33 @@ module hwk_be_top
   logic [RobCountW+1:0] track_count;
   logic [RobCountW-1:0] ho_count;
 
+  logic lock_send_valid;
+  lock_in_t lock_send_entry;
+  logic lock_credit;
+  logic lock_back_valid;
+  lock_out_t lock_back;
+  logic ho_send_valid;
+  ho_in_t ho_send_entry;
+  logic ho_credit;
+  logic ho_back_valid;
+  ho_out_t ho_back;
+
   hwk_be_track u_track (
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .l1_if_rate_i(l1_if_rate_q),
       .l2_if_rate_i(l2_if_rate),
       .coef_i(coef),
-      .jump_row_i(jump_row_i),
-      .lock_req_i(lock_req),
-      .lock_rsp_o(lock_rsp),
-      .install_take_i(install_take),
-      .install_i(install_i),
+      .lock_valid_o(lock_send_valid),
+      .lock_o(lock_send_entry),
+      .lock_credit_i(lock_credit),
+      .lock_valid_i(lock_back_valid),
+      .lock_i(lock_back),
+      .ho_in_valid_o(ho_send_valid),
+      .ho_in_o(ho_send_entry),
+      .ho_in_credit_i(ho_credit),
+      .ho_out_valid_i(ho_back_valid),
+      .ho_out_i(ho_back),
       .entry_dump_i(entry_dump),
       .entry_ctx_i(entry_ctx),
       .entry_early_i  ((entry_cfg.mode == ModeCl) ?
@@ -360,6 +378,90 @@ module hwk_be_top
       .in_flight_o(track_count),
       .ho_count_o(ho_count)
   );
+
+  // lock and handover part
+  // Every crossing to and from the part can take extra register stages in a bench build. Each
+  // one only delays its entries, because the part takes entries against credits and returns its
+  // results in order.
+  logic clear_valid_q;
+  install_t clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_valid_q <= 1'b0;
+    end else begin
+      clear_valid_q <= install_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (install_take) begin
+      clear_q <= install_i;
+    end
+  end
+
+  to_lock_t   to_lock;
+  to_lock_t   part_in;
+  from_lock_t part_out;
+  from_lock_t from_lock;
+
+  assign to_lock = '{
+          clear_valid: clear_valid_q,
+          clear: clear_q,
+          dump_valid: lock_send_valid,
+          dump: lock_send_entry,
+          ho_valid: ho_send_valid,
+          ho: ho_send_entry,
+          req: lock_req
+      };
+
+  hwk_be_cross #(
+      .Width ($bits(to_lock_t)),
+      .Stages(CrossStages)
+  ) u_to_lock (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(to_lock),
+      .data_o(part_in)
+  );
+
+  hwk_be_lock u_lock (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .jump_row_i   (jump_row_i),
+      .clear_valid_i(part_in.clear_valid),
+      .clear_i      (part_in.clear),
+      .dump_valid_i (part_in.dump_valid),
+      .dump_i       (part_in.dump),
+      .dump_credit_o(part_out.dump_credit),
+      .lock_valid_o (part_out.lock_valid),
+      .lock_o       (part_out.lock),
+      .ho_valid_i   (part_in.ho_valid),
+      .ho_i         (part_in.ho),
+      .ho_credit_o  (part_out.ho_credit),
+      .ho_valid_o   (part_out.ho_valid),
+      .ho_o         (part_out.ho),
+      .reg_req_i    (part_in.req),
+      .reg_rsp_o    (part_out.rsp)
+  );
+
+  hwk_be_cross #(
+      .Width ($bits(from_lock_t)),
+      .Stages(CrossStages)
+  ) u_from_lock (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(part_out),
+      .data_o(from_lock)
+  );
+
+  assign lock_credit = from_lock.dump_credit;
+  assign lock_back_valid = from_lock.lock_valid;
+  assign lock_back = from_lock.lock;
+  assign ho_credit = from_lock.ho_credit;
+  assign ho_back_valid = from_lock.ho_valid;
+  assign ho_back = from_lock.ho;
+  assign lock_rsp = from_lock.rsp;
 
   // control-context engine, shared by completions and installs
   logic op_valid;
