@@ -231,7 +231,7 @@ the area includes the RAM macros, and the worst path is the first line of
 
 | Run | RTL, constraints | Cells | Flops | Area (um2) | RAM macros | Worst setup slack at 533 MHz | Worst path |
 |---|---|---|---|---|---|---|---|
-| `make synth UNIT=be` | this release, 150 ps SDC | 148,848 |  | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |  |
+| `make synth UNIT=be` | the RTL before the back end's reset entry, registered outputs and lock part, 150 ps SDC | 148,848 |  | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |  |
 | `make synth UNIT=be` | this release before the circulating CORDIC and the context RAM, 150 ps SDC | 212,606 |  | 43,747 | 9 | missed: -653.0 ps on paths from or to ports, -128.5 ps between registers in `hwk_lock_hist` |  |
 | `make synth UNIT=lock` | this release, present SDC | 33,214 | 4,096 | 10,447 | 4 | missed: -938.0 ps on 146 endpoints, all to the handover outputs `ho_o` and `ho_ready_o`; `u_hist.rank_q` +999.5 ps (19 levels) | `u_regs.ho_cfg_o` to `ho_o` (25 levels) |
 | `make synth UNIT=lock` | this release before the lock unit's registered ranking, earlier SDC | 32,734 |  | 10,352 | 4 | +3.1 ps |  |
@@ -443,8 +443,8 @@ maximum over the register clock pins) at both corners. It fails on a missing
 or unreadable report, on a missed sign-off and on a port reference pin more
 than 50 ps from the mean insertion delay. The small units are laid out whole
 and the FFT engine, correlator and acquisition controller as their cut
-parts. The back end (148,848 cells) has not been cut into its layout parts
-on this release and has no layout run.
+parts. Of the back end's four layout parts only the lock and handover part
+(`hwk_be_lock`) is cut, and the back end has no layout run.
 
 Runs with the present SDC and the reset entry registers, which are the runs
 that count for sign-off. Each gives the RTL it ran on:
