@@ -295,7 +295,9 @@ buffer RAM into its sum (+86.1 ps) and a CORDIC stage (+102.1 ps). The
 worst port paths are the DMA writer's ready inputs into the skid entries
 (+128.1 ps) and `m_axi_bready_o` (+147.2 ps), and `unregistered_outputs.txt`
 lists no output and no path from an input to an output. Yosys took
-28 minutes with a peak of 3.1 GB.
+28 minutes with a peak of 3.1 GB. The back end's lock part, with its
+registered crossings, landed after this run, and the whole block was not
+synthesized again.
 
 The run before it, on the RTL before the lock unit's registered ranking, the
 NCO part's setup load and the front part's split setup chain, missed by
