@@ -231,6 +231,7 @@ the area includes the RAM macros, and the worst path is the first line of
 
 | Run | RTL, constraints | Cells | Flops | Area (um2) | RAM macros | Worst setup slack at 533 MHz | Worst path |
 |---|---|---|---|---|---|---|---|
+| `make synth UNIT=be` | this release, present SDC | 156,131 | 25,279 | 39,990 | 12 | missed: -204.3 ps on 336 endpoints, all at output ports | `u_ctl.op_q` to `ctl_wr_o` (9 levels) |
 | `make synth UNIT=be` | the RTL before the back end's reset entry, registered outputs and lock part, 150 ps SDC | 148,848 |  | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |  |
 | `make synth UNIT=be` | this release before the circulating CORDIC and the context RAM, 150 ps SDC | 212,606 |  | 43,747 | 9 | missed: -653.0 ps on paths from or to ports, -128.5 ps between registers in `hwk_lock_hist` |  |
 | `make synth UNIT=lock` | this release, present SDC | 33,214 | 4,096 | 10,447 | 4 | missed: -938.0 ps on 146 endpoints, all to the handover outputs `ho_o` and `ho_ready_o`; `u_hist.rank_q` +999.5 ps (19 levels) | `u_regs.ho_cfg_o` to `ho_o` (25 levels) |
@@ -644,13 +645,15 @@ reported and do not fail `make test`.
   `hwk_be_top`, which was not synthesized again, and the queue and the
   context buffer's wide fields are still in flops. `hwk_be_top` is about
   700 lines long, past the 600 lines of logic at which a module is split.
-- The back end misses setup by 637.9 ps at `make synth UNIT=be`, on paths
-  from `ctl_wr_ready_i` and `reg_req_i` and to the combinational outputs
-  `install_ready_o`, `be_idle_o` and `release_chan_o`. Paths between
-  registers have +49.5 ps, from a timing query on the flow netlist that no
-  make target runs. It was measured before the scheduler's registered
-  context answers, and before those three outputs and `be_ready_o` came
-  from flops. The back end was not synthesized again.
+- The back end as one unit misses setup by 204.3 ps at `make synth UNIT=be`
+  (156,131 cells with its lock part), on 336 endpoints that are all output
+  ports not driven from a register: the control-context write and read
+  request (`ctl_wr_o`, `ctl_wr_valid_o`, `ctl_rd_valid_o`,
+  `ctl_rd_chan_o`, from the control-context engine's operation registers
+  through up to 9 levels) and `fields_o`, which comes from the report RAM
+  and its read hold register. No path runs from an input to an output, and
+  every path between registers meets. These outputs must leave registers
+  before the back end's remaining parts can be laid out.
 - The back end's 40-dump burst leaves 3 cycles under the bench's limit of
   760 (757 worst). `be_model/model_s11` can push four round markers in 144
   cycles, far above the specified marker rate. It tripped `marker_margin_a`
