@@ -570,6 +570,7 @@
       "handover": test_handover();
       "trials": test_trials();
       "design_trials": test_design_trials();
+      "l1_trials": test_l1_trials();
       default: fail_now($sformatf("unknown test %s", test_name));
     endcase
   endtask
