@@ -12,7 +12,13 @@ cov=$build/cov/$suite
 rm -rf "$cov"
 mkdir -p "$build" "$cov"
 ls dv/tests/$suite/*.list > /dev/null 2>&1 || { echo "no test lists in dv/tests/$suite"; exit 1; }
-cat dv/tests/$suite/*.list > "$list"
+# RUNS, an extended regex, keeps only the lines whose bench/name matches it
+if [ -n "${RUNS:-}" ]; then
+  cat dv/tests/$suite/*.list | awk -v runs="$RUNS" '/^[[:space:]]*(#|$)/ || ($1 "/" $2) ~ runs' > "$list"
+  grep -qvE '^\s*(#|$)' "$list" || { echo "no run in dv/tests/$suite matches $RUNS"; exit 1; }
+else
+  cat dv/tests/$suite/*.list > "$list"
+fi
 
 build_one() {
   bench=$1

@@ -730,7 +730,7 @@ Python 3 with NumPy, and ccache when it is installed.
 | `make coverage` | merges the coverage files of the last `make test` and checks every unit and the whole RTL against 90% of lines and branches and every cover point of `dv/cov`, with exclusions and shortfalls listed with reasons in `dv/cov/exclusions.txt` and `dv/cov/shortfalls.txt`; it fails on a CI run with no coverage file and on a line it cannot read |
 | `make formal` | the SymbiYosys proofs in `dv/formal/proofs.list`; an undecided or timed-out proof fails |
 | `make mutants` | applies the mutation table's rows of the units listed in `dv/mutants/units.txt` to copies of `rtl/` and runs the named test |
-| `make accept` | the long runs in `dv/tests/accept/*.list` |
+| `make accept` | the long runs in `dv/tests/accept/*.list`, each stopped after 7,200 s, or only those whose `bench/name` matches the extended regex `RUNS` |
 | `make tb TB=name` | builds one bench |
 | `make synth` | synthesizes `hwk_top`, or a unit or part with `UNIT=name` |
 | `make submodules` | cells, flops and area of each submodule of every unit but the back end (or of `UNIT=name`), from yosys with one level of hierarchy kept and the ASAP7 slow-corner cells |
