@@ -54,7 +54,8 @@ run_one() {
     echo "FAIL $bench/$name (no binary)"; return
   fi
   TIMEFORMAT='%R %U %S'
-  { time timeout "$RUN_TIMEOUT" "$BUILD/tests/$bench/sim" +verilator+rand+reset+2 \
+  # line-buffered, so that a run stopped by the time limit leaves its log up to that point
+  { time timeout "$RUN_TIMEOUT" stdbuf -oL "$BUILD/tests/$bench/sim" +verilator+rand+reset+2 \
       +verilator+coverage+file+"$COV/$bench.$name.dat" "$@" > "$log" 2>&1; } 2> "$log.time"
   rc=$?
   took=$(awk '{printf "%.0fs %.0f CPU-s", $1, $2 + $3}' "$log.time")
