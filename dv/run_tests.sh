@@ -54,8 +54,11 @@ run_one() {
     echo "FAIL $bench/$name (no binary)"; return
   fi
   TIMEFORMAT='%R %U %S'
-  # line-buffered, so that a run stopped by the time limit leaves its log up to that point
-  { time timeout "$RUN_TIMEOUT" stdbuf -oL "$BUILD/tests/$bench/sim" +verilator+rand+reset+2 \
+  # Each run gets its own session, because the kernel's autogroup scheduling otherwise gives all
+  # runs of the suite one CPU share between them when other sessions load the machine. The log is
+  # line-buffered, so that a run stopped by the time limit leaves its log up to that point.
+  { time timeout "$RUN_TIMEOUT" setsid -w stdbuf -oL "$BUILD/tests/$bench/sim" \
+      +verilator+rand+reset+2 \
       +verilator+coverage+file+"$COV/$bench.$name.dat" "$@" > "$log" 2>&1; } 2> "$log.time"
   rc=$?
   took=$(awk '{printf "%.0fs %.0f CPU-s", $1, $2 + $3}' "$log.time")
