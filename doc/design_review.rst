@@ -242,8 +242,9 @@ Second review
        which lags on the same sample. The rule is in the interface
        specification.
      - ``corr/l2_take_unloaded_s20`` with takeovers where only the verify
-       arm was loaded. Found in the design trial
-       ``l2_handover/design_trials_38db_s411``, which has not been repeated.
+       arm was loaded. Found in the five-pair design trial
+       ``l2_handover/design_trials_38db_s411``, which is now split into
+       one-pair runs that have not been run.
 
 Closure review
 --------------

@@ -92,25 +92,291 @@ no result uses them.
 Handover trials
 ---------------
 
-The 20 staged one-pair trials at 38 dB-Hz (``l2_handover/pair_38db_s501``
-to ``s520``) start the L1 channel and the aided L2 channel on the signal's
-code, Doppler and phase, and compare every dump, write-back, latch, record
-and status read with the model. In 19 of them the true class was verified
-(18 in pass 0, 1 in pass 1), and no wrong class passed verification. Each
-trial took 900 to 2,700 CPU-s.
+The staged one-pair trials at 38 dB-Hz (``l2_handover/pair_38db_s501`` to
+``s520``) stage the L1 channel on the signal and let it declare bit sync and
+reach ``LockPll`` on 20 ms dumps before the aided L2 channel is installed on
+the signal (test plan, "Staged pair trials"). The seed draws the PRN, the L1
+Doppler and the true class, and no two trials draw the same three (for
+the trials not run, as printed by a start of each run). The trials ran on
+the RTL and bench of commit 24350bc, whose last RTL change is adb4b8c, through
+``make accept`` with ``RUNS`` naming them, three at a time and each under
+the 7,200 s run limit. Every run compared every dump, write-back, latch,
+record and status read with the model, and a run that found no difference
+is shown as matched.
 
-In ``s503`` the L2 channel lost phase lock during the search of pass 0. A
-rerun of the same trial with ``+trace_l2 +trace_l1`` showed the cause. The
-L1 channel tracks 1 ms dumps at 38 dB-Hz without bit sync, mostly in FLL,
-and its carrier rate swings by tens of hertz around the true Doppler. Over
-the eleventh search dump the aiding error added up to -0.45 L2 cycle, the
-Costas loop settled half a cycle away, and the filtered phase-lock
-indicator stayed low for the 10 dumps of ``LOCK_PLL_COUNT``, so the state
-fell to FLL at the first verification dump and the pass ended. The pass
-started again and reached the trial's bound of 100 dumps in its search.
-``s507``, ``s511``, ``s513`` and ``s518`` restarted pass 0 in the same way
-and then verified the true class, but their logs carry no trace to confirm
-the cause.
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - PRN
+     - L1 Doppler (Hz)
+     - True class
+     - Class found
+     - Pass
+     - Verified
+     - CPU-s
+     - Against the model
+   * - 501
+     - 31
+     - -1,203
+     - 37
+     - 37
+     - 0
+     - yes
+     - 2,142
+     - every result matched
+   * - 502
+     - 10
+     - -1,495
+     - 44
+     - 44
+     - 0
+     - yes
+     - 2,137
+     - every result matched
+   * - 503
+     - 8
+     - -357
+     - 38
+     - 38
+     - 0
+     - yes
+     - 2,159
+     - every result matched
+   * - 504
+     - 26
+     - +1,961
+     - 6
+     - 6
+     - 0
+     - yes
+     - 2,711
+     - every result matched
+   * - 505
+     - 23
+     - +299
+     - 68
+     - 68
+     - 0
+     - yes
+     - 2,323
+     - every result matched
+   * - 506
+     - 23
+     - +815
+     - 2
+     - 2
+     - 0
+     - yes
+     - 2,682
+     - every result matched
+   * - 507
+     - 27
+     - -218
+     - 65 in pass 0, 12 in pass 1
+     - 12
+     - 1
+     - yes
+     - 2,774
+     - every result matched
+   * - 508
+     - 9
+     - +652
+     - 2
+     - 2
+     - 0
+     - yes
+     - 2,435
+     - every result matched
+   * - 509
+     - 9
+     - +1,226
+     - 44
+     - 44
+     - 0
+     - yes
+     - 2,233
+     - every result matched
+   * - 510
+     - 14
+     - +1,011
+     - 62
+     - stopped before its end
+     -
+     -
+     -
+     -
+   * - 511
+     - 31
+     - +2,905
+     - 59
+     - stopped before its end
+     -
+     -
+     -
+     -
+   * - 512
+     - 32
+     - +993
+     - 52
+     - stopped before its end
+     -
+     -
+     -
+     -
+   * - 513
+     - 15
+     - +477
+     - 30
+     - not run
+     -
+     -
+     -
+     -
+   * - 514
+     - 16
+     - +1,676
+     - 11
+     - not run
+     -
+     -
+     -
+     -
+   * - 515
+     - 15
+     - -1,024
+     - 42
+     - not run
+     -
+     -
+     -
+     -
+   * - 516
+     - 13
+     - +2,253
+     - 73
+     - not run
+     -
+     -
+     -
+     -
+   * - 517
+     - 4
+     - +1,877
+     - 63
+     - not run
+     -
+     -
+     -
+     -
+   * - 518
+     - 16
+     - -457
+     - 24
+     - not run
+     -
+     -
+     -
+     -
+   * - 519
+     - 2
+     - +806
+     - 70
+     - not run
+     -
+     -
+     -
+     -
+   * - 520
+     - 30
+     - +2,601
+     - 37
+     - not run
+     -
+     -
+     -
+     -
+
+Nine of the 20 trials ran to their end, and each verified the true class,
+eight in pass 0 after 35 L2 dumps and ``s507`` in pass 1 after 57. In
+``s507`` the winner of pass 0 failed its first verification dump, and the
+log does not give which class it was. Every verified CL code was within
+0.099 composite chip of the signal at the end. No wrong class passed
+verification, so no trial corrupted data, and no L2 channel lost lock during
+a search. The L1 channel was ready for its partner 0.88 to 1.20 s into the
+signal (745 to 826 L1 dumps), and a trial took 2,137 to 2,774 CPU-s.
+``s510`` to ``s512`` were stopped in their L1 staging after a few minutes,
+and ``s513`` to ``s520`` were not run, for lack of machine time. The runs
+therefore show neither the 18 of 20 of the acceptance figure nor a shortfall
+from it.
+
+Staging of the L1 channel
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the earlier staging the L1 channel tracked 1 ms dumps at 38 dB-Hz without
+bit sync, mostly in ``LockFll``, with the sets of ``tb_loops``, and its
+carrier rate moved by tens of hertz about the true Doppler from dump to
+dump. In ``s503`` the aiding error over the eleventh search dump of pass 0
+added up to -0.45 L2 cycle (one L1 dump was 114 Hz off), the Costas loop
+settled half a cycle away, and the phase-lock indicator stayed low for the
+10 dumps of the ``off`` count of ``LOCK_PLL_COUNT``. The state fell to
+``LockFll`` at the first verification dump, which ended the pass, and the
+search that followed reached the bound of 100 dumps. ``s507``, ``s511``,
+``s513`` and ``s518`` restarted pass 0 in the same way and then verified
+the true class. Those 20 trials ran on earlier RTL with PRN 25 on L1 in
+every trial, because the bench's shuffle did not follow the seed, and 19
+verified the true class (18 in pass 0).
+
+A station runs the L1 channel to bit sync and PLL before it relies on the
+aiding. The sets of ``tb_loops`` cannot do this on 20 ms dumps, because
+their proportional carrier gain of 0.12 per 1 ms dump becomes 2.4 per
+20 ms dump (tracking specification, "Integration time"). The staged trials
+therefore give the L1 channel the L2 sets (0.3 per 20 ms dump). The model
+alone shows that the staging is reached at 38 dB-Hz. The first four trials
+of ``l1_trials_38db_s700`` (``+trials=4``, 204 CPU-s) gave the figures
+below, and the full run of 20 trials was not made.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trial
+     - Bit sync at dump
+     - Ready at dump (signal)
+     - Dumps out of PLL after it
+     - L1 rate error, rms and worst (Hz)
+     - Worst aiding error over one L2 dump (L2 cycle)
+   * - 700
+     - 781
+     - 798 (1.120 s)
+     - 0 of 60
+     - 0.198, 0.462
+     - 0.0072
+   * - 701
+     - 801
+     - 820 (1.179 s)
+     - 0 of 60
+     - 0.206, 0.497
+     - 0.0078
+   * - 702
+     - 801
+     - 806 (0.899 s)
+     - 0 of 60
+     - 0.199, 0.528
+     - 0.0082
+   * - 703
+     - 781
+     - 786 (0.879 s)
+     - 0 of 60
+     - 0.218, 0.630
+     - 0.0098
+
+Code lock was set from the sixth dump in every trial. The mean prompt
+magnitude of the 20 ms dumps is 19.0 to 19.7 times that of the 1 ms dumps,
+so the bit edges were found on the right millisecond. The aiding error of
+the staged L1 channel is about 45 times smaller than the 0.45 cycle that
+ended pass 0 of the earlier ``s503``. The data bits of the staged signal
+change sign at every bit edge, which halves the time to the 40 sign changes
+of ``LOCK_BS_MIN`` against random data. Random data bits were not run.
 
 Acquisition
 -----------

@@ -811,16 +811,46 @@ Design trials
 The ``design_trials`` runs of ``tb_l2_handover`` hand over several
 satellites at once through the top, so that one simulation holds several
 trials of the acceptance figure. Each satellite has a C/A signal and an L2C
-signal of the same PRN at the same C/N0, with the L2 Doppler exactly 60/77 of
-the L1 Doppler and the CL code moved by a whole number of CM periods drawn
-from the seed, which sets the satellite's true class. For pair i, L1 channel
-i + 1 is staged on the C/A signal with a carrier error of up to 2 Hz and a
-code error of up to 0.05 chip. Channel 21 + i is staged in CM mode with
-aiding from it, a carrier error of up to 2 Hz, a code error of up to 0.1 chip
-and a random period count, as in the single handover. The held channel 0
-finds sample index 0. The L1 channels use the coefficient sets 0 and 1 of
-``tb_loops``, and the L2 sets, lock settings, ``HO_THR`` and ``JUMP_ROW`` are
-those of the single handover, with V = 4.
+signal of the same PRN at the same C/N0. The seed draws the values below for
+every satellite, and the log gives them in one line per pair
+(``pair i: PRN p, L1 Doppler ..., true class c``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Range
+   * - PRN
+     - 1 to 32, no PRN twice in one run
+   * - L1 Doppler
+     - -3,000 to +3,000 Hz in steps of 1 Hz, with the L2 Doppler exactly
+       60/77 of it
+   * - True class
+     - 0 to 74
+
+The true class is placed as in the single handover. When pass 0 of a pair
+starts, the bench moves that satellite's CL code by whole CM periods so that
+the class at E0 is the drawn one. For pair i, L1 channel i + 1 is staged on
+the C/A signal with a carrier error of up to 2 Hz and a code error of up to
+0.05 chip. Channel 21 + i is staged in CM mode with aiding from it, a
+carrier error of up to 2 Hz, a code error of up to 0.1 chip and a random
+period count, as in the single handover. The held channel 0 finds sample
+index 0. The L1 channels use the coefficient sets 0 and 1 of ``tb_loops``,
+and the L2 sets, lock settings, ``HO_THR`` and ``JUMP_ROW`` are those of the
+single handover, with V = 4.
+
+With ``+l1_sync`` the L1 channel runs as a station runs it before its
+partner's CL search. Its C/A signal carries data bits that change sign at
+every bit edge, and ``LOCK_IQ_EXTRA`` holds x2 = 3 and xb = 4, the shifts
+that the lock and sync specification gives for 20 ms dumps of both bands.
+``LOCK_BS_MIN`` and ``LOCK_BS_CTRL`` keep their reset values (40 sign
+changes, margin 8, 20 ms after bit sync). The L2 channel is installed only
+when the L1 channel has declared bit sync and its newest six dumps are in
+``LockPll``, and a pair whose L1 channel has not got there after 3,000 dumps
+(``+l1_dumps``) ends as not found. The L1 sets of ``tb_loops`` have a
+proportional carrier gain of 0.12 per 1 ms dump, which is 2.4 per 20 ms dump
+and unstable, so with ``+l1_sync`` the L1 channel takes the L2 sets (0.3 per
+20 ms dump) with an FLL gain of 0.16 per 20 ms dump in its pull-in set.
 
 A visit takes 128 core cycles, so n pairs run at 0.55 (2n + 1) core cycles
 per sample, but at two or more. That leaves every channel and the guide 10%
@@ -893,17 +923,22 @@ at the last trial's end.
 A run lasts until its slowest trial ends. A trial that verifies in pass 0
 needs 20 search dumps, one untested dump, V verification dumps, the
 takeover and two CL dumps after its pull-in, and a trial that needs pass 1
-needs about 26 more. In the two runs made so far the first trial ended after
-about 0.91 s of signal (45 dumps) and the other eight had not ended after
-about 1.05 s, so the pull-in to PLL and code lock at 38 dB-Hz, and in one
-trial a loss of lock during the search, take more than the ten dumps
-assumed when the runs were planned. The split of the 20 trials into four runs of five pairs
-(``design_trials_38db_s410`` to ``s413``) was chosen with that assumption,
-because a larger run costs less CPU per trial and millisecond but waits
-longer for its slowest trial. With longer pull-in a run of five pairs takes
-about 5.5 s of CPU per ms of signal for 1 to 2 s, so up to 11,000 CPU-s,
-which is above the 7,200 s that ``make accept`` allows a run. The split has
-not been measured again.
+needs about 26 more. The 20 trials were first planned as four runs of five
+pairs (seeds 410 to 413) on ten dumps of pull-in. The first two of those
+runs showed that the pull-in at 38 dB-Hz, and in one trial a loss of lock
+during the search, take longer, and that a run of five pairs then needs up
+to 11,000 CPU-s (about 5.5 s of CPU per ms of signal for 1 to 2 s). That is
+above the 7,200 s that ``make accept`` allows a run.
+
+Each of the four runs is therefore split into five runs of one pair
+(``design_trials_38db_s410_p0`` to ``design_trials_38db_s413_p4``).
+``+pair=k`` draws the five satellites of the seed, leaves all of them in the
+signal, and tracks pair k alone at two core cycles per sample. With
+``+l1_sync`` such a run needs 0.9 to 1.2 s of signal before the L2 install
+and at most 100 L2 dumps (2 s) after it. At the 1.9 s of CPU per ms of
+signal of one pair this is estimated at up to 6,000 CPU-s, which has not
+been measured. Note that the run limit is wall time, so on a machine that
+gives a run half a core these runs do not fit.
 
 .. list-table::
    :header-rows: 1
@@ -917,26 +952,21 @@ not been measured again.
      - CI
      - two pairs at 50 dB-Hz, stopped at the first dump of every L2 channel
        (``+dumps=1 +min_found=0``)
-     - passes (40 s of CPU), no handover reached
-   * - ``design_trials_38db_s410``
+     - passes (65 CPU-s on a loaded machine), no handover reached
+   * - ``design_trials_38db_s410_p0`` to ``design_trials_38db_s413_p4``
      - accept
-     - five pairs at 38 dB-Hz
-     - stopped after 5,840 CPU-s with one trial ended: class 34 verified in
-       pass 0 (true class 34) after about 0.91 s of signal, and no difference
-       from the model
-   * - ``design_trials_38db_s411``
-     - accept
-     - five pairs at 38 dB-Hz
-     - stopped after 5,760 CPU-s with one trial ended (pair 3): pass 0 was
-       started again after a loss of lock, and class 42 was verified (true
-       class 42 at the second search start). From the dump at T (block
-       67378) on, the write-backs of its L2 channel differed from the model
-       in the VL arm's CL-slot sum (see below). Not run again since the
-       correction. Listed in the known issues.
-   * - ``design_trials_38db_s412``, ``s413``
-     - accept
-     - five pairs at 38 dB-Hz
+     - one pair of a five-pair seed at 38 dB-Hz, with ``+l1_sync``
      - not run
+
+Before the split, ``design_trials_38db_s410`` was stopped after 5,840 CPU-s
+with one of its five trials ended (class 34 verified in pass 0, true class
+34, no difference from the model). ``design_trials_38db_s411`` was stopped
+after 5,760 CPU-s with one trial ended (pair 3). Its pass 0 was started
+again after a loss of lock, class 42 was verified (the true class at the
+second search start), and from the dump at T on the write-backs of its L2
+channel differed from the model in the VL arm's CL-slot sum (see below).
+``s412`` and ``s413`` were not run. Those runs used the bench's earlier
+draws, so the split runs do not repeat their satellites.
 
 A CI run that reaches the first search result needs about 0.5 s of signal,
 which is over 1,000 CPU-s with two pairs, so the CI run stops at the first
@@ -984,159 +1014,34 @@ The generator, the channel and back-end models and the scoreboard took less
 than 8%, so no check was dropped to shorten a trial.
 
 The runs ``pair_38db_s501`` to ``s520`` are design trials of one pair each
-(``+pairs=1``) with ``+staged``. Both channels start on the signal's code,
-Doppler and carrier phase, and the L2 channel keeps the random period count
-of a CM search. Pass 0 can then start as soon as the lock unit has closed
-its first C/N0 window and seen three dumps in phase lock, which took 7 to 14
-dumps after the install. The pull-in from carrier and code errors is left to
-``handover_38db_s4`` and the five-pair runs. Each run judges its one trial
-by the acceptance rule: the true class is verified in pass 0 or pass 1, no
-wrong class reaches the takeover, and every dump, write-back, latch, record
-and status read matches the model. The pass is reported in
+(``+pairs=1``) with ``+staged`` and ``+l1_sync``. The L1 channel starts on
+the signal's code, Doppler and carrier phase and runs to bit sync and PLL.
+The L2 channel is then installed on the signal's code, Doppler and carrier
+phase with the random period count of a CM search. Pass 0 can start as soon
+as the lock unit has closed the L2 channel's first C/N0 window and seen
+three dumps in phase lock. The pull-in from carrier and code errors is left
+to ``handover_38db_s4`` and the split five-pair runs. Each run judges its
+one trial by the acceptance rule: the true class is verified in pass 0 or
+pass 1, no wrong class reaches the takeover, and every dump, write-back,
+latch, record and status read matches the model. The log gives the drawn
+PRN, Doppler and true class, the L1 dump that completed the L1 staging,
+every search start with the true class at its E0, and the outcome in
 ``FIGURE design_handover_found``.
 
-The L1 PRN is drawn by the simulator's own shuffle, which does not follow
-``+seed``, so every trial tracks PRN 25 on L1. The Doppler, code phases,
-CM and CL codes, class shift and noise all come from the seed.
+The ``l1_trials`` run repeats the L1 staging of ``+l1_sync`` on the channel
+and back-end models alone, one seed per trial, with a PRN, Doppler and code
+phase drawn as in the design trials. It reports the dump that declared bit
+sync, the dump at which the channel was ready for its partner, and, over
+the next 60 dumps (two passes), the dumps out of ``LockPll`` and the error
+of the written L1 carrier rate against the true Doppler. A run fails unless
+every trial is ready and stays in ``LockPll``.
 
-A trial that verifies in pass 0 needs about 35 dumps (0.7 s of signal) and
-about 1,000 CPU-s at two core cycles per sample, and a trial that needs
-pass 1 about 60 dumps and 2,100 CPU-s.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 24 10 10 20
-
-   * - Run
-     - Result
-     - Class verified (true class)
-     - Dumps
-     - CPU-s
-     - CL code error (chip)
-   * - ``pair_38db_s501``
-     - passes
-     - 69 in pass 0 (69)
-     - 35
-     - 927
-     - -0.173
-   * - ``pair_38db_s502``
-     - passes
-     - 25 in pass 1 (25)
-     - 60
-     - 2,084
-     - -0.123
-   * - ``pair_38db_s503``
-     - fails
-     - none, search of pass 0 open at 100 dumps
-     - 100
-     - 3,235
-     -
-   * - ``pair_38db_s504``
-     - passes
-     - 38 in pass 0 (38)
-     - 35
-     - 1,023
-     - -0.026
-   * - ``pair_38db_s505``
-     - passes
-     - 32 in pass 0 (32)
-     - 41
-     - 1,404
-     - -0.124
-   * - ``pair_38db_s506``
-     - passes
-     - 58 in pass 0 (58)
-     - 35
-     - 1,196
-     - +0.035
-   * - ``pair_38db_s507``
-     - passes
-     - 25 in pass 0 (25), second search run
-     - 68
-     - 1,907
-     - +0.042
-   * - ``pair_38db_s508``
-     - passes
-     - 70 in pass 0 (70)
-     - 35
-     - 1,225
-     - -0.004
-   * - ``pair_38db_s509``
-     - passes
-     - 42 in pass 0 (42)
-     - 35
-     - 1,196
-     - -0.060
-   * - ``pair_38db_s510``
-     - passes
-     - 0 in pass 0 (0)
-     - 47
-     - 1,339
-     - -0.071
-   * - ``pair_38db_s511``
-     - passes
-     - 42 in pass 0 (42), second search run
-     - 99
-     - 2,554
-     - +0.010
-   * - ``pair_38db_s512``
-     - passes
-     - 8 in pass 0 (8)
-     - 35
-     - 902
-     - -0.005
-   * - ``pair_38db_s513``
-     - running
-     -
-     -
-     -
-     -
-   * - ``pair_38db_s514``
-     - running
-     -
-     -
-     -
-     -
-   * - ``pair_38db_s515`` to ``s520``
-     - not run
-     -
-     -
-     -
-     -
-
-In ``pair_38db_s503`` pass 0 started at sample 4,546,361, and the channel
-lost lock in it, which ended the pass without a result. The same pass
-started again 1.42 s later, and the run reached the trial's bound of 100
-dumps in that search. Every dump, write-back, latch, record and status read
-matched the model. A rerun with ``+trace_l2 +trace_l1``, which prints the
-model's dumps of both channels, shows the cause. The L1 channel of the pair
-tracks 1 ms dumps at 38 dB-Hz without bit sync, mostly in ``LockFll``, and
-its carrier rate moves by tens of hertz about the true Doppler from dump
-to dump. The L2 channel is aided by 60/77 of that rate. Over the 11th L2
-dump of the search (blocks 29,268 to 30,547) the aiding error adds up to
--0.45 L2 cycle, with one L1 dump 114 Hz off, while over the earlier dumps
-of the search it stays within 0.07 cycle. The Costas phase error of that
-dump is +0.247 cycle, and the loop settles half a cycle away. The filtered phase-lock
-indicator reads cos(2 phi), so it stays below its fraction for the next 10
-dumps, which is the ``off`` count of ``LOCK_PLL_COUNT`` in this bench. The
-lock state falls to ``LockFll`` at the first verify dump, and that ends the
-pass ("Failure and loss of lock" in the lock and sync specification). Code
-lock holds throughout.
-
-``pair_38db_s507`` and ``pair_38db_s511`` show the same pattern. The first
-search run of pass 0 ended without a result in each, and the second (E0 at
-sample 13,328,660 and 23,365,779) verified the true class, in ``s511`` one
-dump before the bound of 100. Their logs hold no trace, so the cause of
-those losses of lock was not checked. Of the 12 trials that ended, 11
-verified the true class (10 in pass 0, 1 in pass 1), one ended open, and no
-wrong class was verified. ``s507`` and ``s510`` to ``s512`` ran on the
-present RTL.
-``pair_38db_s501`` to ``s503`` ran before the figure line was printed
-from one format literal, so their logs show it as a number, and their
-outcome is read from the trial lines above it.
-
-The five-pair run ``design_trials_38db_s411`` has not been repeated. None
-of the staged trials has its seed or its pairs.
+A trial ends 1.6 to 2.0 s into the signal and takes 1.3 to 1.4 s of CPU
+per ms of signal at two core cycles per sample, half to two thirds of it
+before the L2 install. Such a run fits the 7,200 s limit
+only with most of a core. Under the kernel's autogroup scheduling, runs
+started from one session share one CPU share on a machine that other
+sessions load, so the runner starts every run in its own session.
 
 Acquisition runs
 ----------------

@@ -165,7 +165,7 @@ model, and the rows were not repeated. The analysis behind the misses is in
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
 | Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,964,609 cycles | `make accept`, `acq_smoke/budget` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified, repeated on this release's model | `make accept`, `l2_handover/trials_38db_s200` |
-| CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 and aided L2 started on the signal's code, Doppler and phase), every result compared with the model | 18 of 20, no wrong class verified | 19 of 20 verified the true class (18 in pass 0, 1 in pass 1), `s503` found none within its 100-dump limit after an aiding error lost lock in pass 0, no wrong class verified, every trial bit exact; `s507` and `s510` to `s520` ran on the RTL before this release's back-end, part and registered-input changes, the others on the release before | `make accept`, `l2_handover/pair_38db_s501` to `s520` |
+| CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 to bit sync and PLL, then aided L2 on the signal's code, Doppler and phase), PRN, Doppler and true class drawn from the seed, every result compared with the model | 18 of 20, no wrong class verified | not shown on this release's RTL: 9 of 20 trials ran, and each verified the true class (8 in pass 0, `s507` in pass 1) with every result bit exact; no wrong class verified; `s510` to `s512` stopped before their end and `s513` to `s520` not run | `make accept`, `l2_handover/pair_38db_s501` to `s520` |
 | CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes on the RTL before the back-end, part and registered-input changes of this release: class 7 in pass 0, CL code within 0.0449 composite chip, 35 dumps, 69 records and 34 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
 | Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes on the RTL before the back-end, part and registered-input changes of this release: class 74 in pass 0, CL code within 0.0728 composite chip, 38 dumps, 76 records and 37 status reads bit exact | `make accept`, `l2_handover/handover_class74_s2` |
 | Same, CL code blanked over the true class's search period | wrong class fails verification | passes on the RTL before the back-end, part and registered-input changes of this release: wrong class 30 (true 40) failed verification, pass 1 verified class 62 (the true class at its E0), CL code within 0.0964 composite chip, 57 dumps, 114 records and 56 status reads bit exact | `make accept`, `l2_handover/handover_planted_s3` |
@@ -616,21 +616,28 @@ reported and do not fail `make test`.
   finds sample index 0 by stopping the sample clock and counting the
   captured samples in one histogram window, so an error in where index 0
   falls is not visible at the ports.
-- The 20 staged handover trials (19 of 20 true class) ran on the RTL before
-  this release's back-end, part and registered-input changes (`s507` and
-  `s510` to `s520`) or on the release before (the others), and were not
-  repeated on the present RTL. Every staged trial tracks PRN 25 on L1, because the
-  bench's shuffle ignores the seed.
-- At 38 dB-Hz the staged L1 channel tracks 1 ms dumps without bit sync,
-  mostly in FLL, and its aiding error can slip the aided L2 carrier by half
-  a cycle during a CL search. That ended pass 0 of `pair_38db_s503` without
-  a result, and the same restart of pass 0 appears in `s507`, `s511`,
-  `s513` and `s518`, whose logs carry no trace to confirm the cause.
-- `design_trials_38db_s410` to `s413` need more than the 7,200 s run limit
-  and were not repeated.
-- Only two `make accept` rows ran on the present RTL:
-  `loops_l2/tec_iono_fast_dll_s16` passes and `loops_l2/l2_lock_s12` fails
-  (above). The handover, C/N0 and FFT throughput rows ran on the RTL before
+- The staged handover trials through `hwk_top`
+  (`l2_handover/pair_38db_s501` to `s520`) ran to their end for 9 of the 20 seeds
+  on the present RTL, and all 9 verified the true class. `s510` to `s512`
+  were stopped before their end and `s513` to `s520` were not run, so the
+  acceptance figure of 18 of 20 through the top is neither shown nor
+  missed. A trial takes 2,100 to 2,800 CPU-s. In `s507` the winner of
+  pass 0 failed verification, and the bench does not log which class won,
+  so a true class that verification rejected cannot be told from a wrong
+  class that it caught.
+- The staged trials start both channels on the signal's code, Doppler and
+  carrier phase, run the L1 channel on the L2 loop sets, and give its
+  signal data bits that change sign at every bit edge. Random data bits
+  were not run through the top, and of the runs made only
+  `handover_38db_s4` pulls in from carrier and code errors at 38 dB-Hz.
+- The split five-pair runs (`design_trials_38db_s410_p0` to
+  `design_trials_38db_s413_p4`) were not run, and their cost of up to
+  6,000 CPU-s each is an estimate. The L1 staging on the models alone
+  (`l1_trials_38db_s700`) ran for 4 of its 20 trials.
+- Only three `make accept` rows ran on the present RTL:
+  `loops_l2/tec_iono_fast_dll_s16` passes, `loops_l2/l2_lock_s12` fails,
+  and the staged handover trials ran in part (above). The other handover
+  rows and the C/N0 and FFT throughput rows ran on the RTL before
   this release's back-end, part and registered-input changes, and every
   other `loops_l1` and `loops_l2` row, `top/acq_full`,
   `acq_track/acq_track_s21` and `acq_track/acq_cm_l1_s27` on earlier RTL.
