@@ -12,7 +12,13 @@ cov=$build/cov/$suite
 rm -rf "$cov"
 mkdir -p "$build" "$cov"
 ls dv/tests/$suite/*.list > /dev/null 2>&1 || { echo "no test lists in dv/tests/$suite"; exit 1; }
-cat dv/tests/$suite/*.list > "$list"
+# RUNS, an extended regex, keeps only the lines whose bench/name matches it
+if [ -n "${RUNS:-}" ]; then
+  cat dv/tests/$suite/*.list | awk -v runs="$RUNS" '/^[[:space:]]*(#|$)/ || ($1 "/" $2) ~ runs' > "$list"
+  grep -qvE '^\s*(#|$)' "$list" || { echo "no run in dv/tests/$suite matches $RUNS"; exit 1; }
+else
+  cat dv/tests/$suite/*.list > "$list"
+fi
 
 build_one() {
   bench=$1
@@ -48,7 +54,11 @@ run_one() {
     echo "FAIL $bench/$name (no binary)"; return
   fi
   TIMEFORMAT='%R %U %S'
-  { time timeout "$RUN_TIMEOUT" "$BUILD/tests/$bench/sim" +verilator+rand+reset+2 \
+  # Each run gets its own session, because the kernel's autogroup scheduling otherwise gives all
+  # runs of the suite one CPU share between them when other sessions load the machine. The log is
+  # line-buffered, so that a run stopped by the time limit leaves its log up to that point.
+  { time timeout "$RUN_TIMEOUT" setsid -w stdbuf -oL "$BUILD/tests/$bench/sim" \
+      +verilator+rand+reset+2 \
       +verilator+coverage+file+"$COV/$bench.$name.dat" "$@" > "$log" 2>&1; } 2> "$log.time"
   rc=$?
   took=$(awk '{printf "%.0fs %.0f CPU-s", $1, $2 + $3}' "$log.time")
