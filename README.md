@@ -456,6 +456,7 @@ that count for sign-off. Each gives the RTL it ran on:
 |---|---|---|
 | `make pnr UNIT=regs` | routed and filled, met, this release | 2,387 cells after synthesis, 3,348 after placement, 5,389 MB peak, 454 um2, 36.7% utilization, setup WNS 52.8 ps and TNS 0.0 ps (slow), hold WNS 11.9 ps (fast), 0 unrouted nets, 0 router DRC violations, 0 hold buffers, reset recovery WNS 986.2 ps (slow) and 992.9 ps (fast), 0 input-to-output paths, 1.142 mW slow, 1.807 mW fast, clock insertion 135.4 / 137.5 / 140.1 ps (min, mean, max, slow) and 63.5 / 65.1 / 66.9 ps (fast) |
 | `make pnr UNIT=fft_input` | routed and filled, met, this release | 4,928 cells after synthesis, 5,644 after placement, 8,657 MB peak, 8,137 um2, 30.8% utilization, setup WNS 83.9 ps and TNS 0.0 ps (slow), hold WNS 12.7 ps (fast), 0 unrouted nets, 0 router DRC violations, 398 hold buffers, reset recovery WNS 964.2 ps (slow) and 983.6 ps (fast), 0 input-to-output paths, 28.043 mW slow, 28.898 mW fast, clock insertion 224.5 / 241.8 / 277.2 ps (min, mean, max, slow) and 126.2 / 138.8 / 165.3 ps (fast) |
+| `make pnr UNIT=acq_search` | routed and filled, met, this release | 21,897 cells after synthesis, 22,430 after placement, 11,886 MB peak, 9,077 um2, 30.9% utilization, setup WNS 94.1 ps and TNS 0.0 ps (slow), hold WNS 8.4 ps (fast), 0 unrouted nets, 0 router DRC violations, 208 hold buffers, reset recovery WNS 968.8 ps (slow) and 981.5 ps (fast), 0 input-to-output paths, 36.101 mW slow, 42.900 mW fast, clock insertion 271.9 / 290.3 / 308.4 ps (min, mean, max, slow) and 153.2 / 165.0 / 174.8 ps (fast) |
 
 Runs under the earlier 150 ps input budget, without the reset entry
 registers, which do not count:
@@ -522,19 +523,21 @@ search further.
 
 The netlist checks take the netlist of the last `make synth` (`1_2_yosys.v`,
 before placement) and the behavioural RAM models in `dv/gate`.
-`make NETLIST=<file>` points them at another netlist. The netlist checked
-here is the whole-block synthesis of commit 073e1a9 (577,237 cells, 104 RAM
-macros), which is this release before the registered inputs of the register
-block, scheduler, measurement unit and DMA writer.
+`make NETLIST=<file>` points them at another netlist. `make netlist-reset`
+was run on the whole-block synthesis of commit ddb5cba (579,382 cells, 104
+RAM macros), the run that meets 533 MHz, which precedes the back end's lock
+part. The `make netlist-test` figures below are from the whole-block
+synthesis of commit 073e1a9 (577,237 cells), before the registered inputs
+of the register block, scheduler, measurement unit and DMA writer.
 
 `make netlist-reset` runs the whole block with the flow's ASAP7 cell models
 in Icarus from X through both resets and looks at 17 control outputs on the
 falling edge of each of the 64 core cycles after the core reset ends. These
 are the AXI4-Lite ready, valid and response signals, the AXI4 write address
 channel, the write valid, last and strobes, `m_axi_bready_o` and `irq_o`.
-Every one of them was known in every cycle. The write data has no reset, so
-it stays unknown and is only reported. Build and run took 6.8 minutes with a
-peak of 6.7 GB.
+Every one of them was known in every cycle on both netlists. The write data
+has no reset, so it stays unknown and is only reported. On the netlist of
+commit ddb5cba build and run took 4.5 minutes with a peak of 6.8 GB.
 
 `make netlist-test` runs `dv/gate/tb_gate_test.sv`, which drives `hwk_top`
 through its ports only. It stages and commits one closed-loop C/A channel
