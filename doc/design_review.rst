@@ -415,8 +415,12 @@ against the plan once the first whole-block synthesis had been run.
        (``hwk_rst_entry``) at the entry of every unit or part.
      - ``syn/pnr_report.py`` gives the hold buffers inserted and the reset
        recovery slack at both corners for every ``make pnr`` run and fails
-       a run with negative recovery slack. The runs on
-       this release are in the README ("Layout").
+       a run with negative recovery slack. On this release the register
+       block, ``hwk_fft_input`` and ``hwk_acq_search`` were laid out with 0,
+       398 and 208 hold buffers and at least 964 ps of recovery slack at
+       both corners (README, "Layout"). The DMA writer and the scheduler,
+       whose runs showed the hold buffer counts of the failing case, and
+       the back end's RAM crossings have no run yet.
 
 Implementation review
 ---------------------
