@@ -685,27 +685,24 @@ reported and do not fail `make test`.
   shorter filter can also declare PLL sooner on a carrier that is not yet
   locked, and no closed-loop run checks that below 50 dB-Hz. The CL variant
   of `l2_lock` keeps the tracking gains in set 2 and the reset `LOCK_PLI`.
-- Layout (`make pnr`): only the register block, `hwk_fft_input`,
-  `hwk_fft_output` and `hwk_acq_search` are routed and meet timing on this
-  release. The
-  snapshot decimator misses setup by 264.1 ps after global routing on its
-  third run, on
-  `sample_index_i` and `reg_req_i` into their port registers (the second
-  stopped in detailed placement after the clock tree, the first was
-  unfinished). The scheduler stopped in global routing on both of its
-  runs, on four overflowing edges, with -178.7 ps after the clock tree on
-  `wb_i` into its word register. The DMA writer (-111.2 ps after global
-  routing, `m_axi_wready_i` into its W slice) and the measurement unit
-  (-27.5 ps, `chan_gen_i` and `chan_mode_i` into their copies) had one run
-  each on this release, and the sample port (+0.5 ps after global routing), the DMA writer
-  and the measurement unit were stopped in detailed routing, where one run
-  takes 9 to 16 GB. The back end is past the 40,000-cell limit of a run, and
-  the lock unit, the correlator's parts, two acquisition parts and three
-  FFT parts have not been laid out on this release. `hwk_fft_pair0` was routed before
-  its registered inputs (-813.6 ps then).
-- The netlist checks ran on the whole-block netlist of the RTL before the
-  registered inputs of the register block, scheduler, measurement unit and
-  DMA writer, and were not repeated on the present RTL. The port-level bench
+- Layout (`make pnr`): under the present SDC and reset entry registers only
+  the register block, `hwk_fft_input` and `hwk_acq_search` are laid out,
+  and all three meet setup and hold at both corners with every net routed
+  and no router violation. The sample port, snapshot decimator, scheduler,
+  measurement unit, DMA writer, the correlator's four parts, the
+  acquisition feed and product parts, the FFT engine's four pairs and
+  output part and the back end's parts have no run under the present SDC.
+  Their earlier runs under the 150 ps input budget (README, "Layout") do
+  not count: the snapshot decimator missed by 264.1 ps and the DMA writer by
+  111.2 ps on input ports, the scheduler's global routing overflowed on four
+  edges in both of its runs, and the sample port, DMA writer and
+  measurement unit were stopped in detailed routing. One run of 20,000 to
+  35,000 cells takes about an hour and 9 to 16 GB, so the runs go one at a
+  time. No unit has yet had two complete attempts that missed.
+- The netlist checks: `make netlist-reset` passes on the whole-block netlist
+  of commit ddb5cba, which precedes the back end's lock part. `make
+  netlist-test` ran on the netlist of commit 073e1a9 and was not repeated
+  on that of ddb5cba. The port-level bench
   finds sample index 0 by stopping the sample clock and counting the
   captured samples in one histogram window, so an error in where index 0
   falls is not visible at the ports.
