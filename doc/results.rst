@@ -649,13 +649,69 @@ tracking sets and ``STG_SPACING`` 0x04000200.
 ``fft/throughput_s11`` drives the FFT engine's own ports and has no host
 settings.
 
+Acceptance runs on the present RTL
+----------------------------------
+
+The rows below were run again on the RTL of commit b5bbc94, with the
+simulator arguments of their ``make accept`` lines and its 7,200 s run
+limit, two runs at a time on a shared machine. No other row of ``make
+accept`` was run on this RTL, and those rows keep the figures of the older
+RTL that the README names.
+
+.. list-table:: Acceptance rows run on commit b5bbc94
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Figures
+     - CPU-s
+   * - ``loops_l2/tec_l1_code_s16``
+     - passes
+     - L1 0.000066 cycle and 0.00056 chip rms, CM 0.000052 cycle and
+       0.00083 chip rms (worst 0.00014, 0.0010, 0.00012 and 0.0018),
+       divergence residual 0.0011 chip rms against an injected change of
+       0.0026 chip
+     - 1,614
+   * - ``loops_l2/tec_iono_fast_dll_s16``
+     - passes
+     - worst L1 carrier 0.000056 cycle, L1 code 0.0011 chip, CM carrier
+       0.000079 cycle, CM code 0.0010 chip, divergence residual 0.0021 chip
+       against an injected change of 0.0259 chip
+     - 2,351
+   * - ``loops_l2/scint_cl_s19``
+     - passes
+     - jitter 0.00803 against 0.00741 cycle (ratio 1.084), carrier within
+       0.130 cycle in the fade, step flagged, 104 records at 100 Hz
+     - 2,695
+   * - ``loops_l2/l2_lock_cl_s20``
+     - fails
+     - FLL after 25 L2 dumps, 0.685 Hz and -0.0275 chip at the end, 149
+       records bit exact
+     - 1,196
+   * - ``loops_l2/l2_aid_switch_s13``
+     - passes
+     - rate step -0.0018 Hz at aiding off, +0.0015 Hz at aiding on
+     - 190
+   * - ``loops_l2/tec_iono_fast_s16``
+     - fails (known)
+     - CM code 0.002083 chip worst (0.00092 rms), divergence residual
+       0.0017 chip worst against an injected change of 0.0259 chip
+     - 1,696
+
+``l2_lock_cl_s20`` fails in the same way as ``l2_lock_s12``. The CL
+channel reaches code lock at its 6th L2 dump but holds phase lock only on
+its last two, so it ends in FLL, while every dump, latch and record matches
+the model. It passed on earlier RTL, in PLL from its 16th dump, and the
+cause was not examined.
+
 Test cost
 ---------
 
 A top-level L2 run needs about 3 s of CPU per millisecond of signal, so the
-L2 acceptance runs take 20 to 56 CPU-minutes each and none is in CI. The
-closed-loop CI runs take 110 to 173 CPU-s each and the acquisition runs of
-``tb_top`` and ``tb_acq_track`` 65 to 85 CPU-s, above the 60 s guide
+L2 acceptance runs take 20 to 56 CPU-minutes each, except the aiding switch
+run (190 CPU-s), and none is in CI. The closed-loop CI runs take 110 to
+173 CPU-s each and the acquisition runs of ``tb_top`` and ``tb_acq_track``
+65 to 85 CPU-s, above the 60 s guide
 (``top/host_errors`` took 85 CPU-s, nearly all of it the 20 ms capture). Their
 lengths are set by what they check (pull-in and bit sync over 20 ms data
 bits, an epoch after the phase step, two epochs 16 ms apart), and four core

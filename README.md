@@ -133,23 +133,23 @@ acceptance run writes.
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
 | Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | fails on this release's RTL: every dump, latch and record bit exact, but the channel is still in FLL after 16 dumps. It passed on the RTL before the measurement unit's registered inputs | `make accept`, `loops_l2/l2_lock_s12` |
-| Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, every dump, latch, write-back and record bit exact | | passes, PLL from the 16th of 24 dumps, 148 records | `make accept`, `loops_l2/l2_lock_cl_s20` |
-| L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0034 Hz off, +0.0014 Hz on | `make accept`, `loops_l2/l2_aid_switch_s13` |
-| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000077 cycle rms (0.00017 worst), 0.00056 chip rms (0.0010 worst) | `make accept`, `loops_l2/tec_l1_code_s16` |
-| Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.00010 cycle rms (0.00019 worst), 0.00084 chip rms (0.0019 worst) | `make accept`, `loops_l2/tec_l1_code_s16` |
-| Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0011 chip rms (0.0017 worst), injected change 0.0026 chip over the window, all records bit exact | `make accept`, `loops_l2/tec_l1_code_s16` |
-| Noise-free dual-frequency run, 5 Hz/s, fast ionospheric term (injected divergence change 0.0259 chip over the window), settings of `tec_l1_code_s16` | 0.001 cycle, 0.002 chip | missed: CM code 0.002083 chip worst (0.00092 rms); L1 carrier 0.000036 cycle, L1 code 0.00096 chip, CM carrier 0.000085 cycle worst; every record bit exact | `make accept`, `loops_l2/tec_iono_fast_s16` |
-| Same run, recovered divergence change against the injected change over the window | follows the injected term | 0.02386 against 0.02458 chip, residual 0.0017 chip worst (0.00082 rms) | `make accept`, `loops_l2/tec_iono_fast_s16` |
-| Same signal and window length, CM code loop K1 0.2 and K2 0.02 per dump chosen with the loop model, window after 35 L2 dumps | 0.001 cycle, 0.002 chip | L1 carrier 0.000050 cycle, L1 code 0.0011 chip, CM carrier 0.00014 cycle, CM code 0.0011 chip, worst epochs (rms 0.000021, 0.00039, 0.000070, 0.00040), every record bit exact, on this release's final RTL (0.000051, 0.0011, 0.00011 and 0.0010 before its registered unit inputs) | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
-| Same run, recovered divergence change against the injected change over the window | follows the injected term | residual 0.0021 chip worst (0.0010 rms) against an injected change of 0.0259 chip, on this release's final RTL (0.02329 recovered against 0.02458 chip, 0.0021 chip worst, before its registered unit inputs) | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
+| Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, every dump, latch, write-back and record bit exact | | fails on this release's RTL (commit b5bbc94): every dump, latch and record bit exact (149 records), but the channel is still in FLL after 25 L2 dumps (0.685 Hz at the end, phase lock on the last two only). It passed on earlier RTL, in PLL from the 16th dump | `make accept`, `loops_l2/l2_lock_cl_s20` |
+| L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0018 Hz off, +0.0015 Hz on, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/l2_aid_switch_s13` |
+| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000066 cycle rms (0.00014 worst), 0.00056 chip rms (0.0010 worst), on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_l1_code_s16` |
+| Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000052 cycle rms (0.00012 worst), 0.00083 chip rms (0.0018 worst), on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_l1_code_s16` |
+| Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0011 chip rms (0.0016 worst), injected change 0.0026 chip over the window, all records bit exact, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_l1_code_s16` |
+| Noise-free dual-frequency run, 5 Hz/s, fast ionospheric term (injected divergence change 0.0259 chip over the window), settings of `tec_l1_code_s16` | 0.001 cycle, 0.002 chip | missed: CM code 0.002083 chip worst (0.00092 rms), L1 carrier 0.000027 cycle, L1 code 0.00096 chip and CM carrier 0.000056 cycle worst, every record bit exact, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_iono_fast_s16` |
+| Same run, recovered divergence change against the injected change over the window | follows the injected term | residual 0.0017 chip worst (0.00084 rms) against an injected change of 0.0259 chip, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_iono_fast_s16` |
+| Same signal and window length, CM code loop K1 0.2 and K2 0.02 per dump chosen with the loop model, window after 35 L2 dumps | 0.001 cycle, 0.002 chip | L1 carrier 0.000056 cycle, L1 code 0.0011 chip, CM carrier 0.000079 cycle, CM code 0.0010 chip, worst epochs (rms 0.000033, 0.00039, 0.000059, 0.00039), every record bit exact, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
+| Same run, recovered divergence change against the injected change over the window | follows the injected term | residual 0.0021 chip worst (0.0010 rms) against an injected change of 0.0259 chip, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 with the default L1 code loop (K1 0.125 per ms) | 0.001 cycle, 0.002 chip | missed: 0.000077 cycle rms (0.00016 worst), 0.0012 chip rms (0.0027 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00014 worst), 0.00084 chip rms (0.0019 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0015 chip rms (0.0037 worst), injected change 0.0026 chip over the window | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, aided CM with arms at 0.5 chip | 0.001 cycle, 0.002 chip | missed: 0.000060 cycle rms (0.00011 worst), 0.0037 chip rms (0.0078 worst), divergence residual 0.0054 chip rms | `make accept`, `loops_l2/tec_gains_s16` |
-| CL phase-error standard deviation at 45 dB-Hz, CL channel installed in CL mode with aiding, against a double-precision twin of the same loop fed the same samples | within 15% | 0.00842 cycle against 0.00785 cycle (ratio 1.073, 20 epochs) | `make accept`, `loops_l2/scint_cl_s19` |
-| Same run, 15 dB fade of 200 ms on both bands | no slip | met with `LOCK_CODE_COUNT` at 2: carrier within 0.157 cycle of its lock point, code lock and PLL held, no slip flag | `make accept`, `loops_l2/scint_cl_s19` |
-| Same run, carrier step of 0.65 cycle, past the four-quadrant capture | slip flag in the same epoch | flagged in the record of the first epoch after the dump that holds the step, loop settled 1.040 cycle away | `make accept`, `loops_l2/scint_cl_s19` |
-| Same run, prompt I/Q at 100 Hz | every epoch | 104 L2 records, no gap, every one with a prompt and bit exact | `make accept`, `loops_l2/scint_cl_s19` |
+| CL phase-error standard deviation at 45 dB-Hz, CL channel installed in CL mode with aiding, against a double-precision twin of the same loop fed the same samples | within 15% | 0.00803 cycle against 0.00741 cycle (ratio 1.084, 20 epochs), on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
+| Same run, 15 dB fade of 200 ms on both bands | no slip | met with `LOCK_CODE_COUNT` at 2: carrier within 0.130 cycle of its lock point, code lock and PLL held, no slip flag, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
+| Same run, carrier step of 0.65 cycle, past the four-quadrant capture | slip flag in the same epoch | flagged in the record of the first epoch after the dump that holds the step, loop settled 1.039 cycle away, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
+| Same run, prompt I/Q at 100 Hz | every epoch | 104 L2 records, no gap, every one with a prompt and bit exact, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
 | Same checks on aided CM (Costas, step of 0.3 cycle), step threshold 3/16 cycle | as above | jitter 0.006808 against 0.006250 cycle (ratio 1.089), no slip flag in the fade (carrier within 0.151 cycle, code lock and PLL held), step flagged in the record of its epoch, 104 records bit exact (run on this release's back end before the lock restructuring) | `make accept`, `loops_l2/scint_cm_slip3_s19` |
 | Same run with the step threshold at 1/8 cycle | no slip in the fade | missed: one faded dump's phase error step of 0.139 cycle sets the slip flag | `make accept`, `loops_l2/scint_cm_s19` |
 | L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst, with the earlier code integrator and timing (not repeated) | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
@@ -607,9 +607,14 @@ reported and do not fail `make test`.
   difference between the two runs, with the same start block and settings.
   The first L2 dump already shows another carrier phase error (e_p +9145
   against -11616), so the change moves something that sets the L2 carrier
-  phase before the first dump. The cause was not found. Of the other
-  accept rows only `loops_l2/tec_iono_fast_dll_s16` was repeated on this
-  RTL, and it passes.
+  phase before the first dump. The cause was not found, and the row was not
+  run again on the RTL of commit b5bbc94.
+- `loops_l2/l2_lock_cl_s20` (`make accept`) fails on this release's RTL
+  (commit b5bbc94): the CL channel is still in FLL after 25 L2 dumps
+  (0.685 Hz and -0.0275 chip at the end, phase lock on the last two dumps
+  only), while every dump, latch and record matches the model (149
+  records). It passed on earlier RTL, in PLL from the 16th dump. The cause
+  was not examined.
 - Layout (`make pnr`): only the register block, `hwk_fft_input`,
   `hwk_fft_output` and `hwk_acq_search` are routed and meet timing on this
   release. The
@@ -646,18 +651,21 @@ reported and do not fail `make test`.
   `s513` and `s518`, whose logs carry no trace to confirm the cause.
 - `design_trials_38db_s410` to `s413` need more than the 7,200 s run limit
   and were not repeated.
-- Only two `make accept` rows ran on the present RTL:
-  `loops_l2/tec_iono_fast_dll_s16` passes and `loops_l2/l2_lock_s12` fails
-  (above). The handover, C/N0 and FFT throughput rows ran on the RTL before
-  this release's back-end, part and registered-input changes, and every
-  other `loops_l1` and `loops_l2` row, `top/acq_full`,
+- Only six `make accept` rows ran on the present RTL (commit b5bbc94):
+  `loops_l2/tec_l1_code_s16`, `tec_iono_fast_dll_s16`, `scint_cl_s19` and
+  `l2_aid_switch_s13` pass, `l2_lock_cl_s20` fails (above), and
+  `tec_iono_fast_s16` misses its CM code target as before. The other rows
+  were not run on it for lack of CPU time. `loops_l2/l2_lock_s12` ran on
+  earlier RTL of this release, the handover, C/N0 and FFT throughput rows
+  on the RTL before this release's back-end, part and registered-input
+  changes, and every other `loops_l1` and `loops_l2` row, `top/acq_full`,
   `acq_track/acq_track_s21` and `acq_track/acq_cm_l1_s27` on earlier RTL.
   Each was bit exact against the model on the RTL it ran on, and the CI
   runs of the present RTL are bit exact against the same model.
 - TEC: with the settings of `tec_l1_code_s16`, the fast ionospheric run
   misses the CM code target by 0.00008 chip (`loops_l2/tec_iono_fast_s16`,
-  0.002083 chip) through the 4-bit quantization of the L2 input, which the
-  loop model with `--quantized-l2` reproduces (0.00196 chip). With a slower
+  0.002083 chip, also on the RTL of commit b5bbc94) through the 4-bit
+  quantization of the L2 input, which the loop model with `--quantized-l2` reproduces (0.00196 chip). With a slower
   CM code loop and a window after 35 dumps it passes
   (`tec_iono_fast_dll_s16`, 0.00104 chip). The runs with the default L1
   code loop or CM arms at 0.5 chip miss through input quantization and the
@@ -725,7 +733,8 @@ reported and do not fail `make test`.
   test.
 - The closed-loop and acquisition CI runs take 65 to 173 CPU-s each, above
   the 60 s guide (`top/host_errors` 85 CPU-s, most of it the 20 ms capture
-  that its acquisition records need), and the L2 acceptance runs 20 to 56 CPU-minutes each.
+  that its acquisition records need), and the L2 acceptance runs 20 to 56
+  CPU-minutes each (the aiding switch run 190 CPU-s).
 
 ## Repository layout
 
