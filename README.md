@@ -526,9 +526,9 @@ before placement) and the behavioural RAM models in `dv/gate`.
 `make NETLIST=<file>` points them at another netlist. `make netlist-reset`
 was run on the whole-block synthesis of commit ddb5cba (579,382 cells, 104
 RAM macros), the run that meets 533 MHz, which precedes the back end's lock
-part. The `make netlist-test` figures below are from the whole-block
-synthesis of commit 073e1a9 (577,237 cells), before the registered inputs
-of the register block, scheduler, measurement unit and DMA writer.
+part, and so was `make netlist-test`, whose figures below are from that
+netlist. Both checks had run before on the whole-block synthesis of commit
+073e1a9 (577,237 cells), with the same results.
 
 `make netlist-reset` runs the whole block with the flow's ASAP7 cell models
 in Icarus from X through both resets and looks at 17 control outputs on the
@@ -549,11 +549,11 @@ the reference model builds from the same samples. Sample index 0 is found
 from the ports, because only the index count is visible there. The bench
 stops the sample clock, reads `SAMPLE_INDEX`, and opens one 16-sample
 histogram window during the stop, which counts the captured samples that
-the index does not include yet. On the netlist the first record was bit
-exact after 42,834 core cycles (seed 1). On the present RTL
-(`make tb TB=gate_test`, seed 1), whose registered unit inputs add a few
-cycles, it was bit exact after 42,839 core cycles. The bench is in no CI
-list.
+the index does not include yet. On the netlist of commit ddb5cba the first
+record was bit exact after 42,839 core cycles (seed 1), as on its RTL
+(`make tb TB=gate_test`, seed 1). On the netlist of commit 073e1a9 it was
+bit exact after 42,834 cycles, before the registered unit inputs added a
+few. The bench is in no CI list.
 
 Verilator does not finish the whole block with the cell models, and Icarus
 runs it at under two core cycles per CPU-second, so the test runs on a gate
@@ -584,10 +584,10 @@ optimization. Two smaller checks run first and must pass.
 
 | Step of `make netlist-test` | CPU time | Peak memory | Result |
 | --- | --- | --- | --- |
-| Gate rewrite (yosys) | 240 s | 6.6 GB | 1,440,011 cells, 102,101 flops, 104 RAM macros |
-| Verilator | 507 s | 6.9 GB | 374 C++ files (293 MB) |
-| C++ build, three jobs, `-O0` | 741 s | 1.2 GB | |
-| Test run, seed 1 | 188 s | 51 MB | first record bit exact after 42,834 core cycles |
+| Gate rewrite (yosys) | 202 s | 6.6 GB | 1,453,087 cells, 104,825 flops, 104 RAM macros |
+| Verilator | 436 s | 6.9 GB | |
+| C++ build, four jobs, `-O0` | 619 s | 1.2 GB | |
+| Test run, seed 1 | 125 s | 51 MB | first record bit exact after 42,839 core cycles |
 
 ## Verification
 
@@ -705,10 +705,9 @@ reported and do not fail `make test`.
   measurement unit were stopped in detailed routing. One run of 20,000 to
   35,000 cells takes about an hour and 9 to 16 GB, so the runs go one at a
   time. No unit has yet had two complete attempts that missed.
-- The netlist checks: `make netlist-reset` passes on the whole-block netlist
-  of commit ddb5cba, which precedes the back end's lock part. `make
-  netlist-test` ran on the netlist of commit 073e1a9 and was not repeated
-  on that of ddb5cba. The port-level bench
+- The netlist checks: `make netlist-reset` and `make netlist-test` pass on
+  the whole-block netlist of commit ddb5cba, which precedes the back end's
+  lock part, and were not run on the final RTL. The port-level bench
   finds sample index 0 by stopping the sample clock and counting the
   captured samples in one histogram window, so an error in where index 0
   falls is not visible at the ports.
