@@ -599,9 +599,9 @@ record with the model.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Line and branch coverage of the RTL, all 26 CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 187 CI runs | 99.1% of lines (4,361 of 4,400), 98.5% of branches (3,094 of 3,141), every unit at or above 95.8% of each | `make test`, `make coverage` |
-| Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. All 13 cover properties in the RTL are hit | `make test`, `make coverage` |
-| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization), reorder buffer (control record) and output part (metadata, exponent and clipping flag of every frame by id, ids read in order, up to 8 frames in flight and frames back to back, full size with the arithmetic cut) | 30 of 30 runs pass, 29 proofs and the `fft_output reach` cover, in 206 CPU-s (72 CPU-s the longest, `fft_output reach`; 9 CPU-s for `fft_output prove`, k-induction of depth 2), unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
+| Line and branch coverage of the RTL, all 27 CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 201 CI runs | 99.1% of lines (4,423 of 4,464), 98.5% of branches (3,139 of 3,188), every unit at or above 95.8% of each | `make test`, `make coverage` in `.ci/run` on commit 5866011 |
+| Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. All 14 cover properties in the RTL are hit | `make test`, `make coverage` in `.ci/run` on commit 5866011 |
+| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization), reorder buffer (control record) and output part (metadata, exponent and clipping flag of every frame by id, ids read in order, up to 8 frames in flight and frames back to back, full size with the arithmetic cut) | 30 of 30 runs pass, 29 proofs and the `fft_output reach` cover, in 211 CPU-s in `.ci/run` (78 CPU-s the longest, `fft_output reach`; 9 CPU-s for `fft_output prove`, k-induction of depth 2), unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
 | Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 40 rows across 14 units | 35 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` |
 
 Each proved property is also a concurrent assertion in its RTL module, or
@@ -615,21 +615,26 @@ of depth 2 on the latch-register block beside the real latch store
 
 ### CI time
 
-`.ci/run` was last started in a fresh clone with an empty HOME and two jobs
-(`OMP_NUM_THREADS=2`), on a machine that was also running layouts and the
-gate netlist build. The compiler cache in `/var/tmp/hwk-ccache` held the
-objects of earlier runs on this machine, so the bench builds reused the
-objects of unchanged files. Lint and elab passed, the 26 CI benches built
-in 2,137 CPU-s, the 187 CI runs took 2,215 CPU-s with 187 passed and 0
-failed, `make coverage` passed (99.1% of lines, 98.5% of branches, 121 of
-130 bound cover points and 13 of 13 design cover points hit), `make formal`
-took 38 CPU-s with 6 of 6 proofs passing, and `make mutants` ran 40 of 40
-rows (35 killed, 3 proved equivalent, 2 waived). The whole run took
-37.1 minutes and 81.9 CPU-minutes.
+`.ci/run` was last started in a fresh clone of commit 5866011 with an empty
+HOME and eight jobs, on a machine that was also running a layout, the
+whole-block netlist checks, three acceptance runs and other simulations
+(load 15 to 25 on 8 cores). The compiler cache in `/var/tmp/hwk-ccache` held
+the objects of two earlier `make test` runs of this session, so the bench
+builds reused the objects of unchanged files. Lint and elab passed, the 27
+CI benches built in 3,344 CPU-s, the 201 CI runs took 1,889 CPU-s with 200
+passed, 0 failed and `fft/evm_tone_tuned` reported as a known issue,
+`make coverage` passed (99.1% of lines, 98.5% of branches, 121 of 130 bound
+cover points and 14 of 14 design cover points hit), `make formal` took
+211 CPU-s with 30 of 30 runs passing, and `make mutants` ran 40 of 40 rows
+(35 killed, 3 proved equivalent, 2 waived). The whole run took
+37.6 minutes and 102.5 CPU-minutes.
 
-The run before it started with an empty compiler cache and four jobs on a
-loaded machine. Its benches built in 5,647 CPU-s and the whole run took
-72.1 minutes and 148.6 CPU-minutes, which is about 75 minutes on two cores.
+The commits after 5866011 change documents, `dv/tests/known_issues.list`
+(accept rows only), the accept list of the handover trials, the trial bench
+(`dv/top/handover_trials.svh`) and the test runner (a `RUNS` filter, one
+session and line-buffered logs for each run). After them the `l2_handover`
+and `regs` CI lists were run through the changed runner, and their 5 runs
+passed (`dv/run_tests.sh ci` with `RUNS`).
 
 ## Known issues
 
