@@ -619,7 +619,7 @@ of depth 2 on the latch-register block beside the real latch store
 HOME and eight jobs, on a machine that was also running a layout, the
 whole-block netlist checks, three acceptance runs and other simulations
 (load 15 to 25 on 8 cores). The compiler cache in `/var/tmp/hwk-ccache` held
-the objects of two earlier `make test` runs of this session, so the bench
+the objects of two earlier `make test` runs on this machine, so the bench
 builds reused the objects of unchanged files. Lint and elab passed, the 27
 CI benches built in 3,344 CPU-s, the 201 CI runs took 1,889 CPU-s with 200
 passed, 0 failed and `fft/evm_tone_tuned` reported as a known issue,
