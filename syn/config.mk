@@ -67,14 +67,13 @@ ifeq ($(UNIT),snap)
 export MACRO_ROWS_HALO_Y = 3.5
 endif
 
-# Global routing of the scheduler ended with four overflowing edges, one track
-# each, after its 30 extra iterations. Detailed routing is left to clear them,
-# and its violation count in the run's report shows whether it did. The
-# incremental routing after design repair does not take these arguments and
-# still stops the run on the same congestion.
+# Global routing of the scheduler ended with four overflowing edges (one
+# track each on M3, M5 and M7 vertical) at 30% utilization and density 0.55.
+# Its context store and priority logic sit in one dense cluster, so its core
+# is drawn larger and its cells are spread more thinly.
 ifeq ($(UNIT),sched)
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
-  -allow_congestion
+export CORE_UTILIZATION = 22
+export PLACE_DENSITY = 0.42
 endif
 # Cells that global placement leaves beside a macro may need to move further
 # than the default search of about 27 um to reach a free site.

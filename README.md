@@ -495,7 +495,9 @@ their buffers and the hold buffers into its three rows. `syn/config.mk`
 keeps rows out of that channel for the third run. The scheduler's global
 routing ended with four overflowing edges of one track each, and a second
 run that let it end with overflow stopped at the incremental routing after
-design repair, which keeps the default arguments.
+design repair, which keeps the default arguments. Global routing is no
+longer allowed to end with overflow. The scheduler is now placed at 22%
+utilization and a placement density of 0.42 instead of 30% and 0.55.
 
 Earlier runs, on the RTL or SDC named in each row:
 
