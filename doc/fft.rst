@@ -609,7 +609,9 @@ carries the upper 16 bits of each component in its 128-bit commutator and
 lane delay as before, and the fraction bits in lines of their own (8 bits
 per word in the commutator, 4 in the lane delay), so that the 128-bit lines
 keep their macros. Its butterflies (``hwk_fft_bfly``) round by the stage
-shift plus the fraction bit.
+shift plus the fraction bit. The butterfly takes the input component type as
+a parameter and rounds away as many fraction bits as that type carries above
+16 bits.
 
 Stages 9, 10 and 11 work within blocks of eight elements and all sit in the
 output part, so their wider words never cross a part boundary, and every word
@@ -617,8 +619,8 @@ between parts is 16 bits. Stage 10 takes the 17-bit components of stage 9
 directly. Its butterflies (``hwk_fft_bfly_quarter``) and its W_8 constant
 multipliers pass 18-bit components with two fraction bits, and its 144-bit
 output word goes through the one-word commutator of stage 11, whose
-butterflies (``hwk_fft_bfly_last``) round by the stage shift plus both
-fraction bits. The three stages therefore round only in the W_8 products and
+butterflies (``hwk_fft_bfly`` taking the 18-bit components) round by the
+stage shift plus both fraction bits. The three stages therefore round only in the W_8 products and
 at the output of stage 11.
 
 Frame records

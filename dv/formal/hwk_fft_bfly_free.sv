@@ -51,17 +51,19 @@ module hwk_fft_bfly_quarter
 
 endmodule
 
-module hwk_fft_bfly_last
+module hwk_fft_bfly
   import hwk_pkg::*;
   import hwk_fft_pkg::*;
-(
-    input  logic          clk_i,
-    input  logic          shift_i,
-    input  quarter_cplx_t a_i,
-    input  quarter_cplx_t b_i,
-    output fft_cplx_t     u_o,
-    output fft_cplx_t     v_o,
-    output logic          sat_o
+#(
+    parameter type in_cplx_t = guard_cplx_t
+) (
+    input  logic      clk_i,
+    input  logic      shift_i,
+    input  in_cplx_t  a_i,
+    input  in_cplx_t  b_i,
+    output fft_cplx_t u_o,
+    output fft_cplx_t v_o,
+    output logic      sat_o
 );
 
   fft_cplx_t free_u;

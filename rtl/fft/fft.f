@@ -7,7 +7,6 @@ ${HWK_ROOT}/rtl/fft/hwk_fft_commutator.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_bfly.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_bfly_keep.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_bfly_quarter.sv
-${HWK_ROOT}/rtl/fft/hwk_fft_bfly_last.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_cmul.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_c8mul.sv
 ${HWK_ROOT}/rtl/fft/hwk_fft_twiddle.sv

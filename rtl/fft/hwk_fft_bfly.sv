@@ -3,17 +3,21 @@
 module hwk_fft_bfly
   import hwk_pkg::*;
   import hwk_fft_pkg::*;
-(
-    input  logic        clk_i,
-    input  logic        shift_i,
-    input  guard_cplx_t a_i,
-    input  guard_cplx_t b_i,
-    output fft_cplx_t   u_o,
-    output fft_cplx_t   v_o,
-    output logic        sat_o
+#(
+    parameter type in_cplx_t = guard_cplx_t
+) (
+    input  logic      clk_i,
+    input  logic      shift_i,
+    input  in_cplx_t  a_i,
+    input  in_cplx_t  b_i,
+    output fft_cplx_t u_o,
+    output fft_cplx_t v_o,
+    output logic      sat_o
 );
 
-  localparam int unsigned SumW = GuardW + 1;
+  localparam int unsigned InW = $bits(a_i.re);
+  localparam int unsigned SumW = InW + 1;
+  localparam int unsigned FractionW = InW - FftDataW;
 
   typedef logic signed [SumW-1:0] sum_t;
 
@@ -35,8 +39,8 @@ module hwk_fft_bfly
   assign diff_re       = sum_t'(a_i.re) - sum_t'(b_i.re);
   assign diff_im       = sum_t'(a_i.im) - sum_t'(b_i.im);
 
-  // inputs carry a fraction bit, so the fraction goes with the stage shift
-  assign shift         = 1 + 32'(shift_i);
+  // the input's fraction bits go with the stage shift
+  assign shift         = FractionW + 32'(shift_i);
   assign sum_re_round  = round_even(wide_t'(sum_re), shift);
   assign sum_im_round  = round_even(wide_t'(sum_im), shift);
   assign diff_re_round = round_even(wide_t'(diff_re), shift);

@@ -61,7 +61,9 @@ module hwk_fft_stage_last
   assign unused_pair = ^{pair_valid, pair_first, pair_index, pair_ctl.id, pair_ctl.inverse};
 
   for (genvar g = 0; g < Pairs; g++) begin : g_pair
-    hwk_fft_bfly_last u_bfly (
+    hwk_fft_bfly #(
+        .in_cplx_t(quarter_cplx_t)
+    ) u_bfly (
         .clk_i  (clk_i),
         .shift_i(pair_ctl.shift[Stage-1]),
         .a_i    (pair_data[2*g]),
