@@ -189,19 +189,40 @@ module hwk_be_chan
     token_slip_q <= token_slip;
   end
 
+  epoch_fields_t fields;
+
   always_comb begin
-    fields_o = '0;
-    fields_o.chan = token_chan_q;
-    fields_o.gen = token_gen_q;
-    fields_o.mode = token_mode_q;
-    fields_o.prompt = report_rdata.prompt;
-    fields_o.lock = report_rdata.flags;
-    fields_o.lock.slip = token_slip_q;
-    fields_o.cn0 = report_rdata.cn0;
-    fields_o.handover = report_rdata.handover;
+    fields = '0;
+    fields.chan = token_chan_q;
+    fields.gen = token_gen_q;
+    fields.mode = token_mode_q;
+    fields.prompt = report_rdata.prompt;
+    fields.lock = report_rdata.flags;
+    fields.lock.slip = token_slip_q;
+    fields.cn0 = report_rdata.cn0;
+    fields.handover = report_rdata.handover;
   end
 
-  assign fields_valid_o = fields_valid_q;
+  // the ram output is registered once more before it leaves
+  logic fields_out_valid_q;
+  epoch_fields_t fields_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fields_out_valid_q <= 1'b0;
+    end else begin
+      fields_out_valid_q <= fields_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fields_valid_q) begin
+      fields_q <= fields;
+    end
+  end
+
+  assign fields_valid_o = fields_out_valid_q;
+  assign fields_o = fields_q;
   assign irq_slip_o = slip_pulse_q;
 
   `HWK_ASSERT(report_port_free_a, $onehot0({install_take_i, done_pop_i, token_i}), clk_i, rst_ni)

@@ -256,11 +256,15 @@ module hwk_be_ctl
   } next_phase_e;
 
   logic next_valid_q;
+  logic next_valid_d;
   ctl_op_t next_op_q;
   next_phase_e next_phase_q;
+  next_phase_e next_phase_rsp;
   next_phase_e next_phase_d;
   ctl_ctx_t next_ctx_q;
   ctl_ctx_t next_ctx_d;
+  state_e state_d;
+  logic [CountW-1:0] count_d;
   logic next_read;
   logic done;
   logic take;
@@ -277,14 +281,71 @@ module hwk_be_ctl
   assign take_next = op_valid_i && op_ready_o && (state_q != StIdle);
 
   always_comb begin
-    next_phase_d = next_phase_q;
-    next_ctx_d   = next_ctx_q;
+    next_phase_rsp = next_phase_q;
+    next_ctx_d = next_ctx_q;
     if (next_read && ctl_rd_ready_i) begin
-      next_phase_d = NextWaiting;
+      next_phase_rsp = NextWaiting;
     end
     if ((next_phase_q == NextWaiting) && ctl_rd_rsp_valid_i) begin
-      next_phase_d = NextReady;
-      next_ctx_d   = ctl_rd_rsp_i;
+      next_phase_rsp = NextReady;
+      next_ctx_d = ctl_rd_rsp_i;
+    end
+  end
+
+  always_comb begin
+    state_d = state_q;
+    count_d = count_q;
+    next_valid_d = next_valid_q;
+    next_phase_d = next_phase_rsp;
+    unique case (state_q)
+      StIdle: begin
+        if (take) begin
+          state_d = StRead;
+        end
+      end
+      StRead: begin
+        if (ctl_rd_ready_i) begin
+          state_d = StWait;
+        end
+      end
+      StWait: begin
+        if (ctl_rd_rsp_valid_i) begin
+          state_d = StMerge;
+          count_d = '0;
+        end
+      end
+      StMerge: begin
+        if (count_q != merge_cycles) begin
+          count_d = count_q + 1'b1;
+        end
+        if (merge_end && !skip_write) begin
+          state_d = StWrite;
+        end
+      end
+      StWrite: begin
+      end
+      default: begin
+      end
+    endcase
+
+    // hand over to the next operation
+    if (done) begin
+      count_d = '0;
+      next_valid_d = 1'b0;
+      next_phase_d = NextQueued;
+      if (!next_valid_q) begin
+        state_d = StIdle;
+      end else if (next_phase_rsp == NextReady) begin
+        state_d = StMerge;
+      end else if (next_phase_rsp == NextWaiting) begin
+        state_d = StWait;
+      end else begin
+        state_d = StRead;
+      end
+    end
+    if (take_next) begin
+      next_valid_d = 1'b1;
+      next_phase_d = NextQueued;
     end
   end
 
@@ -295,55 +356,10 @@ module hwk_be_ctl
       next_valid_q <= 1'b0;
       next_phase_q <= NextQueued;
     end else begin
+      state_q <= state_d;
+      count_q <= count_d;
+      next_valid_q <= next_valid_d;
       next_phase_q <= next_phase_d;
-      unique case (state_q)
-        StIdle: begin
-          if (take) begin
-            state_q <= StRead;
-          end
-        end
-        StRead: begin
-          if (ctl_rd_ready_i) begin
-            state_q <= StWait;
-          end
-        end
-        StWait: begin
-          if (ctl_rd_rsp_valid_i) begin
-            state_q <= StMerge;
-            count_q <= '0;
-          end
-        end
-        StMerge: begin
-          if (count_q != merge_cycles) begin
-            count_q <= count_q + 1'b1;
-          end
-          if (merge_end && !skip_write) begin
-            state_q <= StWrite;
-          end
-        end
-        StWrite: begin
-        end
-      endcase
-
-      // hand over to the next operation
-      if (done) begin
-        count_q <= '0;
-        next_valid_q <= 1'b0;
-        next_phase_q <= NextQueued;
-        if (!next_valid_q) begin
-          state_q <= StIdle;
-        end else if (next_phase_d == NextReady) begin
-          state_q <= StMerge;
-        end else if (next_phase_d == NextWaiting) begin
-          state_q <= StWait;
-        end else begin
-          state_q <= StRead;
-        end
-      end
-      if (take_next) begin
-        next_valid_q <= 1'b1;
-        next_phase_q <= NextQueued;
-      end
     end
   end
 
@@ -366,16 +382,64 @@ module hwk_be_ctl
     end
   end
 
-  assign ctl_rd_valid_o = (state_q == StRead) || next_read;
-  assign ctl_rd_chan_o = (state_q == StRead) ? op_q.chan : next_op_q.chan;
-  assign ctl_wr_valid_o = (state_q == StWrite);
-  assign ctl_wr_o = '{chan: op_q.chan, gen: op_q.gen, ctl: ctl_new};
+  // scheduler port
+  // The read request is formed from the next state, so that it leaves a flop in the same cycle
+  // as the state it belongs to. The write is captured as the merge ends.
+  channel_t op_chan_d;
+  channel_t next_chan_d;
+  logic rd_valid_q;
+  channel_t rd_chan_q;
+  logic wr_valid_q;
+  ctl_write_t wr_q;
+
+  always_comb begin
+    op_chan_d = op_q.chan;
+    if (take) begin
+      op_chan_d = op_i.chan;
+    end else if (done && next_valid_q) begin
+      op_chan_d = next_op_q.chan;
+    end
+    next_chan_d = take_next ? op_i.chan : next_op_q.chan;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      wr_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= (state_d == StRead) || (next_valid_d && (next_phase_d == NextQueued)
+          && ((state_d == StMerge) || (state_d == StWrite)) && (next_chan_d != op_chan_d));
+      wr_valid_q <= (state_d == StWrite);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_chan_q <= (state_d == StRead) ? op_chan_d : next_chan_d;
+    if (merge_end) begin
+      wr_q <= '{chan: op_q.chan, gen: op_q.gen, ctl: ctl_new};
+    end
+  end
+
+  assign ctl_rd_valid_o = rd_valid_q;
+  assign ctl_rd_chan_o = rd_chan_q;
+  assign ctl_wr_valid_o = wr_valid_q;
+  assign ctl_wr_o = wr_q;
   assign done_o = done;
   assign fold_o = '{freq: fold_sum, carr_rate: fold_rate_q};
 
   `HWK_ASSERT(response_expected_a,
               ctl_rd_rsp_valid_i |-> (state_q == StWait) || (next_phase_q == NextWaiting), clk_i,
               rst_ni)
+  `HWK_ASSERT(read_request_a, ctl_rd_valid_o == ((state_q == StRead) || next_read), clk_i, rst_ni)
+  `HWK_ASSERT(
+      read_chan_a,
+      ctl_rd_valid_o |-> ctl_rd_chan_o == ((state_q == StRead) ? op_q.chan : next_op_q.chan),
+      clk_i, rst_ni)
+  `HWK_ASSERT(write_request_a, ctl_wr_valid_o == (state_q == StWrite), clk_i, rst_ni)
+  `HWK_ASSERT(
+      write_data_a,
+      ctl_wr_valid_o |-> (ctl_wr_o.chan == op_q.chan) && (ctl_wr_o.gen == op_q.gen) && (ctl_wr_o.ctl == ctl_new),
+      clk_i, rst_ni)
   `HWK_ASSERT(one_reader_a, !((state_q == StRead) && next_read), clk_i, rst_ni)
   `HWK_ASSERT(read_held_a, ctl_rd_valid_o && !ctl_rd_ready_i |=> ctl_rd_valid_o && $stable
                            (ctl_rd_chan_o), clk_i, rst_ni)

@@ -668,8 +668,10 @@ module hwk_be_top
   );
 
   // outputs
-  // markers leave through flops to stay behind the fields of earlier tokens, which are
-  // registered in hwk_be_chan
+  // markers take two flops to stay behind the fields of earlier tokens, which leave hwk_be_chan
+  // two cycles after their token
+  logic     marker_pend_q;
+  block_t   marker_pend_block_q;
   logic     marker_valid_q;
   block_t   marker_block_q;
   logic     release_valid_q;
@@ -677,16 +679,19 @@ module hwk_be_top
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
+      marker_pend_q   <= 1'b0;
       marker_valid_q  <= 1'b0;
       release_valid_q <= 1'b0;
     end else begin
-      marker_valid_q  <= rob_marker;
+      marker_pend_q   <= rob_marker;
+      marker_valid_q  <= marker_pend_q;
       release_valid_q <= release_now;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    marker_block_q <= marker_fifo_block;
+    marker_pend_block_q <= marker_fifo_block;
+    marker_block_q <= marker_pend_block_q;
     release_chan_q <= rob_head.chan;
   end
 

@@ -653,15 +653,15 @@ reported and do not fail `make test`.
   `hwk_be_top`, which was not synthesized again, and the queue and the
   context buffer's wide fields are still in flops. `hwk_be_top` is about
   700 lines long, past the 600 lines of logic at which a module is split.
-- The back end as one unit misses setup by 204.3 ps at `make synth UNIT=be`
-  (156,131 cells with its lock part), on 336 endpoints that are all output
+- The back end as one unit missed setup by 204.3 ps at `make synth UNIT=be`
+  (156,131 cells with its lock part), on 336 endpoints that were all output
   ports not driven from a register: the control-context write and read
   request (`ctl_wr_o`, `ctl_wr_valid_o`, `ctl_rd_valid_o`,
-  `ctl_rd_chan_o`, from the control-context engine's operation registers
-  through up to 9 levels) and `fields_o`, which comes from the report RAM
-  and its read hold register. No path runs from an input to an output, and
-  every path between registers meets. These outputs must leave registers
-  before the back end's remaining parts can be laid out.
+  `ctl_rd_chan_o`) and `fields_o`, which came from the report RAM. These
+  outputs now leave registers with no change to the request timing, and
+  the fields and round markers leave one cycle later than before.
+  `syn/registered_outputs.py hwk_be_top` finds no output driven by logic,
+  but `make synth UNIT=be` was not run again on this RTL.
 - The back end's 40-dump burst leaves 3 cycles under the bench's limit of
   760 (757 worst). `be_model/model_s11` can push four round markers in 144
   cycles, far above the specified marker rate. It tripped `marker_margin_a`
