@@ -40,7 +40,8 @@ Visit flow
 ----------
 
 A visit is accepted when the setup stage is free, which is from the first
-beat of the previous visit on. Setup takes six cycles, and 10 or 88 cycles
+beat of the previous visit on, and when at least one entry of the back-end
+queue is free. Setup takes six cycles, and 10 or 88 cycles
 for the fresh L2 contexts described under "Arm start". The ring request for
 the channel's band and block modulo 128 is then made, but only when the output
 queues have room for everything the visit can produce (two entries, one dump
@@ -54,7 +55,14 @@ visit reserved but did not use). The count can therefore only be lower than
 the true room. ``visit_ready_o`` and ``ring_req_valid_o`` are registered, and
 each is formed from the next state of its conditions, so neither adds a cycle.
 The front keeps its own count of waiting markers for ``visit_ready_o``, which
-also falls one cycle after the merge queues a marker.
+also falls one cycle after the merge queues a marker. Because the marker's
+entry is taken when the marker is accepted, and ``visit_ready_o`` is
+registered and cannot know whether the next visit is a marker, every visit
+waits for one free entry. Otherwise a marker accepted while the back end
+holds the queue full would take the count below zero, and the front would
+then request streams for which the queue has no room. The wait costs nothing
+while the queue has room, because a visit needs two free entries for its
+ring request anyway.
 
 The front takes ``lfsr_poly_i`` and ``jump_row_i`` through a register before
 its setup stage, so a write of ``LFSR_POLY`` or ``JUMP_ROW`` reaches the setup

@@ -539,3 +539,21 @@ and the run that covers it.
      - ``top/events`` and every top-level run. A removed latch and an unfed
        model, planted in a copy of the bench, failed. Three runs that
        compared no dump fail the rule and are known issues in the README.
+   * - IR8
+     - The correlator front took a round marker whenever setup was free and
+       the marker queue had room, and took the marker's entry from its count
+       of free back-end queue entries without checking that one was free.
+       With the back end holding ``be_ready_i`` low while the queue filled
+       with epoch tokens and dumps, a marker accepted with no entry free took
+       the 4-bit count from 0 to 15, after which the front could request
+       streams whose entries and sums had no room in the merge queues.
+     - data corruption (medium)
+     - ``visit_ready_o`` also needs one free entry, since the registered
+       ready cannot tell a marker from a visit. A visit needs two free
+       entries for its ring request in any case, so nothing slows while the
+       queue has room. ``marker_entry_free_a`` checks the entry at every
+       accepted marker.
+     - ``corr/be_hold_s21`` (every round has an epoch, the back end refuses
+       entries for 3,000 of every 6,000 cycles) failed on the earlier RTL
+       with ``free_bounded_a`` at cycle 1193 and passes. The ``corr`` and
+       ``corr_smoke`` CI lists pass.

@@ -105,8 +105,10 @@ module hwk_corr_front
       .state_o    (state_o)
   );
 
-  // A visit is taken while setup is free and the marker queue has room. Marker room comes back
-  // one cycle after the merge queues the marker, so this count can only run ahead of the queue.
+  // A visit is taken while setup is free, the marker queue has room and one entry is free. A
+  // marker takes its entry when it is taken, and the ready cannot see whether the next visit is a
+  // marker, so every visit waits for the entry. Marker room comes back one cycle after the merge
+  // queues the marker, so this count can only run ahead of the queue.
   always_comb begin
     setup_busy_d = setup_busy_q;
     if (start) begin
@@ -155,7 +157,7 @@ module hwk_corr_front
       entry_free_q <= entry_free_d;
       acc_free_q <= acc_free_d;
       wb_free_q <= wb_free_d;
-      visit_ready_o <= !setup_busy_d && marker_count_d != 2'd2;
+      visit_ready_o <= !setup_busy_d && marker_count_d != 2'd2 && entry_free_d != '0;
       ring_req_valid_o <= setup_done_next && !requested_d && credit_ok_d;
       streams_q <= streams_q + 2'(request_fire) - 2'(ring_valid_i && last_q);
     end
@@ -167,6 +169,7 @@ module hwk_corr_front
   `HWK_ASSERT(one_stream_ahead_a, request_fire |-> streams_q <= 2'd1, clk_i, rst_ni)
   `HWK_ASSERT(ring_req_hold_a, ring_req_valid_o && !ring_req_ready_i |=> ring_req_valid_o && $stable
                                (ring_req_o), clk_i, rst_ni)
+  `HWK_ASSERT(marker_entry_free_a, accept && visit_i.marker |-> entry_free_q != '0, clk_i, rst_ni)
   `HWK_ASSERT(free_bounded_a, 32'(entry_free_q) <= EntryQueue && 32'(wb_free_q) <= WbQueue, clk_i,
               rst_ni)
   `HWK_ASSERT(beat_flags_a,

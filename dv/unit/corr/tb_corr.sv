@@ -203,6 +203,9 @@ module tb_corr;
   int unsigned            band_sel;
   int unsigned            fast_code;
   int unsigned            be_busy;
+  int unsigned            be_hold;
+  int unsigned            be_hold_period;
+  bit                     epoch_all;
   int unsigned            wb_busy;
   int unsigned            ring_gap;
   int unsigned            visit_gap;
@@ -806,7 +809,7 @@ module tb_corr;
     if (wanted_epoch.exists(block) && rng.chance(70)) begin
       events.epoch_valid  = 1;
       events.epoch_offset = wanted_epoch[block];
-    end else if (rng.chance(15)) begin
+    end else if (epoch_all || rng.chance(15)) begin
       events.epoch_valid  = 1;
       events.epoch_offset = pick_offset();
     end
@@ -1102,7 +1105,8 @@ module tb_corr;
     exp_entry_t head;
     block_t block;
     if (rst_n) begin
-      be_ready <= !bp_rng.chance(be_busy);
+      be_ready <= !bp_rng.chance(be_busy) &&
+          !(be_hold != 0 && (cycle % be_hold_period) < be_hold);
       if (be_valid && be_ready) begin
         last_progress = cycle;
         if ($isunknown(be_entry)) fail("unknown value on be_entry_o");
@@ -1451,6 +1455,10 @@ module tb_corr;
     if (!$value$plusargs("band=%d", band_sel)) band_sel = 0;
     if (!$value$plusargs("fast_code=%d", fast_code)) fast_code = 0;
     if (!$value$plusargs("be_busy=%d", be_busy)) be_busy = 30;
+    // the back end refuses every entry for be_hold cycles out of every be_hold_period
+    if (!$value$plusargs("be_hold=%d", be_hold)) be_hold = 0;
+    if (!$value$plusargs("be_hold_period=%d", be_hold_period)) be_hold_period = 4 * be_hold + 1;
+    if (!$value$plusargs("epoch_all=%d", epoch_all)) epoch_all = 0;
     if (!$value$plusargs("wb_busy=%d", wb_busy)) wb_busy = 30;
     if (!$value$plusargs("ring_gap=%d", ring_gap)) ring_gap = 10;
     if (!$value$plusargs("visit_gap=%d", visit_gap)) visit_gap = 20;
