@@ -52,7 +52,10 @@ The front counts the free room of each queue. A request takes its room, a
 marker takes one entry, and the merge hands room back one cycle after it
 frees it (an output taken by the back end or the scheduler, or the room a
 visit reserved but did not use). The count can therefore only be lower than
-the true room. ``visit_ready_o`` and ``ring_req_valid_o`` are registered, and
+the true room. Dump sums are counted in the merge's sum FIFO of two only, and
+a sum frees its room when it moves into the entry output register beside its
+dump entry. That register holds a sum only with a dump entry, so while it
+holds an epoch token or a marker it gives the sums no room. ``visit_ready_o`` and ``ring_req_valid_o`` are registered, and
 each is formed from the next state of its conditions, so neither adds a cycle.
 The front keeps its own count of waiting markers for ``visit_ready_o``, which
 also falls one cycle after the merge queues a marker. Because the marker's

@@ -557,3 +557,19 @@ and the run that covers it.
        entries for 3,000 of every 6,000 cycles) failed on the earlier RTL
        with ``free_bounded_a`` at cycle 1193 and passes. The ``corr`` and
        ``corr_smoke`` CI lists pass.
+   * - IR9
+     - The front counted three dump sums of room, the merge's sum FIFO of two
+       and the entry output register, and the merge handed a sum's room back
+       when the back end took its dump entry. The output register holds a sum
+       only beside a dump entry, so with an epoch token or a marker waiting
+       there and three visits that dump behind it, the third sum was pushed
+       into a full FIFO and lost.
+     - data corruption (medium)
+     - The front counts the two FIFO places only, and the merge hands a sum's
+       room back when the sum moves into the output register. While the
+       output register holds a dump, three dumping visits are still in flight
+       as before.
+     - ``corr_smoke/acc_full`` (a marker held in the output register while
+       three channels dump in one round) failed on the earlier RTL with
+       ``acc_room_a`` at cycle 825 and passes. The ``corr`` and
+       ``corr_smoke`` CI lists pass.

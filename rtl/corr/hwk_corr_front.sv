@@ -120,6 +120,8 @@ module hwk_corr_front
   end
 
   // queue room, taken at the ring request and by markers, and handed back by the merge
+  // The dump sums are counted in the merge's sum fifo only. The entry output register holds a sum
+  // only beside a dump entry, so while it holds an epoch token or a marker it has no room for one.
   always_comb begin
     entry_free_d = entry_free_q + EntryFreeW'(entry_free_i) - EntryFreeW'(accept && visit_i.marker)
                  - (request_fire ? EntryFreeW'(EntriesPerVisit) : '0);
@@ -145,7 +147,7 @@ module hwk_corr_front
       requested_q <= 1'b0;
       marker_count_q <= '0;
       entry_free_q <= EntryFreeW'(EntryQueue);
-      acc_free_q <= AccFreeW'(AccQueue);
+      acc_free_q <= AccFreeW'(AccQueue - 1);
       wb_free_q <= WbFreeW'(WbQueue);
       visit_ready_o <= 1'b0;
       ring_req_valid_o <= 1'b0;
@@ -170,8 +172,10 @@ module hwk_corr_front
   `HWK_ASSERT(ring_req_hold_a, ring_req_valid_o && !ring_req_ready_i |=> ring_req_valid_o && $stable
                                (ring_req_o), clk_i, rst_ni)
   `HWK_ASSERT(marker_entry_free_a, accept && visit_i.marker |-> entry_free_q != '0, clk_i, rst_ni)
-  `HWK_ASSERT(free_bounded_a, 32'(entry_free_q) <= EntryQueue && 32'(wb_free_q) <= WbQueue, clk_i,
-              rst_ni)
+  `HWK_ASSERT(
+      free_bounded_a,
+      32'(entry_free_q) <= EntryQueue && 32'(acc_free_q) < AccQueue && 32'(wb_free_q) <= WbQueue,
+      clk_i, rst_ni)
   `HWK_ASSERT(beat_flags_a,
               first_q == (beat_q == '0) && last_q == (beat_q == beat_t'(VisitBeats - 1)), clk_i,
               rst_ni)

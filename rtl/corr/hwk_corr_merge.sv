@@ -373,6 +373,7 @@ module hwk_corr_merge
   end
 
   // queue room handed back to the request side one cycle after it frees
+  // A dump sum frees its room when it moves into the output register beside its entry.
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       entry_free_o  <= '0;
@@ -381,7 +382,7 @@ module hwk_corr_merge
       marker_done_o <= 1'b0;
     end else begin
       entry_free_o <= 2'(be_fire) + (fin_valid_q ? 2'd2 - entries_planned : 2'd0);
-      acc_free_o <= 2'(be_fire && be_entry_o.kind == EntryDump) + 2'(fin_valid_q && !end_q.dumped);
+      acc_free_o <= 2'(acc_pop) + 2'(fin_valid_q && !end_q.dumped);
       wb_free_o <= wb_fire;
       marker_done_o <= marker_push;
     end

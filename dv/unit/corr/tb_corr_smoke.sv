@@ -71,6 +71,7 @@ module tb_corr_smoke;
   string              test;
   int unsigned        stall_pct;
   int unsigned        gap_pct;
+  bit                 be_hold;
   int unsigned        errors;
   longint             cycle;
 
@@ -623,7 +624,7 @@ module tb_corr_smoke;
   // output checks
   always @(negedge clk) begin
     if (rst_n) begin
-      be_ready = ($urandom_range(0, 99) >= stall_pct);
+      be_ready = ($urandom_range(0, 99) >= stall_pct) && !be_hold;
       wb_ready = ($urandom_range(0, 99) >= stall_pct);
     end
   end
@@ -809,6 +810,7 @@ module tb_corr_smoke;
     build_l2(cm_reset_state, cl_reset_state);
     visit_valid = 1'b0;
     visit = '0;
+    be_hold = 1'b0;
     be_ready = 1'b1;
     wb_ready = 1'b1;
     // a falling edge at time zero clears the entry register before the first clock edge
@@ -892,6 +894,20 @@ module tb_corr_smoke;
         install(24, ctl, 700, 64'h0, 32'h2000_0000, 20396, 5);
         chans = '{20, 22, 23, 24};
         run_rounds(chans, 700, 1300, 1'b1);
+      end
+      // A marker waits in the back end's output register while three visits each queue a
+      // dump, so every dump sum is held in the merge until the back end takes the marker.
+      "acc_full": begin
+        be_hold = 1'b1;
+        send_marker(399);
+        for (int c = 0; c < 3; c++) begin
+          install_epoch_at(c, 100 + 20 * c, 400, 1);
+          chans.push_back(c);
+        end
+        run_rounds(chans, 400, 1, 1'b0);
+        repeat (3000) @(posedge clk);
+        be_hold = 1'b0;
+        run_rounds(chans, 401, 2, 1'b0);
       end
       default: begin
         $display("TEST FAILED unknown test %s", test);
