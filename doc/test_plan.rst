@@ -160,11 +160,16 @@ Benches
        and one CM period after a takeover into period 74
        (``l2_rollover_take_s15``). The states of each CL period in these two
        runs come from the code generator's jump unit with the bench's jump
-       matrix and are checked against the model's own generator.
+       matrix and are checked against the model's own generator. With
+       ``+be_hold`` the back end refuses every entry for long windows, and
+       with ``+epoch_all`` every round has an epoch, so the entry queue fills
+       and round markers arrive while it is full (``be_hold_s21``).
    * - ``tb_corr_smoke``
      - ``hwk_corr_top``
      - Directed dumps at offsets 0, 1, 254 and 255, constant input, back-to-back
-       visits and their idle cycles
+       visits and their idle cycles. ``acc_full`` holds a marker in the
+       entry output register while three channels dump in one round, so
+       every dump sum waits in the merge
    * - ``tb_sched``
      - ``hwk_sched_top``
      - Visit order, the interlock, commits and installs with refusals, ring

@@ -853,6 +853,18 @@ reported and do not fail `make test`.
   16-cycle target, so a back end that dispatched one dump every 18 cycles
   would pass them. `top/dump_round` measures the whole round at the true
   clock ratio.
+- The correlator's queue-room faults IR8 and IR9 (doc/design_review.rst)
+  were shown on the correlator benches only (`corr/be_hold_s21`,
+  `corr_smoke/acc_full`), where the back end refuses entries for thousands
+  of cycles. No top-level run shows whether the back end ever refuses
+  entries that long.
+- The code rate V that the loop filters write is not limited to the
+  correlator's range of 2^27 to 2^29, which only `STG_CODE_RATE` enforces.
+  A coefficient set such as `COEF_D1` of 32767 with shift 0 moves V by about
+  2^29 for a discriminator ratio e_c of one half. The correlator's
+  `code_rate_bound_a` flags a rate above 2^29 in simulation, nothing flags
+  one below 2^27, and nothing clamps either in the back end. This was found
+  by reading, and no run shows it.
 
 ## Repository layout
 
