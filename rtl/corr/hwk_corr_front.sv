@@ -106,9 +106,9 @@ module hwk_corr_front
   );
 
   // A visit is taken while setup is free, the marker queue has room and one entry is free. A
-  // marker takes its entry when it is taken, and the ready cannot see whether the next visit is a
-  // marker, so every visit waits for the entry. Marker room comes back one cycle after the merge
-  // queues the marker, so this count can only run ahead of the queue.
+  // marker takes its entry when it is taken, and the registered ready cannot tell a marker from a
+  // visit, which is why every visit waits for the entry. Marker room comes back one cycle after
+  // the merge queues the marker, so this count can only run ahead of the queue.
   always_comb begin
     setup_busy_d = setup_busy_q;
     if (start) begin
@@ -121,7 +121,7 @@ module hwk_corr_front
 
   // queue room, taken at the ring request and by markers, and handed back by the merge
   // The dump sums are counted in the merge's sum fifo only. The entry output register holds a sum
-  // only beside a dump entry, so while it holds an epoch token or a marker it has no room for one.
+  // only beside a dump entry and has no room for one while it holds an epoch token or a marker.
   always_comb begin
     entry_free_d = entry_free_q + EntryFreeW'(entry_free_i) - EntryFreeW'(accept && visit_i.marker)
                  - (request_fire ? EntryFreeW'(EntriesPerVisit) : '0);
