@@ -572,4 +572,7 @@ and the run that covers it.
      - ``corr_smoke/acc_full`` (a marker held in the output register while
        three channels dump in one round) failed on the earlier RTL with
        ``acc_room_a`` at cycle 825 and passes. The ``corr`` and
-       ``corr_smoke`` CI lists pass.
+       ``corr_smoke`` CI lists pass, and with IR8 and IR9 together the
+       ``top``, ``acq_top``, ``loops``, ``acq_track`` and ``l2_handover``
+       CI lists pass, with ``top/engine_load`` and ``top/dump_round``
+       unchanged.
