@@ -539,3 +539,40 @@ and the run that covers it.
      - ``top/events`` and every top-level run. A removed latch and an unfed
        model, planted in a copy of the bench, failed. Three runs that
        compared no dump fail the rule and are known issues in the README.
+   * - IR8
+     - The correlator front took a round marker whenever setup was free and
+       the marker queue had room, and took the marker's entry from its count
+       of free back-end queue entries without checking that one was free.
+       With the back end holding ``be_ready_i`` low while the queue filled
+       with epoch tokens and dumps, a marker accepted with no entry free took
+       the 4-bit count from 0 to 15, after which the front could request
+       streams whose entries and sums had no room in the merge queues.
+     - data corruption (medium)
+     - ``visit_ready_o`` also needs one free entry, since the registered
+       ready cannot tell a marker from a visit. A visit needs two free
+       entries for its ring request in any case, so nothing slows while the
+       queue has room. ``marker_entry_free_a`` checks the entry at every
+       accepted marker.
+     - ``corr/be_hold_s21`` (every round has an epoch, the back end refuses
+       entries for 3,000 of every 6,000 cycles) failed on the earlier RTL
+       with ``free_bounded_a`` at cycle 1193 and passes. The ``corr`` and
+       ``corr_smoke`` CI lists pass.
+   * - IR9
+     - The front counted three dump sums of room, the merge's sum FIFO of two
+       and the entry output register, and the merge handed a sum's room back
+       when the back end took its dump entry. The output register holds a sum
+       only beside a dump entry, so with an epoch token or a marker waiting
+       there and three visits that dump behind it, the third sum was pushed
+       into a full FIFO and lost.
+     - data corruption (medium)
+     - The front counts the two FIFO places only, and the merge hands a sum's
+       room back when the sum moves into the output register. While the
+       output register holds a dump, three dumping visits are still in flight
+       as before.
+     - ``corr_smoke/acc_full`` (a marker held in the output register while
+       three channels dump in one round) failed on the earlier RTL with
+       ``acc_room_a`` at cycle 825 and passes. The ``corr`` and
+       ``corr_smoke`` CI lists pass, and with IR8 and IR9 together the
+       ``top``, ``acq_top``, ``loops``, ``acq_track`` and ``l2_handover``
+       CI lists pass, with ``top/engine_load`` and ``top/dump_round``
+       unchanged.

@@ -105,8 +105,10 @@ module hwk_corr_front
       .state_o    (state_o)
   );
 
-  // A visit is taken while setup is free and the marker queue has room. Marker room comes back
-  // one cycle after the merge queues the marker, so this count can only run ahead of the queue.
+  // A visit is taken while setup is free, the marker queue has room and one entry is free. A
+  // marker takes its entry when it is taken, and the registered ready cannot tell a marker from a
+  // visit, which is why every visit waits for the entry. Marker room comes back one cycle after
+  // the merge queues the marker, so this count can only run ahead of the queue.
   always_comb begin
     setup_busy_d = setup_busy_q;
     if (start) begin
@@ -118,6 +120,8 @@ module hwk_corr_front
   end
 
   // queue room, taken at the ring request and by markers, and handed back by the merge
+  // The dump sums are counted in the merge's sum fifo only. The entry output register holds a sum
+  // only beside a dump entry and has no room for one while it holds an epoch token or a marker.
   always_comb begin
     entry_free_d = entry_free_q + EntryFreeW'(entry_free_i) - EntryFreeW'(accept && visit_i.marker)
                  - (request_fire ? EntryFreeW'(EntriesPerVisit) : '0);
@@ -143,7 +147,7 @@ module hwk_corr_front
       requested_q <= 1'b0;
       marker_count_q <= '0;
       entry_free_q <= EntryFreeW'(EntryQueue);
-      acc_free_q <= AccFreeW'(AccQueue);
+      acc_free_q <= AccFreeW'(AccQueue - 1);
       wb_free_q <= WbFreeW'(WbQueue);
       visit_ready_o <= 1'b0;
       ring_req_valid_o <= 1'b0;
@@ -155,7 +159,7 @@ module hwk_corr_front
       entry_free_q <= entry_free_d;
       acc_free_q <= acc_free_d;
       wb_free_q <= wb_free_d;
-      visit_ready_o <= !setup_busy_d && marker_count_d != 2'd2;
+      visit_ready_o <= !setup_busy_d && marker_count_d != 2'd2 && entry_free_d != '0;
       ring_req_valid_o <= setup_done_next && !requested_d && credit_ok_d;
       streams_q <= streams_q + 2'(request_fire) - 2'(ring_valid_i && last_q);
     end
@@ -167,8 +171,11 @@ module hwk_corr_front
   `HWK_ASSERT(one_stream_ahead_a, request_fire |-> streams_q <= 2'd1, clk_i, rst_ni)
   `HWK_ASSERT(ring_req_hold_a, ring_req_valid_o && !ring_req_ready_i |=> ring_req_valid_o && $stable
                                (ring_req_o), clk_i, rst_ni)
-  `HWK_ASSERT(free_bounded_a, 32'(entry_free_q) <= EntryQueue && 32'(wb_free_q) <= WbQueue, clk_i,
-              rst_ni)
+  `HWK_ASSERT(marker_entry_free_a, accept && visit_i.marker |-> entry_free_q != '0, clk_i, rst_ni)
+  `HWK_ASSERT(
+      free_bounded_a,
+      32'(entry_free_q) <= EntryQueue && 32'(acc_free_q) < AccQueue && 32'(wb_free_q) <= WbQueue,
+      clk_i, rst_ni)
   `HWK_ASSERT(beat_flags_a,
               first_q == (beat_q == '0) && last_q == (beat_q == beat_t'(VisitBeats - 1)), clk_i,
               rst_ni)
