@@ -239,12 +239,14 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=be_lock` | this release, present SDC | 37,893 | 5,192 | 11,159 | 4 | +148.4 ps | `ho_o` to its port |
 | `make synth UNIT=be_lock` | this release before the lock unit's registered ranking, present SDC | 37,514 | 4,992 | 11,060 | 4 | missed: -51.4 ps, 35 levels | `u_lock.u_state_ram` macro to `u_lock.u_hist.rank_q` |
 | `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
-| `make synth UNIT=corr_front` | this release, present SDC | 29,806 | 4,212 | 4,028 |  | +131.2 ps; `u_setup.state_o` to `u_setup.chain_q` +623.0 ps (25 levels) | `u_setup.param_o` to `param_o` |
+| `make synth UNIT=corr_front` | this release, present SDC | 29,689 | 4,212 | 4,009 |  | +139.5 ps; `u_setup.param_o` to `u_setup.chain_q` +572.0 ps (26 levels) | `u_setup.param_o` to `param_o` |
+| `make synth UNIT=corr_front` | this release before the entry and sum room fixes (IR8, IR9), present SDC | 29,806 | 4,212 | 4,028 |  | +131.2 ps; `u_setup.state_o` to `u_setup.chain_q` +623.0 ps (25 levels) | `u_setup.param_o` to `param_o` |
 | `make synth UNIT=corr_front` | this release before the split setup chain, present SDC | 29,571 | 4,212 | 4,032 |  | +139.1 ps | `u_setup.param_o` to `param_o` |
 | `make synth UNIT=corr_nco` | this release, present SDC | 32,820 | 5,307 | 4,655 |  | +125.2 ps; from `first_q` +1,509.9 ps (6 levels) | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
 | `make synth UNIT=corr_nco` | this release before the setup load, present SDC | 34,928 | 6,637 | 5,215 |  | +125.2 ps; from `first_q` +429.1 ps (29 levels); -333.0 ps before its setup copy, from `setup_param_i` into the arm step registers | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
 | `make synth UNIT=corr_datapath` | this release, present SDC | 26,382 | 2,422 | 3,227 |  | +92.9 ps | `sums_o` to its port |
-| `make synth UNIT=corr_merge` | this release, present SDC | 30,023 | 8,191 | 5,040 |  | +148.6 ps | `wb_valid_o` to its port |
+| `make synth UNIT=corr_merge` | this release, present SDC | 29,968 | 8,191 | 5,038 |  | +148.6 ps | `wb_valid_o` to its port |
+| `make synth UNIT=corr_merge` | this release before the sum room fix (IR9), present SDC | 30,023 | 8,191 | 5,040 |  | +148.6 ps | `wb_valid_o` to its port |
 | `make synth UNIT=acq_feed` | this release, present SDC | 27,585 | 4,766 | 7,043 | 2 | +45.8 ps (-71.8 ps on `req_o` before its copy register) | `reg_req_i` to the CM setup's Doppler centre |
 | `make synth UNIT=acq_prod` | this release, present SDC | 31,359 | 2,519 | 17,514 | 4 | +134.3 ps | `out_tag` to `out_meta_o` |
 | `make synth UNIT=acq_search` | this release, present SDC | 21,897 | 3,645 | 8,708 | 16 | +120.1 ps | `u_power.reference_o` to `reference_o` |
@@ -457,6 +459,7 @@ that count for sign-off. Each gives the RTL it ran on:
 | `make pnr UNIT=regs` | routed and filled, met, this release | 2,387 cells after synthesis, 3,348 after placement, 5,389 MB peak, 454 um2, 36.7% utilization, setup WNS 52.8 ps and TNS 0.0 ps (slow), hold WNS 11.9 ps (fast), 0 unrouted nets, 0 router DRC violations, 0 hold buffers, reset recovery WNS 986.2 ps (slow) and 992.9 ps (fast), 0 input-to-output paths, 1.142 mW slow, 1.807 mW fast, clock insertion 135.4 / 137.5 / 140.1 ps (min, mean, max, slow) and 63.5 / 65.1 / 66.9 ps (fast) |
 | `make pnr UNIT=fft_input` | routed and filled, met, this release | 4,928 cells after synthesis, 5,644 after placement, 8,657 MB peak, 8,137 um2, 30.8% utilization, setup WNS 83.9 ps and TNS 0.0 ps (slow), hold WNS 12.7 ps (fast), 0 unrouted nets, 0 router DRC violations, 398 hold buffers, reset recovery WNS 964.2 ps (slow) and 983.6 ps (fast), 0 input-to-output paths, 28.043 mW slow, 28.898 mW fast, clock insertion 224.5 / 241.8 / 277.2 ps (min, mean, max, slow) and 126.2 / 138.8 / 165.3 ps (fast) |
 | `make pnr UNIT=acq_search` | routed and filled, met, this release | 21,897 cells after synthesis, 22,430 after placement, 11,886 MB peak, 9,077 um2, 30.9% utilization, setup WNS 94.1 ps and TNS 0.0 ps (slow), hold WNS 8.4 ps (fast), 0 unrouted nets, 0 router DRC violations, 208 hold buffers, reset recovery WNS 968.8 ps (slow) and 981.5 ps (fast), 0 input-to-output paths, 36.101 mW slow, 42.900 mW fast, clock insertion 271.9 / 290.3 / 308.4 ps (min, mean, max, slow) and 153.2 / 165.0 / 174.8 ps (fast) |
+| `make pnr UNIT=corr_datapath` | routed and filled, met, this release | 26,382 cells after synthesis, 26,802 after placement, 9,484 MB peak, 3,374 um2, 31.5% utilization, setup WNS 39.7 ps and TNS 0.0 ps (slow), hold WNS 9.1 ps (fast), 0 unrouted nets, 0 router DRC violations, 0 hold buffers, reset recovery WNS 979.0 ps (slow) and 985.8 ps (fast), 0 input-to-output paths, 10.516 mW slow, 16.853 mW fast, clock insertion 203.5 / 212.7 / 218.8 ps (min, mean, max, slow) and 112.5 / 117.9 / 121.9 ps (fast) |
 
 Runs under the earlier 150 ps input budget, without the reset entry
 registers, which do not count:
@@ -699,10 +702,11 @@ reported and do not fail `make test`.
   records). It passed on earlier RTL, in PLL from the 16th dump. The cause
   was not examined.
 - Layout (`make pnr`): under the present SDC and reset entry registers only
-  the register block, `hwk_fft_input` and `hwk_acq_search` are laid out,
-  and all three meet setup and hold at both corners with every net routed
-  and no router violation. The sample port, snapshot decimator, scheduler,
-  measurement unit, DMA writer, the correlator's four parts, the
+  the register block, `hwk_fft_input`, `hwk_acq_search` and
+  `hwk_corr_datapath` are laid out, and all four meet setup and hold at both
+  corners with every net routed and no router violation. The sample port,
+  snapshot decimator, scheduler, measurement unit, DMA writer, the
+  correlator's other three parts, the
   acquisition feed and product parts, the FFT engine's four pairs and
   output part and the back end's parts have no run under the present SDC.
   Their earlier runs under the 150 ps input budget (README, "Layout") do
