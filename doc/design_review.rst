@@ -382,10 +382,13 @@ against the plan once the first whole-block synthesis had been run.
        with the control-context engine, lock and handover, sequencer front
        (queue, context buffer, completion) and sequencer settings (install,
        channel settings, register block).
-     - Partly covered. The lock and handover part is cut
-       (``hwk_be_lock``, 37,893 cells after ``make synth UNIT=be_lock``).
-       The other three parts are still one block of about 111,000 cells
-       (README, known issues).
+     - Partly covered. The lock and handover part (``hwk_be_lock``,
+       37,893 cells after ``make synth UNIT=be_lock``) and the
+       discriminators of the arithmetic part (``hwk_be_disc``, 15,816
+       cells after ``make synth UNIT=be_disc``) are cut. The rest of the
+       arithmetic part, the sequencer front and the sequencer settings are
+       still one block, and the queue, the context buffer's wide fields and
+       the coefficient sets are still in flops (README, known issues).
    * - CR9
      - Operands sent from the sequencer to the shared multipliers and the
        CORDIC come back on fixed slots. A register added later on that
@@ -395,11 +398,16 @@ against the plan once the first whole-block synthesis had been run.
      - Every user of a shared multiplier or the CORDIC sits in the same part
        as it. Only registered, tagged entries cross forward, and write-backs
        carry their channel and field.
-     - Covered for the lock part only, which uses no shared multiplier or
-       CORDIC. Its inputs are registered, credited entries, and its results
-       return in order with their channel. ``make test`` runs the model
-       bench with one extra register on every crossing of the part
-       (``be_model_cross``). The other crossings wait for the rest of CR8.
+     - Covered for the lock part, which uses no shared multiplier or
+       CORDIC, and for the discriminator part, which holds the CORDIC and
+       the multiplier of the frequency discriminator with their only user.
+       The inputs of both are registered entries, with credits for the lock
+       part, and their results return in order with their channel.
+       ``make test`` runs the model bench with one extra register on every
+       crossing of both parts (``be_model_cross``). The loop filter, the
+       control-context engine, the 60/77 split and the install's products
+       still share the two multipliers inside one block, so their crossings
+       wait for the rest of CR8.
    * - CR10
      - A RAM word sent from the macro (about 220 ps clock to data) straight
        to another part leaves about 80 ps for the wrapper and the route,
@@ -420,7 +428,11 @@ against the plan once the first whole-block synthesis had been run.
        398 and 208 hold buffers and at least 964 ps of recovery slack at
        both corners (README, "Layout"). The DMA writer and the scheduler,
        whose runs showed the hold buffer counts of the failing case, and
-       the back end's RAM crossings have no run yet.
+       the back end's RAM crossings have no run yet. The back end's epoch
+       fields now leave a register after the report RAM, and
+       ``syn/registered_outputs.py`` finds no output of ``hwk_be_top``,
+       ``hwk_be_lock`` or ``hwk_be_disc`` driven by logic or a macro. The
+       queue and the context buffer's wide fields are not yet in RAM.
 
 Implementation review
 ---------------------

@@ -42,9 +42,10 @@ Units
      - ``hwk_be_top``
      - back-end queue, dump buffer, loop state, report fields, issue slots,
        two shared multipliers (``hwk_loop_mul_pair``), dump path
-       (``hwk_be_track``) with the discriminators (``hwk_disc_*``) and loop
-       filters (``hwk_loop_*``), and the lock and handover part
-       (``hwk_be_lock``) with lock and sync (``hwk_lock_*``)
+       (``hwk_be_track``) with the loop filters (``hwk_loop_*``), the
+       discriminator part (``hwk_be_disc``) with the discriminators
+       (``hwk_disc_*``), and the lock and handover part (``hwk_be_lock``)
+       with lock and sync (``hwk_lock_*``)
    * - Measurement
      - ``hwk_meas_top``
      - epoch schedule, latch buffer, record assembly, record view
@@ -256,8 +257,9 @@ Back end to measurement
 For each epoch token the back end sends ``epoch_fields_t`` (mode in force,
 prompt of the newest dump at or before the epoch, lock flags, C/N0). The
 fields are read from the back end's report RAM when the token reaches the
-head of its reorder buffer. For each marker it
-sends ``marker_block_o``, after the fields of every token before it.
+head of its reorder buffer, and they leave a register two cycles later. For
+each marker it sends ``marker_block_o``, after the fields of every token
+before it.
 
 Measurement to scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~

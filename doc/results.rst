@@ -879,9 +879,39 @@ records stay bit exact against the model. Before the lock unit's registered rank
 ``make synth UNIT=be_lock`` missed 533 MHz by 51.4 ps inside the lock unit,
 from its state RAM to the bit-sync rank register, and it now meets it. The
 part registers its handover output, so the lock unit's own ``ho_o`` and
-``ho_ready_o`` paths stay inside the part. The arithmetic
-part, the sequencer front and the sequencer settings were not cut, and the
-rest of the back end was not synthesized again.
+``ho_ready_o`` paths stay inside the part.
+
+``make synth UNIT=be`` missed 533 MHz by 204.3 ps on 336 endpoints, all at
+output ports: the control-context read and write requests came from the
+engine's state and operation registers through up to 9 levels, and
+``fields_o`` came straight from the report RAM. The read request is now
+formed from the engine's next state and the write is captured when the merge
+ends, so both leave flops with the same timing as before. The fields pass
+one more register after the RAM and leave one cycle later, and the round
+markers take one more flop to stay behind them.
+``syn/registered_outputs.py hwk_be_top`` finds no output driven by logic or
+a macro, and ``make synth UNIT=be`` was not run again on this RTL.
+
+The discriminators are the second part (``hwk_be_disc``), because their
+CORDIC, divider and multiplier have no other user. The dump leaves a register
+for the part and enters another at the part's input, which adds two cycles,
+so the issue-slot counter starts at 7 instead of 9 on a dispatch into an
+empty back end. The results come back in order with their channel. The
+first ``make synth UNIT=be_disc``, with the part's input going straight into
+the first discriminator stage, gave 14,507 cells and missed 533 MHz by
+47.0 ps on 4 endpoints, from ``in_i`` to ``u_disc.carrier_q`` through 19
+levels, which is why the input register was added. With one extra register on every crossing of both
+parts (``be_model_cross``) the records stay bit exact against the model.
+``make synth UNIT=be_disc`` gives 15,816 cells, 2,104 flops and 2,190.5 um2
+with no RAM macro, and meets 533 MHz with +181.9 ps, with no output driven
+by logic and no path from an input to an output. On the final RTL the
+40-dump burst takes 742 to 758 cycles over seeds 5 and 11 to 16 (740 to 757
+before the cut, against the bench's limit of 760), and the dump round takes
+5145 cycles at the true clock ratio, as before (``make test``,
+``be_smoke/smoke_burst_slow``, ``smoke_burst_slow_s11`` to ``s16`` and
+``top/dump_round``). The rest of the arithmetic part, the sequencer front and
+the sequencer settings were not cut, and the rest of the back end was not
+synthesized again.
 
 The paths between registers have +49.5 ps of slack in the present
 synthesis and -128.5 ps before these changes, both in the lock unit's bit-sync
@@ -900,8 +930,11 @@ which dumps the bench sends. The bench can push 24 entries
 in 175 cycles and four round markers within 144 cycles, and at one entry
 every 16 cycles the first of those markers cannot retire before the fourth
 arrives. The specification allows one epoch round per 10 ms, so the bench is
-far outside the specified marker rate. The marker FIFO keeps its depth of
-four.
+far outside the specified marker rate. When the discriminator part added
+one cycle to every dump (before its input register), ``be_model/model_s2`` and
+``be_model_cross/model_cross_s1`` tripped the same assertion with four
+places, so the marker FIFO now holds eight. At the specified rate it never
+holds more than one.
 
 The ordering rules for entries of one channel hold because entries retire in
 order and the scheduler's interlock allows one dump per channel in flight.

@@ -663,7 +663,7 @@ engine for about 15 cycles and any other dump for about 10, so the back end
 takes one entry every 16 cycles for as long as the scheduler answers a read
 within the merge of the update before it and finishes a write within 3 cycles.
 In the back-end bench a burst of 40 dumps, half of them aided L1 dumps, takes
-740 to 757 cycles (the queue's spacing plus the pipeline latency), both with a
+742 to 758 cycles (the queue's spacing plus the pipeline latency), both with a
 scheduler that answers at once and with one that answers a read after 1 to 4
 cycles and holds off reads and writes a quarter of the time (``make test``,
 ``be_smoke/smoke_burst_fast`` and ``smoke_burst_slow``, seeds 5 and 11 to 16).
@@ -671,10 +671,11 @@ cycles and holds off reads and writes a quarter of the time (``make test``,
 Layout parts
 ------------
 
-The lock and handover unit is a layout part of its own (``hwk_be_lock``),
-which ``make synth UNIT=be_lock`` takes. The rest of the back end is still
-one part. Every signal between the two leaves a register, and the part has
-its own reset entry register.
+Two parts are cut from the back end: the lock and handover unit
+(``hwk_be_lock``) and the discriminators (``hwk_be_disc``), which
+``make synth UNIT=be_lock`` and ``make synth UNIT=be_disc`` take. The rest
+of the back end is still one part. Every signal between the parts leaves a
+register, and each part has its own reset entry register.
 
 .. list-table::
    :header-rows: 1
@@ -683,25 +684,31 @@ its own reset entry register.
      - Direction
      - Flow control
    * - dump to the lock unit (``lock_in_t``)
-     - into the part
+     - into the lock part
      - two credits, one returned when the part's FIFO hands the dump on
    * - dump to the handover sequencer (``ho_in_t``)
-     - into the part
+     - into the lock part
      - two credits, returned in the same way
    * - lock flags and C/N0 (``lock_out_t``)
-     - out of the part
+     - out of the lock part
      - none, written in order into the context buffer
    * - handover result (``ho_out_t``)
-     - out of the part
+     - out of the lock part
      - none, taken in order into the handover FIFO
    * - install of a channel (``install_t``)
-     - into the part
+     - into the lock part
      - none, sent the cycle after the install is taken
    * - lock register requests and answers
      - both
      - one request at a time, answered when ready
+   * - dump to the discriminators (``disc_in_t``)
+     - into the discriminator part
+     - none, at most one dump per dispatch slot
+   * - discriminator errors (``disc_out_t``)
+     - out of the discriminator part
+     - none, written in order into the context buffer
 
-The dumps and handover inputs enter a FIFO of two in the part, so a dump
+The dumps and handover inputs enter a FIFO of two in the lock part, so a dump
 reaches the lock unit two cycles after it leaves the discriminator FIFO, and
 a handover result reaches the handover FIFO one cycle after the sequencer
 writes it. A lock register access takes two cycles more than before the cut.
@@ -712,9 +719,28 @@ reaches the part before any later dump, because the back end is idle during
 an install and the next dump comes only after the scheduler's next round
 starts.
 
+The discriminator part holds the CORDIC, the divider and the multiplier of
+the frequency discriminator, and nothing outside it uses them. A dump's arms,
+previous prompt and channel leave a register in the cycle after the entry
+reads its dump word and loop state, and the part registers them again at its
+input, because the first discriminator stage has too many levels for a port.
+The errors return 54 cycles after that with the channel, which an assertion
+compares with the entry that the context buffer writes. The two registers
+add two cycles to every dump, so the issue-slot counter starts at 7 instead
+of 9 on a dispatch into an empty back end, and a burst entry still reaches
+the loop filter in slot 0.
+
+The control-context read and write requests and the epoch fields leave
+registers as well. The read request is formed from the engine's next state,
+so a read leaves in the same cycle as before. The write is captured when the
+merge ends and leaves with the write state. The report RAM's output is
+registered once before ``fields_o``, so the fields leave two cycles after
+their token reaches the head of the reorder buffer, and the round markers
+take two flops to stay behind them.
+
 ``hwk_be_top`` has the parameter ``CrossStages`` (default 0). It is a
 structural latency parameter and not a mode: it places that many extra
-registers on every crossing between the parts. The bench ``be_model_cross``
-sets it to 1 and checks the back end against the reference model as
-``be_model`` does.
+registers on every crossing of the lock part and of the discriminator part.
+The bench ``be_model_cross`` sets it to 1 and checks the back end against
+the reference model as ``be_model`` does.
 

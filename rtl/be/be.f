@@ -9,4 +9,5 @@ ${HWK_ROOT}/rtl/be/hwk_be_queue.sv
 ${HWK_ROOT}/rtl/be/hwk_be_track.sv
 ${HWK_ROOT}/rtl/be/hwk_be_cross.sv
 ${HWK_ROOT}/rtl/be/hwk_be_lock.sv
+${HWK_ROOT}/rtl/be/hwk_be_disc.sv
 ${HWK_ROOT}/rtl/be/hwk_be_top.sv

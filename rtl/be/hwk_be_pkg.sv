@@ -6,12 +6,12 @@ package hwk_be_pkg;
 
   // queue
   localparam int unsigned QueueDepth = 96;
-  localparam int unsigned MarkerDepth = 4;
+  localparam int unsigned MarkerDepth = 8;
   localparam int unsigned EntrySpacing = 16;
 
   // slot of a dispatch into an empty back end, so that the entry reaches the loop filter in
   // slot 0
-  localparam issue_slot_t DispatchSlot = 4'd9;
+  localparam issue_slot_t DispatchSlot = 4'd7;
 
   typedef struct packed {
     be_entry_kind_e kind;
@@ -93,6 +93,34 @@ package hwk_be_pkg;
     ho_out_t   ho;
     reg_rsp_t  rsp;
   } from_lock_t;
+
+  // crossings of the discriminator part
+  typedef struct packed {
+    logic     costas;
+    iq_t      prompt;
+    iq_t      early;
+    iq_t      late;
+    logic     prev_valid;
+    iq_t      prev;
+    channel_t chan;
+  } disc_in_t;
+
+  typedef struct packed {
+    disc_t    phase_err;
+    disc_t    code_err;
+    disc_t    freq_err;
+    channel_t chan;
+  } disc_out_t;
+
+  typedef struct packed {
+    logic     valid;
+    disc_in_t entry;
+  } to_disc_t;
+
+  typedef struct packed {
+    logic      valid;
+    disc_out_t result;
+  } from_disc_t;
 
   typedef struct packed {
     be_entry_kind_e kind;

@@ -320,6 +320,75 @@ module hwk_be_top
       .p_b_o  (mul_b_p)
   );
 
+  // discriminator part
+  // The entry leaves a register here and enters another in the part, so a dispatch into an
+  // empty back end starts two slots earlier than it would with the discriminators in place.
+  logic disc_send_valid_q;
+  disc_in_t disc_send_q;
+  disc_in_t disc_send;
+  slot_e entry_slot;
+
+  assign entry_slot = (entry_cfg.mode == ModeCl) ? SlotCl : SlotCm;
+  assign disc_send = '{
+          costas: entry_cfg.mode != ModeCl,
+          prompt: entry_ctx.prompt,
+          early: dump_ram_rdata[ArmEarly][entry_slot],
+          late: dump_ram_rdata[ArmLate][entry_slot],
+          prev_valid: entry_ctx.state.prev_valid,
+          prev: entry_ctx.state.prev,
+          chan: entry_ctx.chan
+      };
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      disc_send_valid_q <= 1'b0;
+    end else begin
+      disc_send_valid_q <= entry_dump;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (entry_dump) begin
+      disc_send_q <= disc_send;
+    end
+  end
+
+  to_disc_t   to_disc;
+  to_disc_t   disc_part_in;
+  from_disc_t disc_part_out;
+  from_disc_t from_disc;
+
+  assign to_disc = '{valid: disc_send_valid_q, entry: disc_send_q};
+
+  hwk_be_cross #(
+      .Width ($bits(to_disc_t)),
+      .Stages(CrossStages)
+  ) u_to_disc (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(to_disc),
+      .data_o(disc_part_in)
+  );
+
+  hwk_be_disc u_disc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (disc_part_in.valid),
+      .in_i       (disc_part_in.entry),
+      .out_valid_o(disc_part_out.valid),
+      .out_o      (disc_part_out.result)
+  );
+
+  hwk_be_cross #(
+      .Width ($bits(from_disc_t)),
+      .Stages(CrossStages)
+  ) u_from_disc (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(disc_part_out),
+      .data_o(from_disc)
+  );
+
   // dump path from the discriminators to the loop-filter results
   logic issue_pop;
   logic done_pop;
@@ -359,10 +428,8 @@ module hwk_be_top
       .ho_out_i(ho_back),
       .entry_dump_i(entry_dump),
       .entry_ctx_i(entry_ctx),
-      .entry_early_i  ((entry_cfg.mode == ModeCl) ?
-        dump_ram_rdata[ArmEarly][SlotCl] : dump_ram_rdata[ArmEarly][SlotCm]),
-      .entry_late_i   ((entry_cfg.mode == ModeCl) ?
-        dump_ram_rdata[ArmLate][SlotCl] : dump_ram_rdata[ArmLate][SlotCm]),
+      .disc_valid_i(from_disc.valid),
+      .disc_i(from_disc.result),
       .issue_pop_i(issue_pop),
       .done_pop_i(done_pop),
       .slot_i(slot_q),

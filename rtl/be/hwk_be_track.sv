@@ -23,8 +23,8 @@ module hwk_be_track
     input  ho_out_t                        ho_out_i,
     input  logic                           entry_dump_i,
     input  dump_ctx_t                      entry_ctx_i,
-    input  iq_t                            entry_early_i,
-    input  iq_t                            entry_late_i,
+    input  logic                           disc_valid_i,
+    input  disc_out_t                      disc_i,
     input  logic                           issue_pop_i,
     input  logic                           done_pop_i,
     input  issue_slot_t                    slot_i,
@@ -98,29 +98,13 @@ module hwk_be_track
       .done_ctx_o        (done_ctx_o)
   );
 
-  // discriminators, whose results go straight into the context buffer
-  channel_t disc_chan;
+  // discriminator results, which go straight into the context buffer
   logic disc_fifo_valid;
 
-  hwk_disc_top #(
-      .TagW(ChannelW)
-  ) u_disc (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(entry_dump_i),
-      .costas_i(entry_ctx_i.mode != ModeCl),
-      .prompt_i(entry_ctx_i.prompt),
-      .early_i(entry_early_i),
-      .late_i(entry_late_i),
-      .prev_valid_i(entry_ctx_i.state.prev_valid),
-      .prev_i(entry_ctx_i.state.prev),
-      .tag_i(entry_ctx_i.chan),
-      .valid_o(disc_valid),
-      .phase_err_o(disc_phase),
-      .code_err_o(disc_code),
-      .freq_err_o(disc_freq),
-      .tag_o(disc_chan)
-  );
+  assign disc_valid = disc_valid_i;
+  assign disc_phase = disc_i.phase_err;
+  assign disc_code  = disc_i.code_err;
+  assign disc_freq  = disc_i.freq_err;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,7 +333,7 @@ module hwk_be_track
 
   `HWK_ASSERT(disc_space_a, disc_valid |-> (32'(disc_count) < RobDepth), clk_i, rst_ni)
   `HWK_ASSERT(lock_space_a, lock_out_valid |-> (32'(lock_count) < RobDepth), clk_i, rst_ni)
-  `HWK_ASSERT(disc_tag_a, disc_valid |-> (disc_chan == entry_at_disc), clk_i, rst_ni)
+  `HWK_ASSERT(disc_tag_a, disc_valid |-> (disc_i.chan == entry_at_disc), clk_i, rst_ni)
   `HWK_ASSERT(result_space_a, filter_valid |-> result_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(ho_space_a, ho_out_valid |-> ho_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(filter_flight_a, filter_flight_q != 2'd3, clk_i, rst_ni)

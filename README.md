@@ -119,8 +119,8 @@ acceptance run writes.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Correlator engine time, 40 channels, true core-to-sample clock ratio | under 70% | 61.4% | `make test`, `top/engine_load` |
-| Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round | `make test`, `top/dump_round` |
-| Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 740 to 757 cycles over seeds 5 and 11 to 16, against the bench's limit of 760 | `make test`, `be_smoke/smoke_burst_slow`, `smoke_burst_slow_s11` to `s16` |
+| Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round, on the RTL with the discriminator part cut | `make test`, `top/dump_round` |
+| Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 742 to 758 cycles over seeds 5 and 11 to 16 with the discriminator part cut, against the bench's limit of 760 | `make test`, `be_smoke/smoke_burst_slow`, `smoke_burst_slow_s11` to `s16` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
 | Visit time with fresh L2 starts on composite chips 0 to 2 on about two visits in three, no port gaps | at most 132 cycles | 130.3 cycles on average | `make test`, `corr/l2_restart_rate_s16` |
 | Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean | `make accept`, `loops_l1/steady_rate5_s4` |
@@ -238,6 +238,8 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=lock` | this release before the lock unit's registered ranking, earlier SDC | 32,734 |  | 10,352 | 4 | +3.1 ps |  |
 | `make synth UNIT=be_lock` | this release, present SDC | 37,893 | 5,192 | 11,159 | 4 | +148.4 ps | `ho_o` to its port |
 | `make synth UNIT=be_lock` | this release before the lock unit's registered ranking, present SDC | 37,514 | 4,992 | 11,060 | 4 | missed: -51.4 ps, 35 levels | `u_lock.u_state_ram` macro to `u_lock.u_hist.rank_q` |
+| `make synth UNIT=be_disc` | this release, present SDC | 15,816 | 2,104 | 2,190 |  | +181.9 ps, 0 unregistered outputs, 0 input-to-output paths | `u_disc.valid_q` to `out_valid_o` |
+| `make synth UNIT=be_disc` | this release before the part's input register, present SDC | 14,507 | 1,839 | 1,996 |  | missed: -47.0 ps on 4 endpoints, 19 levels | `in_i` to `u_disc.carrier_q` |
 | `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
 | `make synth UNIT=corr_front` | this release, present SDC | 29,806 | 4,212 | 4,028 |  | +131.2 ps; `u_setup.state_o` to `u_setup.chain_q` +623.0 ps (25 levels) | `u_setup.param_o` to `param_o` |
 | `make synth UNIT=corr_front` | this release before the split setup chain, present SDC | 29,571 | 4,212 | 4,032 |  | +139.1 ps | `u_setup.param_o` to `param_o` |
@@ -446,8 +448,9 @@ maximum over the register clock pins) at both corners. It fails on a missing
 or unreadable report, on a missed sign-off and on a port reference pin more
 than 50 ps from the mean insertion delay. The small units are laid out whole
 and the FFT engine, correlator and acquisition controller as their cut
-parts. Of the back end's four layout parts only the lock and handover part
-(`hwk_be_lock`) is cut, and the back end has no layout run.
+parts. Of the back end's planned layout parts only the lock and handover
+part (`hwk_be_lock`) and the discriminator part (`hwk_be_disc`) are cut, and
+the back end has no layout run.
 
 Runs with the present SDC and the reset entry registers, which are the runs
 that count for sign-off. Each gives the RTL it ran on:
@@ -646,13 +649,16 @@ reported and do not fail `make test`.
 - Area: the back end is 148,848 cells after `make synth UNIT=be`, against
   40,000 for one layout, after two attempts (212,606 before the circulating
   CORDIC, the context RAM and the smaller result buffers of this release).
-  Of the four planned layout parts only the lock and handover part
-  (`hwk_be_lock`, 37,893 cells after `make synth UNIT=be_lock`) is cut, with
-  registered, credited crossings. The arithmetic part, the sequencer front
-  and the sequencer settings are still one block of about 111,000 cells in
-  `hwk_be_top`, which was not synthesized again, and the queue and the
-  context buffer's wide fields are still in flops. `hwk_be_top` is about
-  700 lines long, past the 600 lines of logic at which a module is split.
+  Two parts are cut, with registered crossings: the lock and handover part
+  (`hwk_be_lock`, 37,893 cells after `make synth UNIT=be_lock`) and the
+  discriminators of the arithmetic part (`hwk_be_disc`, 15,816 cells
+  after `make synth UNIT=be_disc`). The rest of the arithmetic part (loop
+  filter, shared multipliers, 60/77 split, control-context engine), the
+  sequencer front and the sequencer settings are still one block in
+  `hwk_be_top`, which was not synthesized again, and the install's products
+  still come from `hwk_be_install`. The queue, the context buffer's wide
+  fields and the coefficient sets are still in flops. `hwk_be_top` is about
+  780 lines long, past the 600 lines of logic at which a module is split.
 - The back end as one unit missed setup by 204.3 ps at `make synth UNIT=be`
   (156,131 cells with its lock part), on 336 endpoints that were all output
   ports not driven from a register: the control-context write and read
@@ -662,13 +668,17 @@ reported and do not fail `make test`.
   the fields and round markers leave one cycle later than before.
   `syn/registered_outputs.py hwk_be_top` finds no output driven by logic,
   but `make synth UNIT=be` was not run again on this RTL.
-- The back end's 40-dump burst leaves 3 cycles under the bench's limit of
-  760 (757 worst). `be_model/model_s11` can push four round markers in 144
+- The back end's 40-dump burst leaves 2 cycles under the bench's limit of
+  760 (758 worst, 757 before the discriminator part was cut). `be_model/model_s11` can push four round markers in 144
   cycles, far above the specified marker rate. It tripped `marker_margin_a`
   with an earlier lock unit and passes now, most likely because the lock
   unit's timing changed which dumps the bench sends. `be_model/model_s15`
   tripped the same assertion on the RTL between the back end's reset entry
   register and its lock part, and passes again since the cut.
+  `be_model/model_s2` and `be_model_cross/model_cross_s1` tripped it when
+  the discriminator part first added one cycle to every dump, so the marker FIFO
+  now holds eight markers instead of four. The bench's marker rate stays
+  far outside the specification's, so the check still depends on it.
 - `make synth UNIT=lock` misses by 938.0 ps on the handover outputs `ho_o`
   and `ho_ready_o`, which are formed without a register from the handover
   configuration and `clear_valid_i`. The lock unit is not a layout part, and
