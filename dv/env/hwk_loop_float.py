@@ -10,7 +10,8 @@ chips beside each CM chip. --sampled sums the early and late arms over the
 samples with the specified code dither, --quantized gives the L1 arms the
 generator's 4-bit samples and --quantized-l2 does the same for the CM arms.
 --pull-in runs the aided CM pull-in alone from a set of carrier phases, with the
-lock unit's phase-lock filter and lock states. --pli-hold runs the phase-lock
+lock unit's phase-lock filter and lock states, and --cl runs it on a CL channel
+with the four-quadrant discriminators. --pli-hold runs the phase-lock
 filter and lock states alone on the noisy prompts of a locked carrier.
 """
 
@@ -562,7 +563,7 @@ class LockModel:
 
 
 def pull_in_case(sets, args, phase, offset_hz, rng=None, trace=False):
-    """Aided CM pull-in from a carrier phase (signal minus replica) and a carrier error.
+    """Aided CM or CL pull-in from a carrier phase (signal minus replica) and a carrier error.
 
     The L1 aiding is taken as exact, so the L2 loop sees only its own install error. Dumps are
     20 ms long and every update takes effect one block after its dump. Returns the dump
@@ -580,17 +581,22 @@ def pull_in_case(sets, args, phase, offset_hz, rng=None, trace=False):
         noise = 1.0 / math.sqrt(2.0 * 0.01 * 10.0 ** (args.cn0 / 10.0))
     pll_from = None
     first = None
+    if args.cl:
+        def discriminator(cycles):
+            return wrap(cycles, 1.0)
+    else:
+        discriminator = costas
     for dump in range(args.dumps):
         stop = error - rate * dump_samples
         prompt = segment_phasor(error, stop)
         error = stop
         if rng is not None:
             prompt += noise * complex(rng.normal(), rng.normal())
-        angle = costas(math.atan2(prompt.imag, prompt.real) / (2.0 * math.pi))
+        angle = discriminator(math.atan2(prompt.imag, prompt.real) / (2.0 * math.pi))
         freq_error = 0.0
         if previous is not None:
             change = np.conj(previous) * prompt
-            freq_error = costas(math.atan2(change.imag, change.real) / (2.0 * math.pi))
+            freq_error = discriminator(math.atan2(change.imag, change.real) / (2.0 * math.pi))
         previous = prompt
         phase_lock, state = lock.step(prompt)
         new_rate, _ = loop.update(state == 2, angle, freq_error, 0.0, 0.0)
@@ -634,7 +640,7 @@ def pull_in(args):
             else:
                 worst, first = pull_in_case(sets, args, phase, offset, trace=args.trace)
                 spread = ""
-            print(f"MODEL pull_in offset {offset:+.2f} Hz phase {phase:.4f} cycle first e_p "
+            print(f"MODEL pull_in{'_cl' if args.cl else ''} offset {offset:+.2f} Hz phase {phase:.4f} cycle first e_p "
                   f"{first:+.4f}: PLL from dump {worst if worst else 'none'} of "
                   f"{args.dumps}{spread}")
 
@@ -709,6 +715,8 @@ def main():
                         help="aided CM pull-in from --phases carrier phases and --offsets")
     parser.add_argument("--pull-gains", default="",
                         help="L2 gains of the pull-in set where they differ from --gains")
+    parser.add_argument("--cl", action="store_true",
+                        help="with --pull-in, a CL channel with four-quadrant PLL and FLL")
     parser.add_argument("--phases", type=int, default=8)
     parser.add_argument("--offsets", default="1.0,-2.5", help="carrier errors at install, Hz")
     parser.add_argument("--dumps", type=int, default=16)
