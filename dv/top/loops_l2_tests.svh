@@ -9,7 +9,7 @@
     aided = !$test$plusargs("unaided");
     u_rf.set_ratio(4.0);
     start_pair(50.0, aided ? 1.0 : 0.5, 0.2, aided, $test$plusargs("cl") ? ModeCl : ModeCm,
-               aided && !$test$plusargs("cl"));
+               aided);
     if (l2_cfg == null) return;
     chan = int'(l2_cfg.chan);
     end_block = longint'(l2_cfg.start_block) + 64 * 20 * dumps + 64;

@@ -1,5 +1,6 @@
-  // Aided CM pull-in of several pairs at once. Every L1 channel tracks the same satellite, and
-  // L2 channel k starts with its own carrier phase against the truth and a common carrier error.
+  // Aided CM pull-in of several pairs at once, or CL with +cl. Every L1 channel tracks the same
+  // satellite, and L2 channel k starts with its own carrier phase against the truth and a common
+  // carrier error.
   task automatic test_l2_pull_in();
     int              phases;
     int              first;
@@ -14,6 +15,7 @@
     longint          limit;
     longint          end_block;
     bit              all_locked;
+    chan_mode_e      mode;
     int              l1_chans[$];
     hwk_env_chan_cfg l2_cfgs[$];
     record_words_t   words;
@@ -24,6 +26,7 @@
     if (!$value$plusargs("pll_limit=%d", pll_limit)) pll_limit = 10;
     if (!$value$plusargs("offset_mhz=%d", offset_mhz)) offset_mhz = 1000;
     offset_hz = real'(offset_mhz) / 1000.0;
+    mode = $test$plusargs("cl") ? ModeCl : ModeCm;
 
     // a visit takes 128 cycles, so the ratio leaves 10% spare for every channel and the guide
     if (!$value$plusargs("ratio=%f", ratio)) begin
@@ -96,7 +99,7 @@
       index = first + k;
       phase = real'(index) / real'(phases);
       if (2 * index >= phases) phase += 0.5 / real'(phases);
-      start_l2(l1_chans[k] + NumL1Channels, start, ModeCm, 1'b1, offset_hz, 0.2, phase);
+      start_l2(l1_chans[k] + NumL1Channels, start, mode, 1'b1, offset_hz, 0.2, phase);
       l2_cfgs.push_back(l2_cfg);
     end
     end_block = start + 64 * 20 * dumps + 64;
@@ -130,8 +133,8 @@
       if (dump_infos[chan].size() < dumps) begin
         note_error($sformatf("ch%0d: %0d L2 dumps in the model", chan, dump_infos[chan].size()));
       end
-      $display("FIGURE l2_pull_in ch%0d offset %0.2f Hz phase %0.4f cycle first e_p %0d: PLL from dump %0d of %0d, target %0d",
-               chan, offset_hz, phase, dump_infos[chan].size() > 0
+      $display("FIGURE l2_pull_in%s ch%0d offset %0.2f Hz phase %0.4f cycle first e_p %0d: PLL from dump %0d of %0d, target %0d",
+               mode == ModeCl ? "_cl" : "", chan, offset_hz, phase, dump_infos[chan].size() > 0
                ? dump_infos[chan][0].phase_err : 0, pll_from, dump_infos[chan].size(), pll_limit);
       if (pll_from == 0 || pll_from > pll_limit) begin
         note_error($sformatf("ch%0d from phase %0.4f cycle: PLL from dump %0d, target %0d", chan,
