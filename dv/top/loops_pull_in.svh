@@ -16,6 +16,7 @@
     longint          end_block;
     bit              all_locked;
     chan_mode_e      mode;
+    string           figure;
     int              l1_chans[$];
     hwk_env_chan_cfg l2_cfgs[$];
     record_words_t   words;
@@ -26,7 +27,12 @@
     if (!$value$plusargs("pll_limit=%d", pll_limit)) pll_limit = 10;
     if (!$value$plusargs("offset_mhz=%d", offset_mhz)) offset_mhz = 1000;
     offset_hz = real'(offset_mhz) / 1000.0;
-    mode = $test$plusargs("cl") ? ModeCl : ModeCm;
+    mode = ModeCm;
+    figure = "l2_pull_in";
+    if ($test$plusargs("cl")) begin
+      mode = ModeCl;
+      figure = "l2_pull_in_cl";
+    end
 
     // a visit takes 128 cycles, so the ratio leaves 10% spare for every channel and the guide
     if (!$value$plusargs("ratio=%f", ratio)) begin
@@ -133,8 +139,8 @@
       if (dump_infos[chan].size() < dumps) begin
         note_error($sformatf("ch%0d: %0d L2 dumps in the model", chan, dump_infos[chan].size()));
       end
-      $display("FIGURE l2_pull_in%s ch%0d offset %0.2f Hz phase %0.4f cycle first e_p %0d: PLL from dump %0d of %0d, target %0d",
-               mode == ModeCl ? "_cl" : "", chan, offset_hz, phase, dump_infos[chan].size() > 0
+      $display("FIGURE %s ch%0d offset %0.2f Hz phase %0.4f cycle first e_p %0d: PLL from dump %0d of %0d, target %0d",
+               figure, chan, offset_hz, phase, dump_infos[chan].size() > 0
                ? dump_infos[chan][0].phase_err : 0, pll_from, dump_infos[chan].size(), pll_limit);
       if (pll_from == 0 || pll_from > pll_limit) begin
         note_error($sformatf("ch%0d from phase %0.4f cycle: PLL from dump %0d, target %0d", chan,
