@@ -14,8 +14,8 @@ Aided CM pull-in
 An aided CM channel starts with the carrier error of its install and an
 arbitrary carrier phase against the signal. The loop benches gave sets 2
 and 3 the same second-order PLL (K1 0.3 and K2 0.03 per 20 ms dump) and
-left ``LOCK_PLI`` at its reset value, and the CL variant of ``l2_lock`` still
-does. With a carrier error
+left ``LOCK_PLI`` at its reset value, and the CL variant of ``l2_lock`` did
+so until "Aided CL pull-in" below. With a carrier error
 of 1 Hz the proportional step of the first dumps then overshoots, and the
 phase error returns through the slow root of the loop, about K2/K1 = 0.1 per
 dump. From some starting phases the error stays between 0.05 and 0.1 cycle
@@ -159,12 +159,14 @@ check every dump, write-back, latch and record against the model.
 Every run keeps its channels in ``LockPll`` from the dump given to the end,
 and every dump, write-back, latch and record matches the model (205 records
 and the 60/77 split at 88 epochs in each run). Every run in the table ran on
-the present RTL, and a run of four pairs took 727 to 756 CPU-s
-(``make accept``). The CI run ``loops/l2_pull_in_hard_s21``
+the RTL merged with these settings, before the back end's lock part, and a
+run of four pairs took 727 to 756 CPU-s (``make accept``). The CI run ``loops/l2_pull_in_hard_s21``
 installs the pair at 1/4 cycle and +1 Hz alone and reached ``LockPll`` from
-the 9th of its 10 dumps (first e_p +0.2382 cycle). With the same settings
-``loops_l2/l2_lock_s12`` now starts at +0.154 cycle (e_p +10064) and is in
-``LockPll`` from the 8th of its 16 dumps. Dumps are counted from the first
+the 9th of its 10 dumps (first e_p +0.2382 cycle), and from the 8th (first
+e_p +0.2222 cycle) on the RTL of commit 1c48da6. With the same settings
+``loops_l2/l2_lock_s12`` started at +0.154 cycle (e_p +10064) on that RTL
+and at +0.249 cycle (e_p +16321) on the RTL of commit 1c48da6, and both
+times it was in ``LockPll`` from the 8th of its 16 dumps. Dumps are counted from the first
 dump after the install, which is shorter than 20 ms. Phases half a cycle
 apart start a Costas loop alike, so the eight phases of each carrier error
 fall on every sixteenth of a cycle of the Costas range.
@@ -237,6 +239,247 @@ tracking set before its loop has settled. The model's hold run does not
 cover that case, and the closed-loop runs with the pull-in settings ran only
 at 50 dB-Hz. A separate shift for L2 dumps is the change to make if a C/A
 channel shows such an early PLL at lower C/N0.
+
+Aided CL pull-in
+~~~~~~~~~~~~~~~~
+
+A channel installed directly in CL mode runs the four-quadrant PLL and FLL
+from its first dump, so its carrier phase at install can be anywhere in the
+whole cycle, against half of it for a Costas loop.
+``loops_l2/l2_lock_cl_s20`` kept the tracking gains in set 2 and the reset
+``LOCK_PLI``, the settings that had left the CM channel in ``LockFll``, and
+it failed in the same way. On the RTL of commit b5bbc94 its CL channel
+started with a carrier error of 1 Hz and a first e_p of +0.3205 cycle
+(21002). The proportional step overshot to -0.11 cycle by the
+8th dump, and the error then returned through the slow root of the loop.
+It stayed above 0.05 cycle through the 16th dump, and the filtered
+indicator rose only on the last two of 25 dumps, so the channel ended in
+``LockFll``. Every dump, latch and record matched the model. The
+double-precision loop model run as a CL pull-in from the same first e_p
+(``--pull-in --cl``) follows the same path, -0.11 cycle at the 9th dump and
+-0.015 cycle at the 25th, and stays in ``LockFll`` for 25 dumps without
+noise and in each of 20 noise seeds at 50 dB-Hz.
+
+The run passed on earlier RTL, in PLL from the 16th dump, as commit
+cc735d6 reported. Run again on that commit for two dumps, it installed its CL channel at block 804
+with a first e_p of -0.2596 cycle (-17011), from which the model reaches
+``LockPll`` from the 19th dump with the same settings. On commit b5bbc94
+the channel was installed at block 548 on another channel number, because
+the bench's host draws its AXI4-Lite delays from the same random generator
+as the C/A channel number, so a change in the register accesses of the RTL
+moves the channels and the install block. The loop itself did not change
+between the two, since both runs match the model at every dump. From the
+eight phases of the CM sweep, the earlier settings give ``LockPll`` within
+10 dumps only from phase 0 at +1 Hz, and 5 of the 16 cases are not in
+``LockPll`` after 25 dumps without noise (6 in the worst of 20 seeds).
+
+The CL run now writes the pull-in settings of the README ("Host
+settings"), as the CM runs do. From the run's first e_p of +0.3205 cycle
+the model then reaches ``LockPll`` from the 9th dump, and from the 11th in
+the worst of 20 seeds. The CL sweep over the eight phases, which covers the
+whole cycle, is:
+
+.. list-table:: Model sweep of aided CL pull-in with the pull-in settings, 50 dB-Hz
+   :header-rows: 1
+
+   * - Phase (cycle)
+     - First e_p at +1 Hz
+     - PLL from dump, noise-free, worst of 20 seeds
+     - First e_p at -2 Hz
+     - PLL from dump, noise-free, worst of 20 seeds
+   * - 0
+     - -0.0100
+     - 7, 7
+     - +0.0200
+     - 7, 8
+   * - 0.125
+     - +0.1150
+     - 7, 7
+     - +0.1450
+     - 9, 9
+   * - 0.25
+     - +0.2400
+     - 9, 9
+     - +0.2700
+     - 9, 9
+   * - 0.375
+     - +0.3650
+     - 11, 12
+     - +0.3950
+     - 12, 12
+   * - 0.5625
+     - -0.4475
+     - 12, 12
+     - -0.4175
+     - 12, 12
+   * - 0.6875
+     - -0.3225
+     - 9, 11
+     - -0.2925
+     - 9, 11
+   * - 0.8125
+     - -0.1975
+     - 9, 9
+     - -0.1675
+     - 8, 9
+   * - 0.9375
+     - -0.0725
+     - 7, 7
+     - -0.0425
+     - 7, 8
+
+The sweep comes from ``python3 dv/env/hwk_loop_float.py --pull-in --cl
+--pll-on 4 --cn0-window 2 --offsets 1.0,-2.0 --pull-gains
+C2:2400:20,F2:1640:14 --pli-shift 1 --dumps 20`` with and without
+``--seeds 20``. Starts more than about 0.3 cycle from lock need 11 or 12
+dumps, past the limit of 10 dumps of the CM runs. The large first error
+drives a proportional step of up to 11 Hz, the carrier overshoots by about
+0.06 cycle, and the indicator drops once more before its four dumps in a
+row. In the same model a pull-in set with K1 0.2 per dump (C1 328, shift
+13) and the other pull-in gains reaches ``LockPll`` by the 10th dump in
+every case and seed, but with no dump to spare, and it was not run on the
+RTL. Set 2 is shared by CM and CL channels of the same ``coef_set``, so
+such a set would be staged through its own ``coef_set``.
+
+The runs ``loops_l2/l2_pull_in_cl_*`` install four CL channels each with
+the phases, carrier errors and code error of the CM runs, check them
+against the CM runs' limit of 10 dumps, and run 14 dumps so that a channel
+that misses the limit still shows when it reaches ``LockPll``.
+
+.. list-table:: Aided CL pull-in at 50 dB-Hz, PLL limit 10 dumps
+   :header-rows: 1
+
+   * - Carrier error
+     - Phase (cycle)
+     - First e_p (cycle)
+     - PLL from dump
+     - Model, worst of 20 seeds
+     - Run
+   * - +1 Hz
+     - 0
+     - -0.0128
+     - 7
+     - 7
+     - ``l2_pull_in_cl_1hz_low_s23``
+   * - +1 Hz
+     - 0.125
+     - +0.1309
+     - 7
+     - 7
+     - ``l2_pull_in_cl_1hz_low_s23``
+   * - +1 Hz
+     - 0.25
+     - +0.2635
+     - 11
+     - 9
+     - ``l2_pull_in_cl_1hz_low_s23``
+   * - +1 Hz
+     - 0.375
+     - +0.3801
+     - 12
+     - 12
+     - ``l2_pull_in_cl_1hz_low_s23``
+   * - +1 Hz
+     - 0.5625
+     - -0.4503
+     - 13
+     - 12
+     - ``l2_pull_in_cl_1hz_high_s23``
+   * - +1 Hz
+     - 0.6875
+     - -0.3066
+     - 9
+     - 11
+     - ``l2_pull_in_cl_1hz_high_s23``
+   * - +1 Hz
+     - 0.8125
+     - -0.1740
+     - 8
+     - 9
+     - ``l2_pull_in_cl_1hz_high_s23``
+   * - +1 Hz
+     - 0.9375
+     - -0.0574
+     - 7
+     - 7
+     - ``l2_pull_in_cl_1hz_high_s23``
+   * - -2 Hz
+     - 0
+     - -0.0013
+     - 8
+     - 8
+     - ``l2_pull_in_cl_neg2hz_low_s24``
+   * - -2 Hz
+     - 0.125
+     - +0.1183
+     - 8
+     - 9
+     - ``l2_pull_in_cl_neg2hz_low_s24``
+   * - -2 Hz
+     - 0.25
+     - +0.2431
+     - 9
+     - 9
+     - ``l2_pull_in_cl_neg2hz_low_s24``
+   * - -2 Hz
+     - 0.375
+     - +0.3746
+     - 9
+     - 12
+     - ``l2_pull_in_cl_neg2hz_low_s24``
+   * - -2 Hz
+     - 0.5625
+     - -0.4388
+     - 12
+     - 12
+     - ``l2_pull_in_cl_neg2hz_high_s24``
+   * - -2 Hz
+     - 0.6875
+     - -0.3193
+     - 11
+     - 11
+     - ``l2_pull_in_cl_neg2hz_high_s24``
+   * - -2 Hz
+     - 0.8125
+     - -0.1944
+     - 9
+     - 9
+     - ``l2_pull_in_cl_neg2hz_high_s24``
+   * - -2 Hz
+     - 0.9375
+     - -0.0629
+     - 7
+     - 8
+     - ``l2_pull_in_cl_neg2hz_high_s24``
+
+Every channel stays in ``LockPll`` from the dump given to the end of its
+run, and every dump, write-back, latch and record matches the model (259
+records and the 60/77 split at 112 epochs in each run). Five of the 16
+channels miss the limit, at 1/4, 3/8 and 9/16 cycle at +1 Hz and at 9/16
+and 11/16 cycle at -2 Hz, and none needs more than 13 dumps. Each of the
+five starts more than 0.26 cycle from lock, and two other such starts
+(+0.375 cycle at -2 Hz, -0.307 cycle at +1 Hz) reach ``LockPll`` from the
+9th dump. The model's phases are those of the table above it, so its first
+e_p differs from the run's by up to 0.03 cycle, and it takes the L1 aiding as exact, so
+the runs differ from it by three dumps fewer to two more. At 1/4 cycle and
++1 Hz the carrier overshot to +0.062 cycle at the 7th dump, the indicator
+dropped, and its four dumps in a row came only from the 8th. A run of four
+pairs took 1,008 to 1,096 CPU-s.
+
+A channel that reaches CL through the handover does not start in this
+state. The lock specification ("CL handover") lets the sequencer search and
+verify only while the lock result is ``LockPll`` with code lock, and the
+takeover's half-cycle step enters the loop as e_p + 2^15 on the first CL
+dump. The phase-lock filter's I^2 - Q^2 is the same for phases half a cycle
+apart, so the step leaves the indicator and the lock state unchanged, and
+the channel enters CL tracking in ``LockPll`` on set 3. Only a later loss
+of lock puts it on set 2, whose four-quadrant pull-in is the one above.
+This follows from the specification, and no handover run was made on this
+release's RTL. The same property of the indicator means that it cannot
+tell a four-quadrant loop near half a cycle from one in lock. In the model's
+pull-ins the first 5 dumps are held in ``LockNone`` until code lock, by
+which time every start has left that region, but no run checks it at lower
+C/N0.
 
 Dual-frequency runs
 ~~~~~~~~~~~~~~~~~~~
@@ -920,8 +1163,10 @@ A tracking or acquisition figure holds only under the register settings
 that its run writes. The tables below give those settings for every
 ``make accept`` row of the README, as the testbench code writes them. A
 register that a run does not write keeps its reset value. No run writes
-``LFSR_POLY``, ``LOCK_PLI`` (0x3CD, phase-lock fraction 205/256, filter
-shift 3) or ``LOCK_IQ_EXTRA`` (0).
+``LFSR_POLY`` or ``LOCK_IQ_EXTRA`` (0). Only the ``l2_lock`` and
+``l2_pull_in`` runs write ``LOCK_PLI``, with 0x1CD (phase-lock fraction
+205/256, filter shift 1), and every other run keeps its reset value 0x3CD
+(filter shift 3).
 
 Every run that tracks a C/A channel sets ``L1_IF_RATE``, and every run that
 tracks an L2 channel sets ``L2_IF_RATE``, both to 0x40501405 (4.112 MHz in
@@ -932,7 +1177,9 @@ integration length of 1 in ``STG_MODE``, which gives 1 ms C/A dumps until
 bit sync and the fixed 20 ms dumps of the L2 modes. C/A channels are staged
 with coefficient set 0 and L2 channels with set 1, so a C/A channel uses
 sets 0 (FLL pull-in) and 1 (PLL) and an L2 channel sets 2 and 3. The
-testbenches write the same words into sets 2 and 3. The loop and handover
+testbenches write the same words into sets 2 and 3, except in the
+``l2_lock`` and ``l2_pull_in`` runs, whose set 2 holds the L2 pull-in
+gains. The loop and handover
 runs also stage a held C/A channel on another PRN, from whose ring stream
 the testbench finds sample index 0. It takes no part in the figures.
 
@@ -992,6 +1239,14 @@ L2 code gains are in composite chips. F3 is 0x00000000 in every set.
      - 0x00000000
      - 0x000D019A, K1 0.250 at 0.5 chip
      - 0x001400A8, K2 0.016
+   * - L2 pull-in
+     - 2
+     - 0x000D01EC, K1 0.300
+     - 0x00140960, K2 0.229
+     - 0x00000000
+     - 0x000E0668, F2 0.500
+     - as L2 standard
+     - as L2 standard
    * - L2 wide
      - 2 and 3
      - 0x000D0384, K1 0.549
@@ -1055,7 +1310,8 @@ and code phase against the signal.
      - As above, started 30 Hz and 0.1 chip off
      - As above with ``LOCK_CN0_WIN`` 6 (64 dumps)
    * - ``loops_l2/l2_lock_s12``, ``l2_lock_cl_s20``, ``l2_aid_switch_s13``
-     - L1 pull-in, L1 tracking, L2 standard
+     - L1 pull-in, L1 tracking, L2 standard, with set 2 replaced by L2
+       pull-in in the two ``l2_lock`` runs
      - C/A channel i as above, started 5 Hz and 0.05 chip off. Aided L2
        channel 20+i in CM mode (CL in ``l2_lock_cl_s20``), ``STG_SPACING``
        0x04000200, committed once channel i has held PLL for 3 dumps,
@@ -1065,7 +1321,15 @@ and code phase against the signal.
        (early spacing 0.5 chip, very early spacing drawn from the seed)
      - ``LOCK_PLL_COUNT`` 0x0A04, ``LOCK_CN0_WIN`` 2 (4 dumps, which is
        4 ms on L1 and 80 ms on L2), ``LOCK_BS_MIN`` 255, ``LOCK_BS_CTRL``
-       0x1401
+       0x1401, and ``LOCK_PLI`` 0x1CD in the two ``l2_lock`` runs
+   * - ``loops_l2/l2_pull_in_*``, ``l2_pull_in_cl_*``
+     - L1 pull-in, L1 tracking, L2 standard, with set 2 replaced by L2
+       pull-in
+     - Four C/A channels on one satellite as in ``l2_lock_s12``, each
+       aiding its own L2 channel, installed in CM or CL mode as the run name
+       says in one block, 0.2 chip off, with the carrier error and phases
+       of "Aided CM pull-in" and "Aided CL pull-in"
+     - As ``l2_lock_s12``, with ``LOCK_PLI`` 0x1CD
    * - ``loops_l2/l2_code_bias_cm_s14``, ``l2_code_bias_cl_s15``,
        ``l2_code_bias_cm_frac_s17``, ``l2_code_bias_cl_frac_s18``
      - L1 pull-in, L1 tracking, L2 first-order code
@@ -1231,19 +1495,26 @@ RTL that the README names.
        0.0017 chip worst against an injected change of 0.0259 chip
      - 1,696
 
-``l2_lock_cl_s20`` fails in the same way as ``l2_lock_s12``. The CL
-channel reaches code lock at its 6th L2 dump but holds phase lock only on
-its last two, so it ends in FLL, while every dump, latch and record matches
-the model. It passed on earlier RTL, in PLL from its 16th dump, and the
-cause was not examined.
+``l2_lock_cl_s20`` failed in the same way as ``l2_lock_s12`` had before
+the pull-in settings. The CL channel reached code lock at its 6th L2 dump
+but held phase lock only on its last two, so it ended in FLL, while every
+dump, latch and record matched the model. "Aided CL pull-in" gives the cause
+and the run with the pull-in settings, which passes.
+
+On the RTL of commit 1c48da6, which has every RTL change of this release,
+``loops_l2/l2_lock_s12`` (900 CPU-s) and ``l2_lock_cl_s20`` (1,367 CPU-s)
+pass with the pull-in settings, and the four ``loops_l2/l2_pull_in_cl``
+rows ran as "Aided CL pull-in" gives, two at a time beside a layout run.
 
 Test cost
 ---------
 
 A top-level L2 run needs about 3 s of CPU per millisecond of signal, so the
-L2 acceptance runs take 12 to 56 CPU-minutes each (12 for a pull-in run of
-four pairs), except the aiding switch run (190 CPU-s). The only L2 run in CI is the CM pull-in from one hard phase
-(``loops/l2_pull_in_hard_s21``), which took 276 and 292 CPU-s in two runs.
+L2 acceptance runs take 12 to 56 CPU-minutes each (12 for a CM pull-in run
+of four pairs, 17 to 18 for a CL pull-in run of 14 dumps), except the
+aiding switch run (190 CPU-s). The only L2 run in CI is the CM pull-in from
+one hard phase (``loops/l2_pull_in_hard_s21``), which took 276 and 292 CPU-s
+in two runs, and 318 and 294 CPU-s on the RTL of commit 1c48da6.
 Its limit of 10 dumps is 200 ms of L2 signal, so no shorter run checks it,
 and the run takes two core cycles per sample, as the handover runs do,
 instead of four (520 CPU-s). The closed-loop CI runs take 110 to 173 CPU-s

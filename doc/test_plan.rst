@@ -1289,7 +1289,9 @@ Aided CM pull-in runs
 for the CI run) tracks one satellite at 50 dB-Hz on several L1 channels at
 once. Each L1 channel aids its own CM channel, and the CM channels are
 installed in one block, each with its own carrier phase against the signal
-and a common carrier error. ``+phases`` sets the number of phases n,
+and a common carrier error. With ``+cl`` the L2 channels are installed in CL
+mode instead, and run the four-quadrant PLL and FLL from their first dump.
+``+phases`` sets the number of phases n,
 ``+first`` and ``+pairs`` the phases that a run takes, ``+offset_mhz`` the
 carrier error and ``+dumps`` the length of the run in L2 dumps. Phase k is
 k/n cycle, and the upper half of the phases is moved by 1/(2n) cycle, because
@@ -1332,8 +1334,12 @@ Every L2 dump, write-back, latch and record is compared with the model, and
 the 60/77 split is checked at every epoch of every pair. A run fails when a
 CM channel does not stay in ``LockPll`` from dump ``+pll_limit`` (10) to the
 end, and it reports the dump from which each channel stays in PLL in
-``FIGURE l2_pull_in``. ``l2_lock_s12`` writes the same settings, and its
-``+cl`` variant keeps the tracking gains in both sets.
+``FIGURE l2_pull_in`` (``FIGURE l2_pull_in_cl`` with ``+cl``). ``l2_lock_s12``
+and its CL variant ``l2_lock_cl_s20`` write the same settings. The CL runs
+use the same limit of 10 dumps and run 14 dumps, so that a channel that
+misses the limit still shows when it reaches ``LockPll``. Phases half a
+cycle apart are distinct for the four-quadrant loop, so the eight phases of
+a CL run cover the whole cycle at the same points as a CM run.
 
 The double-precision loop model gives the same sweep without the
 correlator::
@@ -1344,7 +1350,9 @@ correlator::
 It runs the loop equations of both sets, the lock unit's phase-lock filter
 and lock states, and code lock after the first C/N0 window, with ideal
 aiding and the noise of the given C/N0 on each prompt. Without
-``--pull-gains`` and ``--pli-shift`` it runs the earlier settings.
+``--pull-gains`` and ``--pli-shift`` it runs the earlier settings. With
+``--cl`` the phase and frequency discriminators are four-quadrant, as on a
+CL channel.
 
 With ``--pli-hold`` the model runs the phase-lock filter and lock states
 alone on the noisy prompts of a carrier with no phase error, for C/A dumps

@@ -132,13 +132,17 @@ acceptance run writes.
 | Phase-lock indicator on both bands with the prompt shift per dump length (`LOCK_IQ_EXTRA` x2 = 3), 50 and 85 dB-Hz | same indicator on both bands | C/A and L2 in phase lock on 40 of 40 settled dumps at both levels (L2 on 0 of 40 with x2 = 0) | `make test`, `lock/iq_band_s1` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
-| Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes with the pull-in settings below on the present RTL, PLL from the 8th of 16 dumps (first e_p +0.154 cycle), 100 records | `make accept`, `loops_l2/l2_lock_s12` |
-| Aided CM pull-in at 50 dB-Hz with the pull-in settings below, carrier error +1 Hz at install, phases 0, 1/8, 1/4 and 3/8 cycle, four pairs in one run, every dump, latch, write-back and record bit exact | PLL by dump 10 | PLL from dumps 7, 7, 9 and 7 on the present RTL | `make accept`, `loops_l2/l2_pull_in_1hz_low_s21` |
-| Same, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 7, 8, 8 and 7 on the present RTL | `make accept`, `loops_l2/l2_pull_in_1hz_high_s21` |
-| Same, carrier error -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 8, 8, 9 and 8 on the present RTL | `make accept`, `loops_l2/l2_pull_in_neg2hz_low_s22` |
-| Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 8, 8, 8 and 8 on the present RTL | `make accept`, `loops_l2/l2_pull_in_neg2hz_high_s22` |
-| Same, carrier error +1 Hz, one pair at 1/4 cycle (the slowest phase of the runs above), 10 dumps at 2 core cycles per sample | PLL by dump 10 | PLL from dump 9 on the present RTL, 276 and 292 CPU-s in two runs | `make test`, `loops/l2_pull_in_hard_s21` |
-| Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, every dump, latch, write-back and record bit exact | | fails on this release's RTL (commit b5bbc94): every dump, latch and record bit exact (149 records), but the channel is still in FLL after 25 L2 dumps (0.685 Hz at the end, phase lock on the last two only). It passed on earlier RTL, in PLL from the 16th dump | `make accept`, `loops_l2/l2_lock_cl_s20` |
+| Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes with the pull-in settings below on the present RTL (commit 1c48da6), PLL from the 8th of 16 dumps (first e_p +0.249 cycle), 100 records, 900 CPU-s | `make accept`, `loops_l2/l2_lock_s12` |
+| Aided CM pull-in at 50 dB-Hz with the pull-in settings below, carrier error +1 Hz at install, phases 0, 1/8, 1/4 and 3/8 cycle, four pairs in one run, every dump, latch, write-back and record bit exact | PLL by dump 10 | PLL from dumps 7, 7, 9 and 7 on the RTL before the back end's lock part | `make accept`, `loops_l2/l2_pull_in_1hz_low_s21` |
+| Same, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 7, 8, 8 and 7 on the RTL before the back end's lock part | `make accept`, `loops_l2/l2_pull_in_1hz_high_s21` |
+| Same, carrier error -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 8, 8, 9 and 8 on the RTL before the back end's lock part | `make accept`, `loops_l2/l2_pull_in_neg2hz_low_s22` |
+| Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 8, 8, 8 and 8 on the RTL before the back end's lock part | `make accept`, `loops_l2/l2_pull_in_neg2hz_high_s22` |
+| Same, carrier error +1 Hz, one pair at 1/4 cycle (the slowest phase of the runs above), 10 dumps at 2 core cycles per sample | PLL by dump 10 | PLL from dump 8 on the present RTL (commit 1c48da6, first e_p +0.222 cycle), 318 and 294 CPU-s in two runs (dump 9 on the RTL of the CM runs above) | `make test`, `loops/l2_pull_in_hard_s21` |
+| Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, with the pull-in settings below, every dump, latch, write-back and record bit exact | | passes on the present RTL: first e_p -0.422 cycle, PLL from the 12th of 24 dumps, 148 records. With the tracking gains in set 2 and the reset `LOCK_PLI` it ended in FLL on commit b5bbc94 | `make accept`, `loops_l2/l2_lock_cl_s20` |
+| Aided CL pull-in at 50 dB-Hz with the pull-in settings below after a direct CL install, carrier error +1 Hz at install, phases 0, 1/8, 1/4 and 3/8 cycle, four pairs in one run, every dump, latch, write-back and record bit exact | PLL by dump 10 | missed: PLL from dumps 7, 7, 11 and 12 on the present RTL (commit 1c48da6), 1,008 CPU-s | `make accept`, `loops_l2/l2_pull_in_cl_1hz_low_s23` |
+| Same, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | missed: PLL from dumps 13, 9, 8 and 7 on the present RTL, 1,053 CPU-s | `make accept`, `loops_l2/l2_pull_in_cl_1hz_high_s23` |
+| Same, carrier error -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 8, 8, 9 and 9 on the present RTL, 1,096 CPU-s | `make accept`, `loops_l2/l2_pull_in_cl_neg2hz_low_s24` |
+| Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | missed: PLL from dumps 12, 11, 9 and 7 on the present RTL, 1,046 CPU-s | `make accept`, `loops_l2/l2_pull_in_cl_neg2hz_high_s24` |
 | L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0018 Hz off, +0.0015 Hz on, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000066 cycle rms (0.00014 worst), 0.00056 chip rms (0.0010 worst), on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000052 cycle rms (0.00012 worst), 0.00083 chip rms (0.0018 worst), on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_l1_code_s16` |
@@ -185,9 +189,10 @@ acceptance run writes.
 
 Aided CM pull-in meets its limit of 10 dumps at 50 dB-Hz with the host
 settings below, which `program_l2_pull_in` of the loop benches writes. The
-CM channel is installed with `coef_set` 1, so it takes set 2 in `LockNone`
+same settings pull in a channel installed directly in CL mode. The L2
+channel is installed with `coef_set` 1, so it takes set 2 in `LockNone`
 and `LockFll` and set 3 in `LockPll`. `doc/results.rst` ("Aided CM
-pull-in") gives the analysis.
+pull-in", "Aided CL pull-in") gives the analysis.
 
 | Register | Value | Use |
 |---|---|---|
@@ -202,7 +207,8 @@ pull-in") gives the analysis.
 
 With the tracking gains in set 2 and `LOCK_PLI` at its reset value the
 channel stays in `LockFll` from some starting phases, as
-`loops_l2/l2_lock_s12` did on this release's RTL before these settings.
+`loops_l2/l2_lock_s12` did on this release's RTL before these settings and
+`loops_l2/l2_lock_cl_s20` did on a CL channel.
 The settings are host values and need no RTL change. `LOCK_PLI` is one
 register for both bands, and `doc/results.rst` gives the reason its shift
 of 1 is kept for C/A channels too.
@@ -688,14 +694,32 @@ reported and do not fail `make test`.
   1 also shortens the C/A indicator's filter. The loop model shows a locked
   C/A carrier held in PLL at least as well as with the reset shift, but a
   shorter filter can also declare PLL sooner on a carrier that is not yet
-  locked, and no closed-loop run checks that below 50 dB-Hz. The CL variant
-  of `l2_lock` keeps the tracking gains in set 2 and the reset `LOCK_PLI`.
-- `loops_l2/l2_lock_cl_s20` (`make accept`) fails on this release's RTL
-  (commit b5bbc94): the CL channel is still in FLL after 25 L2 dumps
-  (0.685 Hz and -0.0275 chip at the end, phase lock on the last two dumps
-  only), while every dump, latch and record matches the model (149
-  records). It passed on earlier RTL, in PLL from the 16th dump. The cause
-  was not examined.
+  locked, and no closed-loop run checks that below 50 dB-Hz.
+- Aided CL pull-in after a direct CL install misses the limit of 10 dumps
+  of the CM runs from some phases. With the L2 pull-in settings above
+  `loops_l2/l2_pull_in_cl_1hz_low_s23` reaches PLL from dumps 11 and 12 at
+  1/4 and 3/8 cycle and `l2_pull_in_cl_1hz_high_s23` from dump 13 at 9/16
+  cycle, at +1 Hz, and `l2_pull_in_cl_neg2hz_high_s24` from dumps 12 and
+  11 at 9/16 and 11/16 cycle, at -2 Hz. Every dump, latch and record
+  matches the model. A CL channel can start anywhere in the whole cycle,
+  and from the larger starts its carrier overshoots by about 0.06 cycle
+  and the phase-lock indicator drops once more before its four dumps in a
+  row. The loop model gives up to 12 dumps and reaches 10 with K1 0.2 in a pull-in
+  set of its own `coef_set`, with no dump to spare, which was not run on
+  the RTL. `loops_l2/l2_lock_cl_s20`, which ended in FLL on commit b5bbc94
+  because it kept the tracking gains in set 2 and the reset `LOCK_PLI`,
+  passes with the pull-in settings. The phase-lock indicator is the same
+  for phases half a cycle apart, so it cannot tell a four-quadrant loop near
+  its unstable point from one in lock. No CL pull-in was run below
+  50 dB-Hz.
+- The final L2 carrier error that the loop benches check against 2 Hz
+  reads 0.2 to 1.8 Hz in magnitude on channels that are in PLL with a
+  steady phase error (1.73 Hz in `l2_lock_s12`), and the four channels of
+  a pull-in run read values within 0.5 Hz of each other. The check takes
+  the last written rate with the aiding of the newest L1 update, whose
+  proportional step carries the L1 phase noise that every channel on the
+  same signal shares, which is the most likely cause. It was not examined,
+  and the check leaves little margin.
 - Layout (`make pnr`): under the present SDC and reset entry registers only
   the register block, `hwk_fft_input` and `hwk_acq_search` are laid out,
   and all three meet setup and hold at both corners with every net routed
@@ -736,14 +760,18 @@ reported and do not fail `make test`.
   (`l1_trials_38db_s700`) ran for 4 of its 20 trials.
 - Only these `make accept` rows ran on the present RTL: on commit b5bbc94
   `loops_l2/tec_l1_code_s16`, `tec_iono_fast_dll_s16`, `scint_cl_s19` and
-  `l2_aid_switch_s13` pass, `l2_lock_cl_s20` fails (above) and
-  `tec_iono_fast_s16` misses its CM code target as before. On the RTL
-  merged with the aided CM settings `loops_l2/l2_lock_s12` and the four
-  `loops_l2/l2_pull_in` rows pass, and the staged handover trials ran in
-  part (above). The RTL changes that landed after commit b5bbc94 (the
-  sample port's single FIFO, the snapshot read valid, the DMA write
-  response rule, the lock unit's registered ranking, the NCO part's setup
-  load and the back end's lock part) were not followed by any accept row.
+  `l2_aid_switch_s13` pass, `l2_lock_cl_s20` failed with its earlier
+  settings (above) and `tec_iono_fast_s16` misses its CM code target as
+  before. On the RTL merged with the aided CM settings `loops_l2/l2_lock_s12`
+  and the four `loops_l2/l2_pull_in` rows pass, and the staged handover
+  trials ran in part (above). On the RTL of commit 1c48da6, which includes
+  every RTL change of this release, `loops_l2/l2_lock_s12` and
+  `l2_lock_cl_s20` pass and the four `loops_l2/l2_pull_in_cl` rows ran
+  (above). Apart from these, the RTL changes that landed after commit
+  b5bbc94 (the sample port's single FIFO, the snapshot read valid, the DMA
+  write response rule, the lock unit's registered ranking, the NCO part's
+  setup load and the back end's lock part) were not followed by any accept
+  row.
   The other handover
   rows and the C/N0 and FFT throughput rows ran on the RTL before
   `acq_track/acq_track_s21` and `acq_track/acq_cm_l1_s27` on earlier RTL.
