@@ -337,8 +337,8 @@ drives a proportional step of up to 11 Hz, the carrier overshoots by about
 0.06 cycle, and the indicator drops once more before its four dumps in a
 row. In the same model a pull-in set with K1 0.2 per dump (C1 328, shift
 13) and the other pull-in gains reaches ``LockPll`` by the 10th dump in
-every case and seed, but with no dump to spare, and it was not run on the
-RTL. Set 2 is shared by CM and CL channels of the same ``coef_set``, so
+every case and seed, but with no dump to spare, and one run below tries it
+on the RTL. Set 2 is shared by CM and CL channels of the same ``coef_set``, so
 such a set would be staged through its own ``coef_set``.
 
 The runs ``loops_l2/l2_pull_in_cl_*`` install four CL channels each with
@@ -465,6 +465,13 @@ the runs differ from it by three dumps fewer to two more. At 1/4 cycle and
 +1 Hz the carrier overshot to +0.062 cycle at the 7th dump, the indicator
 dropped, and its four dumps in a row came only from the 8th. A run of four
 pairs took 1,008 to 1,096 CPU-s.
+
+The first four phases at +1 Hz were run again with C1 328 (K1 0.2 per
+dump) in set 2, by ``l2_pull_in_cl_1hz_low_s23`` with ``+pull_c1=328``,
+which no make target runs. Its channels reached ``LockPll`` from dumps 7,
+7, 9 and 9, against 7, 7, 11 and 12 with the pull-in settings, and every
+dump, write-back, latch and record matched the model (1,036 CPU-s). No
+other phase and no CM channel was run with this gain.
 
 A channel that reaches CL through the handover does not start in this
 state. The lock specification ("CL handover") lets the sequencer search and
