@@ -466,12 +466,16 @@ the runs differ from it by three dumps fewer to two more. At 1/4 cycle and
 dropped, and its four dumps in a row came only from the 8th. A run of four
 pairs took 1,008 to 1,096 CPU-s.
 
-The first four phases at +1 Hz were run again with C1 328 (K1 0.2 per
-dump) in set 2, by ``l2_pull_in_cl_1hz_low_s23`` with ``+pull_c1=328``,
-which no make target runs. Its channels reached ``LockPll`` from dumps 7,
-7, 9 and 9, against 7, 7, 11 and 12 with the pull-in settings, and every
-dump, write-back, latch and record matched the model (1,036 CPU-s). No
-other phase and no CM channel was run with this gain.
+Three of the runs were repeated with C1 328 (K1 0.2 per dump) in set 2,
+with ``+pull_c1=328``, which no make target runs. ``l2_pull_in_cl_1hz_low_s23``
+reached ``LockPll`` from dumps 7, 7, 9 and 9 (against 7, 7, 11 and 12),
+``l2_pull_in_cl_1hz_high_s23`` from dumps 12, 9, 9 and 7 (against 13, 9, 8
+and 7) and ``l2_pull_in_cl_neg2hz_high_s24`` from dumps 9, 9, 9 and 7
+(against 12, 11, 9 and 7), and every dump, write-back, latch and record
+matched the model (961 to 1,036 CPU-s each). The gain brings four of the
+five misses within the limit, and the start at 9/16 cycle and +1 Hz (first
+e_p -0.450 cycle, near the loop's unstable point) still needs 12 dumps.
+``l2_pull_in_cl_neg2hz_low_s24`` and no CM channel were run with it.
 
 A channel that reaches CL through the handover does not start in this
 state. The lock specification ("CL handover") lets the sequencer search and

@@ -705,10 +705,11 @@ reported and do not fail `make test`.
   and from the larger starts its carrier overshoots by about 0.06 cycle
   and the phase-lock indicator drops once more before its four dumps in a
   row. The loop model gives up to 12 dumps and reaches 10 with K1 0.2 in
-  a pull-in set of its own `coef_set`, with no dump to spare. One run by
-  hand of `l2_pull_in_cl_1hz_low_s23` with K1 0.2 in set 2
-  (`+pull_c1=328`) reached PLL from dumps 7, 7, 9 and 9, bit exact, and
-  no other phase or CM channel was run with it. `loops_l2/l2_lock_cl_s20`, which ended in FLL on commit b5bbc94
+  a pull-in set of its own `coef_set`, with no dump to spare. Three of the
+  runs repeated by hand with K1 0.2 in set 2 (`+pull_c1=328`) bring four
+  of the five misses within the limit, bit exact, and the start at 9/16
+  cycle and +1 Hz still needs 12 dumps. No CM channel was run with it.
+  `loops_l2/l2_lock_cl_s20`, which ended in FLL on commit b5bbc94
   because it kept the tracking gains in set 2 and the reset `LOCK_PLI`,
   passes with the pull-in settings. The phase-lock indicator is the same
   for phases half a cycle apart, so it cannot tell a four-quadrant loop near
