@@ -337,7 +337,7 @@ drives a proportional step of up to 11 Hz, the carrier overshoots by about
 0.06 cycle, and the indicator drops once more before its four dumps in a
 row. In the same model a pull-in set with K1 0.2 per dump (C1 328, shift
 13) and the other pull-in gains reaches ``LockPll`` by the 10th dump in
-every case and seed, but with no dump to spare, and one run below tries it
+every case and seed, but with no dump to spare, and three runs below try it
 on the RTL. Set 2 is shared by CM and CL channels of the same ``coef_set``, so
 such a set would be staged through its own ``coef_set``.
 
