@@ -326,13 +326,15 @@ The staged one-pair trials at 38 dB-Hz (``l2_handover/pair_38db_s501`` to
 ``s520``) stage the L1 channel on the signal and let it declare bit sync and
 reach ``LockPll`` on 20 ms dumps before the aided L2 channel is installed on
 the signal (test plan, "Staged pair trials"). The seed draws the PRN, the L1
-Doppler and the true class, and no two trials draw the same three (for
-the trials not run, as printed by a start of each run). The trials ran on
-the RTL and bench of commit 24350bc, whose last RTL change is adb4b8c, through
-``make accept`` with ``RUNS`` naming them, three at a time and each under
-the 7,200 s run limit. Every run compared every dump, write-back, latch,
-record and status read with the model, and a run that found no difference
-is shown as matched.
+Doppler and the true class, and no two trials draw the same three (for the
+trials not run, as printed by a start of each run). The trials of commit
+1c48da6 ran on one build of that commit through ``make accept`` with
+``RUNS`` naming them, two at a time and each under the 7,200 s run limit.
+``s501`` to ``s509`` ran earlier on the RTL and bench of commit 24350bc,
+whose last RTL change is adb4b8c, and the RTL has changed since. Every run
+compared every dump, write-back, latch, record and status read with the
+model, and a run that found no difference is shown as matched. The commit
+column gives the commit each result comes from.
 
 .. list-table::
    :header-rows: 1
@@ -345,6 +347,7 @@ is shown as matched.
      - Pass
      - Verified
      - CPU-s
+     - Commit
      - Against the model
    * - 501
      - 31
@@ -354,6 +357,7 @@ is shown as matched.
      - 0
      - yes
      - 2,142
+     - 24350bc
      - every result matched
    * - 502
      - 10
@@ -363,6 +367,7 @@ is shown as matched.
      - 0
      - yes
      - 2,137
+     - 24350bc
      - every result matched
    * - 503
      - 8
@@ -372,6 +377,7 @@ is shown as matched.
      - 0
      - yes
      - 2,159
+     - 24350bc
      - every result matched
    * - 504
      - 26
@@ -381,6 +387,7 @@ is shown as matched.
      - 0
      - yes
      - 2,711
+     - 24350bc
      - every result matched
    * - 505
      - 23
@@ -390,6 +397,7 @@ is shown as matched.
      - 0
      - yes
      - 2,323
+     - 24350bc
      - every result matched
    * - 506
      - 23
@@ -399,6 +407,7 @@ is shown as matched.
      - 0
      - yes
      - 2,682
+     - 24350bc
      - every result matched
    * - 507
      - 27
@@ -408,6 +417,7 @@ is shown as matched.
      - 1
      - yes
      - 2,774
+     - 24350bc
      - every result matched
    * - 508
      - 9
@@ -417,6 +427,7 @@ is shown as matched.
      - 0
      - yes
      - 2,435
+     - 24350bc
      - every result matched
    * - 509
      - 9
@@ -426,30 +437,34 @@ is shown as matched.
      - 0
      - yes
      - 2,233
+     - 24350bc
      - every result matched
    * - 510
      - 14
      - +1,011
      - 62
-     - stopped before its end
-     -
-     -
-     -
-     -
+     - 62
+     - 0
+     - yes
+     - 2,286
+     - 1c48da6
+     - every result matched
    * - 511
      - 31
      - +2,905
      - 59
-     - stopped before its end
-     -
-     -
-     -
-     -
+     - 59
+     - 0
+     - yes
+     - 2,211
+     - 1c48da6
+     - every result matched
    * - 512
      - 32
      - +993
      - 52
-     - stopped before its end
+     - not run
+     -
      -
      -
      -
@@ -463,11 +478,13 @@ is shown as matched.
      -
      -
      -
+     -
    * - 514
      - 16
      - +1,676
      - 11
      - not run
+     -
      -
      -
      -
@@ -481,11 +498,13 @@ is shown as matched.
      -
      -
      -
+     -
    * - 516
      - 13
      - +2,253
      - 73
      - not run
+     -
      -
      -
      -
@@ -499,11 +518,13 @@ is shown as matched.
      -
      -
      -
+     -
    * - 518
      - 16
      - -457
      - 24
      - not run
+     -
      -
      -
      -
@@ -517,6 +538,7 @@ is shown as matched.
      -
      -
      -
+     -
    * - 520
      - 30
      - +2,601
@@ -526,19 +548,24 @@ is shown as matched.
      -
      -
      -
+     -
 
-Nine of the 20 trials ran to their end, and each verified the true class,
-eight in pass 0 after 35 L2 dumps and ``s507`` in pass 1 after 57. In
-``s507`` the winner of pass 0 failed its first verification dump, and the
-log does not give which class it was. Every verified CL code was within
-0.099 composite chip of the signal at the end. No wrong class passed
-verification, so no trial corrupted data, and no L2 channel lost lock during
-a search. The L1 channel was ready for its partner 0.88 to 1.20 s into the
-signal (745 to 826 L1 dumps), and a trial took 2,137 to 2,774 CPU-s.
-``s510`` to ``s512`` were stopped in their L1 staging after a few minutes,
-and ``s513`` to ``s520`` were not run, for lack of machine time. The runs
-therefore show neither the 18 of 20 of the acceptance figure nor a shortfall
-from it.
+On commit 1c48da6 ``s510`` and ``s511`` ran to their end. Each verified the
+true class in pass 0 after 35 L2 dumps with every result matching the model,
+and neither verified a wrong class. ``s512`` to ``s520`` were not run on it,
+and ``s501`` to ``s509`` were not run again. Of the 20 trials 2 ran on the
+present RTL, both correct within two passes and neither with data
+corruption.
+
+On commit 24350bc ``s501`` to ``s509`` each verified the true class, eight
+in pass 0 after 35 L2 dumps and ``s507`` in pass 1 after 57. In ``s507`` the
+winner of pass 0 failed its first verification dump, and the log does not
+give which class it was. No trial on either commit verified a wrong class.
+Every verified CL code was within 0.107 composite chip of the signal at the
+end, against the bench's limit of 0.5. The L1 channel was ready for its
+partner 0.84 to 1.20 s into the signal (745 to 826 L1 dumps), and a trial
+took 2,137 to 2,774 CPU-s. The acceptance figure of 18 of 20 on one commit
+is neither shown nor missed.
 
 Staging of the L1 channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~
