@@ -463,12 +463,12 @@ column gives the commit each result comes from.
      - 32
      - +993
      - 52
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 52
+     - 0
+     - yes
+     - 2,363
+     - 1c48da6
+     - every result matched
    * - 513
      - 15
      - +477
@@ -550,12 +550,11 @@ column gives the commit each result comes from.
      -
      -
 
-On commit 1c48da6 ``s510`` and ``s511`` ran to their end. Each verified the
+On commit 1c48da6 ``s510`` to ``s512`` ran to their end. Each verified the
 true class in pass 0 after 35 L2 dumps with every result matching the model,
-and neither verified a wrong class. ``s512`` to ``s520`` were not run on it,
-and ``s501`` to ``s509`` were not run again. Of the 20 trials 2 ran on the
-present RTL, both correct within two passes and neither with data
-corruption.
+and none verified a wrong class. ``s513`` to ``s520`` were not run on it,
+and ``s501`` to ``s509`` were not run again. Of the 20 trials 3 ran on the
+present RTL, all correct within two passes and none with data corruption.
 
 On commit 24350bc ``s501`` to ``s509`` each verified the true class, eight
 in pass 0 after 35 L2 dumps and ``s507`` in pass 1 after 57. In ``s507`` the
