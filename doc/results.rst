@@ -472,13 +472,13 @@ column gives the commit each result comes from.
    * - 513
      - 15
      - +477
-     - 30
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 30 in pass 0, 55 in pass 1
+     - 55
+     - 1
+     - yes
+     - 3,363
+     - 1c48da6
+     - every result matched
    * - 514
      - 16
      - +1,676
@@ -550,21 +550,26 @@ column gives the commit each result comes from.
      -
      -
 
-On commit 1c48da6 ``s510`` to ``s512`` ran to their end. Each verified the
-true class in pass 0 after 35 L2 dumps with every result matching the model,
-and none verified a wrong class. ``s513`` to ``s520`` were not run on it,
-and ``s501`` to ``s509`` were not run again. Of the 20 trials 3 ran on the
+On commit 1c48da6 ``s510`` to ``s513`` ran to their end, each verified the
+true class with every result matching the model, and none verified a wrong
+class. ``s510`` to ``s512`` verified it in pass 0 after 35 L2 dumps. In
+``s513`` the winner of pass 0 failed its fourth and last verification dump
+(pass 1 began 25 dumps after the E0 of pass 0), and pass 1 verified the true
+class after 60 dumps in all. ``s514`` to ``s520`` were not run on it, and
+``s501`` to ``s509`` were not run again. Of the 20 trials 4 ran on the
 present RTL, all correct within two passes and none with data corruption.
 
 On commit 24350bc ``s501`` to ``s509`` each verified the true class, eight
 in pass 0 after 35 L2 dumps and ``s507`` in pass 1 after 57. In ``s507`` the
-winner of pass 0 failed its first verification dump, and the log does not
-give which class it was. No trial on either commit verified a wrong class.
-Every verified CL code was within 0.107 composite chip of the signal at the
-end, against the bench's limit of 0.5. The L1 channel was ready for its
-partner 0.84 to 1.20 s into the signal (745 to 826 L1 dumps), and a trial
-took 2,137 to 2,774 CPU-s. The acceptance figure of 18 of 20 on one commit
-is neither shown nor missed.
+winner of pass 0 failed its first verification dump. In neither ``s507`` nor
+``s513`` does the log give which class won pass 0, so a true class that
+verification rejected cannot be told from a wrong class that it caught.
+
+No trial on either commit verified a wrong class. Every verified CL code was
+within 0.176 composite chip of the signal at the end, against the bench's
+limit of 0.5. The L1 channel was ready for its partner 0.84 to 1.20 s into
+the signal (745 to 826 L1 dumps), and a trial took 2,137 to 3,363 CPU-s. The
+acceptance figure of 18 of 20 on one commit is neither shown nor missed.
 
 Staging of the L1 channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~
