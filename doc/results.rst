@@ -483,12 +483,12 @@ column gives the commit each result comes from.
      - 16
      - +1,676
      - 11
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 11
+     - 0
+     - yes
+     - 2,553
+     - 1c48da6
+     - every result matched
    * - 515
      - 15
      - -1,024
@@ -550,14 +550,15 @@ column gives the commit each result comes from.
      -
      -
 
-On commit 1c48da6 ``s510`` to ``s513`` ran to their end, each verified the
+On commit 1c48da6 ``s510`` to ``s514`` ran to their end, each verified the
 true class with every result matching the model, and none verified a wrong
-class. ``s510`` to ``s512`` verified it in pass 0 after 35 L2 dumps. In
-``s513`` the winner of pass 0 failed its fourth and last verification dump
-(pass 1 began 25 dumps after the E0 of pass 0), and pass 1 verified the true
-class after 60 dumps in all. ``s514`` to ``s520`` were not run on it, and
-``s501`` to ``s509`` were not run again. Of the 20 trials 4 ran on the
-present RTL, all correct within two passes and none with data corruption.
+class. ``s510`` to ``s512`` and ``s514`` verified it in pass 0 after 35 L2
+dumps. In ``s513`` the winner of pass 0 failed its fourth and last
+verification dump (pass 1 began 25 dumps after the E0 of pass 0), and pass 1
+verified the true class after 60 dumps in all. ``s515`` to ``s520`` were not
+run on it, for lack of machine time, and ``s501`` to ``s509`` were not run
+again. Of the 20 trials 5 ran on the present RTL, all 5 correct within two
+passes and none with data corruption.
 
 On commit 24350bc ``s501`` to ``s509`` each verified the true class, eight
 in pass 0 after 35 L2 dumps and ``s507`` in pass 1 after 57. In ``s507`` the

@@ -172,7 +172,7 @@ acceptance run writes.
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
 | Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,964,609 cycles | `make accept`, `acq_smoke/budget` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified, repeated on this release's model | `make accept`, `l2_handover/trials_38db_s200` |
-| CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 to bit sync and PLL, then aided L2 on the signal's code, Doppler and phase), PRN, Doppler and true class drawn from the seed, every result compared with the model | 18 of 20, no wrong class verified | not shown on one commit: on commit 1c48da6 4 of 20 trials ran (`s510` to `s513`), each verified the true class (3 in pass 0, `s513` in pass 1) with every result bit exact; no wrong class verified; `s514` to `s520` not run; `s501` to `s509` verified the true class on the earlier RTL of commit 24350bc (8 in pass 0, `s507` in pass 1) and were not run again | `make accept`, `l2_handover/pair_38db_s501` to `s520` |
+| CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 to bit sync and PLL, then aided L2 on the signal's code, Doppler and phase), PRN, Doppler and true class drawn from the seed, every result compared with the model | 18 of 20, no wrong class verified | not shown on one commit: on commit 1c48da6 5 of 20 trials ran (`s510` to `s514`), each verified the true class (4 in pass 0, `s513` in pass 1) with every result bit exact; no wrong class verified; `s515` to `s520` not run; `s501` to `s509` verified the true class on the earlier RTL of commit 24350bc (8 in pass 0, `s507` in pass 1) and were not run again | `make accept`, `l2_handover/pair_38db_s501` to `s520` |
 | CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes on the RTL before the back-end, part and registered-input changes of this release: class 7 in pass 0, CL code within 0.0449 composite chip, 35 dumps, 69 records and 34 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
 | Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes on the RTL before the back-end, part and registered-input changes of this release: class 74 in pass 0, CL code within 0.0728 composite chip, 38 dumps, 76 records and 37 status reads bit exact | `make accept`, `l2_handover/handover_class74_s2` |
 | Same, CL code blanked over the true class's search period | wrong class fails verification | passes on the RTL before the back-end, part and registered-input changes of this release: wrong class 30 (true 40) failed verification, pass 1 verified class 62 (the true class at its E0), CL code within 0.0964 composite chip, 57 dumps, 114 records and 56 status reads bit exact | `make accept`, `l2_handover/handover_planted_s3` |
@@ -718,8 +718,8 @@ reported and do not fail `make test`.
   falls is not visible at the ports.
 - The staged handover trials through `hwk_top`
   (`l2_handover/pair_38db_s501` to `s520`) are not all on one commit. On
-  commit 1c48da6 `s510` to `s513` ran to their end and verified the true
-  class (`s513` in pass 1), `s514` to `s520` were not run, and `s501` to
+  commit 1c48da6 `s510` to `s514` ran to their end and verified the true
+  class (`s513` in pass 1), `s515` to `s520` were not run, and `s501` to
   `s509` were not run again. Those nine verified the true class on the RTL
   of commit 24350bc, which has changed since. The acceptance figure of 18
   of 20 through the top is therefore neither shown nor missed. A trial
