@@ -270,7 +270,8 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=dma` | this release, present SDC | 16,543 | 4,086 | 8,702 | 4 | +155.3 ps (+31.1 ps before the output register with its skid entry) | `u_aw_slice.out_valid_o` to `m_axi_awvalid_o` |
 | `make synth UNIT=sp` | this release, present SDC | 19,978 | 4,077 | 29,869 | 8 | +67.2 ps (core clock), +979.6 ps (sample clock) | `u_ring.ring_req_ready_o` to `ring_req_ready_o` |
 | `make synth UNIT=regs` | this release, present SDC | 2,387 | 548 | 375 |  | +75.3 ps | `write_q` to `target_req_o` |
-| `make synth`, whole block | this release (commit ddb5cba), present SDC | 579,382 | 104,825 | 232,422 | 104 | +62.8 ps, 0 failing endpoints | `u_be.u_loop_state` RAM to the 60/77 split's `scaled_q` (34 levels) |
+| `make synth`, whole block | this release (commit 765ae82), present SDC | 589,843 | 107,803 | 234,153 | 104 | +49.8 ps, 0 failing endpoints | an acquisition power buffer RAM to `u_acq.u_search.u_power.sum_o` (36 levels) |
+| `make synth`, whole block | the RTL before the back end's registered outputs and discriminator part and the correlator's queue room fixes (commit ddb5cba), present SDC | 579,382 | 104,825 | 232,422 | 104 | +62.8 ps, 0 failing endpoints | `u_be.u_loop_state` RAM to the 60/77 split's `scaled_q` (34 levels) |
 | `make synth`, whole block | the RTL before the lock unit's registered ranking and the NCO part's setup load, present SDC | 581,890 | 105,671 | 232,870 | 104 | missed: -126.5 ps on 244 endpoints (TNS -6,737 ps) | `u_be.u_track.u_lock` state RAM to `u_hist.rank_q` (38 levels) |
 | `make synth`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, 150 ps SDC | 577,237 |  | 231,395 | 104 | missed: -77.3 ps |  |
 | `make synth`, whole block | the back end before its circulating CORDIC, 150 ps SDC with the resets at the input budget | 646,217 |  | 236,313 | 101 | missed: -225.2 ps |  |
@@ -299,16 +300,19 @@ replaced by the setup load described below. The input registers that the
 150 ps input budget had required are kept.
 
 The whole block meets 533 MHz at the slow corner under the present SDC, with
-+62.8 ps of setup slack and no failing endpoint (`make synth` on commit
-ddb5cba). The worst paths are between registers: the loop-state RAM into the
-60/77 split's scaled product (+62.8 ps, 34 levels), an acquisition power
-buffer RAM into its sum (+86.1 ps) and a CORDIC stage (+102.1 ps). The
-worst port paths are the DMA writer's ready inputs into the skid entries
-(+128.1 ps) and `m_axi_bready_o` (+147.2 ps), and `unregistered_outputs.txt`
-lists no output and no path from an input to an output. Yosys took
-28 minutes with a peak of 3.1 GB. The back end's lock part, with its
-registered crossings, landed after this run, and the whole block was not
-synthesized again.
++49.8 ps of setup slack and no failing endpoint (`make synth` on commit
+765ae82, which has the back end's registered outputs, its lock and
+discriminator parts and the correlator's queue room fixes). The worst paths
+are between registers: an acquisition power buffer RAM into its sum
+(+49.8 ps, 36 levels), the back end's context buffer pointer into the 60/77
+split's scaled product (+60.8 ps, 38 levels) and a CORDIC stage (+68.2 ps).
+The worst port paths are the DMA writer's `m_axi_awvalid_o` and
+`m_axi_wvalid_o` (+155.3 and +158.9 ps) and the register block's
+`s_axil_rvalid_o` (+160.7 ps), and `unregistered_outputs.txt` lists no
+output and no path from an input to an output. The two asynchronous reset
+ports have no input delay, as the SDC intends. Yosys took 28.5 minutes with
+a peak of 3.2 GB. The run on commit ddb5cba, before these changes, met with
++62.8 ps.
 
 The run before it, on the RTL before the lock unit's registered ranking, the
 NCO part's setup load and the front part's split setup chain, missed by
