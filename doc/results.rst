@@ -1185,13 +1185,41 @@ settings.
 Acceptance runs on the present RTL
 ----------------------------------
 
-The rows below were run again on the RTL of commit b5bbc94, with the
-simulator arguments of their ``make accept`` lines and its 7,200 s run
-limit, two runs at a time on a shared machine. No other row of ``make
-accept`` was run on this RTL, and those rows keep the figures of the older
-RTL that the README names.
+The rows below were run on the RTL of commit 1c48da6, each with the
+simulator arguments of its ``make accept`` line, the run command of
+``dv/run_tests.sh`` and the 7,200 s run limit. They ran two at a time on a
+machine shared with a layout run and other simulations, so the wall time of
+a run was about 1.2 times its CPU time. The rows ran in order of priority
+and stopped at 05:05 machine time, and a row that could not end by then
+was not started.
 
-.. list-table:: Acceptance rows run on commit b5bbc94
+.. list-table:: Acceptance rows run on commit 1c48da6
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Figures
+     - CPU-s
+   * - ``loops_l2/tec_iono_fast_s16``
+     - fails (known)
+     - CM code 0.002114 chip worst (0.00095 rms), L1 carrier 0.000026
+       cycle, L1 code 0.00096 chip and CM carrier 0.000062 cycle worst,
+       divergence residual 0.0017 chip worst (0.00082 rms) against an
+       injected change of 0.0259 chip, every record bit exact
+     - 1,650
+   * - ``loops_l2/tec_iono_fast_dll_s16``
+     - passes
+     - worst L1 carrier 0.000054 cycle, L1 code 0.0011 chip, CM carrier
+       0.00012 cycle, CM code 0.0011 chip (rms 0.000032, 0.00039, 0.000084
+       and 0.00041), divergence residual 0.0021 chip worst (0.0010 rms)
+       against an injected change of 0.0259 chip, every record bit exact
+     - 2,453
+
+The rows below were last run on the RTL of commit b5bbc94 and were not
+repeated on commit 1c48da6. Every other row of ``make accept`` keeps the
+figure and commit that the README gives for it.
+
+.. list-table:: Acceptance rows last run on commit b5bbc94
    :header-rows: 1
 
    * - Run
@@ -1205,12 +1233,6 @@ RTL that the README names.
        divergence residual 0.0011 chip rms against an injected change of
        0.0026 chip
      - 1,614
-   * - ``loops_l2/tec_iono_fast_dll_s16``
-     - passes
-     - worst L1 carrier 0.000056 cycle, L1 code 0.0011 chip, CM carrier
-       0.000079 cycle, CM code 0.0010 chip, divergence residual 0.0021 chip
-       against an injected change of 0.0259 chip
-     - 2,351
    * - ``loops_l2/scint_cl_s19``
      - passes
      - jitter 0.00803 against 0.00741 cycle (ratio 1.084), carrier within
@@ -1225,17 +1247,12 @@ RTL that the README names.
      - passes
      - rate step -0.0018 Hz at aiding off, +0.0015 Hz at aiding on
      - 190
-   * - ``loops_l2/tec_iono_fast_s16``
-     - fails (known)
-     - CM code 0.002083 chip worst (0.00092 rms), divergence residual
-       0.0017 chip worst against an injected change of 0.0259 chip
-     - 1,696
 
-``l2_lock_cl_s20`` fails in the same way as ``l2_lock_s12``. The CL
-channel reaches code lock at its 6th L2 dump but holds phase lock only on
-its last two, so it ends in FLL, while every dump, latch and record matches
-the model. It passed on earlier RTL, in PLL from its 16th dump, and the
-cause was not examined.
+``l2_lock_cl_s20`` fails in the same way as ``l2_lock_s12`` did before the
+pull-in settings. On commit b5bbc94 the CL channel reached code lock at its
+6th L2 dump but held phase lock only on its last two, so it ended in FLL,
+while every dump, latch and record matched the model. It passed on earlier
+RTL, in PLL from its 16th dump, and the cause was not examined.
 
 Test cost
 ---------

@@ -143,10 +143,10 @@ acceptance run writes.
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000066 cycle rms (0.00014 worst), 0.00056 chip rms (0.0010 worst), on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000052 cycle rms (0.00012 worst), 0.00083 chip rms (0.0018 worst), on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0011 chip rms (0.0016 worst), injected change 0.0026 chip over the window, all records bit exact, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_l1_code_s16` |
-| Noise-free dual-frequency run, 5 Hz/s, fast ionospheric term (injected divergence change 0.0259 chip over the window), settings of `tec_l1_code_s16` | 0.001 cycle, 0.002 chip | missed: CM code 0.002083 chip worst (0.00092 rms), L1 carrier 0.000027 cycle, L1 code 0.00096 chip and CM carrier 0.000056 cycle worst, every record bit exact, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_iono_fast_s16` |
-| Same run, recovered divergence change against the injected change over the window | follows the injected term | residual 0.0017 chip worst (0.00084 rms) against an injected change of 0.0259 chip, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_iono_fast_s16` |
-| Same signal and window length, CM code loop K1 0.2 and K2 0.02 per dump chosen with the loop model, window after 35 L2 dumps | 0.001 cycle, 0.002 chip | L1 carrier 0.000056 cycle, L1 code 0.0011 chip, CM carrier 0.000079 cycle, CM code 0.0010 chip, worst epochs (rms 0.000033, 0.00039, 0.000059, 0.00039), every record bit exact, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
-| Same run, recovered divergence change against the injected change over the window | follows the injected term | residual 0.0021 chip worst (0.0010 rms) against an injected change of 0.0259 chip, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
+| Noise-free dual-frequency run, 5 Hz/s, fast ionospheric term (injected divergence change 0.0259 chip over the window), settings of `tec_l1_code_s16` | 0.001 cycle, 0.002 chip | missed: CM code 0.002114 chip worst (0.00095 rms), L1 carrier 0.000026 cycle, L1 code 0.00096 chip and CM carrier 0.000062 cycle worst, every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_iono_fast_s16` |
+| Same run, recovered divergence change against the injected change over the window | follows the injected term | residual 0.0017 chip worst (0.00082 rms) against an injected change of 0.0259 chip, on commit 1c48da6 | `make accept`, `loops_l2/tec_iono_fast_s16` |
+| Same signal and window length, CM code loop K1 0.2 and K2 0.02 per dump chosen with the loop model, window after 35 L2 dumps | 0.001 cycle, 0.002 chip | L1 carrier 0.000054 cycle, L1 code 0.0011 chip, CM carrier 0.00012 cycle, CM code 0.0011 chip, worst epochs (rms 0.000032, 0.00039, 0.000084, 0.00041), every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
+| Same run, recovered divergence change against the injected change over the window | follows the injected term | residual 0.0021 chip worst (0.0010 rms) against an injected change of 0.0259 chip, on commit 1c48da6 | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 with the default L1 code loop (K1 0.125 per ms) | 0.001 cycle, 0.002 chip | missed: 0.000077 cycle rms (0.00016 worst), 0.0012 chip rms (0.0027 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00014 worst), 0.00084 chip rms (0.0019 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0015 chip rms (0.0037 worst), injected change 0.0026 chip over the window | `make accept`, `loops_l2/tec_narrow_s16` |
@@ -750,11 +750,11 @@ reported and do not fail `make test`.
   Each was bit exact against the model on the RTL it ran on, and the CI
   runs of the present RTL are bit exact against the same model.
 - TEC: with the settings of `tec_l1_code_s16`, the fast ionospheric run
-  misses the CM code target by 0.00008 chip (`loops_l2/tec_iono_fast_s16`,
-  0.002083 chip, also on the RTL of commit b5bbc94) through the 4-bit
+  misses the CM code target by 0.00011 chip (`loops_l2/tec_iono_fast_s16`,
+  0.002114 chip on commit 1c48da6, 0.002083 chip on commit b5bbc94) through the 4-bit
   quantization of the L2 input, which the loop model with `--quantized-l2` reproduces (0.00196 chip). With a slower
   CM code loop and a window after 35 dumps it passes
-  (`tec_iono_fast_dll_s16`, 0.00104 chip). The runs with the default L1
+  (`tec_iono_fast_dll_s16`, 0.00107 chip on commit 1c48da6). The runs with the default L1
   code loop or CM arms at 0.5 chip miss through input quantization and the
   other slot's chips (`tec_s16`, `tec_long_s16`, `tec_gains_s16`,
   `tec_narrow_s16`).
