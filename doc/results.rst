@@ -920,8 +920,10 @@ A tracking or acquisition figure holds only under the register settings
 that its run writes. The tables below give those settings for every
 ``make accept`` row of the README, as the testbench code writes them. A
 register that a run does not write keeps its reset value. No run writes
-``LFSR_POLY``, ``LOCK_PLI`` (0x3CD, phase-lock fraction 205/256, filter
-shift 3) or ``LOCK_IQ_EXTRA`` (0).
+``LFSR_POLY`` or ``LOCK_IQ_EXTRA`` (0). Only the aided CM pull-in runs
+(``loops_l2/l2_lock_s12`` and the four ``loops_l2/l2_pull_in`` rows) write
+``LOCK_PLI``, with 0x1CD (filter shift 1), and every other run keeps its
+reset value 0x3CD (phase-lock fraction 205/256, filter shift 3).
 
 Every run that tracks a C/A channel sets ``L1_IF_RATE``, and every run that
 tracks an L2 channel sets ``L2_IF_RATE``, both to 0x40501405 (4.112 MHz in
@@ -1055,7 +1057,9 @@ and code phase against the signal.
      - As above, started 30 Hz and 0.1 chip off
      - As above with ``LOCK_CN0_WIN`` 6 (64 dumps)
    * - ``loops_l2/l2_lock_s12``, ``l2_lock_cl_s20``, ``l2_aid_switch_s13``
-     - L1 pull-in, L1 tracking, L2 standard
+     - L1 pull-in, L1 tracking, L2 standard. In ``l2_lock_s12`` set 2 then
+       takes the CM pull-in words of the README (``COEF_C2`` 2400 and
+       ``COEF_F2`` 1640), as in the ``l2_pull_in`` rows
      - C/A channel i as above, started 5 Hz and 0.05 chip off. Aided L2
        channel 20+i in CM mode (CL in ``l2_lock_cl_s20``), ``STG_SPACING``
        0x04000200, committed once channel i has held PLL for 3 dumps,
@@ -1065,7 +1069,7 @@ and code phase against the signal.
        (early spacing 0.5 chip, very early spacing drawn from the seed)
      - ``LOCK_PLL_COUNT`` 0x0A04, ``LOCK_CN0_WIN`` 2 (4 dumps, which is
        4 ms on L1 and 80 ms on L2), ``LOCK_BS_MIN`` 255, ``LOCK_BS_CTRL``
-       0x1401
+       0x1401, and ``LOCK_PLI`` 0x1CD in ``l2_lock_s12``
    * - ``loops_l2/l2_code_bias_cm_s14``, ``l2_code_bias_cl_s15``,
        ``l2_code_bias_cm_frac_s17``, ``l2_code_bias_cl_frac_s18``
      - L1 pull-in, L1 tracking, L2 first-order code
@@ -1106,7 +1110,7 @@ and code phase against the signal.
      - As ``l2_lock_s12`` at 45 dB-Hz, with the aided L2 channel installed
        in CL mode (``scint_cl_s19``) or CM mode and started 0 Hz and
        0.05 chip off
-     - As ``l2_lock_s12`` until the L2 commit. Then ``LOCK_CODE_THR``
+     - As ``l2_aid_switch_s13`` until the L2 commit. Then ``LOCK_CODE_THR``
        0x15001800 (code lock at 24 dB-Hz, loss below 21 dB-Hz),
        ``LOCK_CODE_COUNT`` 2, and ``LOCK_SLIP_THR`` 0x4000 (1/4 cycle) on CL,
        0x3000 (3/16 cycle) in ``scint_cm_slip3_s19`` and 0x2000 (1/8 cycle)

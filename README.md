@@ -207,6 +207,32 @@ The settings are host values and need no RTL change. `LOCK_PLI` is one
 register for both bands, and `doc/results.rst` gives the reason its shift
 of 1 is kept for C/A channels too.
 
+The other tracking targets are met under the host settings below, which
+their runs write and which a station can use as they are. The coefficient
+sets are named as in `doc/results.rst` ("Loop gains"), which gives their
+register words. A register not named keeps its reset value, so
+`LOCK_SLIP_THR` is 0x2000 (1/8 cycle), `LOCK_CODE_COUNT` is 1 and
+`LOCK_PLI` is 0x3CD. Every run also writes `LOCK_BS_MIN` 255 and
+`LOCK_BS_CTRL` 0x1401.
+
+| Targets | Loop gains | Arm spacing (`STG_SPACING`) | `LOCK_SLIP_THR` | `LOCK_CODE_COUNT` | Other lock registers | Runs |
+|---|---|---|---|---|---|---|
+| L1 steady-state carrier and code errors, L1 code bias | L1 pull-in (set 0), L1 tracking (set 1) | 0x04000200 (0.5 chip) | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 4 | `loops_l1/steady_*`, `code_bias_*` |
+| C/N0 error, whole tracking chain | as above | 0x04000200 | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 6 | `loops_l1/cn0_*` |
+| Dual-frequency carrier and code errors with the ionospheric term | L1 slow code (sets 0 and 1), L2 narrow arms (sets 2 and 3) | C/A 0x04000200, CM 0x04000080 (0.125 chip) | reset | reset | `LOCK_IQ_SHIFT` 13, `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 4 | `loops_l2/tec_l1_code_s16` |
+| Same with the fast ionospheric term | L1 slow code, L2 slow code (sets 2 and 3) | as above | reset | reset | as above | `loops_l2/tec_iono_fast_dll_s16` |
+| CL jitter, no slip in a 15 dB fade, slip flag on a step past capture | L1 pull-in and tracking, then L1 tracking in set 0 once L2 is committed, L2 wide (sets 2 and 3) | 0x04000200 | 0x4000 (1/4 cycle) | 2 | `LOCK_CODE_THR` 0x15001800, `LOCK_PLL_COUNT` 0x0A04, `LOCK_CN0_WIN` 2 | `loops_l2/scint_cl_s19` |
+| Same on aided CM | as above | 0x04000200 | 0x3000 (3/16 cycle) | 2 | as above | `loops_l2/scint_cm_slip3_s19` |
+| L2 code bias with arms off whole samples | L1 pull-in and tracking, L2 first-order code (sets 2 and 3) | L2 0x02CD00CD (0.2 chip) | reset | reset | `LOCK_IQ_SHIFT` 13, `LOCK_PLL_COUNT` 0x0A04, `LOCK_CN0_WIN` 2 | `loops_l2/l2_code_bias_cm_frac_s17`, `l2_code_bias_cl_frac_s18` |
+| L2 rate step at an aiding switch | L1 pull-in and tracking, L2 standard (sets 2 and 3) | 0x04000200 | reset | reset | `LOCK_PLL_COUNT` 0x0A04, `LOCK_CN0_WIN` 2 | `loops_l2/l2_aid_switch_s13` |
+
+At the reset `LOCK_SLIP_THR` of 1/8 cycle a faded CM dump sets the slip
+flag (`loops_l2/scint_cm_s19`), and at the reset `LOCK_CODE_COUNT` of 1 a
+single window that reads low in a fade clears code lock. The default L1 code loop
+(K1 0.125 per ms) and CM arms at 0.5 chip miss the dual-frequency code
+targets (`tec_narrow_s16`, `tec_gains_s16`), and the narrow-arm CM code loop
+misses the fast ionospheric term (`tec_iono_fast_s16`).
+
 The FFT error budget, the arithmetic variants and the reset schedules are
 tabulated in the FFT specification ("Error budget", "Reset schedules").
 
