@@ -1218,6 +1218,13 @@ was not started.
        and 0.00041), divergence residual 0.0021 chip worst (0.0010 rms)
        against an injected change of 0.0259 chip, every record bit exact
      - 2,453
+   * - ``loops_l2/tec_l1_code_s16``
+     - passes
+     - L1 0.000068 cycle and 0.00056 chip rms, CM 0.000063 cycle and
+       0.00081 chip rms (worst 0.00015, 0.0010, 0.00013 and 0.0017),
+       divergence residual 0.0011 chip rms (0.0016 worst) against an
+       injected change of 0.0026 chip, every record bit exact
+     - 1,753
 
 The rows below were last run on the RTL of commit b5bbc94 and were not
 repeated on commit 1c48da6. Every other row of ``make accept`` keeps the
@@ -1230,13 +1237,6 @@ figure and commit that the README gives for it.
      - Result
      - Figures
      - CPU-s
-   * - ``loops_l2/tec_l1_code_s16``
-     - passes
-     - L1 0.000066 cycle and 0.00056 chip rms, CM 0.000052 cycle and
-       0.00083 chip rms (worst 0.00014, 0.0010, 0.00012 and 0.0018),
-       divergence residual 0.0011 chip rms against an injected change of
-       0.0026 chip
-     - 1,614
    * - ``loops_l2/scint_cl_s19``
      - passes
      - jitter 0.00803 against 0.00741 cycle (ratio 1.084), carrier within

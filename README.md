@@ -140,9 +140,9 @@ acceptance run writes.
 | Same, carrier error +1 Hz, one pair at 1/4 cycle (the slowest phase of the runs above), 10 dumps at 2 core cycles per sample | PLL by dump 10 | PLL from dump 9 on the present RTL, 276 and 292 CPU-s in two runs | `make test`, `loops/l2_pull_in_hard_s21` |
 | Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, every dump, latch, write-back and record bit exact | | fails on this release's RTL (commit b5bbc94): every dump, latch and record bit exact (149 records), but the channel is still in FLL after 25 L2 dumps (0.685 Hz at the end, phase lock on the last two only). It passed on earlier RTL, in PLL from the 16th dump | `make accept`, `loops_l2/l2_lock_cl_s20` |
 | L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0018 Hz off, +0.0015 Hz on, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/l2_aid_switch_s13` |
-| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000066 cycle rms (0.00014 worst), 0.00056 chip rms (0.0010 worst), on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_l1_code_s16` |
-| Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000052 cycle rms (0.00012 worst), 0.00083 chip rms (0.0018 worst), on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_l1_code_s16` |
-| Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0011 chip rms (0.0016 worst), injected change 0.0026 chip over the window, all records bit exact, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/tec_l1_code_s16` |
+| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00015 worst), 0.00056 chip rms (0.0010 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
+| Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000063 cycle rms (0.00013 worst), 0.00081 chip rms (0.0017 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
+| Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0011 chip rms (0.0016 worst), injected change 0.0026 chip over the window, all records bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Noise-free dual-frequency run, 5 Hz/s, fast ionospheric term (injected divergence change 0.0259 chip over the window), settings of `tec_l1_code_s16` | 0.001 cycle, 0.002 chip | missed: CM code 0.002114 chip worst (0.00095 rms), L1 carrier 0.000026 cycle, L1 code 0.00096 chip and CM carrier 0.000062 cycle worst, every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_iono_fast_s16` |
 | Same run, recovered divergence change against the injected change over the window | follows the injected term | residual 0.0017 chip worst (0.00082 rms) against an injected change of 0.0259 chip, on commit 1c48da6 | `make accept`, `loops_l2/tec_iono_fast_s16` |
 | Same signal and window length, CM code loop K1 0.2 and K2 0.02 per dump chosen with the loop model, window after 35 L2 dumps | 0.001 cycle, 0.002 chip | L1 carrier 0.000054 cycle, L1 code 0.0011 chip, CM carrier 0.00012 cycle, CM code 0.0011 chip, worst epochs (rms 0.000032, 0.00039, 0.000084, 0.00041), every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
