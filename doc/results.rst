@@ -1225,6 +1225,13 @@ was not started.
        divergence residual 0.0011 chip rms (0.0016 worst) against an
        injected change of 0.0026 chip, every record bit exact
      - 1,753
+   * - ``loops_l2/tec_narrow_s16``
+     - fails (known)
+     - L1 code 0.0012 chip rms, 0.0027 chip worst, L1 carrier 0.000067
+       cycle rms (0.00014 worst), CM 0.000055 cycle and 0.00083 chip rms
+       (0.000098 and 0.0018 worst), divergence residual 0.0015 chip rms
+       (0.0036 worst), every record bit exact
+     - 1,779
 
 The rows below were last run on the RTL of commit b5bbc94 and were not
 repeated on commit 1c48da6. Every other row of ``make accept`` keeps the

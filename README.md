@@ -147,9 +147,9 @@ acceptance run writes.
 | Same run, recovered divergence change against the injected change over the window | follows the injected term | residual 0.0017 chip worst (0.00082 rms) against an injected change of 0.0259 chip, on commit 1c48da6 | `make accept`, `loops_l2/tec_iono_fast_s16` |
 | Same signal and window length, CM code loop K1 0.2 and K2 0.02 per dump chosen with the loop model, window after 35 L2 dumps | 0.001 cycle, 0.002 chip | L1 carrier 0.000054 cycle, L1 code 0.0011 chip, CM carrier 0.00012 cycle, CM code 0.0011 chip, worst epochs (rms 0.000032, 0.00039, 0.000084, 0.00041), every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
 | Same run, recovered divergence change against the injected change over the window | follows the injected term | residual 0.0021 chip worst (0.0010 rms) against an injected change of 0.0259 chip, on commit 1c48da6 | `make accept`, `loops_l2/tec_iono_fast_dll_s16` |
-| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 with the default L1 code loop (K1 0.125 per ms) | 0.001 cycle, 0.002 chip | missed: 0.000077 cycle rms (0.00016 worst), 0.0012 chip rms (0.0027 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
-| Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00014 worst), 0.00084 chip rms (0.0019 worst) | `make accept`, `loops_l2/tec_narrow_s16` |
-| Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0015 chip rms (0.0037 worst), injected change 0.0026 chip over the window | `make accept`, `loops_l2/tec_narrow_s16` |
+| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 with the default L1 code loop (K1 0.125 per ms) | 0.001 cycle, 0.002 chip | missed: 0.000067 cycle rms (0.00014 worst), 0.0012 chip rms (0.0027 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_narrow_s16` |
+| Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000055 cycle rms (0.000098 worst), 0.00083 chip rms (0.0018 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_narrow_s16` |
+| Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0015 chip rms (0.0036 worst), injected change 0.0026 chip over the window, every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, aided CM with arms at 0.5 chip | 0.001 cycle, 0.002 chip | missed: 0.000060 cycle rms (0.00011 worst), 0.0037 chip rms (0.0078 worst), divergence residual 0.0054 chip rms | `make accept`, `loops_l2/tec_gains_s16` |
 | CL phase-error standard deviation at 45 dB-Hz, CL channel installed in CL mode with aiding, against a double-precision twin of the same loop fed the same samples | within 15% | 0.00803 cycle against 0.00741 cycle (ratio 1.084, 20 epochs), on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
 | Same run, 15 dB fade of 200 ms on both bands | no slip | met with `LOCK_CODE_COUNT` at 2: carrier within 0.130 cycle of its lock point, code lock and PLL held, no slip flag, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
