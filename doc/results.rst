@@ -1232,6 +1232,12 @@ was not started.
        (0.000098 and 0.0018 worst), divergence residual 0.0015 chip rms
        (0.0036 worst), every record bit exact
      - 1,779
+   * - ``loops_l2/tec_gains_s16``
+     - fails (known)
+     - CM code 0.0037 chip rms, 0.0078 chip worst, CM carrier 0.000062
+       cycle rms (0.00012 worst), L1 as in ``tec_narrow_s16``, divergence
+       residual 0.0054 chip rms (0.0080 worst), every record bit exact
+     - 1,728
 
 The rows below were last run on the RTL of commit b5bbc94 and were not
 repeated on commit 1c48da6. Every other row of ``make accept`` keeps the

@@ -150,7 +150,7 @@ acceptance run writes.
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 with the default L1 code loop (K1 0.125 per ms) | 0.001 cycle, 0.002 chip | missed: 0.000067 cycle rms (0.00014 worst), 0.0012 chip rms (0.0027 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000055 cycle rms (0.000098 worst), 0.00083 chip rms (0.0018 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0015 chip rms (0.0036 worst), injected change 0.0026 chip over the window, every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_narrow_s16` |
-| Same run, aided CM with arms at 0.5 chip | 0.001 cycle, 0.002 chip | missed: 0.000060 cycle rms (0.00011 worst), 0.0037 chip rms (0.0078 worst), divergence residual 0.0054 chip rms | `make accept`, `loops_l2/tec_gains_s16` |
+| Same run, aided CM with arms at 0.5 chip | 0.001 cycle, 0.002 chip | missed: 0.000062 cycle rms (0.00012 worst), 0.0037 chip rms (0.0078 worst), divergence residual 0.0054 chip rms (0.0080 worst), L1 as in `tec_narrow_s16`, every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_gains_s16` |
 | CL phase-error standard deviation at 45 dB-Hz, CL channel installed in CL mode with aiding, against a double-precision twin of the same loop fed the same samples | within 15% | 0.00803 cycle against 0.00741 cycle (ratio 1.084, 20 epochs), on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
 | Same run, 15 dB fade of 200 ms on both bands | no slip | met with `LOCK_CODE_COUNT` at 2: carrier within 0.130 cycle of its lock point, code lock and PLL held, no slip flag, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
 | Same run, carrier step of 0.65 cycle, past the four-quadrant capture | slip flag in the same epoch | flagged in the record of the first epoch after the dump that holds the step, loop settled 1.039 cycle away, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
