@@ -1238,6 +1238,13 @@ was not started.
        cycle rms (0.00012 worst), L1 as in ``tec_narrow_s16``, divergence
        residual 0.0054 chip rms (0.0080 worst), every record bit exact
      - 1,728
+   * - ``loops_l2/tec_long_s16``
+     - fails (known)
+     - CM code 0.0062 chip rms, 0.0069 chip worst, CM carrier 0.00062 cycle
+       rms, 0.0011 cycle worst, L1 code 0.0013 chip rms, 0.0023 chip worst,
+       divergence residual 0.0021 chip rms (0.0041 worst), every record bit
+       exact
+     - 1,388
 
 The rows below were last run on the RTL of commit b5bbc94 and were not
 repeated on commit 1c48da6. Every other row of ``make accept`` keeps the
