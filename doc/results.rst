@@ -1245,6 +1245,13 @@ was not started.
        divergence residual 0.0021 chip rms (0.0041 worst), every record bit
        exact
      - 1,388
+   * - ``loops_l2/tec_s16``
+     - fails (known)
+     - CM carrier 0.00062 cycle rms, 0.0012 cycle worst, CM code 0.0038
+       chip rms, 0.0046 chip worst, L1 0.000073 cycle and 0.00085 chip rms
+       (0.00013 and 0.0015 worst), divergence residual 0.0020 chip rms
+       (0.0040 worst), every record bit exact
+     - 756
 
 The rows below were last run on the RTL of commit b5bbc94 and were not
 repeated on commit 1c48da6. Every other row of ``make accept`` keeps the
