@@ -1252,6 +1252,30 @@ was not started.
        (0.00013 and 0.0015 worst), divergence residual 0.0020 chip rms
        (0.0040 worst), every record bit exact
      - 756
+   * - ``loops_l1/cn0_35_s7``
+     - fails
+     - 33.62 dB-Hz against 35.0 dB-Hz (error 1.38 dB), the channel in
+       ``LockFll`` without phase lock over the four windows, every record
+       bit exact
+     - 1,026
+   * - ``loops_l1/cn0_40_s8``
+     - passes
+     - 39.30 dB-Hz against 40.0 dB-Hz (error 0.70 dB)
+     - 1,016
+   * - ``loops_l2/l2_aid_switch_s13``
+     - passes
+     - rate step -0.0021 Hz at aiding off, +0.0015 Hz at aiding on, every
+       record bit exact
+     - 209
+
+The scintillation rows (about 3,300 CPU-s each), ``cn0_45_s9``,
+``cn0_50_s10``, the L1 and L2 code bias rows and ``top/acq_full`` could not
+end before the stop and were not started. The pull-in, lock, FFT, unit and
+other rows were not reached, and the handover rows were not run.
+
+``cn0_35_s7`` gave 0.56 dB on the RTL of commit 9d8dd7d. On commit 1c48da6
+its channel does not reach phase lock at 35 dB-Hz, and the cause was not
+examined.
 
 The rows below were last run on the RTL of commit b5bbc94 and were not
 repeated on commit 1c48da6. Every other row of ``make accept`` keeps the
@@ -1274,10 +1298,6 @@ figure and commit that the README gives for it.
      - FLL after 25 L2 dumps, 0.685 Hz and -0.0275 chip at the end, 149
        records bit exact
      - 1,196
-   * - ``loops_l2/l2_aid_switch_s13``
-     - passes
-     - rate step -0.0018 Hz at aiding off, +0.0015 Hz at aiding on
-     - 190
 
 ``l2_lock_cl_s20`` fails in the same way as ``l2_lock_s12`` did before the
 pull-in settings. On commit b5bbc94 the CL channel reached code lock at its

@@ -107,11 +107,11 @@ snapshots for cold-start acquisition. The RTL is SystemVerilog for ASAP7.
 ## Measured results
 
 Figures measured in simulation, each with the make target and run that
-measured it. Targets are the requirements' figures. Rows measured with
-`make accept` ran on the RTL before this release's back-end, lock,
-correlator, acquisition and registered-output changes unless the row says
-otherwise. Those changes keep every result bit exact against the reference
-model, and the rows were not repeated. The analysis behind the misses is in
+measured it. Targets are the requirements' figures. The RTL of this release
+is that of commit 1c48da6. A row measured with `make accept` names the
+commit it ran on, and a row that names another commit, or the RTL before
+this release's changes, was not repeated on this release's RTL, so its
+figure may differ there. The analysis behind the misses is in
 `doc/results.rst`, and its section "Host settings" gives the coefficient
 sets, arm spacings and lock, handover and acquisition registers that each
 acceptance run writes.
@@ -123,23 +123,23 @@ acceptance run writes.
 | Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 740 to 757 cycles over seeds 5 and 11 to 16, against the bench's limit of 760 | `make test`, `be_smoke/smoke_burst_slow`, `smoke_burst_slow_s11` to `s16` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
 | Visit time with fresh L2 starts on composite chips 0 to 2 on about two visits in three, no port gaps | at most 132 cycles | 130.3 cycles on average | `make test`, `corr/l2_restart_rate_s16` |
-| Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean | `make accept`, `loops_l1/steady_rate5_s4` |
-| Steady-state code error, same run | 0.002 chip | 0.00067 chip rms | `make accept`, `loops_l1/steady_rate5_s4` |
-| Steady-state errors at zero Doppler rate | 0.001 cycle, 0.002 chip | 0.000081 cycle mean, 0.0011 chip rms | `make accept`, `loops_l1/steady_rate0_s5` |
-| Code bias across sub-sample delays, zero code Doppler, 1/16-sample steps | 0.002 chip | 0.0013 chip worst | `make accept`, `loops_l1/code_bias_low_s6`, `loops_l1/code_bias_high_s6` |
-| C/N0 error, whole tracking chain, at 35, 40, 45 and 50 dB-Hz | 1 dB | 0.56, 0.80, 0.86 and 0.69 dB | `make accept`, `loops_l1/cn0_35_s7` to `loops_l1/cn0_50_s10` |
-| C/N0 error, 35 to 50 dB-Hz, lock unit alone | 1 dB | 0.59 dB worst window with 20 ms dumps (80 windows), 0.81 dB with 1 ms dumps (160 windows), on this release's RTL | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
+| Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean, from commit 7da96c1 (not repeated) | `make accept`, `loops_l1/steady_rate5_s4` |
+| Steady-state code error, same run | 0.002 chip | 0.00067 chip rms, from commit 7da96c1 (not repeated) | `make accept`, `loops_l1/steady_rate5_s4` |
+| Steady-state errors at zero Doppler rate | 0.001 cycle, 0.002 chip | 0.000081 cycle mean, 0.0011 chip rms, from commit 9d8dd7d (not repeated) | `make accept`, `loops_l1/steady_rate0_s5` |
+| Code bias across sub-sample delays, zero code Doppler, 1/16-sample steps | 0.002 chip | 0.0013 chip worst, from commit 7da96c1 (not repeated) | `make accept`, `loops_l1/code_bias_low_s6`, `loops_l1/code_bias_high_s6` |
+| C/N0 error, whole tracking chain, at 35, 40, 45 and 50 dB-Hz | 1 dB | missed at 35 dB-Hz: 1.38 dB (33.62 dB-Hz, channel in FLL without phase lock), 0.70 dB at 40 dB-Hz, on commit 1c48da6; 0.86 and 0.69 dB at 45 and 50 dB-Hz from commit 9d8dd7d (not repeated) | `make accept`, `loops_l1/cn0_35_s7` to `loops_l1/cn0_50_s10` |
+| C/N0 error, 35 to 50 dB-Hz, lock unit alone | 1 dB | 0.59 dB worst window with 20 ms dumps (80 windows), 0.81 dB with 1 ms dumps (160 windows), from commit 0b90ec1 (not repeated) | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
 | Phase-lock indicator on both bands with the prompt shift per dump length (`LOCK_IQ_EXTRA` x2 = 3), 50 and 85 dB-Hz | same indicator on both bands | C/A and L2 in phase lock on 40 of 40 settled dumps at both levels (L2 on 0 of 40 with x2 = 0) | `make test`, `lock/iq_band_s1` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
 | Epoch at offset 40 and a dump at offset 192 of one block (DR3), records bit exact | | passes | `make test`, `loops/epoch_before_dump_s11` |
-| Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes with the pull-in settings below on the present RTL, PLL from the 8th of 16 dumps (first e_p +0.154 cycle), 100 records | `make accept`, `loops_l2/l2_lock_s12` |
-| Aided CM pull-in at 50 dB-Hz with the pull-in settings below, carrier error +1 Hz at install, phases 0, 1/8, 1/4 and 3/8 cycle, four pairs in one run, every dump, latch, write-back and record bit exact | PLL by dump 10 | PLL from dumps 7, 7, 9 and 7 on the present RTL | `make accept`, `loops_l2/l2_pull_in_1hz_low_s21` |
-| Same, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 7, 8, 8 and 7 on the present RTL | `make accept`, `loops_l2/l2_pull_in_1hz_high_s21` |
-| Same, carrier error -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 8, 8, 9 and 8 on the present RTL | `make accept`, `loops_l2/l2_pull_in_neg2hz_low_s22` |
-| Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 8, 8, 8 and 8 on the present RTL | `make accept`, `loops_l2/l2_pull_in_neg2hz_high_s22` |
+| Aided CM pull-in to PLL, every dump, latch, write-back and record bit exact, 60/77 split at every epoch | | passes with the pull-in settings below on commit 496ec94 (not repeated), PLL from the 8th of 16 dumps (first e_p +0.154 cycle), 100 records | `make accept`, `loops_l2/l2_lock_s12` |
+| Aided CM pull-in at 50 dB-Hz with the pull-in settings below, carrier error +1 Hz at install, phases 0, 1/8, 1/4 and 3/8 cycle, four pairs in one run, every dump, latch, write-back and record bit exact | PLL by dump 10 | PLL from dumps 7, 7, 9 and 7 on commit 496ec94 (not repeated) | `make accept`, `loops_l2/l2_pull_in_1hz_low_s21` |
+| Same, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 7, 8, 8 and 7 on commit 496ec94 (not repeated) | `make accept`, `loops_l2/l2_pull_in_1hz_high_s21` |
+| Same, carrier error -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 8, 8, 9 and 8 on commit 496ec94 (not repeated) | `make accept`, `loops_l2/l2_pull_in_neg2hz_low_s22` |
+| Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 8, 8, 8 and 8 on commit 496ec94 (not repeated) | `make accept`, `loops_l2/l2_pull_in_neg2hz_high_s22` |
 | Same, carrier error +1 Hz, one pair at 1/4 cycle (the slowest phase of the runs above), 10 dumps at 2 core cycles per sample | PLL by dump 10 | PLL from dump 9 on the present RTL, 276 and 292 CPU-s in two runs | `make test`, `loops/l2_pull_in_hard_s21` |
-| Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, every dump, latch, write-back and record bit exact | | fails on this release's RTL (commit b5bbc94): every dump, latch and record bit exact (149 records), but the channel is still in FLL after 25 L2 dumps (0.685 Hz at the end, phase lock on the last two only). It passed on earlier RTL, in PLL from the 16th dump | `make accept`, `loops_l2/l2_lock_cl_s20` |
-| L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0018 Hz off, +0.0015 Hz on, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/l2_aid_switch_s13` |
+| Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, every dump, latch, write-back and record bit exact | | fails on commit b5bbc94 (not repeated): every dump, latch and record bit exact (149 records), but the channel is still in FLL after 25 L2 dumps (0.685 Hz at the end, phase lock on the last two only). It passed on earlier RTL, in PLL from the 16th dump | `make accept`, `loops_l2/l2_lock_cl_s20` |
+| L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0021 Hz off, +0.0015 Hz on, every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00015 worst), 0.00056 chip rms (0.0010 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000063 cycle rms (0.00013 worst), 0.00081 chip rms (0.0017 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0011 chip rms (0.0016 worst), injected change 0.0026 chip over the window, all records bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
@@ -151,16 +151,16 @@ acceptance run writes.
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000055 cycle rms (0.000098 worst), 0.00083 chip rms (0.0018 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0015 chip rms (0.0036 worst), injected change 0.0026 chip over the window, every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_narrow_s16` |
 | Same run, aided CM with arms at 0.5 chip | 0.001 cycle, 0.002 chip | missed: 0.000062 cycle rms (0.00012 worst), 0.0037 chip rms (0.0078 worst), divergence residual 0.0054 chip rms (0.0080 worst), L1 as in `tec_narrow_s16`, every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_gains_s16` |
-| CL phase-error standard deviation at 45 dB-Hz, CL channel installed in CL mode with aiding, against a double-precision twin of the same loop fed the same samples | within 15% | 0.00803 cycle against 0.00741 cycle (ratio 1.084, 20 epochs), on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
-| Same run, 15 dB fade of 200 ms on both bands | no slip | met with `LOCK_CODE_COUNT` at 2: carrier within 0.130 cycle of its lock point, code lock and PLL held, no slip flag, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
-| Same run, carrier step of 0.65 cycle, past the four-quadrant capture | slip flag in the same epoch | flagged in the record of the first epoch after the dump that holds the step, loop settled 1.039 cycle away, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
-| Same run, prompt I/Q at 100 Hz | every epoch | 104 L2 records, no gap, every one with a prompt and bit exact, on this release's RTL (commit b5bbc94) | `make accept`, `loops_l2/scint_cl_s19` |
-| Same checks on aided CM (Costas, step of 0.3 cycle), step threshold 3/16 cycle | as above | jitter 0.006808 against 0.006250 cycle (ratio 1.089), no slip flag in the fade (carrier within 0.151 cycle, code lock and PLL held), step flagged in the record of its epoch, 104 records bit exact (run on this release's back end before the lock restructuring) | `make accept`, `loops_l2/scint_cm_slip3_s19` |
-| Same run with the step threshold at 1/8 cycle | no slip in the fade | missed: one faded dump's phase error step of 0.139 cycle sets the slip flag | `make accept`, `loops_l2/scint_cm_s19` |
-| L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst, with the earlier code integrator and timing (not repeated) | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
-| L2 code bias on CL after a direct CL install, zero code Doppler, four quarter-sample delays, arms at 0.5 chip (8 samples) | 0.002 chip | missed: 0.00239 chip worst (0.00180 at the second delay) | `make accept`, `loops_l2/l2_code_bias_cl_s15` |
-| L2 code bias on CM, zero code Doppler, four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | 0.00119 chip worst | `make accept`, `loops_l2/l2_code_bias_cm_frac_s17` |
-| L2 code bias on CL after a direct CL install, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (SR1) | 0.002 chip | 0.00066 chip worst, PLL from the 20th dump | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
+| CL phase-error standard deviation at 45 dB-Hz, CL channel installed in CL mode with aiding, against a double-precision twin of the same loop fed the same samples | within 15% | 0.00803 cycle against 0.00741 cycle (ratio 1.084, 20 epochs), on commit b5bbc94 (not repeated) | `make accept`, `loops_l2/scint_cl_s19` |
+| Same run, 15 dB fade of 200 ms on both bands | no slip | met with `LOCK_CODE_COUNT` at 2: carrier within 0.130 cycle of its lock point, code lock and PLL held, no slip flag, on commit b5bbc94 (not repeated) | `make accept`, `loops_l2/scint_cl_s19` |
+| Same run, carrier step of 0.65 cycle, past the four-quadrant capture | slip flag in the same epoch | flagged in the record of the first epoch after the dump that holds the step, loop settled 1.039 cycle away, on commit b5bbc94 (not repeated) | `make accept`, `loops_l2/scint_cl_s19` |
+| Same run, prompt I/Q at 100 Hz | every epoch | 104 L2 records, no gap, every one with a prompt and bit exact, on commit b5bbc94 (not repeated) | `make accept`, `loops_l2/scint_cl_s19` |
+| Same checks on aided CM (Costas, step of 0.3 cycle), step threshold 3/16 cycle | as above | jitter 0.006808 against 0.006250 cycle (ratio 1.089), no slip flag in the fade (carrier within 0.151 cycle, code lock and PLL held), step flagged in the record of its epoch, 104 records bit exact, from commit 5024cb9 before the lock restructuring (not repeated) | `make accept`, `loops_l2/scint_cm_slip3_s19` |
+| Same run with the step threshold at 1/8 cycle | no slip in the fade | missed: one faded dump's phase error step of 0.139 cycle sets the slip flag, from commit 70a7a63 (not repeated) | `make accept`, `loops_l2/scint_cm_s19` |
+| L2 code bias on CM, zero code Doppler, two of four quarter-sample delays, whole-sample arm spacings | 0.002 chip | 0.00193 chip worst, with the earlier code integrator and timing, from commit 752a0ac (not repeated) | `make accept`, `loops_l2/l2_code_bias_cm_s14` |
+| L2 code bias on CL after a direct CL install, zero code Doppler, four quarter-sample delays, arms at 0.5 chip (8 samples) | 0.002 chip | missed: 0.00239 chip worst (0.00180 at the second delay), from commit 9484953 (not repeated) | `make accept`, `loops_l2/l2_code_bias_cl_s15` |
+| L2 code bias on CM, zero code Doppler, four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | 0.00119 chip worst, from commit 242db8e (not repeated) | `make accept`, `loops_l2/l2_code_bias_cm_frac_s17` |
+| L2 code bias on CL after a direct CL install, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (SR1) | 0.002 chip | 0.00066 chip worst, PLL from the 20th dump, from commit 242db8e (not repeated) | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
 | FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -73.3 dB noise, -70.0 dB snapshot, worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, correlation products (inverse) | -60 dB | -69.4 dB worst | `make test`, `fft/evm_*` |
 | FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -73.0 dB worst | `make test`, `fft/evm_tone_on` |
@@ -170,7 +170,7 @@ acceptance run writes.
 | FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles, repeated on this release's RTL | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
-| Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,964,609 cycles | `make accept`, `acq_smoke/budget` |
+| Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,964,609 cycles, from commit 4ef17c9 (not repeated) | `make accept`, `acq_smoke/budget` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified, repeated on this release's model | `make accept`, `l2_handover/trials_38db_s200` |
 | CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 to bit sync and PLL, then aided L2 on the signal's code, Doppler and phase), PRN, Doppler and true class drawn from the seed, every result compared with the model | 18 of 20, no wrong class verified | not shown on this release's RTL: 9 of 20 trials ran, and each verified the true class (8 in pass 0, `s507` in pass 1) with every result bit exact; no wrong class verified; `s510` to `s512` stopped before their end and `s513` to `s520` not run | `make accept`, `l2_handover/pair_38db_s501` to `s520` |
 | CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes on the RTL before the back-end, part and registered-input changes of this release: class 7 in pass 0, CL code within 0.0449 composite chip, 35 dumps, 69 records and 34 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
@@ -179,9 +179,9 @@ acceptance run writes.
 | CL handover through `hwk_top` at 38 dB-Hz, V = 4 | true class within two passes | passes on the RTL before the back-end, part and registered-input changes of this release: the true class 9 won pass 0 and was verified, CL code within 0.0704 composite chip, 42 dumps, 83 records and 41 status reads bit exact (on earlier RTL pass 0 failed its verification and pass 1 verified the true class) | `make accept`, `l2_handover/handover_38db_s4` |
 | CM search, 64-lag window from the registers, 3 bins, 4 segments, records bit exact against the bench model, with the bench FFT model and with the engine | true cell wins | passes | `make test`, `acq_smoke/cm_host`, `acq_engine/cm_host` |
 | CM search with the window and Doppler from an L1 latch after an L1 search, and the three source statuses | | passes | `make test`, `acq_smoke/cm_l1` |
-| Searched cell staged on an L1 channel, 9 bins of 250 Hz, 4 ms, 50 dB-Hz | lock and bit sync | passes, staged 17 Hz and 0.058 chip off, 1.2 Hz and 0.019 chip at the end | `make accept`, `acq_track/acq_track_s21` |
+| Searched cell staged on an L1 channel, 9 bins of 250 Hz, 4 ms, 50 dB-Hz | lock and bit sync | passes, staged 17 Hz and 0.058 chip off, 1.2 Hz and 0.019 chip at the end, from commit e044ebc (not repeated) | `make accept`, `acq_track/acq_track_s21` |
 | Snapshot latch store against the epoch latches and records of the same sample | field by field | passes, 4 L1 channels | `make test`, `acq_track/acq_latches_s22` |
-| CM search with the window from a bit-synchronized L1 channel, records bit exact | true position within 2 samples | 22593 against 22593.4, search done within 34,118 cycles of polling | `make accept`, `acq_track/acq_cm_l1_s27` |
+| CM search with the window from a bit-synchronized L1 channel, records bit exact | true position within 2 samples | 22593 against 22593.4, search done within 34,118 cycles of polling, from commit 3512add (not repeated) | `make accept`, `acq_track/acq_cm_l1_s27` |
 
 Aided CM pull-in meets its limit of 10 dumps at 50 dB-Hz with the host
 settings below, which `program_l2_pull_in` of the loop benches writes. The
@@ -760,21 +760,22 @@ reported and do not fail `make test`.
   `design_trials_38db_s413_p4`) were not run, and their cost of up to
   6,000 CPU-s each is an estimate. The L1 staging on the models alone
   (`l1_trials_38db_s700`) ran for 4 of its 20 trials.
-- Only these `make accept` rows ran on the present RTL: on commit b5bbc94
-  `loops_l2/tec_l1_code_s16`, `tec_iono_fast_dll_s16`, `scint_cl_s19` and
-  `l2_aid_switch_s13` pass, `l2_lock_cl_s20` fails (above) and
-  `tec_iono_fast_s16` misses its CM code target as before. On the RTL
-  merged with the aided CM settings `loops_l2/l2_lock_s12` and the four
-  `loops_l2/l2_pull_in` rows pass, and the staged handover trials ran in
-  part (above). The RTL changes that landed after commit b5bbc94 (the
-  sample port's single FIFO, the snapshot read valid, the DMA write
-  response rule, the lock unit's registered ranking, the NCO part's setup
-  load and the back end's lock part) were not followed by any accept row.
-  The other handover
-  rows and the C/N0 and FFT throughput rows ran on the RTL before
-  `acq_track/acq_track_s21` and `acq_track/acq_cm_l1_s27` on earlier RTL.
-  Each was bit exact against the model on the RTL it ran on, and the CI
-  runs of the present RTL are bit exact against the same model.
+- C/N0 at 35 dB-Hz misses on commit 1c48da6 (`loops_l1/cn0_35_s7`): the
+  C/A channel, started 30 Hz and 0.1 chip off with `LOCK_CN0_WIN` 6, stays
+  in `LockFll` without phase lock, and the four windows read 33.62 dB-Hz
+  against the 35.0 dB-Hz of the generator (1.38 dB against 1 dB), while
+  every record matches the model. The row gave 0.56 dB at commit 9d8dd7d.
+  The cause was not examined.
+- `make accept` ran only in part on commit 1c48da6, two runs at a time in
+  order of priority until 05:05 machine time. The seven dual-frequency rows
+  (`loops_l2/tec_*`), `loops_l1/cn0_35_s7` and `cn0_40_s8` and
+  `loops_l2/l2_aid_switch_s13` ran to their end. The scintillation rows
+  (about 3,300 CPU-s each), `cn0_45_s9`, `cn0_50_s10`, the L1 and L2 code
+  bias rows and `top/acq_full` could not end before the stop and were not
+  started, and the pull-in, lock, FFT, unit and other rows were not reached.
+  The handover rows were not run on commit 1c48da6. Every row not run keeps
+  the figure of the commit that its results row names, and each was bit
+  exact against the model on the RTL it ran on.
 - TEC: with the settings of `tec_l1_code_s16`, the fast ionospheric run
   misses the CM code target by 0.00011 chip (`loops_l2/tec_iono_fast_s16`,
   0.002114 chip on commit 1c48da6, 0.002083 chip on commit b5bbc94) through the 4-bit
