@@ -1267,11 +1267,41 @@ was not started.
      - rate step -0.0021 Hz at aiding off, +0.0015 Hz at aiding on, every
        record bit exact
      - 209
+   * - ``acq_track/acq_track_s21``
+     - passes
+     - staged 17.0 Hz and 0.005 chip off, 1.07 Hz and 0.017 chip at the end
+     - 178
+   * - ``acq_track/acq_cm_l1_s27``
+     - passes
+     - CM position 22594 against 22593.5, search done in 34,146 cycles
+     - 164
+   * - ``acq_track/acq_track_s25``
+     - passes
+     - staged 58.0 Hz and 0.128 chip off, 0.54 Hz and 0.027 chip at the end
+     - 176
+   * - ``acq_track/acq_latches_full_s26``
+     - passes
+     - 45 store entries and 18 records compared
+     - 56
+   * - ``acq_track/acq_cm_checks_lock_s24``
+     - passes
+     - source statuses 0 to 3 as the model gives them
+     - 93
+   * - ``fft/throughput_s11``
+     - passes
+     - latency 2048 cycles on every frame, 1,536,000 words in 1,540,610
+       cycles
+     - 17
+   * - ``fft/schedules_tone``
+     - passes
+     -
+     - 10
 
 The scintillation rows (about 3,300 CPU-s each), ``cn0_45_s9``,
-``cn0_50_s10``, the L1 and L2 code bias rows and ``top/acq_full`` could not
-end before the stop and were not started. The pull-in, lock, FFT, unit and
-other rows were not reached, and the handover rows were not run.
+``cn0_50_s10``, the L1 and L2 code bias rows, the pull-in and L1
+steady-state rows, ``l2_lock_s12``, ``l2_lock_cl_s20`` and ``top/acq_full``
+could not end before the stop and were not started. The other FFT, top,
+lock and unit rows were not reached, and the handover rows were not run.
 
 ``cn0_35_s7`` gave 0.56 dB on the RTL of commit 9d8dd7d. On commit 1c48da6
 its channel does not reach phase lock at 35 dB-Hz, and the cause was not

@@ -167,9 +167,9 @@ acceptance run writes.
 | FFT error vector magnitude, tone between bins (bin 137.37), all-ones schedule | -60 dB | -62.69 dB worst (-60.09 dB with one fraction bit, -56.1 dB with the earlier rounding) | `make test`, `fft/evm_tone_off` |
 | FFT error vector magnitude, 40 off-bin tones at random bins and phases at each of 0, -12 and -24 dB, both directions, all-ones schedule | -60 dB on every tone | worst -62.61, -61.43 and -62.16 dB at 0, -12 and -24 dB (with one fraction bit -59.10, -59.20 and -59.41 dB, 24 of 240 frames above -60 dB) | `make test`, `fft/evm_tone_spread` |
 | FFT error vector magnitude, tone at bin 722.0124 with the phase found closest to the bound near a bin, all-ones schedule | -60 dB | missed: -59.95 dB forward at 0 dB, -59.99 dB at -12 dB in both directions | `make test`, `fft/evm_tone_tuned` |
-| FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles, repeated on this release's RTL | `make accept`, `fft/throughput_s11` |
+| FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles, on commit 1c48da6 | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
-| Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
+| Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, from commit 71718d2 before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
 | Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,964,609 cycles, from commit 4ef17c9 (not repeated) | `make accept`, `acq_smoke/budget` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified, repeated on this release's model | `make accept`, `l2_handover/trials_38db_s200` |
 | CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 to bit sync and PLL, then aided L2 on the signal's code, Doppler and phase), PRN, Doppler and true class drawn from the seed, every result compared with the model | 18 of 20, no wrong class verified | not shown on this release's RTL: 9 of 20 trials ran, and each verified the true class (8 in pass 0, `s507` in pass 1) with every result bit exact; no wrong class verified; `s510` to `s512` stopped before their end and `s513` to `s520` not run | `make accept`, `l2_handover/pair_38db_s501` to `s520` |
@@ -179,9 +179,9 @@ acceptance run writes.
 | CL handover through `hwk_top` at 38 dB-Hz, V = 4 | true class within two passes | passes on the RTL before the back-end, part and registered-input changes of this release: the true class 9 won pass 0 and was verified, CL code within 0.0704 composite chip, 42 dumps, 83 records and 41 status reads bit exact (on earlier RTL pass 0 failed its verification and pass 1 verified the true class) | `make accept`, `l2_handover/handover_38db_s4` |
 | CM search, 64-lag window from the registers, 3 bins, 4 segments, records bit exact against the bench model, with the bench FFT model and with the engine | true cell wins | passes | `make test`, `acq_smoke/cm_host`, `acq_engine/cm_host` |
 | CM search with the window and Doppler from an L1 latch after an L1 search, and the three source statuses | | passes | `make test`, `acq_smoke/cm_l1` |
-| Searched cell staged on an L1 channel, 9 bins of 250 Hz, 4 ms, 50 dB-Hz | lock and bit sync | passes, staged 17 Hz and 0.058 chip off, 1.2 Hz and 0.019 chip at the end, from commit e044ebc (not repeated) | `make accept`, `acq_track/acq_track_s21` |
+| Searched cell staged on an L1 channel, 9 bins of 250 Hz, 4 ms, 50 dB-Hz | lock and bit sync | passes, staged 17 Hz and 0.005 chip off, 1.07 Hz and 0.017 chip at the end, on commit 1c48da6 | `make accept`, `acq_track/acq_track_s21` |
 | Snapshot latch store against the epoch latches and records of the same sample | field by field | passes, 4 L1 channels | `make test`, `acq_track/acq_latches_s22` |
-| CM search with the window from a bit-synchronized L1 channel, records bit exact | true position within 2 samples | 22593 against 22593.4, search done within 34,118 cycles of polling, from commit 3512add (not repeated) | `make accept`, `acq_track/acq_cm_l1_s27` |
+| CM search with the window from a bit-synchronized L1 channel, records bit exact | true position within 2 samples | 22594 against 22593.5, search done within 34,146 cycles of polling, on commit 1c48da6 | `make accept`, `acq_track/acq_cm_l1_s27` |
 
 Aided CM pull-in meets its limit of 10 dumps at 50 dB-Hz with the host
 settings below, which `program_l2_pull_in` of the loop benches writes. The
@@ -768,11 +768,13 @@ reported and do not fail `make test`.
   The cause was not examined.
 - `make accept` ran only in part on commit 1c48da6, two runs at a time in
   order of priority until 05:05 machine time. The seven dual-frequency rows
-  (`loops_l2/tec_*`), `loops_l1/cn0_35_s7` and `cn0_40_s8` and
-  `loops_l2/l2_aid_switch_s13` ran to their end. The scintillation rows
-  (about 3,300 CPU-s each), `cn0_45_s9`, `cn0_50_s10`, the L1 and L2 code
-  bias rows and `top/acq_full` could not end before the stop and were not
-  started, and the pull-in, lock, FFT, unit and other rows were not reached.
+  (`loops_l2/tec_*`), `loops_l1/cn0_35_s7` and `cn0_40_s8`,
+  `loops_l2/l2_aid_switch_s13`, `fft/throughput_s11`, `fft/schedules_tone`
+  and the five `acq_track` rows ran to their end. The scintillation rows (about 3,300 CPU-s each),
+  `cn0_45_s9`, `cn0_50_s10`, the L1 and L2 code bias rows, the pull-in and
+  L1 steady-state rows, `l2_lock_s12`, `l2_lock_cl_s20` and `top/acq_full`
+  could not end before the stop and were not started, and the other FFT,
+  top, lock and unit rows were not reached.
   The handover rows were not run on commit 1c48da6. Every row not run keeps
   the figure of the commit that its results row names, and each was bit
   exact against the model on the RTL it ran on.
