@@ -1386,8 +1386,9 @@ and code phase against the signal.
      - As above, started 30 Hz and 0.1 chip off
      - As above with ``LOCK_CN0_WIN`` 6 (64 dumps)
    * - ``loops_l2/l2_lock_s12``, ``l2_lock_cl_s20``, ``l2_aid_switch_s13``
-     - L1 pull-in, L1 tracking, L2 standard, with set 2 replaced by L2
-       pull-in in the two ``l2_lock`` runs
+     - L1 pull-in, L1 tracking, L2 standard. In the two ``l2_lock`` runs
+       set 2 then takes the L2 pull-in words of the README (``COEF_C2``
+       2400 and ``COEF_F2`` 1640), as in the ``l2_pull_in`` rows
      - C/A channel i as above, started 5 Hz and 0.05 chip off. Aided L2
        channel 20+i in CM mode (CL in ``l2_lock_cl_s20``), ``STG_SPACING``
        0x04000200, committed once channel i has held PLL for 3 dumps,
@@ -1446,7 +1447,7 @@ and code phase against the signal.
      - As ``l2_lock_s12`` at 45 dB-Hz, with the aided L2 channel installed
        in CL mode (``scint_cl_s19``) or CM mode and started 0 Hz and
        0.05 chip off
-     - As ``l2_lock_s12`` until the L2 commit. Then ``LOCK_CODE_THR``
+     - As ``l2_aid_switch_s13`` until the L2 commit. Then ``LOCK_CODE_THR``
        0x15001800 (code lock at 24 dB-Hz, loss below 21 dB-Hz),
        ``LOCK_CODE_COUNT`` 2, and ``LOCK_SLIP_THR`` 0x4000 (1/4 cycle) on CL,
        0x3000 (3/16 cycle) in ``scint_cm_slip3_s19`` and 0x2000 (1/8 cycle)
@@ -1525,32 +1526,135 @@ settings.
 Acceptance runs on the present RTL
 ----------------------------------
 
-The rows below were run again on the RTL of commit b5bbc94, with the
-simulator arguments of their ``make accept`` lines and its 7,200 s run
-limit, two runs at a time on a shared machine. No other row of ``make
-accept`` was run on this RTL, and those rows keep the figures of the older
-RTL that the README names.
+The rows below were run on the RTL of commit 1c48da6, each with the
+simulator arguments of its ``make accept`` line, the run command of
+``dv/run_tests.sh`` and the 7,200 s run limit. They ran two at a time on a
+machine shared with a layout run and other simulations, so the wall time of
+a run was about 1.2 times its CPU time. The rows ran in order of priority
+and stopped at 05:05 machine time, and a row that could not end by then
+was not started.
 
-.. list-table:: Acceptance rows run on commit b5bbc94
+.. list-table:: Acceptance rows run on commit 1c48da6
    :header-rows: 1
 
    * - Run
      - Result
      - Figures
      - CPU-s
-   * - ``loops_l2/tec_l1_code_s16``
-     - passes
-     - L1 0.000066 cycle and 0.00056 chip rms, CM 0.000052 cycle and
-       0.00083 chip rms (worst 0.00014, 0.0010, 0.00012 and 0.0018),
-       divergence residual 0.0011 chip rms against an injected change of
-       0.0026 chip
-     - 1,614
+   * - ``loops_l2/tec_iono_fast_s16``
+     - fails (known)
+     - CM code 0.002114 chip worst (0.00095 rms), L1 carrier 0.000026
+       cycle, L1 code 0.00096 chip and CM carrier 0.000062 cycle worst,
+       divergence residual 0.0017 chip worst (0.00082 rms) against an
+       injected change of 0.0259 chip, every record bit exact
+     - 1,650
    * - ``loops_l2/tec_iono_fast_dll_s16``
      - passes
-     - worst L1 carrier 0.000056 cycle, L1 code 0.0011 chip, CM carrier
-       0.000079 cycle, CM code 0.0010 chip, divergence residual 0.0021 chip
-       against an injected change of 0.0259 chip
-     - 2,351
+     - worst L1 carrier 0.000054 cycle, L1 code 0.0011 chip, CM carrier
+       0.00012 cycle, CM code 0.0011 chip (rms 0.000032, 0.00039, 0.000084
+       and 0.00041), divergence residual 0.0021 chip worst (0.0010 rms)
+       against an injected change of 0.0259 chip, every record bit exact
+     - 2,453
+   * - ``loops_l2/tec_l1_code_s16``
+     - passes
+     - L1 0.000068 cycle and 0.00056 chip rms, CM 0.000063 cycle and
+       0.00081 chip rms (worst 0.00015, 0.0010, 0.00013 and 0.0017),
+       divergence residual 0.0011 chip rms (0.0016 worst) against an
+       injected change of 0.0026 chip, every record bit exact
+     - 1,753
+   * - ``loops_l2/tec_narrow_s16``
+     - fails (known)
+     - L1 code 0.0012 chip rms, 0.0027 chip worst, L1 carrier 0.000067
+       cycle rms (0.00014 worst), CM 0.000055 cycle and 0.00083 chip rms
+       (0.000098 and 0.0018 worst), divergence residual 0.0015 chip rms
+       (0.0036 worst), every record bit exact
+     - 1,779
+   * - ``loops_l2/tec_gains_s16``
+     - fails (known)
+     - CM code 0.0037 chip rms, 0.0078 chip worst, CM carrier 0.000062
+       cycle rms (0.00012 worst), L1 as in ``tec_narrow_s16``, divergence
+       residual 0.0054 chip rms (0.0080 worst), every record bit exact
+     - 1,728
+   * - ``loops_l2/tec_long_s16``
+     - fails (known)
+     - CM code 0.0062 chip rms, 0.0069 chip worst, CM carrier 0.00062 cycle
+       rms, 0.0011 cycle worst, L1 code 0.0013 chip rms, 0.0023 chip worst,
+       divergence residual 0.0021 chip rms (0.0041 worst), every record bit
+       exact
+     - 1,388
+   * - ``loops_l2/tec_s16``
+     - fails (known)
+     - CM carrier 0.00062 cycle rms, 0.0012 cycle worst, CM code 0.0038
+       chip rms, 0.0046 chip worst, L1 0.000073 cycle and 0.00085 chip rms
+       (0.00013 and 0.0015 worst), divergence residual 0.0020 chip rms
+       (0.0040 worst), every record bit exact
+     - 756
+   * - ``loops_l1/cn0_35_s7``
+     - fails
+     - 33.62 dB-Hz against 35.0 dB-Hz (error 1.38 dB), the channel in
+       ``LockFll`` without phase lock over the four windows, every record
+       bit exact
+     - 1,026
+   * - ``loops_l1/cn0_40_s8``
+     - passes
+     - 39.30 dB-Hz against 40.0 dB-Hz (error 0.70 dB)
+     - 1,016
+   * - ``loops_l2/l2_aid_switch_s13``
+     - passes
+     - rate step -0.0021 Hz at aiding off, +0.0015 Hz at aiding on, every
+       record bit exact
+     - 209
+   * - ``acq_track/acq_track_s21``
+     - passes
+     - staged 17.0 Hz and 0.005 chip off, 1.07 Hz and 0.017 chip at the end
+     - 178
+   * - ``acq_track/acq_cm_l1_s27``
+     - passes
+     - CM position 22594 against 22593.5, search done in 34,146 cycles
+     - 164
+   * - ``acq_track/acq_track_s25``
+     - passes
+     - staged 58.0 Hz and 0.128 chip off, 0.54 Hz and 0.027 chip at the end
+     - 176
+   * - ``acq_track/acq_latches_full_s26``
+     - passes
+     - 45 store entries and 18 records compared
+     - 56
+   * - ``acq_track/acq_cm_checks_lock_s24``
+     - passes
+     - source statuses 0 to 3 as the model gives them
+     - 93
+   * - ``fft/throughput_s11``
+     - passes
+     - latency 2048 cycles on every frame, 1,536,000 words in 1,540,610
+       cycles
+     - 17
+   * - ``fft/schedules_tone``
+     - passes
+     -
+     - 10
+
+The scintillation rows (about 3,300 CPU-s each), ``cn0_45_s9``,
+``cn0_50_s10``, the L1 and L2 code bias rows, the pull-in and L1
+steady-state rows, ``l2_lock_s12``, ``l2_lock_cl_s20`` and ``top/acq_full``
+could not end before the stop and were not started. The other FFT, top,
+lock and unit rows were not reached, and the handover rows were not run.
+
+``cn0_35_s7`` gave 0.56 dB on the RTL of commit 9d8dd7d. On commit 1c48da6
+its channel does not reach phase lock at 35 dB-Hz, and the cause was not
+examined.
+
+The rows below were last run on the RTL of commit b5bbc94 and were not
+repeated on commit 1c48da6. Every other row of ``make accept`` keeps the
+figure and commit that the README gives for it.
+
+.. list-table:: Acceptance rows last run on commit b5bbc94
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Figures
+     - CPU-s
    * - ``loops_l2/scint_cl_s19``
      - passes
      - jitter 0.00803 against 0.00741 cycle (ratio 1.084), carrier within
@@ -1561,15 +1665,6 @@ RTL that the README names.
      - FLL after 25 L2 dumps, 0.685 Hz and -0.0275 chip at the end, 149
        records bit exact
      - 1,196
-   * - ``loops_l2/l2_aid_switch_s13``
-     - passes
-     - rate step -0.0018 Hz at aiding off, +0.0015 Hz at aiding on
-     - 190
-   * - ``loops_l2/tec_iono_fast_s16``
-     - fails (known)
-     - CM code 0.002083 chip worst (0.00092 rms), divergence residual
-       0.0017 chip worst against an injected change of 0.0259 chip
-     - 1,696
 
 ``l2_lock_cl_s20`` failed in the same way as ``l2_lock_s12`` had before
 the pull-in settings. The CL channel reached code lock at its 6th L2 dump
