@@ -67,13 +67,17 @@ ifeq ($(UNIT),snap)
 export MACRO_ROWS_HALO_Y = 3.5
 endif
 
-# Global routing of the scheduler ended with four overflowing edges (one
-# track each on M3, M5 and M7 vertical) at 30% utilization and density 0.55.
-# Its context store and priority logic sit in one dense cluster, so its core
-# is drawn larger and its cells are spread more thinly.
+# The scheduler has about 2,600 port bits, most of them in the visit word
+# and the context write-back. Its global routing overflowed beside the pins
+# that the io placer had packed next to their cells, at 30% and again at
+# 22% utilization. Its pins are spread at least four tracks apart on two
+# layers each way, in a core drawn larger with its cells spread thinly.
 ifeq ($(UNIT),sched)
 export CORE_UTILIZATION = 22
 export PLACE_DENSITY = 0.42
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 endif
 # Cells that global placement leaves beside a macro may need to move further
 # than the default search of about 27 um to reach a free site.

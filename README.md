@@ -499,6 +499,7 @@ that count for sign-off. Each gives the RTL it ran on:
 | `make pnr UNIT=fft_input` | routed and filled, met, this release | 4,928 cells after synthesis, 5,644 after placement, 8,657 MB peak, 8,137 um2, 30.8% utilization, setup WNS 83.9 ps and TNS 0.0 ps (slow), hold WNS 12.7 ps (fast), 0 unrouted nets, 0 router DRC violations, 398 hold buffers, reset recovery WNS 964.2 ps (slow) and 983.6 ps (fast), 0 input-to-output paths, 28.043 mW slow, 28.898 mW fast, clock insertion 224.5 / 241.8 / 277.2 ps (min, mean, max, slow) and 126.2 / 138.8 / 165.3 ps (fast) |
 | `make pnr UNIT=acq_search` | routed and filled, met, this release | 21,897 cells after synthesis, 22,430 after placement, 11,886 MB peak, 9,077 um2, 30.9% utilization, setup WNS 94.1 ps and TNS 0.0 ps (slow), hold WNS 8.4 ps (fast), 0 unrouted nets, 0 router DRC violations, 208 hold buffers, reset recovery WNS 968.8 ps (slow) and 981.5 ps (fast), 0 input-to-output paths, 36.101 mW slow, 42.900 mW fast, clock insertion 271.9 / 290.3 / 308.4 ps (min, mean, max, slow) and 153.2 / 165.0 / 174.8 ps (fast) |
 | `make pnr UNIT=corr_datapath` | routed and filled, met, this release | 26,382 cells after synthesis, 26,802 after placement, 9,484 MB peak, 3,374 um2, 31.5% utilization, setup WNS 39.7 ps and TNS 0.0 ps (slow), hold WNS 9.1 ps (fast), 0 unrouted nets, 0 router DRC violations, 0 hold buffers, reset recovery WNS 979.0 ps (slow) and 985.8 ps (fast), 0 input-to-output paths, 10.516 mW slow, 16.853 mW fast, clock insertion 203.5 / 212.7 / 218.8 ps (min, mean, max, slow) and 112.5 / 117.9 / 121.9 ps (fast) |
+| `make pnr UNIT=sched`, 22% utilization and density 0.42 (commit ded948e, this release's scheduler) | stopped in global routing, missed | 32,872 cells after synthesis, 40,356 after placement, 4 RAM macros, 1,727 MB peak, setup WNS -61.2 ps and TNS -278.8 ps after the clock tree, 167 hold buffers, then global routing ended with congestion (GRT-0116) after its 30 extra iterations: 739 overflowing track crossings (at most 4 horizontal and 5 vertical on one edge, mostly M4 to M6) at 16% average usage, all beside the pins of `visit_o` and `wb_i` |
 
 Runs under the earlier 150 ps input budget, without the reset entry
 registers, which do not count:
@@ -538,8 +539,13 @@ keeps rows out of that channel for the third run. The scheduler's global
 routing ended with four overflowing edges of one track each, and a second
 run that let it end with overflow stopped at the incremental routing after
 design repair, which keeps the default arguments. Global routing is no
-longer allowed to end with overflow. The scheduler is now placed at 22%
-utilization and a placement density of 0.42 instead of 30% and 0.55.
+longer allowed to end with overflow. Placed at 22% utilization and a
+placement density of 0.42 instead of 30% and 0.55, the scheduler's global
+routing overflowed again, and more, all of it beside the pins of its visit
+word and context write-back, about 2,600 port bits that the io placer had
+packed next to the cells they connect. Its next run spreads its pins at
+least four tracks apart on M4 and M6 horizontally and M5 and M7
+vertically.
 
 Earlier runs, on the RTL or SDC named in each row:
 
