@@ -263,7 +263,8 @@ the area includes the RAM macros, and the worst path is the first line of
 
 | Run | RTL, constraints | Cells | Flops | Area (um2) | RAM macros | Worst setup slack at 533 MHz | Worst path |
 |---|---|---|---|---|---|---|---|
-| `make synth UNIT=be` | this release, present SDC | 156,131 | 25,279 | 39,990 | 12 | missed: -204.3 ps on 336 endpoints, all at output ports | `u_ctl.op_q` to `ctl_wr_o` (9 levels) |
+| `make synth UNIT=be` | this release (commit 765ae82), present SDC | 158,245 | 26,793 | 40,556 | 12 | missed: -18.9 ps on 1 endpoint, `install_ready_o`; between registers +61.6 ps | the idle register to `install_ready_o` (5 levels) |
+| `make synth UNIT=be` | the RTL before the back end's registered outputs and discriminator part, present SDC | 156,131 | 25,279 | 39,990 | 12 | missed: -204.3 ps on 336 endpoints, all at output ports | `u_ctl.op_q` to `ctl_wr_o` (9 levels) |
 | `make synth UNIT=be` | the RTL before the back end's reset entry, registered outputs and lock part, 150 ps SDC | 148,848 |  | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |  |
 | `make synth UNIT=be` | this release before the circulating CORDIC and the context RAM, 150 ps SDC | 212,606 |  | 43,747 | 9 | missed: -653.0 ps on paths from or to ports, -128.5 ps between registers in `hwk_lock_hist` |  |
 | `make synth UNIT=lock` | this release, present SDC | 33,214 | 4,096 | 10,447 | 4 | missed: -938.0 ps on 146 endpoints, all to the handover outputs `ho_o` and `ho_ready_o`; `u_hist.rank_q` +999.5 ps (19 levels) | `u_regs.ho_cfg_o` to `ho_o` (25 levels) |
@@ -574,20 +575,20 @@ search further.
 The netlist checks take the netlist of the last `make synth` (`1_2_yosys.v`,
 before placement) and the behavioural RAM models in `dv/gate`.
 `make NETLIST=<file>` points them at another netlist. `make netlist-reset`
-was run on the whole-block synthesis of commit ddb5cba (579,382 cells, 104
-RAM macros), the run that meets 533 MHz, which precedes the back end's lock
-part, and so was `make netlist-test`, whose figures below are from that
-netlist. Both checks had run before on the whole-block synthesis of commit
-073e1a9 (577,237 cells), with the same results.
+and `make netlist-test` were run on the whole-block synthesis of commit
+765ae82 (589,843 cells, 104 RAM macros), the run that meets 533 MHz on this
+release's RTL, and both passed. They had passed before on the whole-block
+synthesis of commit ddb5cba (579,382 cells) and of commit 073e1a9
+(577,237 cells).
 
 `make netlist-reset` runs the whole block with the flow's ASAP7 cell models
 in Icarus from X through both resets and looks at 17 control outputs on the
 falling edge of each of the 64 core cycles after the core reset ends. These
 are the AXI4-Lite ready, valid and response signals, the AXI4 write address
 channel, the write valid, last and strobes, `m_axi_bready_o` and `irq_o`.
-Every one of them was known in every cycle on both netlists. The write data
-has no reset, so it stays unknown and is only reported. On the netlist of
-commit ddb5cba build and run took 4.5 minutes with a peak of 6.8 GB.
+Every one of them was known in every cycle on all three netlists. The write
+data has no reset, so it stays unknown and is only reported. On the netlist
+of commit 765ae82 build and run took 4.0 minutes with a peak of 6.9 GB.
 
 `make netlist-test` runs `dv/gate/tb_gate_test.sv`, which drives `hwk_top`
 through its ports only. It stages and commits one closed-loop C/A channel
@@ -599,11 +600,12 @@ the reference model builds from the same samples. Sample index 0 is found
 from the ports, because only the index count is visible there. The bench
 stops the sample clock, reads `SAMPLE_INDEX`, and opens one 16-sample
 histogram window during the stop, which counts the captured samples that
-the index does not include yet. On the netlist of commit ddb5cba the first
-record was bit exact after 42,839 core cycles (seed 1), as on its RTL
-(`make tb TB=gate_test`, seed 1). On the netlist of commit 073e1a9 it was
-bit exact after 42,834 cycles, before the registered unit inputs added a
-few. The bench is in no CI list.
+the index does not include yet. On the netlist of commit 765ae82 the first
+record was bit exact after 42,839 core cycles (seed 1), and the whole check
+took 15 minutes with a peak of 7.0 GB. The netlist of commit ddb5cba gave
+the same cycle count, as did its RTL (`make tb TB=gate_test`, seed 1). On
+the netlist of commit 073e1a9 it was bit exact after 42,834 cycles, before
+the registered unit inputs added a few. The bench is in no CI list.
 
 Verilator does not finish the whole block with the cell models, and Icarus
 runs it at under two core cycles per CPU-second, so the test runs on a gate
@@ -693,28 +695,37 @@ yet built. `doc/results.rst` gives the analysis behind each. Runs that fail
 and are known are listed in `dv/tests/known_issues.list`, so they are
 reported and do not fail `make test`.
 
-- Area: the back end is 148,848 cells after `make synth UNIT=be`, against
-  40,000 for one layout, after two attempts (212,606 before the circulating
-  CORDIC, the context RAM and the smaller result buffers of this release).
+- Area: the back end is 158,245 cells after `make synth UNIT=be` on commit
+  765ae82, against 40,000 for one layout (148,848 on the RTL before its
+  reset entry, registered outputs and cut parts, and 212,606 before the
+  circulating CORDIC, the context RAM and the smaller result buffers).
   Two parts are cut, with registered crossings: the lock and handover part
   (`hwk_be_lock`, 37,893 cells after `make synth UNIT=be_lock`) and the
   discriminators of the arithmetic part (`hwk_be_disc`, 15,816 cells
   after `make synth UNIT=be_disc`). The rest of the arithmetic part (loop
   filter, shared multipliers, 60/77 split, control-context engine), the
   sequencer front and the sequencer settings are still one block in
-  `hwk_be_top`, which was not synthesized again, and the install's products
-  still come from `hwk_be_install`. The queue, the context buffer's wide
+  `hwk_be_top`, and the install's products still come from
+  `hwk_be_install`. A cut of that arithmetic part (`hwk_be_arith`, 49,429
+  cells, 180.7 ps short of 533 MHz alone, and 49,562 cells meeting it with
+  one more register on the split's request) passed the back-end, scheduler,
+  top, loop and lock CI lists but leaves one cycle of burst margin, is past
+  40,000 cells because every dump on its crossing carries the whole
+  coefficient set, and has no whole-block synthesis, so it is not in this
+  release. The queue, the context buffer's wide
   fields and the coefficient sets are still in flops. `hwk_be_top` is about
   780 lines long, past the 600 lines of logic at which a module is split.
-- The back end as one unit missed setup by 204.3 ps at `make synth UNIT=be`
-  (156,131 cells with its lock part), on 336 endpoints that were all output
-  ports not driven from a register: the control-context write and read
-  request (`ctl_wr_o`, `ctl_wr_valid_o`, `ctl_rd_valid_o`,
-  `ctl_rd_chan_o`) and `fields_o`, which came from the report RAM. These
-  outputs now leave registers with no change to the request timing, and
-  the fields and round markers leave one cycle later than before.
-  `syn/registered_outputs.py hwk_be_top` finds no output driven by logic,
-  but `make synth UNIT=be` was not run again on this RTL.
+- The back end as one unit misses setup by 18.9 ps at `make synth UNIT=be`
+  on commit 765ae82, on one endpoint: `install_ready_o`, which leaves the
+  idle register through five buffer levels, because the same register also
+  drives the install take and the idle flag inside the unit. A copy of the
+  register for the port alone would remove them. Every other port path
+  meets its budget, no output is driven by logic, and within the whole
+  block, where this path ends at a register in the scheduler, it meets.
+  The run before the registered outputs missed by 204.3 ps on 336 output
+  endpoints (`ctl_wr_o`, `ctl_wr_valid_o`, `ctl_rd_valid_o`,
+  `ctl_rd_chan_o` and `fields_o`). The fields and round markers now leave
+  one cycle later than before.
 - The back end's 40-dump burst leaves 2 cycles under the bench's limit of
   760 (758 worst, 757 before the discriminator part was cut). `be_model/model_s11` can push four round markers in 144
   cycles, far above the specified marker rate. It tripped `marker_margin_a`
@@ -789,9 +800,9 @@ reported and do not fail `make test`.
   measurement unit were stopped in detailed routing. One run of 20,000 to
   35,000 cells takes about an hour and 9 to 16 GB, so the runs go one at a
   time. No unit has yet had two complete attempts that missed.
-- The netlist checks: `make netlist-reset` and `make netlist-test` pass on
-  the whole-block netlist of commit ddb5cba, which precedes the back end's
-  lock part, and were not run on the final RTL. The port-level bench
+- The netlist checks run on the whole block's netlist before placement
+  only, and `make netlist-test` checks one record of one channel. The
+  port-level bench
   finds sample index 0 by stopping the sample clock and counting the
   captured samples in one histogram window, so an error in where index 0
   falls is not visible at the ports.
