@@ -1176,7 +1176,11 @@ ends, so both leave flops with the same timing as before. The fields pass
 one more register after the RAM and leave one cycle later, and the round
 markers take one more flop to stay behind them.
 ``syn/registered_outputs.py hwk_be_top`` finds no output driven by logic or
-a macro, and ``make synth UNIT=be`` was not run again on this RTL.
+a macro. ``make synth UNIT=be`` on commit 765ae82, which also has the
+discriminator part, misses by 18.9 ps on one endpoint only, the idle
+register's path to ``install_ready_o`` through five buffer levels, because
+that register also drives the install take and the idle flag inside the
+unit (158,245 cells, +61.6 ps between registers).
 
 The discriminators are the second part (``hwk_be_disc``), because their
 CORDIC, divider and multiplier have no other user. The dump leaves a register
