@@ -747,32 +747,32 @@ column gives the commit each result comes from.
      - 15
      - -1,024
      - 42
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 42
+     - 0
+     - yes
+     - 2,287
+     - 0490f9e
+     - every result matched
    * - 516
      - 13
      - +2,253
      - 73
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 73
+     - 0
+     - yes
+     - 2,312
+     - 0490f9e
+     - every result matched
    * - 517
      - 4
      - +1,877
      - 63
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 63
+     - 0
+     - yes
+     - 2,724
+     - 0490f9e
+     - every result matched
    * - 518
      - 16
      - -457
@@ -809,10 +809,17 @@ true class with every result matching the model, and none verified a wrong
 class. ``s510`` to ``s512`` and ``s514`` verified it in pass 0 after 35 L2
 dumps. In ``s513`` the winner of pass 0 failed its fourth and last
 verification dump (pass 1 began 25 dumps after the E0 of pass 0), and pass 1
-verified the true class after 60 dumps in all. ``s515`` to ``s520`` were not
-run on it, for lack of machine time, and ``s501`` to ``s509`` were not run
-again. Of the 20 trials 5 ran on the present RTL, all 5 correct within two
-passes and none with data corruption.
+verified the true class after 60 dumps in all. ``s501`` to ``s509`` were not
+run again on it.
+
+On commit 0490f9e, whose RTL has the back end's registered outputs and
+discriminator part and the correlator's queue room fixes, ``s515`` to
+``s517`` ran to their end, and each verified the true class in pass 0 after
+35 L2 dumps with every result matching the model (226 to 260 records and
+34 status reads each). ``s518`` to ``s520`` were not run, for lack of
+machine time. Of the 20 trials 17 have run, 8 on the RTL of this release
+or of commit 1c48da6, all correct within two passes and none with data
+corruption.
 
 On commit 24350bc ``s501`` to ``s509`` each verified the true class, eight
 in pass 0 after 35 L2 dumps and ``s507`` in pass 1 after 57. In ``s507`` the

@@ -176,7 +176,7 @@ acceptance run writes.
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, from commit 71718d2 before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
 | Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,964,609 cycles, from commit 4ef17c9 (not repeated) | `make accept`, `acq_smoke/budget` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified, repeated on this release's model | `make accept`, `l2_handover/trials_38db_s200` |
-| CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 to bit sync and PLL, then aided L2 on the signal's code, Doppler and phase), PRN, Doppler and true class drawn from the seed, every result compared with the model | 18 of 20, no wrong class verified | not shown on one commit: on commit 1c48da6 5 of 20 trials ran (`s510` to `s514`), each verified the true class (4 in pass 0, `s513` in pass 1) with every result bit exact; no wrong class verified; `s515` to `s520` not run; `s501` to `s509` verified the true class on the earlier RTL of commit 24350bc (8 in pass 0, `s507` in pass 1) and were not run again | `make accept`, `l2_handover/pair_38db_s501` to `s520` |
+| CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 to bit sync and PLL, then aided L2 on the signal's code, Doppler and phase), PRN, Doppler and true class drawn from the seed, every result compared with the model | 18 of 20, no wrong class verified | not shown on one commit: on commit 1c48da6 5 of 20 trials ran (`s510` to `s514`), each verified the true class (4 in pass 0, `s513` in pass 1) with every result bit exact; on commit 0490f9e, this release's RTL, `s515` to `s517` verified the true class in pass 0, bit exact; no wrong class verified; `s518` to `s520` not run; `s501` to `s509` verified the true class on the earlier RTL of commit 24350bc (8 in pass 0, `s507` in pass 1) and were not run again | `make accept`, `l2_handover/pair_38db_s501` to `s520` |
 | CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes on the RTL before the back-end, part and registered-input changes of this release: class 7 in pass 0, CL code within 0.0449 composite chip, 35 dumps, 69 records and 34 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
 | Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes on the RTL before the back-end, part and registered-input changes of this release: class 74 in pass 0, CL code within 0.0728 composite chip, 38 dumps, 76 records and 37 status reads bit exact | `make accept`, `l2_handover/handover_class74_s2` |
 | Same, CL code blanked over the true class's search period | wrong class fails verification | passes on the RTL before the back-end, part and registered-input changes of this release: wrong class 30 (true 40) failed verification, pass 1 verified class 62 (the true class at its E0), CL code within 0.0964 composite chip, 57 dumps, 114 records and 56 status reads bit exact | `make accept`, `l2_handover/handover_planted_s3` |
@@ -651,9 +651,9 @@ record with the model.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Line and branch coverage of the RTL, all 27 CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 201 CI runs | 99.1% of lines (4,423 of 4,464), 98.5% of branches (3,139 of 3,188), every unit at or above 95.8% of each | `make test`, `make coverage` in `.ci/run` on commit 5866011 |
-| Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. All 14 cover properties in the RTL are hit | `make test`, `make coverage` in `.ci/run` on commit 5866011 |
-| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization), reorder buffer (control record) and output part (metadata, exponent and clipping flag of every frame by id, ids read in order, up to 8 frames in flight and frames back to back, full size with the arithmetic cut) | 30 of 30 runs pass, 29 proofs and the `fft_output reach` cover, in 211 CPU-s in `.ci/run` (78 CPU-s the longest, `fft_output reach`; 9 CPU-s for `fft_output prove`, k-induction of depth 2), unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
+| Line and branch coverage of the RTL, all CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 203 CI runs | 99.1% of lines (4,437 of 4,479), 98.4% of branches (3,161 of 3,211), every unit at or above 95.8% of each | `make test`, `make coverage` in `.ci/run` on commit aef8112 |
+| Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. All 14 cover properties in the RTL are hit | `make test`, `make coverage` in `.ci/run` on commit aef8112 |
+| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization), reorder buffer (control record) and output part (metadata, exponent and clipping flag of every frame by id, ids read in order, up to 8 frames in flight and frames back to back, full size with the arithmetic cut) | 30 of 30 runs pass, 29 proofs and the `fft_output reach` cover, in 209 CPU-s in `.ci/run` on commit aef8112, unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
 | Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 40 rows across 14 units | 35 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` |
 
 Each proved property is also a concurrent assertion in its RTL module, or
@@ -667,26 +667,19 @@ of depth 2 on the latch-register block beside the real latch store
 
 ### CI time
 
-`.ci/run` was last started in a fresh clone of commit 5866011 with an empty
-HOME and eight jobs, on a machine that was also running a layout, the
-whole-block netlist checks, three acceptance runs and other simulations
-(load 15 to 25 on 8 cores). The compiler cache in `/var/tmp/hwk-ccache` held
-the objects of two earlier `make test` runs on this machine, so the bench
-builds reused the objects of unchanged files. Lint and elab passed, the 27
-CI benches built in 3,344 CPU-s, the 201 CI runs took 1,889 CPU-s with 200
-passed, 0 failed and `fft/evm_tone_tuned` reported as a known issue,
-`make coverage` passed (99.1% of lines, 98.5% of branches, 121 of 130 bound
-cover points and 14 of 14 design cover points hit), `make formal` took
-211 CPU-s with 30 of 30 runs passing, and `make mutants` ran 40 of 40 rows
-(35 killed, 3 proved equivalent, 2 waived). The whole run took
-37.6 minutes and 102.5 CPU-minutes.
-
-The commits after 5866011 change documents, `dv/tests/known_issues.list`
-(accept rows only), the accept list of the handover trials, the trial bench
-(`dv/top/handover_trials.svh`) and the test runner (a `RUNS` filter, one
-session and line-buffered logs for each run). After them the `l2_handover`
-and `regs` CI lists were run through the changed runner, and their 5 runs
-passed (`dv/run_tests.sh ci` with `RUNS`).
+`.ci/run` was last started in a fresh clone of commit aef8112 with an empty
+HOME and eight jobs, on a machine that was also running a layout and three
+handover trials (load 10 to 13 on 8 cores). The compiler cache in
+`/var/tmp/hwk-ccache` held the objects of earlier `make test` runs on this
+machine, so the bench builds reused the objects of unchanged files. Lint
+and elab passed, the CI benches built in 1,486 CPU-s, the 203 CI runs took
+1,956 CPU-s with 202 passed, 0 failed and `fft/evm_tone_tuned` reported as
+a known issue, `make coverage` passed (99.1% of lines, 98.4% of branches,
+121 of 130 bound cover points and 14 of 14 design cover points hit),
+`make formal` took 209 CPU-s with 30 of 30 runs passing, and
+`make mutants` ran 40 of 40 rows (35 killed, 3 proved equivalent, 2
+waived). The whole run took 16.7 minutes and 71.4 CPU-minutes. The commits
+after aef8112 change documents only.
 
 ## Known issues
 
@@ -809,8 +802,9 @@ reported and do not fail `make test`.
 - The staged handover trials through `hwk_top`
   (`l2_handover/pair_38db_s501` to `s520`) are not all on one commit. On
   commit 1c48da6 `s510` to `s514` ran to their end and verified the true
-  class (`s513` in pass 1), `s515` to `s520` were not run, and `s501` to
-  `s509` were not run again. Those nine verified the true class on the RTL
+  class (`s513` in pass 1), on commit 0490f9e (this release's RTL) `s515`
+  to `s517` verified it in pass 0, `s518` to `s520` were not run, and
+  `s501` to `s509` were not run again. Those nine verified the true class on the RTL
   of commit 24350bc, which has changed since. The acceptance figure of 18
   of 20 through the top is therefore neither shown nor missed. A trial
   takes 2,100 to 3,400 CPU-s. In `s507` and `s513` the winner of pass 0
@@ -846,7 +840,7 @@ reported and do not fail `make test`.
   the staged trials `s510` to `s514` ran (above). The RTL changes that
   landed after commit 1c48da6 (the back end's registered outputs and
   discriminator part, and the correlator's queue room fixes) were followed
-  by no accept row. Every row not run keeps
+  by the staged handover trials `s515` to `s517` only. Every row not run keeps
   the figure of the commit that its results row names, and each was bit
   exact against the model on the RTL it ran on.
 - TEC: with the settings of `tec_l1_code_s16`, the fast ionospheric run
