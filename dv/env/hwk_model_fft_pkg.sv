@@ -71,7 +71,8 @@ package hwk_model_fft_pkg;
     } action_e;
 
     // Components are held in quarter units, four times their value, because stages 1, 3, 5, 7
-    // and 9 pass one fraction bit to the stage after them and stage 10 passes two.
+    // and 9 pass one fraction bit to the stage after them, stage 10 passes two, and stages 2,
+    // 4, 6 and 8 keep two from their butterflies into their products.
     localparam int QuarterBits = 2;
     localparam longint QuarterMin = -4 * 32768;
 
@@ -127,6 +128,12 @@ package hwk_model_fft_pkg;
       if (stage == FftStages - 1) return 2;
       if (stage % 2 == 1 && stage < FftStages) return 1;
       return 0;
+    endfunction
+
+    // fraction bits that an even stage keeps from its butterflies into its products
+    function int kept_bits(int stage);
+      if (stage % 2 == 0 && stage < FftStages - 1) return 2;
+      return fraction_bits(stage);
     endfunction
 
     // clip a value in quarter units to the format of a stage's output
@@ -206,10 +213,12 @@ package hwk_model_fft_pkg;
         int half;
         int shift;
         int fraction;
+        int kept;
         shift = int'(sched[s-1]);
         shifts += shift;
         half = FftPoints >> s;
         fraction = fraction_bits(s);
+        kept = kept_bits(s);
         for (int base = 0; base < FftPoints; base += 2 * half) begin
           for (int p = base; p < base + half; p++) begin
             longint sum_re;
@@ -220,15 +229,19 @@ package hwk_model_fft_pkg;
             sum_im = data_im[p] + data_im[p+half];
             diff_re = data_re[p] - data_re[p+half];
             diff_im = data_im[p] - data_im[p+half];
-            data_re[p] = quantize(sum_re, shift, fraction);
-            data_im[p] = quantize(sum_im, shift, fraction);
-            data_re[p+half] = quantize(diff_re, shift, fraction);
-            data_im[p+half] = quantize(diff_im, shift, fraction);
+            data_re[p] = quantize(sum_re, shift, kept);
+            data_im[p] = quantize(sum_im, shift, kept);
+            data_re[p+half] = quantize(diff_re, shift, kept);
+            data_im[p+half] = quantize(diff_im, shift, kept);
           end
         end
         if (s == FftStages) break;
 
         for (int n = 0; n < FftPoints; n++) begin
+          if (kept != fraction && action[s][n] != MultiplyElement) begin
+            data_re[n] = quantize(data_re[n], 0, fraction);
+            data_im[n] = quantize(data_im[n], 0, fraction);
+          end
           case (action[s][n])
             RotateElement: rotate_quarter(n, inverse, fraction);
             MultiplyElement: multiply(n, angle[s][n], inverse, fraction);

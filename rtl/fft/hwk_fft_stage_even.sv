@@ -38,6 +38,7 @@ module hwk_fft_stage_even
 
   typedef logic [QuarterW-1:0] quarter_t;
   typedef fft_cplx_t [Pairs-1:0] pair_word_t;
+  typedef quarter_cplx_t [Pairs-1:0] pair_quarter_t;
   typedef guard_cplx_t [Pairs-1:0] pair_guard_t;
   typedef logic [1:0] fraction_t;
 
@@ -86,9 +87,9 @@ module hwk_fft_stage_even
   word_index_t    [      Pairs-1:0]                 path_index;
   frame_ctl_t     [      Pairs-1:0]                 path_ctl;
   pair_guard_t    [      Pairs-1:0]                 path_data;
-  pair_word_t     [      Pairs-1:0]                 bfly_data;
+  pair_quarter_t  [      Pairs-1:0]                 bfly_data;
   logic           [      Pairs-1:0]                 bfly_sat;
-  pair_word_t     [      Pairs-1:0][AlignDepth-1:0] align_q;
+  pair_quarter_t  [      Pairs-1:0][AlignDepth-1:0] align_q;
   logic           [      Pairs-1:0][  AlignDepth:0] inverse_q;
   logic           [      Pairs-1:0][  SatDepth-1:0] bfly_sat_q;
 
@@ -100,10 +101,10 @@ module hwk_fft_stage_even
   logic           [      Units-1:0]                 unit_inverse;
   fft_cplx_t      [      Units-1:0]                 unit_w;
   twiddle_mode_t  [      Units-1:0]                 unit_mode;
-  fft_cplx_t      [      Units-1:0]                 unit_a;
+  quarter_cplx_t  [      Units-1:0]                 unit_a;
   fft_cplx_t      [      Units-1:0]                 unit_product;
   logic           [      Units-1:0]                 unit_sat;
-  fft_cplx_t      [   FftLanes-1:0]                 lane_a;
+  quarter_cplx_t  [   FftLanes-1:0]                 lane_a;
   twiddle_mode_t  [   FftLanes-1:0]                 lane_mode;
   fft_word_t                                        lane_q;
   logic           [   FftLanes-1:0]                 lane_sat;
@@ -213,9 +214,10 @@ module hwk_fft_stage_even
     assign path_data[1][g].im = {line_out[g].im, fraction_out[g][0]};
   end
 
-  // butterflies, then data waits for the twiddle lookup
+  // Butterflies keep two fraction bits, so that an element with a general
+  // twiddle is rounded once, by its multiplier.
   for (genvar p = 0; p < Pairs; p++) begin : g_path
-    hwk_fft_bfly u_bfly (
+    hwk_fft_bfly_quarter u_bfly (
         .clk_i  (clk_i),
         .shift_i(path_ctl[p].shift[Stage-1]),
         .a_i    (path_data[p][0]),
@@ -277,7 +279,9 @@ module hwk_fft_stage_even
         .mode_o   (unit_mode[u])
     );
 
-    hwk_fft_cmul u_cmul (
+    hwk_fft_cmul #(
+        .in_cplx_t(quarter_cplx_t)
+    ) u_cmul (
         .clk_i(clk_i),
         .a_i  (unit_a[u]),
         .w_i  (unit_w[u]),
@@ -292,29 +296,41 @@ module hwk_fft_stage_even
   assign lane_mode[2] = share_q[LookupDepth-1] ? TwiddleOne : unit_mode[SharedUnit];
   assign lane_mode[3] = unit_mode[2];
 
-  // e = 0 and e = L/4 bypass the multiplier
+  // e = 0 and e = L/4 bypass the multiplier, rounded first and rotated a cycle later
   for (genvar l = 0; l < FftLanes; l++) begin : g_lane
     localparam int unsigned Path = l / 2;
     localparam int unsigned Unit = lane_unit(l);
 
+    wide_t                          whole_re;
+    wide_t                          whole_im;
+    fft_cplx_t                      whole_q;
+    logic                           whole_sat_q;
+    logic                           whole_inverse_q;
     fft_cplx_t                      exact_q;
     logic                           exact_sat_q;
-    fft_cplx_t     [ExactDepth-1:0] exact_line_q;
-    logic          [ExactDepth-1:0] exact_sat_line_q;
+    fft_cplx_t     [ExactDepth-2:0] exact_line_q;
+    logic          [ExactDepth-2:0] exact_sat_line_q;
     twiddle_mode_t [ ModeDepth-1:0] mode_line_q;
 
+    assign whole_re = round_even(wide_t'(lane_a[l].re), QuarterDataW - FftDataW);
+    assign whole_im = round_even(wide_t'(lane_a[l].im), QuarterDataW - FftDataW);
+
     always_ff @(posedge clk_i) begin
-      if (lane_mode[l] == TwiddleQuarter) begin
-        exact_q     <= rotate(lane_a[l], inverse_q[Path][AlignDepth]);
-        exact_sat_q <= rotate_clips(lane_a[l], inverse_q[Path][AlignDepth]);
+      whole_q.re      <= clip16(whole_re);
+      whole_q.im      <= clip16(whole_im);
+      whole_sat_q     <= clips16(whole_re) || clips16(whole_im);
+      whole_inverse_q <= inverse_q[Path][AlignDepth];
+      if (mode_line_q[0] == TwiddleQuarter) begin
+        exact_q     <= rotate(whole_q, whole_inverse_q);
+        exact_sat_q <= whole_sat_q || rotate_clips(whole_q, whole_inverse_q);
       end else begin
-        exact_q     <= lane_a[l];
-        exact_sat_q <= 1'b0;
+        exact_q     <= whole_q;
+        exact_sat_q <= whole_sat_q;
       end
       exact_line_q[0]     <= exact_q;
       exact_sat_line_q[0] <= exact_sat_q;
       mode_line_q[0]      <= lane_mode[l];
-      for (int i = 1; i < ExactDepth; i++) begin
+      for (int i = 1; i < ExactDepth - 1; i++) begin
         exact_line_q[i]     <= exact_line_q[i-1];
         exact_sat_line_q[i] <= exact_sat_line_q[i-1];
       end
@@ -328,8 +344,8 @@ module hwk_fft_stage_even
         lane_q[l]   <= unit_product[Unit];
         lane_sat[l] <= unit_sat[Unit];
       end else begin
-        lane_q[l]   <= exact_line_q[ExactDepth-1];
-        lane_sat[l] <= exact_sat_line_q[ExactDepth-1];
+        lane_q[l]   <= exact_line_q[ExactDepth-2];
+        lane_sat[l] <= exact_sat_line_q[ExactDepth-2];
       end
     end
   end

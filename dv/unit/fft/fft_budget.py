@@ -25,6 +25,7 @@ class Arithmetic:
     twiddle_scale: int = 32767
     guard: bool = False
     tail: bool = False
+    inner: bool = False
     exact: bool = False
 
     def fraction(self, stage):
@@ -35,10 +36,17 @@ class Arithmetic:
             return 1
         return 0
 
+    def inside(self, stage):
+        """Fraction bits that an even stage keeps from its butterflies into its products."""
+        if self.inner and stage in EVEN_STAGES[:-1]:
+            return 2
+        return self.fraction(stage)
+
 
 HALF_UP = Arithmetic()
 GUARD_EVEN_NEAREST = Arithmetic(guard=True, bfly_even=True, product_even=True, twiddle_scale=32768)
-SPECIFIED = dataclasses.replace(GUARD_EVEN_NEAREST, tail=True)
+TAIL = dataclasses.replace(GUARD_EVEN_NEAREST, tail=True)
+SPECIFIED = dataclasses.replace(TAIL, inner=True)
 VARIANTS = {
     "half up": HALF_UP,
     "even rounding": Arithmetic(bfly_even=True, product_even=True),
@@ -46,7 +54,8 @@ VARIANTS = {
     "guard bit": Arithmetic(guard=True),
     "guard bit, even rounding": Arithmetic(guard=True, bfly_even=True, product_even=True),
     "guard bit, even rounding, nearest twiddles": GUARD_EVEN_NEAREST,
-    "all, two fraction bits into stage 11": SPECIFIED,
+    "all, two fraction bits into stage 11": TAIL,
+    "all, two fraction bits into stage 11 and the products": SPECIFIED,
 }
 
 
@@ -164,7 +173,9 @@ def transform(frames, inverse, schedules, arith=SPECIFIED, record=None, begin=No
 
         # the first butterfly of a radix-2^2 element keeps one fraction bit, stage 10 two
         fraction = arith.fraction(s)
+        inside = arith.inside(s)
         top = high + 1.0 - 2.0 ** -fraction if fraction else high
+        top_inside = high + 1.0 - 2.0 ** -inside if inside else high
         if begin is None or s > begin[0]:
             view_re = re.reshape(count, -1, 2, half)
             view_im = im.reshape(count, -1, 2, half)
@@ -177,8 +188,15 @@ def transform(frames, inverse, schedules, arith=SPECIFIED, record=None, begin=No
             exact_re = pairs_re.reshape(count, POINTS) / (2.0 ** k[:, :, 0])
             exact_im = pairs_im.reshape(count, POINTS) / (2.0 ** k[:, :, 0])
             shift = k[:, :, 0]
-            re = clip(rnd(pairs_re.reshape(count, POINTS), shift, fraction, arith.bfly_even), top)
-            im = clip(rnd(pairs_im.reshape(count, POINTS), shift, fraction, arith.bfly_even), top)
+            re = clip(rnd(pairs_re.reshape(count, POINTS), shift, inside, arith.bfly_even),
+                      top_inside)
+            im = clip(rnd(pairs_im.reshape(count, POINTS), shift, inside, arith.bfly_even),
+                      top_inside)
+            # elements that meet no general twiddle drop the inner fraction bits here
+            if inside != fraction:
+                keep = PLAN[s][0] != 2
+                re[:, keep] = clip(rnd(re[:, keep], 0, fraction, arith.bfly_even), top)
+                im[:, keep] = clip(rnd(im[:, keep], 0, fraction, arith.bfly_even), top)
             note("butterfly", s, exact_re, exact_im, re, im)
         if s == STAGES:
             break
@@ -499,7 +517,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--check", type=pathlib.Path, action="append", default=[],
                         help="bench dump to compare bit for bit")
-    parser.add_argument("--arith", choices=VARIANTS, default="all, two fraction bits into stage 11",
+    parser.add_argument("--arith", choices=VARIANTS,
+                        default="all, two fraction bits into stage 11 and the products",
                         help="arithmetic for --check")
     parser.add_argument("--budget", action="store_true")
     parser.add_argument("--variants", action="store_true")
@@ -538,8 +557,8 @@ def main():
         for label, arith in VARIANTS.items():
             spread(label, arith)
     if args.wide:
-        for label, arith in (("guard bit, even rounding, nearest twiddles", GUARD_EVEN_NEAREST),
-                             ("all, two fraction bits into stage 11", SPECIFIED)):
+        for label, arith in (("all, two fraction bits into stage 11", TAIL),
+                             ("all, two fraction bits into stage 11 and the products", SPECIFIED)):
             wide(label, arith)
     raise SystemExit(0 if ok else 1)
 

@@ -74,8 +74,8 @@ module tb_fft_smoke;
   bit          inverse_seen;
 
   // Reference arithmetic, in place and stage by stage. Values are held in
-  // quarter units, so that the first stage of a pair keeps its fraction bit
-  // and stage 10 keeps two.
+  // quarter units, so that the first stage of a pair keeps its fraction bit,
+  // stage 10 keeps two and the second stage keeps two up to its products.
   function automatic longint rne(longint value, int shift);
     longint bias;
     if (shift == 0) return value;
@@ -86,6 +86,10 @@ module tb_fft_smoke;
   function automatic int fraction_bits(int stage);
     if (stage == 10) return 2;
     return (stage % 2 == 1 && stage != 11) ? 1 : 0;
+  endfunction
+
+  function automatic int kept_bits(int stage);
+    return (stage % 2 == 0 && stage < 10) ? 2 : fraction_bits(stage);
   endfunction
 
   function automatic int saturate(longint value, int fraction, ref bit sat);
@@ -171,10 +175,10 @@ module tb_fft_smoke;
           ui = longint'(a_im[p]) + a_im[p+h];
           vr = longint'(a_re[p]) - a_re[p+h];
           vi = longint'(a_im[p]) - a_im[p+h];
-          a_re[p]   = quantize(ur, k, fraction_bits(s), sat);
-          a_im[p]   = quantize(ui, k, fraction_bits(s), sat);
-          a_re[p+h] = quantize(vr, k, fraction_bits(s), sat);
-          a_im[p+h] = quantize(vi, k, fraction_bits(s), sat);
+          a_re[p]   = quantize(ur, k, kept_bits(s), sat);
+          a_im[p]   = quantize(ui, k, kept_bits(s), sat);
+          a_re[p+h] = quantize(vr, k, kept_bits(s), sat);
+          a_im[p+h] = quantize(vi, k, kept_bits(s), sat);
         end
       end
       if (s % 2 == 1 && s != 11) begin
@@ -197,6 +201,10 @@ module tb_fft_smoke;
           k2  = (off / (len / 4)) % 2;
           n3  = off % (len / 4);
           e   = n3 * (k1 + 2 * k2);
+          if (e == 0 || e == len / 4) begin
+            a_re[n] = quantize(a_re[n], 0, fraction_bits(s), sat);
+            a_im[n] = quantize(a_im[n], 0, fraction_bits(s), sat);
+          end
           if (e == 0) continue;
           if (e == len / 4) begin
             rotate(a_re[n], a_im[n], frame.inverse, fraction_bits(s), sat);
