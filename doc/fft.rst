@@ -95,7 +95,8 @@ Arithmetic
 ----------
 
 Every quantity is an integer, a multiple of 1/2 between the two stages of a
-pair, or a multiple of 1/4 between stages 10 and 11. The engine is defined by
+pair, a multiple of 1/4 inside stages 2, 4, 6 and 8 up to their twiddles, or
+a multiple of 1/4 between stages 10 and 11. The engine is defined by
 the following steps, in this order, so that a reference model reproduces
 every output bit. x[n], n = 0 to 2047, is the input frame. sat16(v) clips v
 to -32768 to 32767, sat17(v) clips v to -32768 to 32767.5 and sat18(v) clips
@@ -140,7 +141,15 @@ inputs are multiples of 1/2:
     a[p]   = sat18(u / 2^k_s)
     a[p+h] = sat18(v / 2^k_s)
 
-Stages 2, 4, 6, 8 and 11 round to integers:
+Stages 2, 4, 6 and 8 keep two fraction bits until their twiddles:
+
+    a[p]   = sat18(u / 2^k_s)
+    a[p+h] = sat18(v / 2^k_s)
+
+An element that meets a general twiddle of its stage is rounded once, by the
+product given below. Every other element of these stages is rounded to an
+integer, a = sat16(rne(a)), before its -j rotation if it has one. Stage 11
+rounds to integers:
 
     a[p]   = sat16(rne(u / 2^k_s))
     a[p+h] = sat16(rne(v / 2^k_s))
@@ -181,7 +190,8 @@ Every other exponent multiplies a = ar + j·ai by w = wr + j·wi as
     re = sat16(rne((ar·wr - ai·wi) / 2^15))
     im = sat16(rne((ar·wi + ai·wr) / 2^15))
 
-with the products and sums formed exactly. Stage 10 keeps two fraction bits
+with the products and sums formed exactly from the two fraction bits of ar
+and ai. Stage 10 keeps two fraction bits
 of the product instead:
 
     re = sat18(rne((ar·wr - ai·wi) / 2^13) / 4)
@@ -221,12 +231,14 @@ even adds 3/32, dropping three adds 11/128, and a product rounding adds 1/12
 to each multiplied component.
 
 The table splits the error of the off-bin tone (bin 137.37, forward, 0 dB,
-schedule ``11111111111``) in dB of the signal power for three arithmetics.
+schedule ``11111111111``) in dB of the signal power for four arithmetics.
 Half up rounds half up in butterflies and products, takes twiddles of
 round(32767·cos) and round(32767·sin), and keeps no fraction bit. One
 fraction bit is the specified arithmetic without the two fraction bits from
-stage 10 to stage 11. Specified is the arithmetic above. The inverse
-direction and the -12 and -24 dB frames give totals within 0.3 dB of these.
+stage 10 to stage 11 and inside stages 2, 4, 6 and 8. Stage 11 bits adds the
+two fraction bits from stage 10 to stage 11. Specified is the arithmetic
+above. The inverse direction and the -12 and -24 dB frames give totals
+within 0.3 dB of these.
 In the weaker frames the normalization leaves stages 1 to 4 fewer bits to
 drop.
 
@@ -237,11 +249,13 @@ drop.
      - Half up, theory
      - Half up
      - One fraction bit
-     - Specified, theory
+     - Stage 11 bits, theory
+     - Stage 11 bits
      - Specified
    * - Stage 1
      - -92.44
      - -92.40
+     - none
      - none
      - none
      - none
@@ -251,9 +265,11 @@ drop.
      - -90.60
      - -90.68
      - -90.60
+     - -96.71
    * - Stage 3
      - -86.42
      - -86.50
+     - none
      - none
      - none
      - none
@@ -263,9 +279,11 @@ drop.
      - -84.67
      - -84.66
      - -84.67
+     - -90.50
    * - Stage 5
      - -80.40
      - -80.30
+     - none
      - none
      - none
      - none
@@ -275,9 +293,11 @@ drop.
      - -78.50
      - -78.64
      - -78.50
+     - -84.06
    * - Stage 7
      - -74.38
      - -74.33
+     - none
      - none
      - none
      - none
@@ -287,9 +307,11 @@ drop.
      - -72.63
      - -72.62
      - -72.63
+     - -76.86
    * - Stage 9
      - -68.36
      - -68.29
+     - none
      - none
      - none
      - none
@@ -299,35 +321,41 @@ drop.
      - -66.55
      - none
      - none
+     - none
    * - Stage 11
      - -62.34
      - -62.31
      - -62.38
      - -63.97
      - -63.94
+     - -63.93
    * - Stages, powers added
      - -59.33
      - -59.34
      - -60.59
      - -63.25
      - -63.22
+     - -63.66
    * - Stages, errors added
      -
      - -56.44
      - -60.54
      -
      - -63.11
+     - -63.69
    * - Products, stages 2 to 10
      - -70.43
      - -70.28
      - -70.40
      - -73.46
      - -73.47
+     - -73.44
    * - Twiddle quantization
      -
      - -81.61
      - -93.75
      -
+     - -93.75
      - -93.75
    * - Engine
      - -59.01
@@ -335,6 +363,7 @@ drop.
      - -60.09
      - -62.86
      - -62.69
+     - -63.25
 
 Each stage adds what theory gives, within 0.2 dB, and the products and
 twiddles are below the stages. With round half up every rounded component
@@ -347,7 +376,10 @@ floor of -60.15 dB, in which stage 11 (-62.34 dB) and stage 10 (-66.6 dB)
 dominate. The two fraction bits from stage 10 to stage 11 remove the rounding
 of stage 10, reduce its W_8 products by 12 dB and leave stage 11 to drop
 three bits (-63.97 dB). That is within 0.2 dB of the -64.1 dB of a 16-bit
-output rounded once, and the other sources together lie about 6 dB below it.
+output rounded once. The two fraction bits that stages 2, 4, 6 and 8 keep
+from their butterflies into their multipliers remove the butterfly rounding
+of every element with a general twiddle, so those butterflies add 4 to 7 dB
+less, and the sources other than stage 11 lie about 10 dB below it.
 
 Arithmetic variants
 ~~~~~~~~~~~~~~~~~~~
@@ -403,15 +435,21 @@ both directions, in dB. No frame clips in any variant.
      - -72.90
      - -69.37
      - -67.72
-   * - All three and two fraction bits into stage 11 (specified)
+   * - All three and two fraction bits into stage 11
      - -62.69
      - -73.00
      - -73.27
      - -70.00
      - -69.45
+   * - Also two fraction bits into the products of stages 2 to 8 (specified)
+     - -63.17
+     - -73.19
+     - -75.80
+     - -71.94
+     - -70.55
 
-The specified arithmetic gives -62.69, -62.70 and -62.96 dB for the forward
-off-bin tone at 0, -12 and -24 dB, and -62.75, -62.84 and -62.78 dB for the
+The specified arithmetic gives -63.25, -63.24 and -63.42 dB for the forward
+off-bin tone at 0, -12 and -24 dB, and -63.17, -63.25 and -63.25 dB for the
 inverse.
 
 Off-bin tones
@@ -425,9 +463,20 @@ by ``dv/tests/cases/gen_fft_frames.py`` into ``fft_tone_spread.txt`` with its
 double-precision forward spectrum, and the inverse spectrum is that of bin
 (2048 - k) mod 2048. The ``fft/evm_tone_spread`` run of ``make test`` fails
 if any frame exceeds -60 dB. The ``fft/evm_tone_tuned`` run holds one tone to
-the same bound at the three levels (``fft_tone_tuned_fwd.txt``, bin 722.0124,
-phase 1.5318 rad), the tone closest to the bound that a phase search near a
-bin found.
+the same bound at the three levels in both directions
+(``fft_tone_tuned_fwd.txt``, bin 722.0124, phase 1.5318 rad), the tone
+closest to the bound that a phase search near a bin found for the arithmetic
+with two fraction bits into stage 11 alone. It gave -59.95 dB there and gives
+-60.18 dB with the specified arithmetic.
+
+The hardest tones lie a few hundredths of a bin from a bin. Away from its
+peak, every bin of such a tone holds nearly the same leakage component, of
+magnitude πδA/2048 in output units for an offset of δ bins. When that
+component lies near half an output step, most bins round the same way, and
+so do the errors that earlier stages leave in element 0 of every block.
+Rounding the exact transform once to 16 bits already gives such a tone a
+larger error than a tone elsewhere, so no arithmetic inside the engine can
+give it the margin of a typical tone.
 
 .. list-table:: EVM of the off-bin tone set (dB)
    :header-rows: 1
@@ -456,7 +505,7 @@ bin found.
      - -60.24
      - -59.41
      - -60.40
-   * - Specified
+   * - Stage 11 bits
      - forward
      - -62.67
      - -62.84
@@ -464,7 +513,7 @@ bin found.
      - -62.79
      - -62.16
      - -62.97
-   * - Specified
+   * - Stage 11 bits
      - inverse
      - -62.61
      - -62.82
@@ -472,10 +521,62 @@ bin found.
      - -62.79
      - -62.21
      - -62.98
+   * - Specified
+     - forward
+     - -63.12
+     - -63.23
+     - -61.62
+     - -63.19
+     - -62.63
+     - -63.39
+   * - Specified
+     - inverse
+     - -63.07
+     - -63.23
+     - -61.64
+     - -63.19
+     - -62.54
+     - -63.38
 
 With one fraction bit, 24 of the 240 frames exceed -60 dB. The mean is the
 power mean over the 40 tones. ``fft_budget.py --spread`` gives the same
 figures.
+
+``fft_budget.py --wide`` draws 1000 tones at each level across the band
+(bins 1 to 2047) and 1000 within 0.1 bin of a bin, and scans 1024 phases of
+two tones near a bin at 0 dB. The table gives the worst of each set over both
+directions. No tone of either arithmetic exceeds -60 dB and none clips.
+
+.. list-table:: Worst EVM of the wide tone sets (dB)
+   :header-rows: 1
+
+   * - Set
+     - Stage 11 bits
+     - Specified
+   * - 0 dB, band
+     - -60.83
+     - -60.98
+   * - 0 dB, near a bin
+     - -60.62
+     - -60.74
+   * - -12 dB, band
+     - -61.23
+     - -61.42
+   * - -12 dB, near a bin
+     - -60.96
+     - -61.10
+   * - -24 dB, band
+     - -61.42
+     - -61.64
+   * - -24 dB, near a bin
+     - -61.15
+     - -61.39
+   * - bin 722.0124, 1024 phases
+     - -60.35
+     - -60.56
+   * - bin 1870.0325, 1024 phases
+     - -60.49
+     - -60.64
 
 Scaling method
 --------------
@@ -588,13 +689,18 @@ gaps between frames.
 The lookup takes the exponent m = e·4^j of W_2048, folds it into the first
 octant, reads the generated table (``hwk_fft_twiddle_rom``, made by
 ``rtl/fft/gen_fft_twiddle.py``) and unfolds the result by octant, quadrant and
-direction in four cycles. The multiplier forms the exact products from three
-registered 17x16 products, wr·(ar + ai), ar·(wi - wr) and ai·(wr + wi), each
-built from two registered 17x8 partial products. The real part is the first
-less the third and the imaginary part the first plus the second, so the
-rounding and clipping are those of the four-product form. The multiplier
-takes five cycles. Elements with e = 0 or e = L/4 take a delay-matched
-bypass. In stage 10 the lanes that need W_8^1 and W_8^3 share the single
+direction in four cycles. The multiplier takes the 18-bit components with
+two fraction bits that the stage's butterflies keep, and forms the exact
+products from three registered products, wr·(ar + ai), ar·(wi - wr) and
+ai·(wr + wi). Each is built from two registered partial products of the 19-bit
+data side with the upper 9 and the lower 8 bits of the 17-bit twiddle side.
+Every exact product and sum stays below 2^33 in magnitude, so the 34-bit
+sums may wrap in between. The real part is the first less the third and the
+imaginary part the first plus the second, so the rounding and clipping are
+those of the four-product form. The multiplier takes five cycles. Elements
+with e = 0 or e = L/4 take a delay-matched bypass, which rounds them to 16
+bits in its first cycle and applies -j in its second, so that no cycle holds
+two carry chains. In stage 10 the lanes that need W_8^1 and W_8^3 share the single
 constant 23170, which ``hwk_fft_c8mul`` applies by shift and add to the exact
 sum or difference of the two components, so the rounding is that of the
 general multiplier, to a multiple of 1/4.
@@ -608,10 +714,12 @@ the -j rotation after them works on 17 bits. The even stage that follows
 carries the upper 16 bits of each component in its 128-bit commutator and
 lane delay as before, and the fraction bits in lines of their own (8 bits
 per word in the commutator, 4 in the lane delay), so that the 128-bit lines
-keep their macros. Its butterflies (``hwk_fft_bfly``) round by the stage
-shift plus the fraction bit. The butterfly takes the input component type as
-a parameter and rounds away as many fraction bits as that type carries above
-16 bits.
+keep their macros. Its butterflies (``hwk_fft_bfly_quarter``, as in stage
+10) pass 18-bit components with two fraction bits through a three-word
+alignment register to the multipliers and the bypass, and only the output
+word of the stage is 16 bits. ``hwk_fft_bfly``, used in stage 11, takes the
+input component type as a parameter and rounds away as many fraction bits as
+that type carries above 16 bits.
 
 Stages 9, 10 and 11 work within blocks of eight elements and all sit in the
 output part, so their wider words never cross a part boundary, and every word
@@ -899,8 +1007,9 @@ Because stages 1, 3, 5, 7 and 9 do not round, a shift can move between the
 two stages of a pair without changing any output, unless the first of them
 clips. Several schedules therefore tie with the reset schedules, and a search
 counts the reset schedules as best when no schedule is strictly better. The
-tables give the EVM of the specified arithmetic (``fft_budget.py
---search``).
+tied schedules give the same outputs on every case frame, so EVM cannot
+separate them, and the reset schedules are kept among them. The tables give
+the EVM of the specified arithmetic (``fft/schedules``).
 
 .. list-table:: Forward schedules
    :header-rows: 1
@@ -911,35 +1020,35 @@ tables give the EVM of the specified arithmetic (``fft_budget.py
      - -24 dB
      - Worst
    * - ``01010101011`` (chosen)
-     - -70.34
-     - -74.10
-     - -70.00
-     - -70.00
-   * - ``01010100111``
-     - -70.34
-     - -74.10
-     - -70.00
-     - -70.00
-   * - ``01010011011``
-     - -70.34
-     - -74.10
-     - -70.00
-     - -70.00
+     - -72.31
+     - -76.44
+     - -71.94
+     - -71.94
+   * - ``01001100111``
+     - -72.31
+     - -76.44
+     - -71.94
+     - -71.94
+   * - ``00110101011``
+     - -72.31
+     - -76.44
+     - -71.94
+     - -71.94
    * - ``00000111111``
-     - -63.39
-     - -67.10
-     - -62.95
-     - -62.95
+     - -65.46
+     - -69.45
+     - -65.11
+     - -65.11
    * - ``10101010101``
-     - -75.63
+     - -77.15
      - -27.41
      - -45.17
      - -27.41
    * - ``11111111111``
-     - -50.82
-     - -54.80
-     - -50.62
-     - -50.62
+     - -51.21
+     - -55.23
+     - -51.00
+     - -51.00
 
 .. list-table:: Inverse schedules
    :header-rows: 1
@@ -950,35 +1059,35 @@ tables give the EVM of the specified arithmetic (``fft_budget.py
      - -24 dB
      - Worst
    * - ``11110101010`` (chosen)
-     - -69.45
-     - -71.40
-     - -70.41
-     - -69.45
+     - -70.55
+     - -72.37
+     - -71.36
+     - -70.55
    * - ``11110100110``
-     - -69.45
-     - -71.40
-     - -70.41
-     - -69.45
-   * - ``01110100011``
-     - -70.04
-     - -73.10
-     - -65.32
-     - -65.32
+     - -70.55
+     - -72.37
+     - -71.36
+     - -70.55
+   * - ``11101101010``
+     - -70.55
+     - -72.37
+     - -71.36
+     - -70.55
    * - ``00000111111``
-     - -59.51
-     - -61.11
-     - -59.19
-     - -59.19
+     - -61.74
+     - -63.39
+     - -60.90
+     - -60.90
    * - ``10101010101``
-     - -71.32
+     - -73.28
      - -40.58
      - -40.12
      - -40.12
    * - ``11111111111``
-     - -47.32
-     - -48.87
-     - -47.93
-     - -47.32
+     - -47.78
+     - -49.32
+     - -48.30
+     - -47.78
 
 EVM values are in dB. The search is also the ``fft/schedules`` run of
 ``make test`` (``tb_fft +test=schedules``), which prints the best eight
@@ -991,8 +1100,8 @@ frames are tested with the forward reset schedule in both directions.
 
 A single tone needs every stage shifted (``11111111111``), because its
 energy gathers in one bin, and with any other schedule some stage clips. The
-all-ones schedule gives the off-bin tone -62.69 dB and the on-bin tone
--73.00 dB in the worst case (``fft_budget.py --search`` over every schedule).
+all-ones schedule gives the off-bin tone -63.17 dB and the on-bin tone
+-73.19 dB in the worst case (``fft/evm_tone_off``, ``fft/evm_tone_on``).
 The ``fft/schedules_tone`` run of ``make accept`` makes the same search with
 the bench model.
 
@@ -1011,57 +1120,57 @@ schedules named.
    * - noise
      - forward
      - ``01010101011``
-     - -73.27
-     - -74.10
-     - -74.44
+     - -75.80
+     - -76.44
+     - -76.33
    * - noise
      - inverse
      - ``01010101011``
-     - -73.45
-     - -73.82
-     - -74.38
+     - -75.84
+     - -76.10
+     - -76.30
    * - snapshot
      - forward
      - ``01010101011``
-     - -70.34
-     - -76.19
-     - -70.00
+     - -72.31
+     - -78.29
+     - -71.94
    * - snapshot
      - inverse
      - ``11110101010``
-     - -73.23
-     - -73.04
-     - -73.54
+     - -74.16
+     - -74.03
+     - -74.12
    * - product
      - inverse
      - ``11110101010``
-     - -69.45
-     - -71.40
-     - -70.41
+     - -70.55
+     - -72.37
+     - -71.36
    * - tone on bin 137
      - forward
      - ``11111111111``
-     - -88.76
+     - -96.75
      - -84.61
-     - -73.00
+     - -73.19
    * - tone on bin 137
      - inverse
      - ``11111111111``
-     - -94.17
-     - -83.49
-     - -73.03
+     - -91.99
+     - -84.91
+     - -73.25
    * - tone at bin 137.37
      - forward
      - ``11111111111``
-     - -62.69
-     - -62.70
-     - -62.96
+     - -63.25
+     - -63.24
+     - -63.42
    * - tone at bin 137.37
      - inverse
      - ``11111111111``
-     - -62.75
-     - -62.84
-     - -62.78
+     - -63.17
+     - -63.25
+     - -63.25
 
 These are the ``fft/evm_*`` runs of ``make test``, and the engine's outputs
 in them equal those of ``fft_budget.py`` bit for bit. Every entry meets the
