@@ -165,12 +165,12 @@ acceptance run writes.
 | L2 code bias on CL after a direct CL install, zero code Doppler, four quarter-sample delays, arms at 0.5 chip (8 samples) | 0.002 chip | missed: 0.00239 chip worst (0.00180 at the second delay), from commit 9484953 (not repeated) | `make accept`, `loops_l2/l2_code_bias_cl_s15` |
 | L2 code bias on CM, zero code Doppler, four quarter-sample delays, arms at 0.2 chip (3.2 samples, SR1) | 0.002 chip | 0.00119 chip worst, from commit 242db8e (not repeated) | `make accept`, `loops_l2/l2_code_bias_cm_frac_s17` |
 | L2 code bias on CL after a direct CL install, zero code Doppler, two of four quarter-sample delays, arms at 0.2 chip (SR1) | 0.002 chip | 0.00066 chip worst, PLL from the 20th dump, from commit 242db8e (not repeated) | `make accept`, `loops_l2/l2_code_bias_cl_frac_s18` |
-| FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -73.3 dB noise, -70.0 dB snapshot, worst | `make test`, `fft/evm_*` |
-| FFT error vector magnitude, correlation products (inverse) | -60 dB | -69.4 dB worst | `make test`, `fft/evm_*` |
-| FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -73.0 dB worst | `make test`, `fft/evm_tone_on` |
-| FFT error vector magnitude, tone between bins (bin 137.37), all-ones schedule | -60 dB | -62.69 dB worst (-60.09 dB with one fraction bit, -56.1 dB with the earlier rounding) | `make test`, `fft/evm_tone_off` |
-| FFT error vector magnitude, 40 off-bin tones at random bins and phases at each of 0, -12 and -24 dB, both directions, all-ones schedule | -60 dB on every tone | worst -62.61, -61.43 and -62.16 dB at 0, -12 and -24 dB (with one fraction bit -59.10, -59.20 and -59.41 dB, 24 of 240 frames above -60 dB) | `make test`, `fft/evm_tone_spread` |
-| FFT error vector magnitude, tone at bin 722.0124 with the phase found closest to the bound near a bin, all-ones schedule | -60 dB | missed: -59.95 dB forward at 0 dB, -59.99 dB at -12 dB in both directions | `make test`, `fft/evm_tone_tuned` |
+| FFT error vector magnitude against NumPy, noise and snapshot frames at 0, -12 and -24 dB, both directions, reset schedules | -60 dB | -75.8 dB noise, -71.9 dB snapshot, worst, on commit 8f09ce1 | `make test`, `fft/evm_*` |
+| FFT error vector magnitude, correlation products (inverse) | -60 dB | -70.6 dB worst, on commit 8f09ce1 | `make test`, `fft/evm_*` |
+| FFT error vector magnitude, tone on a bin, all-ones schedule | -60 dB | -73.2 dB worst, on commit 8f09ce1 | `make test`, `fft/evm_tone_on` |
+| FFT error vector magnitude, tone between bins (bin 137.37), all-ones schedule | -60 dB | -63.17 dB worst on commit 8f09ce1 (-62.69 dB with two fraction bits into stage 11 alone, -60.09 dB with one fraction bit, -56.1 dB with the earlier rounding) | `make test`, `fft/evm_tone_off` |
+| FFT error vector magnitude, 40 off-bin tones at random bins and phases at each of 0, -12 and -24 dB, both directions, all-ones schedule | -60 dB on every tone | worst -63.07, -61.62 and -62.54 dB at 0, -12 and -24 dB on commit 8f09ce1 (-62.61, -61.43 and -62.16 dB with two fraction bits into stage 11 alone, and with one fraction bit -59.10, -59.20 and -59.41 dB, 24 of 240 frames above -60 dB) | `make test`, `fft/evm_tone_spread` |
+| FFT error vector magnitude, tone at bin 722.0124 with the phase found closest to the bound near a bin, all-ones schedule | -60 dB | -60.18 dB worst (forward at 0 dB), -60.19 to -60.28 dB in the other five frames, on commit 8f09ce1 (-59.95 dB with two fraction bits into stage 11 alone) | `make test`, `fft/evm_tone_tuned` |
 | FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles, on commit 1c48da6 | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, from commit 71718d2 before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
@@ -861,13 +861,15 @@ reported and do not fail `make test`.
   C/N0 windows can still clear code lock.
 - `LOCK_IQ_EXTRA` describes only C/A channels installed at 1 ms, and the
   L2 acceptance runs were not repeated with it.
-- FFT: a tone tuned by a phase search near a bin misses -60 dB by up to
-  0.05 dB (`fft/evm_tone_tuned`, bin 722.0124, -59.95 dB forward at 0 dB).
-  Random tones meet it: the worst of the CI set (40 tones at each level,
-  both directions) by 1.43 dB, and the worst of 1000 per level within
-  0.1 bin of a bin in `fft_budget.py --wide`, which no make target runs, by
-  0.62 dB. The reset schedules are tied for best, not uniquely best. The
-  layout figures of `hwk_fft_output` and the engine's cell counts by
+- FFT: tones a few hundredths of a bin from a bin meet -60 dB with little
+  margin, because the output rounding alone gives them a larger error than
+  other tones. The tuned tone of `fft/evm_tone_tuned` meets it by 0.18 dB,
+  the worst of 1000 per level within 0.1 bin of a bin in
+  `fft_budget.py --wide`, which no make target runs, by 0.74 dB, and a
+  local search of bin and phase near bin 722.0124 in the same model, which
+  is not kept, found -60.32 dB. The reset schedules are tied for best, not
+  uniquely best, because the tied schedules give the same outputs on every
+  case frame. The layout figures of `hwk_fft_output` and the engine's cell counts by
   submodule predate the two fraction bits from stage 10 to stage 11 and
   were not repeated (`make synth UNIT=fft_output` was, 2,195 cells and
   177 flops more).
