@@ -927,9 +927,11 @@ match a capture in progress.
 FFT engine
 ----------
 
-The arithmetic of the FFT specification reaches -62.69 dB error vector
+The arithmetic of the FFT specification reaches -63.17 dB error vector
 magnitude on the acceptance's off-bin tone (bin 137.37, schedule
-``11111111111``), against -60 dB (``fft/evm_tone_off``). With one fraction
+``11111111111``), against -60 dB (``fft/evm_tone_off`` on commit 8f09ce1),
+and gave -62.69 dB before stages 2, 4, 6 and 8 kept two fraction bits from
+their butterflies into their products. With one fraction
 bit between the stages of each radix-2^2 element only, the same tone gave
 -60.09 dB and its theoretical floor was -60.15 dB, set by stages 11 and 10,
 which each dropped bits at full output scale. Stage 10 now passes two
@@ -961,10 +963,17 @@ frames exceeds -60 dB. It took 3 CPU-s.
      - -61.43
      - -62.16
      - 0 of 240
+   * - Also two fraction bits into the products of stages 2 to 8
+     - -63.07
+     - -61.62
+     - -62.54
+     - 0 of 240
 
-The first row is the same run, built from the RTL and models before the
-change. Both rows equal ``dv/unit/fft/fft_budget.py --spread`` for the two
-arithmetics.
+The first two rows are the same run, built from the RTL and models before
+each change, and the last is commit 8f09ce1. Every row equals
+``dv/unit/fft/fft_budget.py --spread`` for its arithmetic, and the engine's
+outputs of the last equal the model's bit for bit (``fft_budget.py
+--check`` on a ``+dump`` of the run).
 
 Tones outside the set come closer to the bound. ``fft_budget.py --wide``,
 which no make target runs, draws 1000 tones per level across the band (bins
@@ -975,15 +984,31 @@ across the band and 178 to 285 near a bin exceeded -60 dB. Tones a few
 hundredths of a bin from a bin are the worst. One of them (bin 722.0124 at
 0 dB) was searched over phase. At 1.5318 rad it gives -59.95 dB forward at
 0 dB and -59.99 dB at -12 dB in both directions, and the engine gives the
-same in ``fft/evm_tone_tuned`` (``make test``), a known issue. In its 0 dB
+same in ``fft/evm_tone_tuned`` (``make test``). In its 0 dB
 forward frame the rounding of stage 11 meets a tie in 46% of its components
 instead of about 12%. The error of stage 11 alone is then -61.3 dB instead
 of the -63.97 dB of uniform rounding (``fft_budget.py --budget``), and
-the sources together give 0.75 dB more than their powers added.
+the sources together give 0.75 dB more than their powers added. Nearly every
+bin of this tone holds a real part close to 0.56 output steps, the tone's
+leakage, and element 0 of every block of eight after stage 8 holds the same
+value. Stage 8 rounded that element to an integer in the same direction in
+every block, which moved every bin by about -0.06 of a step, so stage 11 then
+met 0.5 exactly and rounded it to 0.
 
-The schedule search finds inverse schedules tied with the reset schedule
-(11110100101 and 11110101010 both give -67.72 dB on product frames), so the
-reset schedules are tied for best, not uniquely best.
+With two fraction bits kept from the butterflies of stages 2, 4, 6 and 8
+into their products (commit 8f09ce1), ``fft/evm_tone_tuned`` passes with
+-60.18 dB forward at 0 dB and -60.19 to -60.28 dB in its other five frames.
+The wide sets give -60.98 dB across the band and -60.74 dB near a bin at
+0 dB as their worst (``fft_budget.py --wide``), and a local search of bin
+and phase near bin 722.0124 in the same model found -60.32 dB at bin
+722.01268 and phase 1.5308 rad. The error budget (``fft_budget.py
+--budget``) gives the tuned tone -61.33 dB from stage 11 alone, so its
+margin is set by the output rounding and not by the stages before it.
+
+The schedule search finds schedules tied with both reset schedules
+(``fft/schedules`` on commit 8f09ce1: 01001100111 with 01010101011 at
+-71.94 dB, 11101100110 with 11110101010 at -70.55 dB), so the reset
+schedules are tied for best, not uniquely best.
 
 An earlier probe of 24 random one-line faults of the engine is not kept and
 is not part of any figure. Its loop-bound cases were read again against the
