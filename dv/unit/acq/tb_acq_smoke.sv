@@ -234,6 +234,7 @@ module tb_acq_smoke #(
       int h = N >> s;
       int k = sched[s-1];
       int fraction = s == 10 ? 2 : (s < 11 && (s % 2) == 1 ? 1 : 0);
+      int kept = (s < 10 && (s % 2) == 0) ? 2 : fraction;
       shifts += k;
       for (int p = 0; p < N; p++) begin
         if ((p & h) == 0) begin
@@ -241,10 +242,10 @@ module tb_acq_smoke #(
           longint ui = ai[p] + ai[p+h];
           longint vr = ar[p] - ar[p+h];
           longint vi = ai[p] - ai[p+h];
-          ar[p]   = fft_round(ur, k, fraction);
-          ai[p]   = fft_round(ui, k, fraction);
-          ar[p+h] = fft_round(vr, k, fraction);
-          ai[p+h] = fft_round(vi, k, fraction);
+          ar[p]   = fft_round(ur, k, kept);
+          ai[p]   = fft_round(ui, k, kept);
+          ar[p+h] = fft_round(vr, k, kept);
+          ai[p+h] = fft_round(vi, k, kept);
         end
       end
       if (s < 11 && (s % 2) == 1) begin
@@ -260,6 +261,10 @@ module tb_acq_smoke #(
           int k2 = (offset % (block / 2)) / (block / 4);
           int n3 = offset % (block / 4);
           int e = n3 * (k1 + 2 * k2);
+          if (e == 0 || e == block / 4) begin
+            ar[p] = fft_round(ar[p], 0, fraction);
+            ai[p] = fft_round(ai[p], 0, fraction);
+          end
           if (e == block / 4) begin
             rotate_j(ar[p], ai[p], inverse, fraction, ar[p], ai[p]);
           end else if (e != 0) begin
