@@ -101,6 +101,27 @@ module hwk_fft_c8mul
 
 endmodule
 
+module hwk_fft_cmul
+  import hwk_pkg::*;
+  import hwk_fft_pkg::*;
+(
+    input  logic      clk_i,
+    input  fft_cplx_t a_i,
+    input  fft_cplx_t w_i,
+    output fft_cplx_t p_o,
+    output logic      sat_o
+);
+
+  fft_cplx_t free_p;
+  logic      free_sat;
+  logic      unused;
+
+  assign p_o    = free_p;
+  assign sat_o  = free_sat;
+  assign unused = ^{clk_i, a_i, w_i};
+
+endmodule
+
 module hwk_fft_commutator
   import hwk_pkg::*;
 #(
