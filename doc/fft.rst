@@ -633,9 +633,12 @@ and the exponent, the schedule's bit count less the normalization, as the
 frame leaves the input buffer. Every stage reports clipping together with
 the id of the frame at its output, registered, and the reports are gathered
 into the frame's entry. An even stage keeps the clipping of its early lanes
-by frame id and reports it with the frame's last output word. Eight ids
-cover the at most five frames in flight. The output register copies the
-entry at word 0 and holds it for the frame.
+by frame id and reports it with the frame's last output word. Ids are
+given in order, so frame n after reset has id n mod 8, and eight ids cover
+the at most five frames in flight. The output register copies the entry at
+word 0 and holds it for the frame. That every frame leaves with its own
+entry, and with its flag set exactly when one of its stages clipped, is
+proved part by part with the arithmetic cut (``fft_top`` in the test plan).
 
 Layout parts
 ~~~~~~~~~~~~

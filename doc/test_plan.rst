@@ -688,6 +688,38 @@ is used only where the wrapper writes data that fit in those bits.
      - Cover: the frame leaves with its clipping flag set and with the
        metadata and exponent sent for it.
      - smtbmc yices, cover reached at step 533
+   * - ``fft_top`` (``input``)
+     - ``hwk_fft_top`` at full size with ``hwk_fft_input`` only, the other
+       parts cut
+     - Every frame leaves on link 0 exactly 619 cycles after its word 0
+       entered the engine, its 512 words in consecutive cycles with the word
+       index counting from 0, and with frame n after reset carrying id n mod
+       8, its direction and its schedule. It sends its metadata record, with
+       that id and the direction and tag sampled with word 0, in the next
+       cycle, and its exponent record 517 cycles after word 0 with that id
+       and the block exponent E of its own samples.
+     - smtbmc yices, k-induction of depth 2
+   * - ``fft_top`` (``pair0`` to ``pair3``)
+     - ``hwk_fft_top`` at full size with one pair only, the other parts cut,
+       and in that pair the butterflies, multipliers and commutators cut
+     - Every frame leaves the pair on the next link exactly the pair's
+       latency later (525, 269, 77 and 29 cycles) with the control record it
+       arrived with. Each clipping report names the frame whose word left
+       the reporting stage in the cycle before. A frame chosen by the
+       prover is reported, by either stage and with its id, exactly when a
+       clipping source of the pair clipped one of its words, and no report
+       of it is outstanding once its last word has left the pair.
+     - smtbmc yices, k-induction of depth 2
+   * - ``fft_top`` (``output``)
+     - ``hwk_fft_top`` at full size with ``hwk_fft_output`` only, the other
+       parts cut, and in the part the stages' arithmetic cut
+     - Every frame leaves the engine once, exactly 2048 cycles after its
+       word 0 entered, and ``out_valid_o`` is high exactly 2048 cycles after
+       ``in_valid_i`` was. A frame chosen by the prover leaves with the
+       direction and tag it entered with, with its block exponent E, and
+       with its saturation flag set exactly when a pair reported it or a
+       clipping source of stages 9 to 11 clipped one of its words.
+     - smtbmc yices, k-induction of depth 2
 
 The environments are as follows. In ``fifo_async`` the data are a sequence
 number, and the FIFO does not look at its data. In ``regs_top`` a target
@@ -789,16 +821,91 @@ step 533, the first step at which the frame can leave. The first 528 steps
 are only unrolled (``skip``), because a search of every step that deep did
 not reach step 300 in 6 minutes.
 
-The FFT proofs cover the blocks that carry the control record of a frame
-(id, direction and schedule): the frame delay line of every stage and of the
-pad line, the input part with its input buffer and the records it sends,
-the reorder buffer, and the output part with its records by id and their
-lookup at word 0. The clipping reports sent by the pairs, the distinct ids
-of all five frames in flight and the four-frame latency of the whole engine
-have no proof. The output part's proof assumes them in the windows above,
-and only the benches check that the engine keeps to those windows. A proof
-of the whole engine with the clipping reports of the stages cut did not
-finish within the 2-minute guide (abc pdr).
+The ``fft_top`` tasks prove the engine's pairing of frames with their
+records as a chain of its six layout parts. Every task instantiates
+``hwk_fft_top`` and reads the RTL of one part, and ``hwk_fft_parts_free.sv``
+stands in for the other five with undriven outputs, which ``setundef
+-undriven -anyseq`` makes free. The wrapper follows the newest five frames
+by the cycles since their word 0 entered the engine, numbers them from
+reset, and takes the direction and schedule of each from the engine's port,
+so the timing of every part is stated against the engine's own input. What
+a task asserts about the outputs of its part is assumed, in the same words,
+by the task of the part that reads them (``INPUT_CHECK`` and
+``PAIR0_CHECK`` to ``PAIR3_CHECK`` in ``formal_fft_top.sv``). Every task
+assumes the input contract, with the samples, directions, schedules and tags
+free.
+
+.. list-table:: Assumptions of the ``fft_top`` tasks
+   :header-rows: 1
+
+   * - Task
+     - Assumes
+     - Proved in
+   * - ``input``
+     - the input contract only
+     - the specification
+   * - ``pair0``
+     - the results of ``hwk_fft_input``, of which the pair reads the frames
+       on link 0
+     - ``input``
+   * - ``pair1`` to ``pair3``
+     - the results of the pair before, of which the pair reads the frames on
+       its input link
+     - ``pair0`` to ``pair2``
+   * - ``output``
+     - the frames on link 4, the metadata and exponent records, and the
+       frames named by the clipping reports of all four pairs
+     - ``pair3``, ``input``, and ``pair0`` to ``pair3``
+
+Inside the proved part the butterflies, the general and W_8 multipliers,
+the commutators and the RAMs are the free models. The twiddle lookups are
+the RTL, so each lane takes the bypass or the multiplier as it does in the
+engine. The clipping of a frame is credited where it arises, to the frame
+whose word the stage latencies place there: at the flag of each odd stage
+and of stages 10 and 11, at each butterfly of an even stage, and at each
+twiddled lane of an even stage, which carries the clipping of the rotation
+or of the multiplier. The butterfly flags of an even stage then pass through
+its alignment line, and those of its early lanes through the register kept
+by frame id, so both are in the proof. A flag taken at a stage's output
+relies on the stage's own alignment of flag and word, which the benches
+check together with the data. For one frame chosen by the prover as its
+word 0 enters, the wrapper keeps the direction, tag and schedule, the
+normalization m of its samples from the clrsb of every component, the
+clipping credited to it at each pair's sources and at stages 9 to 11, and
+the reports of its id from each pair. The induction helpers are the delay
+lines, records and reports of the proved part against the cycles since each
+tracked frame entered, as in the part proofs above.
+
+Together the six tasks give the engine's result. The ``output`` task shows
+that a frame leaves with its flag equal to the OR of the pairs' reports of
+its id and of the clipping of stages 9 to 11, and each pair task shows that
+the pair's reports of the frame, once its last word has left the pair, equal
+the clipping credited to it at the pair's sources. Every frame therefore
+leaves exactly 2048 cycles after it entered, with its own direction and
+tag, with E, and with its saturation flag set exactly when one of its
+eleven stages clipped. Frame n carries id n mod 8 on every link and in
+every record, so any eight consecutive frames, and with them the at most
+five frames in flight, have distinct ids. Seven faults were each applied to
+a copy of the RTL and each failed its task: the butterfly flag line of an
+even stage one cycle short, the first early word's clipping dropped, the
+even stage's report sent with the odd stage's id, the exponent record one
+too high, the output flag read from the next id, stage 11's clipping
+dropped, and the output delay line of an even stage one cycle short.
+A single proof of the whole engine with the same wrapper and helpers did
+not finish within 15 minutes (smtbmc yices, k-induction of depth 2), nor
+with abc pdr within 2 minutes.
+
+The part proofs above cover the blocks that carry the control record of a
+frame (id, direction and schedule): the frame delay line of every stage and
+of the pad line, the input part with its input buffer and the records it
+sends, the reorder buffer, and the output part with its records by id and
+their lookup at word 0. The windows that ``fft_output`` assumes are checked
+only by the benches (``hwk_fft_output_check``), and ``fft_top``
+(``output``) proves the same results of the output part without them. No
+proof contains the arithmetic, so a stage that clips without raising its
+flag, or a flag out of step with its word inside a stage's data path, is
+left to the benches, which compare every output word, exponent and flag
+with the bench's bit-accurate model.
 
 Handover runs
 -------------

@@ -751,13 +751,4 @@ module formal_fft_top
   end
 `endif
 
-`ifdef PROVE_ENGINE
-  // whole engine: the flag is set exactly when some stage clipped the chosen frame
-  always_comb begin
-    if (rst_n && watch_in(FftLatency, FftLatency)) begin
-      assert (out_sat == ((|credit_q) || own_q));
-    end
-  end
-`endif
-
 endmodule
