@@ -542,6 +542,9 @@ below and states its properties as immediate assertions over registered
 state, with counting and history registers in the wrapper where a property
 needs them. Every proved property is also written as a concurrent assertion
 at the end of the RTL module, so the unit benches check it in simulation.
+The ``fft_top`` tasks are the exception, and the ``fft`` benches check
+their results by comparing every frame's exponent and flag with the bench
+model.
 The properties of the back end's queue and completion stage and of the FFT
 engine's frame delay line, input buffer, reorder buffer, input part and
 output part are written instead in bound checkers (``hwk_be_queue_check``,
@@ -843,7 +846,7 @@ free.
      - Proved in
    * - ``input``
      - the input contract only
-     - the specification
+     - none needed
    * - ``pair0``
      - the results of ``hwk_fft_input``, of which the pair reads the frames
        on link 0
