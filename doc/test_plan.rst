@@ -889,7 +889,8 @@ tag, with E, and with its saturation flag set exactly when one of its
 eleven stages clipped. Frame n carries id n mod 8 on every link and in
 every record, so any eight consecutive frames, and with them the at most
 five frames in flight, have distinct ids. Seven faults were each applied to
-a copy of the RTL and each failed its task: the butterfly flag line of an
+a copy of the RTL with the wrapper of commit b5c7830, and each failed its
+task: the butterfly flag line of an
 even stage one cycle short, the first early word's clipping dropped, the
 even stage's report sent with the odd stage's id, the exponent record one
 too high, the output flag read from the next id, stage 11's clipping

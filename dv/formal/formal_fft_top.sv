@@ -234,7 +234,7 @@ module formal_fft_top
   frame_ctl_t  in_ctl;
 
   assign in_first = in_valid_i && (word_q == '0);
-  assign in_ctl   = '{
+  assign in_ctl = '{
           id: in_count_q[FrameIdW-1:0],
           inverse: in_meta_i.inverse,
           shift: in_meta_i.inverse ? sched_inv_i : sched_fwd_i
@@ -333,10 +333,11 @@ module formal_fft_top
     end
   end
 
-  assign in_write   = placed(0, InFirst, BufRead - 1);
+  assign in_write = placed(0, InFirst, BufRead - 1);
   assign write_last = placed(0, BufRead - 1, BufRead - 1);
-  assign run_norm   = (!placed(0, InFirst, InFirst) && (acc_norm_q < word_norm)) ? acc_norm_q
-                                                                                 : word_norm;
+  assign run_norm = (!placed(
+      0, InFirst, InFirst
+  ) && (acc_norm_q < word_norm)) ? acc_norm_q : word_norm;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,14 +348,14 @@ module formal_fft_top
   end
 
   // one frame chosen by the prover at the port, with what the specification gives it
-  logic              watch_q;
-  logic [SinceW-1:0] watch_since_q;
-  count_t            watch_number_q;
-  fft_meta_t         watch_meta_q;
-  fft_sched_t        watch_shift_q;
-  norm_t             watch_norm_q;
-  frame_id_t         watch_id;
-  fft_exp_t          watch_exp;
+  logic                    watch_q;
+  logic       [SinceW-1:0] watch_since_q;
+  count_t                  watch_number_q;
+  fft_meta_t               watch_meta_q;
+  fft_sched_t              watch_shift_q;
+  norm_t                   watch_norm_q;
+  frame_id_t               watch_id;
+  fft_exp_t                watch_exp;
 
   function automatic logic watch_in(int unsigned low, int unsigned high);
     return watch_q && (32'(watch_since_q) >= low) && (32'(watch_since_q) <= high);
@@ -490,21 +491,21 @@ module formal_fft_top
   always_comb begin
     if (rst_n) begin
       `LINK_HOLDS(`INPUT_CHECK, 0)
-      `INPUT_CHECK (dut.meta_record.valid == span(InFirst, InFirst));
-      `INPUT_CHECK (dut.exp_record.valid == span(ExpOut, ExpOut));
+      `INPUT_CHECK(dut.meta_record.valid == span(InFirst, InFirst));
+      `INPUT_CHECK(dut.exp_record.valid == span(ExpOut, ExpOut));
       for (int f = 0; f < Frames; f++) begin
         if (placed(f, InFirst, InFirst)) begin
-          `INPUT_CHECK (dut.meta_record.id == ctl_q[f].id);
+          `INPUT_CHECK(dut.meta_record.id == ctl_q[f].id);
         end
         if (placed(f, ExpOut, ExpOut)) begin
-          `INPUT_CHECK (dut.exp_record.id == ctl_q[f].id);
+          `INPUT_CHECK(dut.exp_record.id == ctl_q[f].id);
         end
       end
       if (watch_in(InFirst, InFirst)) begin
-        `INPUT_CHECK (dut.meta_record.meta == watch_meta_q);
+        `INPUT_CHECK(dut.meta_record.meta == watch_meta_q);
       end
       if (watch_in(ExpOut, ExpOut)) begin
-        `INPUT_CHECK (dut.exp_record.exponent == watch_exp);
+        `INPUT_CHECK(dut.exp_record.exponent == watch_exp);
       end
     end
   end
@@ -557,10 +558,10 @@ module formal_fft_top
       assert (dut.u_input.in_first_q == span(InFirst, InFirst));
       assert (32'(dut.u_input.in_count_q) == (in_write ? 32'(since_q[0]) - InFirst : 0));
       assert (dut.u_input.count_zero_q == (dut.u_input.in_count_q == '0));
-      assert (dut.u_input.count_last_q
-              == (dut.u_input.in_count_q == word_index_t'(FftWords - 1)));
-      assert (dut.u_input.next_id_q
-              == frame_id_t'(in_count_q[FrameIdW-1:0] - frame_id_t'(span(InFirst, InFirst))));
+      assert (dut.u_input.count_last_q == (dut.u_input.in_count_q == word_index_t'(FftWords - 1)));
+      assert (dut.u_input.next_id_q == frame_id_t'(in_count_q[FrameIdW-1:0] - frame_id_t'(span(
+          InFirst, InFirst
+      ))));
       if (placed(0, InFirst, InFirst)) begin
         assert (dut.u_input.in_ctl_q == ctl_q[0]);
       end
@@ -701,14 +702,16 @@ module formal_fft_top
         end
       end
       for (int j = 0; j < Pairs; j++) begin
-        assert (!dut.u_output.sat_in_q[2*j].hit
-                || owner(mid_at(j) + 2, dut.u_output.sat_in_q[2*j].id));
-        assert (!dut.u_output.sat_in_q[2*j+1].hit
-                || owner(link_at(j + 1) + 2, dut.u_output.sat_in_q[2*j+1].id));
+        assert (!dut.u_output.sat_in_q[2*j].hit || owner(
+            mid_at(j) + 2, dut.u_output.sat_in_q[2*j].id
+        ));
+        assert (!dut.u_output.sat_in_q[2*j+1].hit || owner(
+            link_at(j + 1) + 2, dut.u_output.sat_in_q[2*j+1].id
+        ));
       end
       for (int s = 0; s < OwnStages; s++) begin
-        assert (!dut.u_output.own_sat_q[s+1].hit
-                || owner(StageOut[s] + 1, dut.u_output.own_sat_q[s+1].id));
+        assert (!dut.u_output.own_sat_q[s+1].hit ||
+                owner(StageOut[s] + 1, dut.u_output.own_sat_q[s+1].id));
       end
 
       // stages and reorder buffer

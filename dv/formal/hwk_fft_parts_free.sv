@@ -32,14 +32,14 @@ module hwk_fft_input
   exp_record_t  free_exp_record;
   logic         unused;
 
-  assign out_valid_o   = free_valid;
-  assign out_first_o   = free_first;
-  assign out_index_o   = free_index;
-  assign out_ctl_o     = free_ctl;
-  assign out_data_o    = free_data;
+  assign out_valid_o = free_valid;
+  assign out_first_o = free_first;
+  assign out_index_o = free_index;
+  assign out_ctl_o = free_ctl;
+  assign out_data_o = free_data;
   assign meta_record_o = free_meta_record;
-  assign exp_record_o  = free_exp_record;
-  assign unused        = ^{clk_i, rst_ni, sched_fwd_i, sched_inv_i, in_valid_i, in_meta_i, in_data_i};
+  assign exp_record_o = free_exp_record;
+  assign unused = ^{clk_i, rst_ni, sched_fwd_i, sched_inv_i, in_valid_i, in_meta_i, in_data_i};
 
 endmodule
 `endif
@@ -233,10 +233,10 @@ module hwk_fft_output
 
   assign out_valid_o = free_valid;
   assign out_first_o = free_first;
-  assign out_meta_o  = free_meta;
-  assign out_exp_o   = free_exp;
-  assign out_sat_o   = free_sat;
-  assign out_data_o  = free_data;
+  assign out_meta_o = free_meta;
+  assign out_exp_o = free_exp;
+  assign out_sat_o = free_sat;
+  assign out_data_o = free_data;
   assign unused      = ^{clk_i, rst_ni, in_valid_i, in_first_i, in_index_i, in_ctl_i, in_data_i,
                          meta_record_i, exp_record_i, sat_i};
 
