@@ -12,7 +12,10 @@ generator's 4-bit samples and --quantized-l2 does the same for the CM arms.
 --pull-in runs the aided CM pull-in alone from a set of carrier phases, with the
 lock unit's phase-lock filter and lock states, and --cl runs it on a CL channel
 with the four-quadrant discriminators. --pli-hold runs the phase-lock
-filter and lock states alone on the noisy prompts of a locked carrier.
+filter and lock states alone on the noisy prompts of a locked carrier. --cn0-run
+runs the C/A channel of the cn0 runs on 1 ms dumps, with the generator's
+band-limited chips and 4-bit input, the lock unit's indicator, lock states and
+moment C/N0, and averages the windows as the testbench does.
 """
 
 import argparse
@@ -684,6 +687,223 @@ def pli_hold(args):
             print(f"MODEL pli_hold {name} {cn0:.0f} dB-Hz: " + ", ".join(cells))
 
 
+def quantizer_gain(sigma=4.0):
+    """Signal-to-noise factor of the generator's 4-bit odd levels (step 2) on noise of sigma."""
+    x = np.linspace(-10.0 * sigma, 10.0 * sigma, 400001)
+    pdf = np.exp(-0.5 * (x / sigma) ** 2) / (sigma * math.sqrt(2.0 * math.pi))
+    levels = 2.0 * np.clip(np.floor(x / 2.0), -8, 7) + 1.0
+    power = np.sum(levels ** 2 * pdf) * (x[1] - x[0])
+    thresholds = 2.0 * np.arange(-7, 8)
+    slope = 2.0 * np.sum(np.exp(-0.5 * (thresholds / sigma) ** 2)) / (sigma * math.sqrt(2.0 * math.pi))
+    return slope ** 2 * sigma ** 2 / power
+
+
+def shaped_correlation(prn, points=64):
+    """Correlation of the generator's band-limited C/A chips with a rectangular replica.
+
+    Returns R(tau) for the signal leading the replica by tau chips, over one code period.
+    """
+    chips = ca_chips(prn).astype(float)
+    grid = (np.arange(CA_LENGTH * points) + 0.5) / points
+    chip = np.floor(grid).astype(np.int64)
+    frac = grid - chip
+    here = chips[chip % CA_LENGTH]
+    before = chips[(chip - 1) % CA_LENGTH]
+    after = chips[(chip + 1) % CA_LENGTH]
+    shaped = np.where(frac < RAMP_CHIPS, here * (0.5 + 0.5 * frac / RAMP_CHIPS)
+                      + before * (0.5 - 0.5 * frac / RAMP_CHIPS), here)
+    shaped = np.where(frac > 1.0 - RAMP_CHIPS, here * (0.5 + 0.5 * (1.0 - frac) / RAMP_CHIPS)
+                      + after * (0.5 - 0.5 * (1.0 - frac) / RAMP_CHIPS), shaped)
+    replica = here
+    values = np.fft.ifft(np.fft.fft(shaped) * np.conj(np.fft.fft(replica))).real / grid.size
+    lags = np.arange(grid.size, dtype=float)
+    lags[lags > grid.size / 2] -= grid.size
+    order = np.argsort(lags)
+    lags = lags[order] / points
+    values = values[order]
+
+    def correlation(tau):
+        return np.interp(tau, lags, values)
+    return correlation
+
+
+class CaLock:
+    """Phase-lock indicator, lock states, moment C/N0 and code lock of one C/A channel."""
+
+    def __init__(self, args):
+        self.shift = args.pli_shift
+        self.fraction = args.pli_fraction
+        self.pll_on = args.pll_on
+        self.pll_off = args.pll_off
+        self.window = 2 ** args.cn0_window
+        self.code_on = args.code_on
+        self.code_off = args.code_off
+        self.diff = 0.0
+        self.power = 0.0
+        self.run = 0
+        self.loss = 0
+        self.state = 0
+        self.code_lock = False
+        self.low = 0
+        self.started = False
+        self.sums = [0.0, 0.0, 0]
+        self.pending = None
+        self.cn0 = 0.0
+
+    def step(self, prompt, dump_s):
+        """Lock state after this dump, and the C/N0 of a window that closes with it."""
+        if self.pending is not None:
+            self.cn0 = self.pending
+            self.pending = None
+            self.low = self.low + 1 if self.cn0 < self.code_off else 0
+            if self.cn0 >= self.code_on:
+                self.code_lock = True
+            elif self.low >= 1:
+                self.code_lock = False
+        power = abs(prompt) ** 2
+        self.diff += (prompt.real ** 2 - prompt.imag ** 2 - self.diff) / 2.0 ** self.shift
+        self.power += (power - self.power) / 2.0 ** self.shift
+        phase_lock = 256.0 * self.diff > self.fraction * self.power
+        self.run = self.run + 1 if phase_lock else 0
+        self.loss = 0 if phase_lock else self.loss + 1
+        if not self.code_lock:
+            self.state = 0
+        elif self.state == 0:
+            self.state = 1
+        elif self.state == 1 and self.run >= self.pll_on:
+            self.state = 2
+        elif self.state == 2 and self.loss >= self.pll_off:
+            self.state = 1
+        closed = None
+        if not self.started:
+            self.started = True
+            return self.state, closed
+        self.sums[0] += power
+        self.sums[1] += power ** 2
+        self.sums[2] += 1
+        if self.sums[2] >= self.window:
+            second = self.sums[0] / self.sums[2]
+            fourth = self.sums[1] / self.sums[2]
+            signal = math.sqrt(max(2.0 * second ** 2 - fourth, 0.0))
+            closed = 0.0
+            if signal >= second:
+                closed = 255.0
+            elif signal > 0.0:
+                closed = 10.0 * math.log10(signal / (second - signal) / dump_s)
+            self.pending = closed
+            self.sums = [0.0, 0.0, 0]
+        return self.state, closed
+
+
+def cn0_case(args, correlation, snr_factor, rng):
+    """C/A channel of the cn0 runs from its staged carrier and code errors, on 1 ms dumps.
+
+    Returns the C/N0 that the testbench averages, and the loop's carrier and code errors over
+    the dumps that feed it.
+    """
+    dump_samples = 16368
+    dump_s = 0.001
+    sets = tuple(dict(gains, **parse_gains(args.l1_code)) for gains in L1_SETS)
+    if args.l1_pull:
+        sets = (dict(sets[0], **parse_gains(args.l1_pull)), sets[1])
+    loop = Loop(sets, 1, args.l1_early, L1_CYCLES_PER_CHIP)
+    lock = CaLock(args)
+    snr = 10.0 ** (args.cn0 / 10.0) * dump_s * snr_factor
+    sigma = 1.0 / math.sqrt(2.0 * snr)
+    rate = args.carrier_error / SAMPLE_RATE
+    loop.freq = rate
+    code_rate = rate / L1_CYCLES_PER_CHIP
+    phase = rng.uniform()
+    tau = -args.code_error
+    previous = None
+    early = args.l1_early
+    windows = []
+    rows = []
+    code_lock_run = 0
+    lock_dump = None
+    for dump in range(args.dumps):
+        stop = phase - rate * dump_samples
+        middle = tau - 0.5 * code_rate * dump_samples
+        carrier = segment_phasor(phase, stop)
+        phase = stop
+        tau -= code_rate * dump_samples
+        noise = sigma * (rng.normal(size=3) + 1j * rng.normal(size=3))
+        arm_noise = (noise[0], 0.5 * noise[0] + math.sqrt(0.75) * noise[1],
+                     0.5 * noise[0] - math.sqrt(1.0 / 12.0) * noise[1]
+                     + math.sqrt(2.0 / 3.0) * noise[2])
+        prompt = correlation(middle) * carrier + arm_noise[0]
+        early_arm = correlation(middle - early) * carrier + arm_noise[1]
+        late_arm = correlation(middle + early) * carrier + arm_noise[2]
+        angle = costas(math.atan2(prompt.imag, prompt.real) / (2.0 * math.pi))
+        freq_error = 0.0
+        if previous is not None:
+            change = np.conj(previous) * prompt
+            freq_error = costas(math.atan2(change.imag, change.real) / (2.0 * math.pi))
+        previous = prompt
+        magnitude_sum = abs(early_arm) + abs(late_arm)
+        ratio = (abs(early_arm) - abs(late_arm)) / magnitude_sum if magnitude_sum > 0.0 else 0.0
+        state, closed = lock.step(prompt, dump_s)
+        new_rate, new_code_rate = loop.update(state == 2, angle, freq_error,
+                                              ratio * (1.0 - early), 0.0)
+        phase += (new_rate - rate) * BLOCK
+        tau -= (new_code_rate - code_rate) * BLOCK
+        rate = new_rate
+        code_rate = new_code_rate
+        if closed is not None:
+            windows.append((dump + 1, closed))
+        rows.append((state, rate * SAMPLE_RATE, middle, costas(phase)))
+        code_lock_run = code_lock_run + 1 if lock.code_lock else 0
+        if lock_dump is None and code_lock_run >= 3:
+            lock_dump = dump + 1
+    if lock_dump is None:
+        return None, rows, windows
+
+    # the testbench's windows: the value in force at each 100 Hz epoch of its span
+    span_ms = 64 * BLOCK / SAMPLE_RATE * 1000.0 * lock.window
+    first = lock_dump + span_ms
+    last = first + args.windows * span_ms + 4 * BLOCK / SAMPLE_RATE * 1000.0
+    epoch = first + rng.uniform(0.0, 10.0)
+    values = []
+    while epoch < last:
+        closed = [value for end, value in windows if end + 0.05 < epoch]
+        if closed and (not values or closed[-1] != values[-1]):
+            values.append(closed[-1])
+        epoch += 10.0
+    measured = [row for index, row in enumerate(rows) if first - span_ms <= index + 1 < last]
+    return values, measured, windows
+
+
+def cn0_runs(args):
+    correlation = shaped_correlation(args.prn)
+    snr_factor = quantizer_gain()
+    loss = -10.0 * math.log10(correlation(0.0) ** 2 * snr_factor)
+    print(f"MODEL cn0 chain: band-limited chips {-20.0 * math.log10(correlation(0.0)):.3f} dB, "
+          f"4-bit input {-10.0 * math.log10(snr_factor):.3f} dB, "
+          f"{args.cn0 - loss:.2f} dB-Hz at the prompt")
+    errors = []
+    for seed in range(args.seeds or 1):
+        values, rows, _ = cn0_case(args, correlation, snr_factor, np.random.default_rng(seed))
+        if not values:
+            print(f"MODEL cn0 seed {seed}: no code lock")
+            errors.append(None)
+            continue
+        mean = sum(values) / len(values)
+        freq = np.array([row[1] for row in rows])
+        code = np.array([row[2] for row in rows])
+        in_pll = np.mean([row[0] == 2 for row in rows])
+        errors.append(mean - args.cn0)
+        print(f"MODEL cn0 seed {seed}: {len(values)} windows {mean:.2f} dB-Hz "
+              f"(error {mean - args.cn0:+.2f} dB), carrier {np.sqrt(np.mean(freq ** 2)):.1f} Hz "
+              f"rms, code {np.sqrt(np.mean(code ** 2)):.4f} chip rms, PLL on {in_pll:.2f} of "
+              f"the dumps")
+    known = [value for value in errors if value is not None]
+    if known:
+        known = np.array(known)
+        print(f"MODEL cn0 {args.cn0:.0f} dB-Hz over {len(known)} seeds: error {known.mean():+.2f} dB "
+              f"mean, {known.std():.2f} dB spread, {np.mean(np.abs(known) > 1.0):.2f} of the "
+              f"seeds beyond 1 dB, {len(errors) - len(known)} without code lock")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--log", help="run log to take the truth and the starts from")
@@ -731,12 +951,25 @@ def main():
     parser.add_argument("--hold-shifts", default="3,1")
     parser.add_argument("--hold-cn0", default="25,30,35,38,40,45")
     parser.add_argument("--hold-dumps", type=int, default=100000)
+    parser.add_argument("--cn0-run", action="store_true",
+                        help="C/N0 of a C/A channel as the cn0 runs measure it, over --seeds")
+    parser.add_argument("--carrier-error", type=float, default=30.0, help="C/A start error, Hz")
+    parser.add_argument("--code-error", type=float, default=0.1, help="C/A start error, chip")
+    parser.add_argument("--windows", type=int, default=4)
+    parser.add_argument("--prn", type=int, default=11)
+    parser.add_argument("--code-on", type=float, default=30.0)
+    parser.add_argument("--code-off", type=float, default=27.0)
+    parser.add_argument("--l1-pull", default="",
+                        help="L1 pull-in gains where they differ from set 0, as name:value:shift")
     args = parser.parse_args()
     if args.pli_hold:
         pli_hold(args)
         return
     if args.pull_in:
         pull_in(args)
+        return
+    if args.cn0_run:
+        cn0_runs(args)
         return
 
     params = {"doppler": args.doppler, "rate": args.rate, "l1_code": 0.0, "l2_code": 0.0,
