@@ -10,6 +10,7 @@
   hwk_env_sat      sat_l2;
   hwk_env_chan_cfg l2_cfg;
   int              l2_if;
+  int              l2_coef_set = 1;
   int              aid_checked = 0;
   hwk_env_chan_cfg track_cfg;
   hwk_env_chan_cfg guide_cfg;
@@ -95,18 +96,21 @@
   // frequency error per dump. The FLL also sees the proportional PLL step, so C2 carries 0.0485
   // to leave 0.011 net. Both sets use a critically damped carrier-aided DLL (K1 0.125 and K2
   // 0.0039 per ms), because a weaker code integrator holds its pull-in charge as a code bias.
-  // A run can replace the code gains with +l1_d1 and +l1_d2 (shifts 10 and 14).
+  // A run can replace the code gains with +l1_d1 and +l1_d2 (shifts 10 and 14), and the
+  // pull-in FLL with +l1_f2 (shift 10).
   task automatic program_loops(int cn0_window, int pll_on, int bs_min, int bs_margin,
                                int bs_length);
     /*verilator no_inline_task*/
     int code_k1 = 512;
     int code_k2 = 256;
+    int pull_fll = 1024;
     void'($value$plusargs("cn0_window=%d", cn0_window));
     void'($value$plusargs("pll_on=%d", pll_on));
     void'($value$plusargs("bs_min=%d", bs_min));
     void'($value$plusargs("bs_length=%d", bs_length));
     void'($value$plusargs("l1_d1=%d", code_k1));
     void'($value$plusargs("l1_d2=%d", code_k2));
+    void'($value$plusargs("l1_f2=%d", pull_fll));
     l1_if = int'(longint'(IfL1Hz / SampleRateHz * 4294967296.0));
     expect_write(RegL1IfRate, l1_if, RespOkay, "L1_IF_RATE");
     be_cfg.l1_if_rate = l1_if;
@@ -115,7 +119,7 @@
       write_gain(set, hwk_model_be_pkg::GainC1, set == 0 ? 614 : 492, 10);
       write_gain(set, hwk_model_be_pkg::GainC2, set == 0 ? 199 : 315, set == 0 ? 10 : 14);
       write_gain(set, hwk_model_be_pkg::GainC3, set == 1 ? 268 : 0, 20);
-      write_gain(set, hwk_model_be_pkg::GainF2, set == 0 ? 1024 : 0, 10);
+      write_gain(set, hwk_model_be_pkg::GainF2, set == 0 ? pull_fll : 0, 10);
       write_gain(set, hwk_model_be_pkg::GainF3, 0, 0);
       write_gain(set, hwk_model_be_pkg::GainD1, code_k1, 10);
       write_gain(set, hwk_model_be_pkg::GainD2, code_k2, 14);
@@ -459,6 +463,46 @@
     be_cfg.pli_fraction = 205;
   endtask
 
+  // A channel installed directly in CL mode starts anywhere in the whole cycle, so it takes
+  // coef_set 2 with a pull-in set 4 of its own. Its third-order term (K3 0.0086 per dump)
+  // takes the install's frequency error out of the integrators in fewer dumps, which a start
+  // near half a cycle needs, and PLL follows 3 dumps in phase lock instead of 4. Set 5 is a
+  // copy of set 3. LOCK_PLL_COUNT is one register for every channel.
+  task automatic program_l2_cl_pull_in();
+    /*verilator no_inline_task*/
+    int carrier_k1;
+    int carrier_k2;
+    int carrier_k3;
+    int fll;
+    int pll_on;
+    carrier_k1 = 488;
+    carrier_k2 = 1680;
+    carrier_k3 = 72;
+    fll = 1472;
+    pll_on = 3;
+    void'($value$plusargs("cl_c1=%d", carrier_k1));
+    void'($value$plusargs("cl_c2=%d", carrier_k2));
+    void'($value$plusargs("cl_c3=%d", carrier_k3));
+    void'($value$plusargs("cl_f2=%d", fll));
+    void'($value$plusargs("cl_pll_on=%d", pll_on));
+    for (int which = 0; which < 7; which++) begin
+      expect_write(RegCoefC1 + 16'(32 * 4 + 4 * which), be_cfg.coef[2][which], RespOkay,
+                   $sformatf("COEF set 4 gain %0d", which));
+      be_cfg.coef[4][which] = be_cfg.coef[2][which];
+      expect_write(RegCoefC1 + 16'(32 * 5 + 4 * which), be_cfg.coef[3][which], RespOkay,
+                   $sformatf("COEF set 5 gain %0d", which));
+      be_cfg.coef[5][which] = be_cfg.coef[3][which];
+    end
+    write_gain(4, hwk_model_be_pkg::GainC1, carrier_k1, 13);
+    write_gain(4, hwk_model_be_pkg::GainC2, carrier_k2, 20);
+    write_gain(4, hwk_model_be_pkg::GainC3, carrier_k3, 24);
+    write_gain(4, hwk_model_be_pkg::GainF2, fll, 14);
+    expect_write(RegLockPllCount, (32'(be_cfg.pll_off) << 8) | 32'(pll_on), RespOkay,
+                 "LOCK_PLL_COUNT");
+    be_cfg.pll_on = pll_on;
+    l2_coef_set = 2;
+  endtask
+
   // stage an L2 channel on the truth of sat_l2 with the given errors, and with the given carrier
   // phase against the truth when phase_cycles is not negative
   task automatic start_l2(int unsigned chan, longint start, chan_mode_e mode, bit aided,
@@ -477,7 +521,7 @@
     void'($value$plusargs("l2_early=%d", l2_cfg.early_spacing));
     void'($value$plusargs("l2_very_early=%d", l2_cfg.very_early_spacing));
     l2_cfg.hold = 1'b0;
-    l2_cfg.coef_set = 1;
+    l2_cfg.coef_set = l2_coef_set;
     l2_cfg.aid_en = aided;
     doppler = true_doppler_l2(256 * start);
     if (aided) doppler -= true_doppler(256 * start) * 60.0 / 77.0;

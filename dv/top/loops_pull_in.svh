@@ -48,6 +48,7 @@
     program_loops(2, 4, 255, 1, 20);
     program_l2_loops();
     program_l2_pull_in();
+    if (mode == ModeCl) program_l2_cl_pull_in();
 
     // L1 channels after the guide, all on the same signal
     start_tracking(5.0, 0.05);
