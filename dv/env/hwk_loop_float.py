@@ -537,14 +537,16 @@ def segment_phasor(start, stop):
 class LockModel:
     """Phase-lock indicator and lock state of the lock unit, on unscaled prompts."""
 
-    def __init__(self, shift, fraction, pll_on, cn0_window):
+    def __init__(self, shift, fraction, pll_on, cn0_window, pll_off=10):
         self.shift = shift
         self.fraction = fraction
         self.pll_on = pll_on
+        self.pll_off = pll_off
         self.code_lock_dump = 2 ** cn0_window + 1
         self.diff = 0.0
         self.power = 0.0
         self.run = 0
+        self.loss = 0
         self.state = 0
         self.dumps = 0
 
@@ -554,6 +556,7 @@ class LockModel:
         self.power += (abs(prompt) ** 2 - self.power) / 2.0 ** self.shift
         phase_lock = 256.0 * self.diff > self.fraction * self.power
         self.run = self.run + 1 if phase_lock else 0
+        self.loss = 0 if phase_lock else self.loss + 1
         # the C/N0 window of 2^k dumps after the first sets code lock, assumed above threshold
         if self.dumps < self.code_lock_dump:
             self.state = 0
@@ -561,6 +564,8 @@ class LockModel:
             self.state = 1
         elif self.state == 1 and self.run >= self.pll_on:
             self.state = 2
+        elif self.state == 2 and self.loss >= self.pll_off:
+            self.state = 1
         self.dumps += 1
         return phase_lock, self.state
 
@@ -574,7 +579,8 @@ def pull_in_case(sets, args, phase, offset_hz, rng=None, trace=False):
     """
     dump_samples = EPOCH_SAMPLES * 2
     loop = Loop(sets, 20, args.l2_early, L2_CYCLES_PER_CHIP)
-    lock = LockModel(args.pli_shift, args.pli_fraction, args.pll_on, args.cn0_window)
+    lock = LockModel(args.pli_shift, args.pli_fraction, args.pll_on, args.cn0_window,
+                     args.pll_off)
     rate = offset_hz / SAMPLE_RATE
     loop.freq = rate
     error = phase
