@@ -464,25 +464,23 @@
   endtask
 
   // A channel installed directly in CL mode starts anywhere in the whole cycle, so it takes
-  // coef_set 2 with a pull-in set 4 of its own. Its third-order term (K3 0.0086 per dump)
-  // takes the install's frequency error out of the integrators in fewer dumps, which a start
-  // near half a cycle needs, and PLL follows 3 dumps in phase lock instead of 4. Set 5 is a
-  // copy of set 3. LOCK_PLL_COUNT is one register for every channel.
+  // coef_set 2 with a pull-in set 4 of its own (K1 0.3, K2 0.17 and an FLL that removes 0.375
+  // of the frequency error per dump), and PLL follows 3 dumps in phase lock instead of 4. A C3
+  // in set 4 alone would leave its acceleration integrator ramping the frequency under set 5,
+  // which has none, so the set stays second order. Set 5 is a copy of set 3. LOCK_PLL_COUNT is
+  // one register for every channel.
   task automatic program_l2_cl_pull_in();
     /*verilator no_inline_task*/
     int carrier_k1;
     int carrier_k2;
-    int carrier_k3;
     int fll;
     int pll_on;
-    carrier_k1 = 488;
-    carrier_k2 = 1680;
-    carrier_k3 = 72;
-    fll = 1472;
+    carrier_k1 = 492;
+    carrier_k2 = 1800;
+    fll = 1230;
     pll_on = 3;
     void'($value$plusargs("cl_c1=%d", carrier_k1));
     void'($value$plusargs("cl_c2=%d", carrier_k2));
-    void'($value$plusargs("cl_c3=%d", carrier_k3));
     void'($value$plusargs("cl_f2=%d", fll));
     void'($value$plusargs("cl_pll_on=%d", pll_on));
     for (int which = 0; which < 7; which++) begin
@@ -495,7 +493,6 @@
     end
     write_gain(4, hwk_model_be_pkg::GainC1, carrier_k1, 13);
     write_gain(4, hwk_model_be_pkg::GainC2, carrier_k2, 20);
-    write_gain(4, hwk_model_be_pkg::GainC3, carrier_k3, 24);
     write_gain(4, hwk_model_be_pkg::GainF2, fll, 14);
     expect_write(RegLockPllCount, (32'(be_cfg.pll_off) << 8) | 32'(pll_on), RespOkay,
                  "LOCK_PLL_COUNT");
