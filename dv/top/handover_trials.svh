@@ -10,6 +10,8 @@
   bit              trial_placed[$];
   bit              trial_l1_failed[$];
   longint          trial_status_sample[NumChannels];
+  int              trial_winner[NumL1Channels];
+  int              trial_winner_pass[NumL1Channels];
 
   function automatic real true_code_l1(hwk_env_sat item, longint front_end_sample);
     real t;
@@ -332,6 +334,46 @@
     return (verified == truth) ? 1 : 2;
   endfunction
 
+  // Each pass's winner is logged when verification starts, with its metric, the runner-up's
+  // and the true class, and again when verification ends, so that a true class that
+  // verification rejected can be told from a wrong class that it caught.
+  function automatic void log_trial_passes();
+    /*verilator no_inline_task*/
+    foreach (trial_l2_cfg[pair]) begin
+      int chan;
+      int truth;
+      string verdict;
+      hwk_model_be_pkg::hwk_ho_chan ho;
+      if (trial_l2_cfg[pair] == null) continue;
+      chan = int'(trial_l2_cfg[pair].chan);
+      ho = be.state[chan].ho;
+
+      // winner of the search
+      if (ho.state == hwk_model_be_pkg::HoVerify && trial_winner[pair] < 0) begin
+        trial_winner[pair] = ho.hyp;
+        trial_winner_pass[pair] = int'(ho.pass);
+        truth = true_class(trial_l2[pair], search_start(chan, -1) + sample_offset);
+        $display("pair %0d pass %0d: class %0d won with metric %0d, runner-up %0d, true class %0d (%s)",
+                 pair, ho.pass, ho.hyp, ho.best, ho.runner, truth,
+                 ho.hyp == truth ? "true" : "wrong");
+        continue;
+      end
+
+      // end of its verification
+      if (trial_winner[pair] < 0 || ho.state == hwk_model_be_pkg::HoVerify) continue;
+      if (ho.state == hwk_model_be_pkg::HoTakeover || ho.state == hwk_model_be_pkg::HoTrack) begin
+        verdict = "verified";
+      end else if (ho.state == hwk_model_be_pkg::HoIdle) begin
+        verdict = "left by a loss of lock before its verification ended";
+      end else begin
+        verdict = "rejected by verification";
+      end
+      $display("pair %0d pass %0d: class %0d %s", pair, trial_winner_pass[pair],
+               trial_winner[pair], verdict);
+      trial_winner[pair] = -1;
+    end
+  endfunction
+
   // CL tracking after the half-cycle step, and the CL code against the signal at the newest latch
   function automatic void check_trial_cl(int pair);
     int chan;
@@ -508,6 +550,7 @@
     end
 
     reported = '{default: 1'b0};
+    trial_winner = '{default: -1};
     traced = '{default: 0};
     traced_l1 = '{default: 0};
     done = 1'b0;
@@ -515,6 +558,7 @@
       wait_cycles(20000);
       keep_up();
       trace_trial_dumps(traced, traced_l1);
+      log_trial_passes();
       host.read_value(RegMeasWr, value);
       expect_write(RegMeasRd, value, RespOkay, "MEAS_RD");
       open = 0;
