@@ -171,6 +171,12 @@ dump after the install, which is shorter than 20 ms. Phases half a cycle
 apart start a Costas loop alike, so the eight phases of each carrier error
 fall on every sixteenth of a cycle of the Costas range.
 
+The eight phases of the runs do not hold the slowest start. Over 64 phases
+(``--phases 64 --dumps 30``, with the model's fall back to ``LockFll`` after
+the off count) the worst of 20 seeds at 50 dB-Hz reaches ``LockPll`` from
+the 11th dump, one past the limit, and from the 10th with the on count of 3
+that the CL runs write. No CM row was run with the on count of 3.
+
 Neither change is enough alone. In the same model sweep over 20 seeds and
 20 dumps, the pull-in gains with the filter shift of 3 reach ``LockPll`` from
 the 16th dump at the latest, and the shift of 1 with the earlier gains
@@ -337,16 +343,16 @@ drives a proportional step of up to 11 Hz, the carrier overshoots by about
 0.06 cycle, and the indicator drops once more before its four dumps in a
 row. In the same model a pull-in set with K1 0.2 per dump (C1 328, shift
 13) and the other pull-in gains reaches ``LockPll`` by the 10th dump in
-every case and seed, but with no dump to spare, and three runs below try it
-on the RTL. Set 2 is shared by CM and CL channels of the same ``coef_set``, so
-such a set would be staged through its own ``coef_set``.
+every case and seed of the eight phases, but with no dump to spare, and
+three runs below tried it on the RTL.
 
 The runs ``loops_l2/l2_pull_in_cl_*`` install four CL channels each with
 the phases, carrier errors and code error of the CM runs, check them
 against the CM runs' limit of 10 dumps, and run 14 dumps so that a channel
-that misses the limit still shows when it reaches ``LockPll``.
+that misses the limit still shows when it reaches ``LockPll``. With the CM
+pull-in settings in set 2 they gave the table below on commit 1c48da6.
 
-.. list-table:: Aided CL pull-in at 50 dB-Hz, PLL limit 10 dumps
+.. list-table:: Aided CL pull-in at 50 dB-Hz with the CM pull-in settings, commit 1c48da6, PLL limit 10 dumps
    :header-rows: 1
 
    * - Carrier error
@@ -477,6 +483,72 @@ five misses within the limit, and the start at 9/16 cycle and +1 Hz (first
 e_p -0.450 cycle, near the loop's unstable point) still needs 12 dumps.
 ``l2_pull_in_cl_neg2hz_low_s24`` and no CM channel were run with it.
 
+A CL channel installed directly can take a pull-in set of its own, because
+the back end picks the set from the ``coef_set`` of the install, so the CL
+runs now stage their channels with ``coef_set`` 2 and write sets 4 and 5.
+The model sweep was repeated over 64 phases instead of 8 (``--phases 64``),
+which spreads the starts over the whole cycle in steps of 1/64 cycle, and
+with the lock unit's fall from ``LockPll`` to ``LockFll`` after the off
+count, which the model lacked before. Each start runs 30 dumps, so a
+channel that falls back after reaching ``LockPll`` counts from its later
+entry.
+
+.. list-table:: Model sweep of aided CL pull-in, 64 phases at +1 and -2 Hz, worst of 20 seeds
+   :header-rows: 1
+
+   * - Pull-in set
+     - ``LOCK_PLL_COUNT`` on
+     - PLL from dump at 50, 45 and 40 dB-Hz (worst start)
+     - Mean over the starts at 50 dB-Hz
+   * - CM pull-in (set 2: K1 0.3, K2 0.23, FLL 0.5)
+     - 4
+     - 13, 13, 29
+     - 9.8
+   * - CL pull-in (set 4: K1 0.3, K2 0.17, FLL 0.375)
+     - 4
+     - 10, 11, 13
+     - 9.0
+   * - CL pull-in
+     - 3
+     - 9, 10, 12
+     - 8.1
+
+With the on count of 4 no second-order set reaches ``LockPll`` before the
+10th dump from every start. A search over C1 from 164 to 900 (shift 13), C2
+from 0 to 4,000 (shift 20) and F2 from 0 to 3,300 (shift 14) found 10 dumps
+at best at 50 dB-Hz and 11 at 45 dB-Hz, so the gains alone leave no dump
+to spare. The limit comes from the lock states more than from the loop.
+``LockPll`` can come no earlier than the 7th dump (the first dump stores
+its sample, the next four fill the C/N0 window, code lock follows), and a
+start 0.35 cycle or more from lock overshoots by about 0.06 cycle near the
+5th dump, past the indicator's bound of 0.051 cycle (cos 2 phi of 0.8).
+Phase lock is then asserted from the 7th dump, and the on count places
+``LockPll`` at the 9th with an on count of 3 or the 10th with 4. A larger
+K1 overshoots further and a smaller one arrives later.
+
+A C3 in the pull-in set shortens the pull-in, but set 5 has no C3, so the
+acceleration integrator keeps the value it reached in pull-in and ramps the
+frequency integrator by it on every dump under set 5. With C3 72 (shift 24,
+K3 0.0086 per dump), C1 488, C2 1680 and F2 1472 the phase error drifts out
+to about 0.2 cycle after ``LockPll``, and 99 of the 128 noise-free starts
+fall back to ``LockFll`` within 30 dumps. With C3 also in set 5 (72 or 36)
+71 and 85 of them do. The CL set therefore stays second order.
+
+The chosen settings are the CL pull-in set with ``LOCK_PLL_COUNT`` 0x0A03,
+which leaves one dump to spare at 50 dB-Hz and none at 45 dB-Hz in the
+model. ``LOCK_PLL_COUNT`` is one register for every channel, so the on
+count of 3 also applies to C/A channels and to CM channels pulled in at the
+same time. For the CM pull-in set the model gives 10 dumps at worst over
+the 64 phases with it, against 11 with the on count of 4, and the handover
+runs already use 3. The CM pull-in rows were not run with it. On a C/A
+channel an on count of 3 declares PLL after 3 ms of phase lock.
+
+The sweep comes from ``python3 dv/env/hwk_loop_float.py --pull-in --cl
+--pll-on 3 --cn0-window 2 --offsets 1.0,-2.0 --pull-gains
+C1:492:13,C2:1800:20,F2:1230:14 --pli-shift 1 --dumps 30 --phases 64
+--seeds 20``, with ``--cn0`` for the lower levels and ``--pll-on 4`` or the
+CM pull-in gains for the other rows.
+
 A channel that reaches CL through the handover does not start in this
 state. The lock specification ("CL handover") lets the sequencer search and
 verify only while the lock result is ``LockPll`` with code lock, and the
@@ -484,13 +556,104 @@ takeover's half-cycle step enters the loop as e_p + 2^15 on the first CL
 dump. The phase-lock filter's I^2 - Q^2 is the same for phases half a cycle
 apart, so the step leaves the indicator and the lock state unchanged, and
 the channel enters CL tracking in ``LockPll`` on set 3. Only a later loss
-of lock puts it on set 2, whose four-quadrant pull-in is the one above.
+of lock puts it on set 2. The channel keeps the ``coef_set`` of its install
+through the handover, so it pulls in on the CM pull-in set, as the runs on
+commit 1c48da6 did, and not on the CL pull-in set.
 This follows from the specification, and no handover run was made on this
 release's RTL. The same property of the indicator means that it cannot
 tell a four-quadrant loop near half a cycle from one in lock. In the model's
 pull-ins the first 5 dumps are held in ``LockNone`` until code lock, by
 which time every start has left that region, but no run checks it at lower
 C/N0.
+
+C/N0 error
+~~~~~~~~~~
+
+The ``loops_l1/cn0_*`` runs start one C/A channel 30 Hz and 0.1 chip off
+the signal, close a C/N0 window every 64 dumps (``LOCK_CN0_WIN`` 6) and
+average the estimates that the records carry over the four windows after
+the one in which code lock is set. The signal has no data bits, so bit sync
+is never declared and the channel dumps every millisecond for the whole run.
+
+The miss of ``cn0_35_s7`` on commit 1c48da6 (33.62 dB-Hz, 1.38 dB low) has
+three causes, which the double-precision loop model run with ``--cn0-run``
+separates. The model runs the channel's loops, the generator's chip shape
+and 4-bit levels, the lock unit's indicator, lock states and moment windows,
+and the testbench's averaging, and it shares no code with the design or the
+reference model.
+
+- The generator band-limits each chip edge with a ramp of 1/8 chip on
+  either side, which costs 0.56 dB of correlation power against the
+  rectangular replica, and its 4-bit levels cost 0.09 dB. The prompt
+  therefore sees 34.35 dB-Hz when the generator is set to 35 dB-Hz, and
+  every ``cn0`` row starts 0.65 dB low. The 40 dB-Hz row read 39.30 dB-Hz.
+- A 1 ms prompt at 35 dB-Hz has a signal-to-noise ratio of 3.2, so the
+  filtered cos 2 phi of even a locked carrier averages 3.2/4.2 = 0.76, below
+  the phase-lock fraction of 0.8. The channel never reaches ``LockPll`` and
+  keeps coefficient set 0, the L1 pull-in set, whose FLL removes a quarter of
+  the frequency error per dump and whose DLL has K1 0.125 per dump. At this
+  C/N0 those gains let the carrier wander and the code jitter, and the FLL
+  can settle 500 Hz off the signal, at the false lock of the Costas FLL on
+  1 ms dumps. Both lose prompt power, and the moment estimator reads the
+  power variation as noise.
+- The moment estimate of one 64-dump window spreads by about 1.3 dB at
+  35 dB-Hz on 1 ms dumps, so the mean of four windows spreads by 0.65 dB.
+
+The shared ``LOCK_PLI`` is not involved, because the ``cn0`` runs do not
+write it and keep the reset filter shift of 3. Nothing points to the RTL
+either, since every record of the run matched the reference model.
+
+The closed loop shows the second effect. ``cn0_35_s7`` run with ``+trace`` on
+commit a51c091 with its earlier settings stayed in ``LockFll`` from code
+lock at the 66th dump on, its e_p spread over the whole Costas range, and
+the carrier rate it wrote was 139 Hz rms from the true Doppler over dumps 66
+to 168 (between +111 and -344 Hz). That run was stopped after 276 dumps and
+gave no C/N0 figure.
+
+The row now writes the slow L1 code loop of the dual-frequency runs (K1
+0.031 and K2 0.00049 per dump in both sets) and an FLL of 1/16 per dump in
+set 0, because its channel keeps the pull-in set for the whole run. The
+other ``cn0`` rows reach ``LockPll`` and keep their settings. Over 100 seeds
+of the model:
+
+.. list-table:: Loop model of ``cn0_35_s7``, 100 seeds
+   :header-rows: 1
+
+   * - Settings
+     - Seeds with the FLL 500 Hz off
+     - Carrier rate error, code error (rms, other seeds)
+     - Error against 35 dB-Hz (mean, spread)
+     - Seeds beyond 1 dB
+   * - Earlier (set 0 FLL 0.25, DLL K1 0.125)
+     - 28 (mean error -8.2 dB)
+     - 54 Hz, 0.082 chip
+     - -2.73 dB, 4.5 dB (-0.60 dB, 0.69 dB without the 28)
+     - 46
+   * - Present (set 0 FLL 0.0625, DLL K1 0.031)
+     - 0
+     - 24 Hz, 0.051 chip
+     - -0.55 dB, 0.63 dB
+     - 25, every one below
+
+The table comes from ``python3 dv/env/hwk_loop_float.py --cn0-run --cn0 35
+--pll-on 8 --cn0-window 6 --dumps 420 --seeds 100``, with ``--l1-code
+D1:128:10,D2:32:14 --l1-pull F2:256:10`` for the present settings, which no
+make target runs. Against the 34.35 dB-Hz at the prompt the present
+settings give a mean error of +0.10 dB, with 14 of the 100 seeds beyond
+1 dB. Longer windows do not bring the row inside the target against the
+generator's setting, because the 0.65 dB of the chain stays: 256-dump
+windows give -0.70 dB mean, a spread of 0.37 dB and 22 seeds of 100 beyond
+1 dB. At 40 dB-Hz with the earlier settings the model gives -0.52 dB mean,
+a spread of 0.48 dB and 17 seeds beyond 1 dB, so each ``cn0`` row is one
+draw from a spread of that size.
+
+On the RTL of commit 765ae82, with the bench of commit 5d48d22,
+``cn0_35_s7`` now passes. The channel stayed in ``LockFll`` after code lock,
+as the indicator predicts, the four windows read 35.06, 34.07, 32.58 and
+36.66 dB-Hz, and their mean of 34.59 dB-Hz is 0.41 dB below the generator's
+setting, with every record bit exact (1,742 CPU-s). The spread of the four
+windows is that of the model's single window, so the pass is one draw of
+the model's distribution and not a margin.
 
 Dual-frequency runs
 ~~~~~~~~~~~~~~~~~~~
@@ -823,9 +986,12 @@ corruption.
 
 On commit 24350bc ``s501`` to ``s509`` each verified the true class, eight
 in pass 0 after 35 L2 dumps and ``s507`` in pass 1 after 57. In ``s507`` the
-winner of pass 0 failed its first verification dump. In neither ``s507`` nor
-``s513`` does the log give which class won pass 0, so a true class that
-verification rejected cannot be told from a wrong class that it caught.
+winner of pass 0 failed its first verification dump. Both ``s507`` and
+``s513`` ran before the bench logged the winner of each pass, so for them a
+true class that verification rejected cannot be told from a wrong class
+that it caught. The bench now gives, for every pass, the winning class with
+its metric, the runner-up's metric and the true class, and whether
+verification accepted or rejected the winner.
 
 No trial on either commit verified a wrong class. Every verified CL code was
 within 0.176 composite chip of the signal at the end, against the bench's
@@ -1253,7 +1419,7 @@ register that a run does not write keeps its reset value. No run writes
 ``LFSR_POLY`` or ``LOCK_IQ_EXTRA`` (0). Only the ``l2_lock`` and
 ``l2_pull_in`` runs write ``LOCK_PLI``, with 0x1CD (phase-lock fraction
 205/256, filter shift 1), and every other run keeps its reset value 0x3CD
-(filter shift 3).
+(filter shift 3). The ``cn0`` runs keep it too.
 
 Every run that tracks a C/A channel sets ``L1_IF_RATE``, and every run that
 tracks an L2 channel sets ``L2_IF_RATE``, both to 0x40501405 (4.112 MHz in
@@ -1266,7 +1432,8 @@ with coefficient set 0 and L2 channels with set 1, so a C/A channel uses
 sets 0 (FLL pull-in) and 1 (PLL) and an L2 channel sets 2 and 3. The
 testbenches write the same words into sets 2 and 3, except in the
 ``l2_lock`` and ``l2_pull_in`` runs, whose set 2 holds the L2 pull-in
-gains. The loop and handover
+gains. The ``l2_pull_in_cl`` runs stage their CL channels with set 2, so
+those channels use sets 4 and 5. The loop and handover
 runs also stage a held C/A channel on another PRN, from whose ring stream
 the testbench finds sample index 0. It takes no part in the figures.
 
@@ -1366,9 +1533,35 @@ L2 code gains are in composite chips. F3 is 0x00000000 in every set.
      - 0x00000000
      - 0x000D03D7 at 0.5 chip, 0x000D0624 at 0.2 chip, K1 0.599
      - 0x00000000
+   * - L1 narrow FLL
+     - 0
+     - unchanged
+     - unchanged
+     - unchanged
+     - 0x000A0100, F2 0.0624
+     - unchanged
+     - unchanged
+   * - CL pull-in
+     - 4
+     - 0x000D01EC, K1 0.300
+     - 0x00140708, K2 0.171
+     - 0x00000000
+     - 0x000E04CE, F2 0.375
+     - as L2 standard
+     - as L2 standard
+   * - CL tracking
+     - 5
+     - as L2 standard
+     - as L2 standard
+     - 0x00000000
+     - 0x00000000
+     - as L2 standard
+     - as L2 standard
 
 The L1 slow code set keeps the carrier gains of the L1 pull-in and tracking
-sets and replaces their code gains.
+sets and replaces their code gains. The L1 narrow FLL replaces only F2 of
+the L1 pull-in set. The CL sets serve channels staged with ``coef_set`` 2,
+so they stand beside sets 2 and 3 of the CM channels.
 
 Tracking runs
 ~~~~~~~~~~~~~
@@ -1392,10 +1585,15 @@ and code phase against the signal.
      - ``LOCK_PLL_COUNT`` 0x0A08 (PLL after 8 dumps in phase lock, FLL
        after 10 out of it), ``LOCK_CN0_WIN`` 4 (16 dumps), ``LOCK_BS_MIN``
        255, ``LOCK_BS_CTRL`` 0x1401 (margin 1, 20 ms after alignment)
-   * - ``loops_l1/cn0_35_s7``, ``cn0_40_s8``, ``cn0_45_s9``, ``cn0_50_s10``
+   * - ``loops_l1/cn0_40_s8``, ``cn0_45_s9``, ``cn0_50_s10``
      - L1 pull-in, L1 tracking
      - As above, started 30 Hz and 0.1 chip off
      - As above with ``LOCK_CN0_WIN`` 6 (64 dumps)
+   * - ``loops_l1/cn0_35_s7``
+     - L1 pull-in with the L1 narrow FLL, L1 tracking, both with the L1
+       slow code gains
+     - As the other ``cn0`` runs
+     - As the other ``cn0`` runs
    * - ``loops_l2/l2_lock_s12``, ``l2_lock_cl_s20``, ``l2_aid_switch_s13``
      - L1 pull-in, L1 tracking, L2 standard. In the two ``l2_lock`` runs
        set 2 then takes the L2 pull-in words of the README (``COEF_C2``
@@ -1412,12 +1610,15 @@ and code phase against the signal.
        0x1401, and ``LOCK_PLI`` 0x1CD in the two ``l2_lock`` runs
    * - ``loops_l2/l2_pull_in_*``, ``l2_pull_in_cl_*``
      - L1 pull-in, L1 tracking, L2 standard, with set 2 replaced by L2
-       pull-in
+       pull-in. The CL runs also write CL pull-in and CL tracking into sets
+       4 and 5
      - Four C/A channels on one satellite as in ``l2_lock_s12``, each
        aiding its own L2 channel, installed in CM or CL mode as the run name
        says in one block, 0.2 chip off, with the carrier error and phases
-       of "Aided CM pull-in" and "Aided CL pull-in"
-     - As ``l2_lock_s12``, with ``LOCK_PLI`` 0x1CD
+       of "Aided CM pull-in" and "Aided CL pull-in". The CL channels are
+       staged with ``coef_set`` 2
+     - As ``l2_lock_s12``, with ``LOCK_PLI`` 0x1CD, and ``LOCK_PLL_COUNT``
+       0x0A03 in the CL runs
    * - ``loops_l2/l2_code_bias_cm_s14``, ``l2_code_bias_cl_s15``,
        ``l2_code_bias_cm_frac_s17``, ``l2_code_bias_cl_frac_s18``
      - L1 pull-in, L1 tracking, L2 first-order code
@@ -1652,8 +1853,9 @@ could not end before the stop and were not started. The other FFT, top,
 lock and unit rows were not reached, and the handover rows were not run.
 
 ``cn0_35_s7`` gave 0.56 dB on the RTL of commit 9d8dd7d. On commit 1c48da6
-its channel does not reach phase lock at 35 dB-Hz, and the cause was not
-examined.
+its channel did not reach phase lock at 35 dB-Hz. "C/N0 error" gives the
+causes and the settings with which the row passes on the RTL of commit
+765ae82.
 
 The rows below were last run on the RTL of commit b5bbc94 and were not
 repeated on commit 1c48da6. Every other row of ``make accept`` keeps the

@@ -1124,7 +1124,11 @@ pass 1, no wrong class reaches the takeover, and every dump, write-back,
 latch, record and status read matches the model. The log gives the drawn
 PRN, Doppler and true class, the L1 dump that completed the L1 staging,
 every search start with the true class at its E0, and the outcome in
-``FIGURE design_handover_found``.
+``FIGURE design_handover_found``. When a pass enters verification, the log
+gives the winning class with its metric, the runner-up's metric and the
+true class, and when verification ends, whether the winner was verified,
+rejected, or left by a loss of lock. A true class that verification
+rejected is then told apart from a wrong class that it caught.
 
 The ``l1_trials`` run repeats the L1 staging of ``+l1_sync`` on the channel
 and back-end models alone, one seed per trial, with a PRN, Doppler and code
@@ -1335,12 +1339,36 @@ The runs program the pull-in settings of ``program_l2_pull_in``:
      - on 4, off 10, windows of 4 dumps
      - as in the other closed-loop runs
 
+With ``+cl`` the runs also program ``program_l2_cl_pull_in`` and install
+the L2 channels with ``coef_set`` 2:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - Set 4 (``LockNone``, ``LockFll``)
+     - C1 492 (shift 13), C2 1800 (shift 20), F2 1230 (shift 14), the code
+       gains of set 2
+     - K1 0.3, K2 0.17 and an FLL that removes 0.375 of the frequency error
+       per dump, chosen with the loop model for starts anywhere in the whole
+       cycle
+   * - Set 5 (``LockPll``)
+     - a copy of set 3
+     - unchanged
+   * - ``LOCK_PLL_COUNT``
+     - on 3, off 10
+     - PLL one dump sooner after the indicator asserts
+
 Every L2 dump, write-back, latch and record is compared with the model, and
 the 60/77 split is checked at every epoch of every pair. A run fails when a
 CM channel does not stay in ``LockPll`` from dump ``+pll_limit`` (10) to the
 end, and it reports the dump from which each channel stays in PLL in
 ``FIGURE l2_pull_in`` (``FIGURE l2_pull_in_cl`` with ``+cl``). ``l2_lock_s12``
-and its CL variant ``l2_lock_cl_s20`` write the same settings. The CL runs
+and its CL variant ``l2_lock_cl_s20`` write the settings of
+``program_l2_pull_in``, and ``l2_lock_cl_s20`` installs its CL channel with
+``coef_set`` 1 on them. The CL runs
 use the same limit of 10 dumps and run 14 dumps, so that a channel that
 misses the limit still shows when it reaches ``LockPll``. Phases half a
 cycle apart are distinct for the four-quadrant loop, so the eight phases of
@@ -1353,17 +1381,30 @@ correlator::
         --offsets 1.0,-2.0 --pull-gains C2:2400:20,F2:1640:14 --pli-shift 1 --seeds 20
 
 It runs the loop equations of both sets, the lock unit's phase-lock filter
-and lock states, and code lock after the first C/N0 window, with ideal
-aiding and the noise of the given C/N0 on each prompt. Without
-``--pull-gains`` and ``--pli-shift`` it runs the earlier settings. With
-``--cl`` the phase and frequency discriminators are four-quadrant, as on a
-CL channel.
+and lock states with both counts of ``LOCK_PLL_COUNT``, and code lock after
+the first C/N0 window, with ideal aiding and the noise of the given C/N0 on
+each prompt. Without ``--pull-gains`` and ``--pli-shift`` it runs the
+earlier settings. With ``--cl`` the phase and frequency discriminators are
+four-quadrant, as on a CL channel, and ``--phases 64`` spreads the starts
+over the whole cycle more finely than the runs do.
 
 With ``--pli-hold`` the model runs the phase-lock filter and lock states
 alone on the noisy prompts of a carrier with no phase error, for C/A dumps
 of 1 ms and 20 ms and for CM dumps, and gives the share of dumps in
 ``LockPll`` for each filter shift of ``--hold-shifts``. The comparison of
 the shifts in "Aided CM pull-in" of the results comes from it.
+
+With ``--cn0-run`` the model runs the C/A channel of the ``cn0`` runs on
+1 ms dumps from its staged carrier and code errors, for ``--seeds`` noise
+seeds at ``--cn0``. The prompt, early and late arms take the correlation
+of the generator's band-limited chips with the rectangular replica and the
+signal-to-noise loss of its 4-bit levels, with the noise of the three arms
+correlated as their spacing gives. The lock unit's indicator, lock states,
+moment windows and code lock follow the lock specification in floating
+point, and the estimates are averaged over the windows in force at the
+100 Hz epochs of the testbench's measurement span. ``--l1-code`` and
+``--l1-pull`` replace the code gains of both L1 sets and the gains of the
+pull-in set.
 
 Dual-frequency loops
 --------------------

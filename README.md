@@ -127,7 +127,8 @@ acceptance run writes.
 | Steady-state code error, same run | 0.002 chip | 0.00067 chip rms, from commit 7da96c1 (not repeated) | `make accept`, `loops_l1/steady_rate5_s4` |
 | Steady-state errors at zero Doppler rate | 0.001 cycle, 0.002 chip | 0.000081 cycle mean, 0.0011 chip rms, from commit 9d8dd7d (not repeated) | `make accept`, `loops_l1/steady_rate0_s5` |
 | Code bias across sub-sample delays, zero code Doppler, 1/16-sample steps | 0.002 chip | 0.0013 chip worst, from commit 7da96c1 (not repeated) | `make accept`, `loops_l1/code_bias_low_s6`, `loops_l1/code_bias_high_s6` |
-| C/N0 error, whole tracking chain, at 35, 40, 45 and 50 dB-Hz | 1 dB | missed at 35 dB-Hz: 1.38 dB (33.62 dB-Hz, channel in FLL without phase lock), 0.70 dB at 40 dB-Hz, on commit 1c48da6; 0.86 and 0.69 dB at 45 and 50 dB-Hz from commit 9d8dd7d (not repeated) | `make accept`, `loops_l1/cn0_35_s7` to `loops_l1/cn0_50_s10` |
+| C/N0 error, whole tracking chain, at 35 dB-Hz, with the narrow pull-in FLL and slow code loop of the host settings below | 1 dB | 0.41 dB (34.59 dB-Hz, channel in FLL as the indicator gives at 35 dB-Hz on 1 ms dumps), every record bit exact, on commit 5d48d22 with the RTL of commit 765ae82 (1.38 dB with the earlier settings on commit 1c48da6) | `make accept`, `loops_l1/cn0_35_s7` |
+| Same, at 40, 45 and 50 dB-Hz | 1 dB | 0.70 dB at 40 dB-Hz on commit 1c48da6; 0.86 and 0.69 dB at 45 and 50 dB-Hz from commit 9d8dd7d (not repeated) | `make accept`, `loops_l1/cn0_40_s8` to `loops_l1/cn0_50_s10` |
 | C/N0 error, 35 to 50 dB-Hz, lock unit alone | 1 dB | 0.59 dB worst window with 20 ms dumps (80 windows), 0.81 dB with 1 ms dumps (160 windows), from commit 0b90ec1 (not repeated) | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
 | Phase-lock indicator on both bands with the prompt shift per dump length (`LOCK_IQ_EXTRA` x2 = 3), 50 and 85 dB-Hz | same indicator on both bands | C/A and L2 in phase lock on 40 of 40 settled dumps at both levels (L2 on 0 of 40 with x2 = 0) | `make test`, `lock/iq_band_s1` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
@@ -189,10 +190,12 @@ acceptance run writes.
 
 Aided CM pull-in meets its limit of 10 dumps at 50 dB-Hz with the host
 settings below, which `program_l2_pull_in` of the loop benches writes. The
-same settings pull in a channel installed directly in CL mode. The L2
-channel is installed with `coef_set` 1, so it takes set 2 in `LockNone`
-and `LockFll` and set 3 in `LockPll`. `doc/results.rst` ("Aided CM
-pull-in", "Aided CL pull-in") gives the analysis.
+L2 channel is installed with `coef_set` 1, so it takes set 2 in `LockNone`
+and `LockFll` and set 3 in `LockPll`. A channel installed directly in CL
+mode is staged with `coef_set` 2 instead and takes sets 4 and 5, which
+`program_l2_cl_pull_in` writes with `LOCK_PLL_COUNT` 0xA03.
+`doc/results.rst` ("Aided CM pull-in", "Aided CL pull-in") gives the
+analysis.
 
 | Register | Value | Use |
 |---|---|---|
@@ -200,8 +203,11 @@ pull-in", "Aided CL pull-in") gives the analysis.
 | `COEF_C1[3]`, `COEF_C2[3]` | 492 (shift 13), 315 (shift 20) | tracking: K1 0.3 and K2 0.03 per dump |
 | `COEF_D1`, `COEF_D2` of sets 2 and 3 | 410 (shift 13), 168 (shift 20) | code loop, K1 0.25 and K2 0.016 per dump |
 | `COEF_C3`, `COEF_F3` of sets 2 and 3, `COEF_F2[3]` | 0 | |
+| `COEF_C1[4]`, `COEF_C2[4]`, `COEF_F2[4]` | 492 (shift 13), 1800 (shift 20), 1230 (shift 14) | CL pull-in: K1 0.3 and K2 0.17 per dump, FLL that removes 0.375 of the frequency error per dump |
+| set 5, and the code gains of set 4 | the words of set 3 and of set 2 | CL tracking as CM tracking |
+| `COEF_C3[4]`, `COEF_F3[4]` | 0 | |
 | `LOCK_PLI` | 0x1CD | fraction 205, filter shift 1 |
-| `LOCK_PLL_COUNT` | 0xA04 | on 4, off 10 |
+| `LOCK_PLL_COUNT` | 0xA04, or 0xA03 with CL pull-in | on 4 (3), off 10 |
 | `LOCK_CN0_WIN` | 2 | windows of 4 dumps |
 | `LOCK_IQ_SHIFT`, `LOCK_IQ_EXTRA`, `LOCK_CODE_THR` | reset values | |
 
@@ -209,9 +215,12 @@ With the tracking gains in set 2 and `LOCK_PLI` at its reset value the
 channel stays in `LockFll` from some starting phases, as
 `loops_l2/l2_lock_s12` did on this release's RTL before these settings and
 `loops_l2/l2_lock_cl_s20` did on a CL channel.
-The settings are host values and need no RTL change. `LOCK_PLI` is one
-register for both bands, and `doc/results.rst` gives the reason its shift
-of 1 is kept for C/A channels too.
+The settings are host values and need no RTL change. `LOCK_PLI` and
+`LOCK_PLL_COUNT` are one register each for both bands, and
+`doc/results.rst` gives the reason the shift of 1 is kept for C/A channels
+too. A pull-in set must not carry a C3 that its tracking set lacks,
+because the acceleration integrator then keeps its last value under the
+tracking set and ramps the carrier frequency by it on every dump.
 
 The other tracking targets are met under the host settings below, which
 their runs write and which a station can use as they are. The coefficient
@@ -224,7 +233,8 @@ register words. A register not named keeps its reset value, so
 | Targets | Loop gains | Arm spacing (`STG_SPACING`) | `LOCK_SLIP_THR` | `LOCK_CODE_COUNT` | Other lock registers | Runs |
 |---|---|---|---|---|---|---|
 | L1 steady-state carrier and code errors, L1 code bias | L1 pull-in (set 0), L1 tracking (set 1) | 0x04000200 (0.5 chip) | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 4 | `loops_l1/steady_*`, `code_bias_*` |
-| C/N0 error, whole tracking chain | as above | 0x04000200 | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 6 | `loops_l1/cn0_*` |
+| C/N0 error, whole tracking chain, 40 to 50 dB-Hz | as above | 0x04000200 | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 6 | `loops_l1/cn0_40_s8` to `cn0_50_s10` |
+| C/N0 error at 35 dB-Hz | L1 pull-in with the L1 narrow FLL (set 0), L1 tracking (set 1), both with L1 slow code | 0x04000200 | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 6 | `loops_l1/cn0_35_s7` |
 | Dual-frequency carrier and code errors with the ionospheric term | L1 slow code (sets 0 and 1), L2 narrow arms (sets 2 and 3) | C/A 0x04000200, CM 0x04000080 (0.125 chip) | reset | reset | `LOCK_IQ_SHIFT` 13, `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 4 | `loops_l2/tec_l1_code_s16` |
 | Same with the fast ionospheric term | L1 slow code, L2 slow code (sets 2 and 3) | as above | reset | reset | as above | `loops_l2/tec_iono_fast_dll_s16` |
 | CL jitter, no slip in a 15 dB fade, slip flag on a step past capture | L1 pull-in and tracking, then L1 tracking in set 0 once L2 is committed, L2 wide (sets 2 and 3) | 0x04000200 | 0x4000 (1/4 cycle) | 2 | `LOCK_CODE_THR` 0x15001800, `LOCK_PLL_COUNT` 0x0A04, `LOCK_CN0_WIN` 2 | `loops_l2/scint_cl_s19` |
@@ -808,9 +818,10 @@ reported and do not fail `make test`.
   of commit 24350bc, which has changed since. The acceptance figure of 18
   of 20 through the top is therefore neither shown nor missed. A trial
   takes 2,100 to 3,400 CPU-s. In `s507` and `s513` the winner of pass 0
-  failed verification, and the bench does not log which class won, so a
-  true class that verification rejected cannot be told from a wrong class
-  that it caught.
+  failed verification. Both ran before the bench logged each pass's
+  winning class with its metric, the runner-up's and the true class, so
+  for them a true class that verification rejected cannot be told from a
+  wrong class that it caught, and neither was run again.
 - The staged trials start both channels on the signal's code, Doppler and
   carrier phase, run the L1 channel on the L2 loop sets, and give its
   signal data bits that change sign at every bit edge. Random data bits
@@ -820,12 +831,18 @@ reported and do not fail `make test`.
   `design_trials_38db_s413_p4`) were not run, and their cost of up to
   6,000 CPU-s each is an estimate. The L1 staging on the models alone
   (`l1_trials_38db_s700`) ran for 4 of its 20 trials.
-- C/N0 at 35 dB-Hz misses on commit 1c48da6 (`loops_l1/cn0_35_s7`): the
-  C/A channel, started 30 Hz and 0.1 chip off with `LOCK_CN0_WIN` 6, stays
-  in `LockFll` without phase lock, and the four windows read 33.62 dB-Hz
-  against the 35.0 dB-Hz of the generator (1.38 dB against 1 dB), while
-  every record matches the model. The row gave 0.56 dB at commit 9d8dd7d.
-  The cause was not examined.
+- The whole-chain C/N0 rows (`loops_l1/cn0_*`) pass or miss 1 dB by
+  chance. The generator's band-limited chips and 4-bit levels put the
+  prompt 0.65 dB below the generator's setting, and the mean of four
+  64-dump windows of 1 ms spreads by 0.5 to 0.65 dB. At 35 dB-Hz the loop
+  model puts 25 of 100 seeds beyond 1 dB with the present settings, every
+  one low, and at 40 dB-Hz 17 of 100 with the earlier ones. `cn0_35_s7`
+  read 0.41 dB low with the present settings. With the earlier ones its
+  channel kept the L1 pull-in set (FLL 0.25 and DLL K1 0.125 per 1 ms dump)
+  because the 1 ms indicator cannot pass 0.8 at 35 dB-Hz, and in the model
+  that FLL settles 500 Hz off in 28 of 100 seeds. A station whose C/A
+  channels keep the pull-in set on 1 ms dumps at low C/N0 has the same
+  hazard. The rows at 40 to 50 dB-Hz were not repeated.
 - `make accept` ran only in part on commit 1c48da6, two runs at a time in
   order of priority until 05:05 machine time. The seven dual-frequency rows
   (`loops_l2/tec_*`), `loops_l1/cn0_35_s7` and `cn0_40_s8`,
