@@ -549,6 +549,126 @@ C1:492:13,C2:1800:20,F2:1230:14 --pli-shift 1 --dumps 30 --phases 64
 --seeds 20``, with ``--cn0`` for the lower levels and ``--pll-on 4`` or the
 CM pull-in gains for the other rows.
 
+The four CL rows were run again with these settings, on the bench of
+commit c5d56a8 and the RTL of commit 765ae82:
+
+.. list-table:: Aided CL pull-in at 50 dB-Hz with the CL pull-in settings, PLL limit 10 dumps
+   :header-rows: 1
+
+   * - Carrier error
+     - Phase (cycle)
+     - First e_p (cycle)
+     - PLL from dump
+     - Model, worst of 20 seeds
+     - Run
+   * - +1 Hz
+     - 0
+     - +0.0113
+     - 7
+     - 7
+     - ``l2_pull_in_cl_1hz_low_s23``
+   * - +1 Hz
+     - 0.125
+     - +0.1298
+     - 7
+     - 7
+     - ``l2_pull_in_cl_1hz_low_s23``
+   * - +1 Hz
+     - 0.25
+     - +0.2548
+     - 7
+     - 8
+     - ``l2_pull_in_cl_1hz_low_s23``
+   * - +1 Hz
+     - 0.375
+     - +0.3974
+     - 8
+     - 9
+     - ``l2_pull_in_cl_1hz_low_s23``
+   * - +1 Hz
+     - 0.5625
+     - -0.4262
+     - 8
+     - 8
+     - ``l2_pull_in_cl_1hz_high_s23``
+   * - +1 Hz
+     - 0.6875
+     - -0.3076
+     - 8
+     - 8
+     - ``l2_pull_in_cl_1hz_high_s23``
+   * - +1 Hz
+     - 0.8125
+     - -0.1826
+     - 7
+     - 8
+     - ``l2_pull_in_cl_1hz_high_s23``
+   * - +1 Hz
+     - 0.9375
+     - -0.0401
+     - 7
+     - 7
+     - ``l2_pull_in_cl_1hz_high_s23``
+   * - -2 Hz
+     - 0
+     - -0.0123
+     - 7
+     - 7
+     - ``l2_pull_in_cl_neg2hz_low_s24``
+   * - -2 Hz
+     - 0.125
+     - +0.1147
+     - 7
+     - 8
+     - ``l2_pull_in_cl_neg2hz_low_s24``
+   * - -2 Hz
+     - 0.25
+     - +0.2381
+     - 8
+     - 9
+     - ``l2_pull_in_cl_neg2hz_low_s24``
+   * - -2 Hz
+     - 0.375
+     - +0.3615
+     - 8
+     - 8
+     - ``l2_pull_in_cl_neg2hz_low_s24``
+   * - -2 Hz
+     - 0.5625
+     - -0.4499
+     - 9
+     - 9
+     - ``l2_pull_in_cl_neg2hz_high_s24``
+   * - -2 Hz
+     - 0.6875
+     - -0.3228
+     - 8
+     - 9
+     - ``l2_pull_in_cl_neg2hz_high_s24``
+   * - -2 Hz
+     - 0.8125
+     - -0.1995
+     - 8
+     - 8
+     - ``l2_pull_in_cl_neg2hz_high_s24``
+   * - -2 Hz
+     - 0.9375
+     - -0.0760
+     - 7
+     - 7
+     - ``l2_pull_in_cl_neg2hz_high_s24``
+
+Every channel reaches ``LockPll`` by the 9th dump and stays in it to the
+end of its 14 dumps with phase lock asserted at the last dump, and every
+dump, write-back, latch and record matches the model (259 records and the
+60/77 split at 112 epochs in the +1 Hz runs, 268 and 116 in the -2 Hz
+runs). The slowest start is the one nearest half a cycle (-0.450 cycle at
+-2 Hz, 9 dumps), and no run differs from the model by more than one dump.
+The final L2 carrier error that the bench checks against 2 Hz reads 0.40 to
+0.91 Hz. A run of four pairs took 1,785 to 1,908 CPU-s on a machine loaded
+with other runs.
+
+
 A channel that reaches CL through the handover does not start in this
 state. The lock specification ("CL handover") lets the sequencer search and
 verify only while the lock result is ``LockPll`` with code lock, and the
@@ -1889,6 +2009,51 @@ On the RTL of commit 1c48da6, which has every RTL change of this release,
 ``loops_l2/l2_lock_s12`` (900 CPU-s) and ``l2_lock_cl_s20`` (1,367 CPU-s)
 pass with the pull-in settings, and the four ``loops_l2/l2_pull_in_cl``
 rows ran as "Aided CL pull-in" gives, two at a time beside a layout run.
+
+The rows below ran with the bench of commit 5d48d22 (``cn0_35_s7``) or
+c5d56a8 (the CL rows) on the RTL of commit 765ae82, which is the RTL of
+this release, each with the simulator arguments of its ``make accept``
+line, the run command of ``dv/run_tests.sh`` and the 7,200 s limit, two at
+a time on a machine loaded with a layout run and other simulations.
+
+.. list-table:: Acceptance rows run on the RTL of commit 765ae82
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Figures
+     - CPU-s
+   * - ``loops_l1/cn0_35_s7``
+     - passes
+     - 34.59 dB-Hz against 35.0 dB-Hz (error 0.41 dB), channel in
+       ``LockFll``, every record bit exact
+     - 1,742
+   * - ``loops_l2/l2_pull_in_cl_1hz_low_s23``
+     - passes
+     - PLL from dumps 7, 7, 7 and 8, 259 records bit exact
+     - 1,806
+   * - ``loops_l2/l2_pull_in_cl_1hz_high_s23``
+     - passes
+     - PLL from dumps 8, 8, 7 and 7, 259 records bit exact
+     - 1,785
+   * - ``loops_l2/l2_pull_in_cl_neg2hz_low_s24``
+     - passes
+     - PLL from dumps 7, 7, 8 and 8, 268 records bit exact
+     - 1,798
+   * - ``loops_l2/l2_pull_in_cl_neg2hz_high_s24``
+     - passes
+     - PLL from dumps 9, 8, 8 and 7, 268 records bit exact
+     - 1,908
+
+A short staged trial, ``+test=design_trials +pairs=1 +staged +cn0=50
++periods=2 +min_found=0 +seed=300`` on ``tb_l2_handover``, which no make
+target runs, checked the log of each pass on the bench of commit c5d56a8.
+It printed class 20 as the winner of pass 0 with metric 1,073,680,133
+against a runner-up of 7,411,969, the true class 20, and then its
+verification, and it passed (1,707 CPU-s). The same line without the word
+that named the class true or wrong is in the bench now. No CM pull-in row,
+``l2_lock_s12``, ``l2_lock_cl_s20`` or ``loops/l2_pull_in_hard_s21`` was
+run again.
 
 Test cost
 ---------

@@ -353,9 +353,8 @@
         trial_winner[pair] = ho.hyp;
         trial_winner_pass[pair] = int'(ho.pass);
         truth = true_class(trial_l2[pair], search_start(chan, -1) + sample_offset);
-        $display("pair %0d pass %0d: class %0d won with metric %0d, runner-up %0d, true class %0d (%s)",
-                 pair, ho.pass, ho.hyp, ho.best, ho.runner, truth,
-                 ho.hyp == truth ? "true" : "wrong");
+        $display("pair %0d pass %0d: class %0d won with metric %0d, runner-up %0d, true class %0d",
+                 pair, ho.pass, ho.hyp, ho.best, ho.runner, truth);
         continue;
       end
 

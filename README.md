@@ -140,10 +140,10 @@ acceptance run writes.
 | Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 8, 8, 8 and 8 on commit 496ec94 (not repeated) | `make accept`, `loops_l2/l2_pull_in_neg2hz_high_s22` |
 | Same, carrier error +1 Hz, one pair at 1/4 cycle (the slowest phase of the runs above), 10 dumps at 2 core cycles per sample | PLL by dump 10 | PLL from dump 8 on the present RTL (commit 1c48da6, first e_p +0.222 cycle), 318 and 294 CPU-s in two runs (dump 9 on the RTL of the CM runs above) | `make test`, `loops/l2_pull_in_hard_s21` |
 | Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, with the pull-in settings below, every dump, latch, write-back and record bit exact | | passes on the present RTL: first e_p -0.422 cycle, PLL from the 12th of 24 dumps, 148 records. With the tracking gains in set 2 and the reset `LOCK_PLI` it ended in FLL on commit b5bbc94 | `make accept`, `loops_l2/l2_lock_cl_s20` |
-| Aided CL pull-in at 50 dB-Hz with the pull-in settings below after a direct CL install, carrier error +1 Hz at install, phases 0, 1/8, 1/4 and 3/8 cycle, four pairs in one run, every dump, latch, write-back and record bit exact | PLL by dump 10 | missed: PLL from dumps 7, 7, 11 and 12 on the present RTL (commit 1c48da6), 1,008 CPU-s | `make accept`, `loops_l2/l2_pull_in_cl_1hz_low_s23` |
-| Same, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | missed: PLL from dumps 13, 9, 8 and 7 on the present RTL, 1,053 CPU-s | `make accept`, `loops_l2/l2_pull_in_cl_1hz_high_s23` |
-| Same, carrier error -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 8, 8, 9 and 9 on the present RTL, 1,096 CPU-s | `make accept`, `loops_l2/l2_pull_in_cl_neg2hz_low_s24` |
-| Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | missed: PLL from dumps 12, 11, 9 and 7 on the present RTL, 1,046 CPU-s | `make accept`, `loops_l2/l2_pull_in_cl_neg2hz_high_s24` |
+| Aided CL pull-in at 50 dB-Hz with the CL pull-in settings below after a direct CL install, carrier error +1 Hz at install, phases 0, 1/8, 1/4 and 3/8 cycle, four pairs in one run, every dump, latch, write-back and record bit exact | PLL by dump 10 | PLL from dumps 7, 7, 7 and 8 on commit c5d56a8 with the RTL of commit 765ae82, 1,806 CPU-s (7, 7, 11 and 12 with the CM pull-in settings on commit 1c48da6) | `make accept`, `loops_l2/l2_pull_in_cl_1hz_low_s23` |
+| Same, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 8, 8, 7 and 7, 1,785 CPU-s (13, 9, 8 and 7 on commit 1c48da6) | `make accept`, `loops_l2/l2_pull_in_cl_1hz_high_s23` |
+| Same, carrier error -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 7, 7, 8 and 8, 1,798 CPU-s (8, 8, 9 and 9 on commit 1c48da6) | `make accept`, `loops_l2/l2_pull_in_cl_neg2hz_low_s24` |
+| Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 9, 8, 8 and 7, 1,908 CPU-s (12, 11, 9 and 7 on commit 1c48da6) | `make accept`, `loops_l2/l2_pull_in_cl_neg2hz_high_s24` |
 | L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0021 Hz off, +0.0015 Hz on, every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00015 worst), 0.00056 chip rms (0.0010 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000063 cycle rms (0.00013 worst), 0.00081 chip rms (0.0017 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
@@ -760,26 +760,25 @@ reported and do not fail `make test`.
   C/A carrier held in PLL at least as well as with the reset shift, but a
   shorter filter can also declare PLL sooner on a carrier that is not yet
   locked, and no closed-loop run checks that below 50 dB-Hz.
-- Aided CL pull-in after a direct CL install misses the limit of 10 dumps
-  of the CM runs from some phases. With the L2 pull-in settings above
-  `loops_l2/l2_pull_in_cl_1hz_low_s23` reaches PLL from dumps 11 and 12 at
-  1/4 and 3/8 cycle and `l2_pull_in_cl_1hz_high_s23` from dump 13 at 9/16
-  cycle, at +1 Hz, and `l2_pull_in_cl_neg2hz_high_s24` from dumps 12 and
-  11 at 9/16 and 11/16 cycle, at -2 Hz. Every dump, latch and record
-  matches the model. A CL channel can start anywhere in the whole cycle,
-  and from the larger starts its carrier overshoots by about 0.06 cycle
-  and the phase-lock indicator drops once more before its four dumps in a
-  row. The loop model gives up to 12 dumps and reaches 10 with K1 0.2 in
-  a pull-in set of its own `coef_set`, with no dump to spare. Three of the
-  runs repeated by hand with K1 0.2 in set 2 (`+pull_c1=328`) bring four
-  of the five misses within the limit, bit exact, and the start at 9/16
-  cycle and +1 Hz still needs 12 dumps. No CM channel was run with it.
-  `loops_l2/l2_lock_cl_s20`, which ended in FLL on commit b5bbc94
-  because it kept the tracking gains in set 2 and the reset `LOCK_PLI`,
-  passes with the pull-in settings. The phase-lock indicator is the same
-  for phases half a cycle apart, so it cannot tell a four-quadrant loop near
-  its unstable point from one in lock. No CL pull-in was run below
-  50 dB-Hz.
+- Aided CL pull-in after a direct CL install meets the limit of 10 dumps
+  with the CL pull-in set (`coef_set` 2) and `LOCK_PLL_COUNT` 0xA03, from
+  dump 9 at worst in the four `loops_l2/l2_pull_in_cl` rows, bit exact. The
+  loop model over 64 phases leaves one dump to spare at 50 dB-Hz, none at
+  45 dB-Hz and needs 12 dumps at 40 dB-Hz. With the on count of 4 no
+  second-order gain set reaches it with a dump to spare, and a C3 in the
+  pull-in set alone leaves the acceleration integrator ramping the
+  frequency under the tracking set. `LOCK_PLL_COUNT` is one register, so the
+  on count of 3 also holds for C/A channels and for CM pull-in, whose rows
+  (`l2_pull_in_*`, `l2_lock_s12`, `loops/l2_pull_in_hard_s21`) ran with 4
+  and were not repeated. Over 64 phases the model gives the CM pull-in
+  11 dumps at worst with 4 and 10 with 3, so the eight phases of the CM
+  rows miss its slowest start. `l2_lock_cl_s20` still installs its CL
+  channel with `coef_set` 1. A channel that reaches CL through the handover
+  keeps `coef_set` 1, so after a loss of lock it pulls in on the CM pull-in
+  set, which the model gives 13 dumps at worst. The phase-lock indicator is
+  the same for phases half a cycle apart, so it cannot tell a four-quadrant
+  loop near its unstable point from one in lock. No CL pull-in was run
+  below 50 dB-Hz.
 - The final L2 carrier error that the loop benches check against 2 Hz
   reads 0.2 to 1.8 Hz in magnitude on channels that are in PLL with a
   steady phase error (1.73 Hz in `l2_lock_s12`), and the four channels of
