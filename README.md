@@ -127,7 +127,8 @@ acceptance run writes.
 | Steady-state code error, same run | 0.002 chip | 0.00067 chip rms, from commit 7da96c1 (not repeated) | `make accept`, `loops_l1/steady_rate5_s4` |
 | Steady-state errors at zero Doppler rate | 0.001 cycle, 0.002 chip | 0.000081 cycle mean, 0.0011 chip rms, from commit 9d8dd7d (not repeated) | `make accept`, `loops_l1/steady_rate0_s5` |
 | Code bias across sub-sample delays, zero code Doppler, 1/16-sample steps | 0.002 chip | 0.0013 chip worst, from commit 7da96c1 (not repeated) | `make accept`, `loops_l1/code_bias_low_s6`, `loops_l1/code_bias_high_s6` |
-| C/N0 error, whole tracking chain, at 35, 40, 45 and 50 dB-Hz | 1 dB | missed at 35 dB-Hz: 1.38 dB (33.62 dB-Hz, channel in FLL without phase lock), 0.70 dB at 40 dB-Hz, on commit 1c48da6; 0.86 and 0.69 dB at 45 and 50 dB-Hz from commit 9d8dd7d (not repeated) | `make accept`, `loops_l1/cn0_35_s7` to `loops_l1/cn0_50_s10` |
+| C/N0 error, whole tracking chain, at 35 dB-Hz, with the narrow pull-in FLL and slow code loop of the host settings below | 1 dB | 0.41 dB (34.59 dB-Hz, channel in FLL as the indicator gives at 35 dB-Hz on 1 ms dumps), every record bit exact, on commit 5d48d22 with the RTL of commit 765ae82 (1.38 dB with the earlier settings on commit 1c48da6) | `make accept`, `loops_l1/cn0_35_s7` |
+| Same, at 40, 45 and 50 dB-Hz | 1 dB | 0.70 dB at 40 dB-Hz on commit 1c48da6; 0.86 and 0.69 dB at 45 and 50 dB-Hz from commit 9d8dd7d (not repeated) | `make accept`, `loops_l1/cn0_40_s8` to `loops_l1/cn0_50_s10` |
 | C/N0 error, 35 to 50 dB-Hz, lock unit alone | 1 dB | 0.59 dB worst window with 20 ms dumps (80 windows), 0.81 dB with 1 ms dumps (160 windows), from commit 0b90ec1 (not repeated) | `make accept`, `lock/cn0_20ms_long`, `lock/cn0_1ms_long` |
 | Phase-lock indicator on both bands with the prompt shift per dump length (`LOCK_IQ_EXTRA` x2 = 3), 50 and 85 dB-Hz | same indicator on both bands | C/A and L2 in phase lock on 40 of 40 settled dumps at both levels (L2 on 0 of 40 with x2 = 0) | `make test`, `lock/iq_band_s1` |
 | Closed-loop pull-in from 200 Hz and 0.3 chip, bit sync on the right millisecond, bit exact against the model | | passes | `make test`, `loops/closed_loop_s1` |
@@ -139,10 +140,10 @@ acceptance run writes.
 | Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 8, 8, 8 and 8 on commit 496ec94 (not repeated) | `make accept`, `loops_l2/l2_pull_in_neg2hz_high_s22` |
 | Same, carrier error +1 Hz, one pair at 1/4 cycle (the slowest phase of the runs above), 10 dumps at 2 core cycles per sample | PLL by dump 10 | PLL from dump 8 on the present RTL (commit 1c48da6, first e_p +0.222 cycle), 318 and 294 CPU-s in two runs (dump 9 on the RTL of the CM runs above) | `make test`, `loops/l2_pull_in_hard_s21` |
 | Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, with the pull-in settings below, every dump, latch, write-back and record bit exact | | passes on the present RTL: first e_p -0.422 cycle, PLL from the 12th of 24 dumps, 148 records. With the tracking gains in set 2 and the reset `LOCK_PLI` it ended in FLL on commit b5bbc94 | `make accept`, `loops_l2/l2_lock_cl_s20` |
-| Aided CL pull-in at 50 dB-Hz with the pull-in settings below after a direct CL install, carrier error +1 Hz at install, phases 0, 1/8, 1/4 and 3/8 cycle, four pairs in one run, every dump, latch, write-back and record bit exact | PLL by dump 10 | missed: PLL from dumps 7, 7, 11 and 12 on the present RTL (commit 1c48da6), 1,008 CPU-s | `make accept`, `loops_l2/l2_pull_in_cl_1hz_low_s23` |
-| Same, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | missed: PLL from dumps 13, 9, 8 and 7 on the present RTL, 1,053 CPU-s | `make accept`, `loops_l2/l2_pull_in_cl_1hz_high_s23` |
-| Same, carrier error -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 8, 8, 9 and 9 on the present RTL, 1,096 CPU-s | `make accept`, `loops_l2/l2_pull_in_cl_neg2hz_low_s24` |
-| Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | missed: PLL from dumps 12, 11, 9 and 7 on the present RTL, 1,046 CPU-s | `make accept`, `loops_l2/l2_pull_in_cl_neg2hz_high_s24` |
+| Aided CL pull-in at 50 dB-Hz with the CL pull-in settings below after a direct CL install, carrier error +1 Hz at install, phases 0, 1/8, 1/4 and 3/8 cycle, four pairs in one run, every dump, latch, write-back and record bit exact | PLL by dump 10 | PLL from dumps 7, 7, 7 and 8 on commit c5d56a8 with the RTL of commit 765ae82, 1,806 CPU-s (7, 7, 11 and 12 with the CM pull-in settings on commit 1c48da6) | `make accept`, `loops_l2/l2_pull_in_cl_1hz_low_s23` |
+| Same, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 8, 8, 7 and 7, 1,785 CPU-s (13, 9, 8 and 7 on commit 1c48da6) | `make accept`, `loops_l2/l2_pull_in_cl_1hz_high_s23` |
+| Same, carrier error -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 7, 7, 8 and 8, 1,798 CPU-s (8, 8, 9 and 9 on commit 1c48da6) | `make accept`, `loops_l2/l2_pull_in_cl_neg2hz_low_s24` |
+| Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 9, 8, 8 and 7, 1,908 CPU-s (12, 11, 9 and 7 on commit 1c48da6) | `make accept`, `loops_l2/l2_pull_in_cl_neg2hz_high_s24` |
 | L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0021 Hz off, +0.0015 Hz on, every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/l2_aid_switch_s13` |
 | Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00015 worst), 0.00056 chip rms (0.0010 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000063 cycle rms (0.00013 worst), 0.00081 chip rms (0.0017 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
@@ -189,10 +190,12 @@ acceptance run writes.
 
 Aided CM pull-in meets its limit of 10 dumps at 50 dB-Hz with the host
 settings below, which `program_l2_pull_in` of the loop benches writes. The
-same settings pull in a channel installed directly in CL mode. The L2
-channel is installed with `coef_set` 1, so it takes set 2 in `LockNone`
-and `LockFll` and set 3 in `LockPll`. `doc/results.rst` ("Aided CM
-pull-in", "Aided CL pull-in") gives the analysis.
+L2 channel is installed with `coef_set` 1, so it takes set 2 in `LockNone`
+and `LockFll` and set 3 in `LockPll`. A channel installed directly in CL
+mode is staged with `coef_set` 2 instead and takes sets 4 and 5, which
+`program_l2_cl_pull_in` writes with `LOCK_PLL_COUNT` 0xA03.
+`doc/results.rst` ("Aided CM pull-in", "Aided CL pull-in") gives the
+analysis.
 
 | Register | Value | Use |
 |---|---|---|
@@ -200,8 +203,11 @@ pull-in", "Aided CL pull-in") gives the analysis.
 | `COEF_C1[3]`, `COEF_C2[3]` | 492 (shift 13), 315 (shift 20) | tracking: K1 0.3 and K2 0.03 per dump |
 | `COEF_D1`, `COEF_D2` of sets 2 and 3 | 410 (shift 13), 168 (shift 20) | code loop, K1 0.25 and K2 0.016 per dump |
 | `COEF_C3`, `COEF_F3` of sets 2 and 3, `COEF_F2[3]` | 0 | |
+| `COEF_C1[4]`, `COEF_C2[4]`, `COEF_F2[4]` | 492 (shift 13), 1800 (shift 20), 1230 (shift 14) | CL pull-in: K1 0.3 and K2 0.17 per dump, FLL that removes 0.375 of the frequency error per dump |
+| set 5, and the code gains of set 4 | the words of set 3 and of set 2 | CL tracking as CM tracking |
+| `COEF_C3[4]`, `COEF_F3[4]` | 0 | |
 | `LOCK_PLI` | 0x1CD | fraction 205, filter shift 1 |
-| `LOCK_PLL_COUNT` | 0xA04 | on 4, off 10 |
+| `LOCK_PLL_COUNT` | 0xA04, or 0xA03 with CL pull-in | on 4 (3), off 10 |
 | `LOCK_CN0_WIN` | 2 | windows of 4 dumps |
 | `LOCK_IQ_SHIFT`, `LOCK_IQ_EXTRA`, `LOCK_CODE_THR` | reset values | |
 
@@ -209,9 +215,12 @@ With the tracking gains in set 2 and `LOCK_PLI` at its reset value the
 channel stays in `LockFll` from some starting phases, as
 `loops_l2/l2_lock_s12` did on this release's RTL before these settings and
 `loops_l2/l2_lock_cl_s20` did on a CL channel.
-The settings are host values and need no RTL change. `LOCK_PLI` is one
-register for both bands, and `doc/results.rst` gives the reason its shift
-of 1 is kept for C/A channels too.
+The settings are host values and need no RTL change. `LOCK_PLI` and
+`LOCK_PLL_COUNT` are one register each for both bands, and
+`doc/results.rst` gives the reason the shift of 1 is kept for C/A channels
+too. A pull-in set must not carry a C3 that its tracking set lacks,
+because the acceleration integrator then keeps its last value under the
+tracking set and ramps the carrier frequency by it on every dump.
 
 The other tracking targets are met under the host settings below, which
 their runs write and which a station can use as they are. The coefficient
@@ -224,7 +233,8 @@ register words. A register not named keeps its reset value, so
 | Targets | Loop gains | Arm spacing (`STG_SPACING`) | `LOCK_SLIP_THR` | `LOCK_CODE_COUNT` | Other lock registers | Runs |
 |---|---|---|---|---|---|---|
 | L1 steady-state carrier and code errors, L1 code bias | L1 pull-in (set 0), L1 tracking (set 1) | 0x04000200 (0.5 chip) | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 4 | `loops_l1/steady_*`, `code_bias_*` |
-| C/N0 error, whole tracking chain | as above | 0x04000200 | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 6 | `loops_l1/cn0_*` |
+| C/N0 error, whole tracking chain, 40 to 50 dB-Hz | as above | 0x04000200 | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 6 | `loops_l1/cn0_40_s8` to `cn0_50_s10` |
+| C/N0 error at 35 dB-Hz | L1 pull-in with the L1 narrow FLL (set 0), L1 tracking (set 1), both with L1 slow code | 0x04000200 | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 6 | `loops_l1/cn0_35_s7` |
 | Dual-frequency carrier and code errors with the ionospheric term | L1 slow code (sets 0 and 1), L2 narrow arms (sets 2 and 3) | C/A 0x04000200, CM 0x04000080 (0.125 chip) | reset | reset | `LOCK_IQ_SHIFT` 13, `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 4 | `loops_l2/tec_l1_code_s16` |
 | Same with the fast ionospheric term | L1 slow code, L2 slow code (sets 2 and 3) | as above | reset | reset | as above | `loops_l2/tec_iono_fast_dll_s16` |
 | CL jitter, no slip in a 15 dB fade, slip flag on a step past capture | L1 pull-in and tracking, then L1 tracking in set 0 once L2 is committed, L2 wide (sets 2 and 3) | 0x04000200 | 0x4000 (1/4 cycle) | 2 | `LOCK_CODE_THR` 0x15001800, `LOCK_PLL_COUNT` 0x0A04, `LOCK_CN0_WIN` 2 | `loops_l2/scint_cl_s19` |
@@ -751,26 +761,25 @@ reported and do not fail `make test`.
   C/A carrier held in PLL at least as well as with the reset shift, but a
   shorter filter can also declare PLL sooner on a carrier that is not yet
   locked, and no closed-loop run checks that below 50 dB-Hz.
-- Aided CL pull-in after a direct CL install misses the limit of 10 dumps
-  of the CM runs from some phases. With the L2 pull-in settings above
-  `loops_l2/l2_pull_in_cl_1hz_low_s23` reaches PLL from dumps 11 and 12 at
-  1/4 and 3/8 cycle and `l2_pull_in_cl_1hz_high_s23` from dump 13 at 9/16
-  cycle, at +1 Hz, and `l2_pull_in_cl_neg2hz_high_s24` from dumps 12 and
-  11 at 9/16 and 11/16 cycle, at -2 Hz. Every dump, latch and record
-  matches the model. A CL channel can start anywhere in the whole cycle,
-  and from the larger starts its carrier overshoots by about 0.06 cycle
-  and the phase-lock indicator drops once more before its four dumps in a
-  row. The loop model gives up to 12 dumps and reaches 10 with K1 0.2 in
-  a pull-in set of its own `coef_set`, with no dump to spare. Three of the
-  runs repeated by hand with K1 0.2 in set 2 (`+pull_c1=328`) bring four
-  of the five misses within the limit, bit exact, and the start at 9/16
-  cycle and +1 Hz still needs 12 dumps. No CM channel was run with it.
-  `loops_l2/l2_lock_cl_s20`, which ended in FLL on commit b5bbc94
-  because it kept the tracking gains in set 2 and the reset `LOCK_PLI`,
-  passes with the pull-in settings. The phase-lock indicator is the same
-  for phases half a cycle apart, so it cannot tell a four-quadrant loop near
-  its unstable point from one in lock. No CL pull-in was run below
-  50 dB-Hz.
+- Aided CL pull-in after a direct CL install meets the limit of 10 dumps
+  with the CL pull-in set (`coef_set` 2) and `LOCK_PLL_COUNT` 0xA03, from
+  dump 9 at worst in the four `loops_l2/l2_pull_in_cl` rows, bit exact. The
+  loop model over 64 phases leaves one dump to spare at 50 dB-Hz, none at
+  45 dB-Hz and needs 12 dumps at 40 dB-Hz. With the on count of 4 no
+  second-order gain set reaches it with a dump to spare, and a C3 in the
+  pull-in set alone leaves the acceleration integrator ramping the
+  frequency under the tracking set. `LOCK_PLL_COUNT` is one register, so the
+  on count of 3 also holds for C/A channels and for CM pull-in, whose rows
+  (`l2_pull_in_*`, `l2_lock_s12`, `loops/l2_pull_in_hard_s21`) ran with 4
+  and were not repeated. Over 64 phases the model gives the CM pull-in
+  11 dumps at worst with 4 and 10 with 3, so the eight phases of the CM
+  rows miss its slowest start. `l2_lock_cl_s20` still installs its CL
+  channel with `coef_set` 1. A channel that reaches CL through the handover
+  keeps `coef_set` 1, so after a loss of lock it pulls in on the CM pull-in
+  set, which the model gives 13 dumps at worst. The phase-lock indicator is
+  the same for phases half a cycle apart, so it cannot tell a four-quadrant
+  loop near its unstable point from one in lock. No CL pull-in was run
+  below 50 dB-Hz.
 - The final L2 carrier error that the loop benches check against 2 Hz
   reads 0.2 to 1.8 Hz in magnitude on channels that are in PLL with a
   steady phase error (1.73 Hz in `l2_lock_s12`), and the four channels of
@@ -809,9 +818,10 @@ reported and do not fail `make test`.
   of commit 24350bc, which has changed since. The acceptance figure of 18
   of 20 through the top is therefore neither shown nor missed. A trial
   takes 2,100 to 3,400 CPU-s. In `s507` and `s513` the winner of pass 0
-  failed verification, and the bench does not log which class won, so a
-  true class that verification rejected cannot be told from a wrong class
-  that it caught.
+  failed verification. Both ran before the bench logged each pass's
+  winning class with its metric, the runner-up's and the true class, so
+  for them a true class that verification rejected cannot be told from a
+  wrong class that it caught, and neither was run again.
 - The staged trials start both channels on the signal's code, Doppler and
   carrier phase, run the L1 channel on the L2 loop sets, and give its
   signal data bits that change sign at every bit edge. Random data bits
@@ -821,12 +831,18 @@ reported and do not fail `make test`.
   `design_trials_38db_s413_p4`) were not run, and their cost of up to
   6,000 CPU-s each is an estimate. The L1 staging on the models alone
   (`l1_trials_38db_s700`) ran for 4 of its 20 trials.
-- C/N0 at 35 dB-Hz misses on commit 1c48da6 (`loops_l1/cn0_35_s7`): the
-  C/A channel, started 30 Hz and 0.1 chip off with `LOCK_CN0_WIN` 6, stays
-  in `LockFll` without phase lock, and the four windows read 33.62 dB-Hz
-  against the 35.0 dB-Hz of the generator (1.38 dB against 1 dB), while
-  every record matches the model. The row gave 0.56 dB at commit 9d8dd7d.
-  The cause was not examined.
+- The whole-chain C/N0 rows (`loops_l1/cn0_*`) pass or miss 1 dB by
+  chance. The generator's band-limited chips and 4-bit levels put the
+  prompt 0.65 dB below the generator's setting, and the mean of four
+  64-dump windows of 1 ms spreads by 0.5 to 0.65 dB. At 35 dB-Hz the loop
+  model puts 25 of 100 seeds beyond 1 dB with the present settings, every
+  one low, and at 40 dB-Hz 17 of 100 with the earlier ones. `cn0_35_s7`
+  read 0.41 dB low with the present settings. With the earlier ones its
+  channel kept the L1 pull-in set (FLL 0.25 and DLL K1 0.125 per 1 ms dump)
+  because the 1 ms indicator cannot pass 0.8 at 35 dB-Hz, and in the model
+  that FLL settles 500 Hz off in 28 of 100 seeds. A station whose C/A
+  channels keep the pull-in set on 1 ms dumps at low C/N0 has the same
+  hazard. The rows at 40 to 50 dB-Hz were not repeated.
 - `make accept` ran only in part on commit 1c48da6, two runs at a time in
   order of priority until 05:05 machine time. The seven dual-frequency rows
   (`loops_l2/tec_*`), `loops_l1/cn0_35_s7` and `cn0_40_s8`,
