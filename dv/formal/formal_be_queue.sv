@@ -175,4 +175,83 @@ module formal_be_queue
     end
   end
 
+  // induction helpers over the head, the queue RAM, the dump buffer and the marker FIFO
+  localparam int unsigned RamDepth = Depth - 1;
+
+  logic [SeqW-1:0] head_seq;
+  logic [SeqW-1:0] dump_seq_q[Channels];
+  queue_word_t ram_word[RamDepth];
+  logic [KeepW-1:0] marker_word[Markers];
+
+  assign head_seq = out_seq_q + SeqW'(entry_valid);
+
+  always_ff @(posedge clk_i) begin
+    if (push_dump) begin
+      dump_seq_q[be_entry_i.chan] <= in_seq_q;
+    end
+  end
+
+  function automatic int unsigned wrap(int unsigned addr);
+    return (addr >= RamDepth) ? addr - RamDepth : addr;
+  endfunction
+
+  function automatic int unsigned marker_wrap(int unsigned addr);
+    return (addr >= Markers) ? addr - Markers : addr;
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < RamDepth; k++) begin
+      ram_word[k] = dut.u_queue_ram.mem_q[wrap(32'(dut.read_addr_q)+k)];
+    end
+    for (int k = 0; k < Markers; k++) begin
+      marker_word[k] =
+          dut.u_marker_fifo.mem_q[marker_wrap(32'(dut.u_marker_fifo.rd_ptr_q)+k)][KeepW-1:0];
+    end
+  end
+
+  function automatic logic same_entry(queue_word_t word, logic [SeqW-1:0] seq);
+    return (word.gen[SeqW-1:0] == seq) && (word.kind == kind_q[seq]) && (word.chan == chan_q[seq]);
+  endfunction
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (32'(held) == 32'(entry_valid) + 32'(dut.head_valid_q) + 32'(dut.stored_q));
+      assert ((dut.stored_q == '0) || dut.head_valid_q);
+      assert (32'(dut.read_addr_q) < RamDepth);
+      assert (32'(dut.write_addr_q) == wrap(32'(dut.read_addr_q) + 32'(dut.stored_q)));
+      assert (!entry_valid || same_entry(entry, out_seq_q));
+      assert (!dut.head_valid_q || same_entry(dut.queue_head, head_seq));
+      for (int k = 0; k < RamDepth; k++) begin
+        assert ((k >= 32'(dut.stored_q)) || same_entry(ram_word[k], head_seq + 1'b1 + SeqW'(k)));
+      end
+      for (int k = 0; k < Slots; k++) begin
+        if (k < 32'(held)) begin
+          assert (32'(chan_q[out_seq_q+SeqW'(k)]) < Channels);
+        end
+        if ((k < 32'(held)) && (kind_q[out_seq_q+SeqW'(k)] == EntryDump)) begin
+          assert (dump_held_q[chan_q[out_seq_q+SeqW'(k)]]);
+          assert (dump_seq_q[chan_q[out_seq_q+SeqW'(k)]] == out_seq_q + SeqW'(k));
+        end
+      end
+      for (int c = 0; c < Channels; c++) begin
+        if (dump_held_q[c]) begin
+          assert (SeqW'(dump_seq_q[c] - out_seq_q) < held);
+          assert ((kind_q[dump_seq_q[c]] == EntryDump) && (32'(chan_q[dump_seq_q[c]]) == c));
+          assert (dut.u_dump_buffer.mem_q[c] == acc_q[dump_seq_q[c]]);
+        end
+      end
+      assert (32'(dut.marker_count) == 32'(SeqW'(marker_in_q - marker_out_q)));
+      assert (32'(dut.marker_count) <= Markers);
+      assert (32'(dut.u_marker_fifo.rd_ptr_q) < Markers);
+      assert (32'(dut.u_marker_fifo.wr_ptr_q) == marker_wrap(
+          32'(dut.u_marker_fifo.rd_ptr_q) + 32'(dut.marker_count)
+      ));
+      for (int k = 0; k < Markers; k++) begin
+        if (k < 32'(dut.marker_count)) begin
+          assert (marker_word[k] == marker_block_q[marker_out_q+SeqW'(k)]);
+        end
+      end
+    end
+  end
+
 endmodule

@@ -32,6 +32,9 @@ module hwk_be_queue
   localparam int unsigned MarkerCountW = $clog2(Markers + 1);
   localparam int unsigned BufferAddrW = $clog2(Channels);
   localparam int unsigned SpacingCountW = $clog2(Spacing);
+  localparam int unsigned RamDepth = Depth - 1;
+  localparam int unsigned RamAddrW = (RamDepth > 1) ? $clog2(RamDepth) : 1;
+  localparam int unsigned RamCountW = $clog2(RamDepth + 1);
 
   // entries in arrival order
   queue_word_t queue_in;
@@ -61,20 +64,77 @@ module hwk_be_queue
 
   assign be_ready_o = room_q;
 
-  hwk_fifo_sync #(
-      .Width($bits(queue_word_t)),
-      .Depth(Depth)
-  ) u_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (push),
-      .in_ready_o (queue_in_ready),
-      .in_data_i  (queue_in),
-      .out_valid_o(queue_valid),
-      .out_ready_i(dispatch_o),
-      .out_data_o (queue_head),
-      .count_o    (queue_count)
+  // queue ram behind the head
+  // The head is the RAM's read register, read in the cycle that frees the head. An entry that
+  // arrives while the RAM holds none skips it through the bypass register, because a read of
+  // the word being written returns the old word.
+  logic head_valid_q;
+  logic head_bypass_q;
+  queue_word_t bypass_q;
+  queue_word_t ram_head;
+  logic [RamCountW-1:0] stored_q;
+  logic [RamAddrW-1:0] write_addr_q;
+  logic [RamAddrW-1:0] read_addr_q;
+  logic head_free;
+  logic ram_read;
+  logic ram_write;
+  logic bypass_load;
+
+  assign head_free = !head_valid_q || dispatch_o;
+  assign ram_read = head_free && (stored_q != '0);
+  assign bypass_load = head_free && (stored_q == '0) && push;
+  assign ram_write = push && !bypass_load;
+
+  hwk_ram_1r1w #(
+      .Depth(RamDepth),
+      .Width($bits(queue_word_t))
+  ) u_queue_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (ram_read),
+      .raddr_i(read_addr_q),
+      .rdata_o(ram_head),
+      .we_i   (ram_write),
+      .waddr_i(write_addr_q),
+      .wdata_i(queue_in)
   );
+
+  function automatic logic [RamAddrW-1:0] next_addr(logic [RamAddrW-1:0] addr);
+    return (32'(addr) == RamDepth - 1) ? '0 : addr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_bypass_q <= 1'b0;
+      stored_q <= '0;
+      write_addr_q <= '0;
+      read_addr_q <= '0;
+    end else begin
+      if (head_free) begin
+        head_valid_q  <= ram_read || push;
+        head_bypass_q <= bypass_load;
+      end
+      stored_q <= stored_q + RamCountW'(ram_write) - RamCountW'(ram_read);
+      if (ram_write) begin
+        write_addr_q <= next_addr(write_addr_q);
+      end
+      if (ram_read) begin
+        read_addr_q <= next_addr(read_addr_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bypass_load) begin
+      bypass_q <= queue_in;
+    end
+  end
+
+  assign queue_head = head_bypass_q ? bypass_q : ram_head;
+  assign queue_valid = head_valid_q;
+  assign queue_count = QueueCountW'(stored_q) + QueueCountW'(head_valid_q);
+  assign queue_in_ready = 32'(queue_count) < Depth;
 
   // marker blocks
   logic marker_in_ready;
@@ -161,6 +221,12 @@ module hwk_be_queue
   `HWK_ASSERT(marker_margin_a, 32'(marker_count) < Markers, clk_i, rst_ni)
   `HWK_ASSERT(marker_block_ready_a, marker_pop_i |-> marker_fifo_valid, clk_i, rst_ni)
   `HWK_ASSERT(dump_chan_range_a, push_dump |-> (32'(be_entry_i.chan) < Channels), clk_i, rst_ni)
+  `HWK_ASSERT(ram_bound_a, 32'(stored_q) <= RamDepth, clk_i, rst_ni)
+  `HWK_ASSERT(ram_behind_head_a, (stored_q != '0) |-> head_valid_q, clk_i, rst_ni)
+  `HWK_ASSERT(ram_no_overwrite_a, ram_write |-> (32'(stored_q) < RamDepth) || ram_read, clk_i,
+              rst_ni)
+  `HWK_ASSERT(head_hold_a, queue_valid && !dispatch_o |=> queue_valid && $stable(queue_head),
+              clk_i, rst_ni)
   `HWK_ASSERT(dispatch_spacing_a, dispatch_o |=> !dispatch_o [* (Spacing - 1)], clk_i, rst_ni)
 
 endmodule
