@@ -12,3 +12,4 @@ ${HWK_ROOT}/dv/env/hwk_model_be_pkg.sv
 ${HWK_ROOT}/dv/unit/be/tb_be_model.sv
 ${HWK_ROOT}/dv/unit/be/hwk_be_queue_check.sv
 ${HWK_ROOT}/dv/unit/be/hwk_be_done_check.sv
+${HWK_ROOT}/dv/unit/be/hwk_be_order_check.sv

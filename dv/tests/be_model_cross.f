@@ -13,3 +13,4 @@ ${HWK_ROOT}/dv/unit/be/tb_be_model.sv
 ${HWK_ROOT}/dv/unit/be/tb_be_model_cross.sv
 ${HWK_ROOT}/dv/unit/be/hwk_be_queue_check.sv
 ${HWK_ROOT}/dv/unit/be/hwk_be_done_check.sv
+${HWK_ROOT}/dv/unit/be/hwk_be_order_check.sv

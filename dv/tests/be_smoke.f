@@ -8,3 +8,4 @@ ${HWK_ROOT}/dv/cov/hwk_cov_be.sv
 ${HWK_ROOT}/dv/unit/be/tb_be_smoke.sv
 ${HWK_ROOT}/dv/unit/be/hwk_be_queue_check.sv
 ${HWK_ROOT}/dv/unit/be/hwk_be_done_check.sv
+${HWK_ROOT}/dv/unit/be/hwk_be_order_check.sv

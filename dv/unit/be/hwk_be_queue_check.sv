@@ -6,7 +6,8 @@ module hwk_be_queue_check
 #(
     parameter int unsigned Depth    = QueueDepth,
     parameter int unsigned Markers  = MarkerDepth,
-    parameter int unsigned Channels = NumChannels
+    parameter int unsigned Channels = NumChannels,
+    parameter int unsigned Spacing  = EntrySpacing
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -14,6 +15,7 @@ module hwk_be_queue_check
     input logic        be_ready_o,
     input be_entry_t   be_entry_i,
     input acc_t        be_acc_i,
+    input logic        dispatch_allow_i,
     input logic        dispatch_o,
     input logic        dispatch_dump_o,
     input channel_t    dispatch_chan_o,
@@ -89,6 +91,28 @@ module hwk_be_queue_check
     end
   end
 
+  // cycles in which an entry may be dispatched and is not, and the dumps that arrive meanwhile
+  localparam int unsigned WaitW = $clog2(Spacing + Channels + 1) + 1;
+
+  logic waiting;
+  logic [WaitW-1:0] wait_q;
+  logic [WaitW-1:0] wait_dumps_q;
+
+  assign waiting = (held != SeqW'(entry_valid_o)) && dispatch_allow_i && !dispatch_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q       <= '0;
+      wait_dumps_q <= '0;
+    end else if (waiting) begin
+      wait_q       <= wait_q + 1'b1;
+      wait_dumps_q <= wait_dumps_q + WaitW'(push && (be_entry_i.kind == EntryDump));
+    end else begin
+      wait_q       <= '0;
+      wait_dumps_q <= '0;
+    end
+  end
+
   `HWK_ASSERT(queue_held_a, 32'(held) <= Depth + 1, clk_i, rst_ni)
   `HWK_ASSERT(queue_busy_a, (held != '0) |-> busy_o, clk_i, rst_ni)
   `HWK_ASSERT(queue_order_a, entry_valid_o |-> (held != '0) && (entry_o == word_q[out_seq_q]),
@@ -111,5 +135,6 @@ endmodule
 bind hwk_be_queue hwk_be_queue_check #(
     .Depth   (Depth),
     .Markers (Markers),
-    .Channels(Channels)
+    .Channels(Channels),
+    .Spacing (Spacing)
 ) u_check (.*);
