@@ -545,12 +545,13 @@ at the end of the RTL module, so the unit benches check it in simulation.
 The properties of the back end's queue and completion stage and of the FFT
 engine's frame delay line, input buffer, reorder buffer, input part and
 output part are written instead in bound checkers (``hwk_be_queue_check``,
-``hwk_be_done_check``, ``hwk_fft_frame_delay_check``,
+``hwk_be_done_check``, ``hwk_be_order_check``, ``hwk_fft_frame_delay_check``,
 ``hwk_fft_inbuf_check``, ``hwk_fft_reorder_check``,
 ``hwk_fft_input_check`` and ``hwk_fft_output_check``), which carry the same
-counting registers. The ``be_smoke`` and ``be_model`` benches bind the first
-two to the back end at its full size, and the ``fft`` and ``fft_smoke``
-benches bind the other five to every instance in the engine.
+counting registers. The ``be_smoke``, ``be_model`` and ``be_model_cross``
+benches bind the first three to the back end at its full size, and the
+``fft`` and ``fft_smoke`` benches bind the other five to every instance in
+the engine.
 
 RAMs are replaced in proofs by one of two models of ``hwk_ram_sp``. The
 free model leaves the read data undriven, and every proof that uses it runs
@@ -622,16 +623,16 @@ is used only where the wrapper writes data that fit in those bits.
        describe the entry being dispatched. The queue holds at most its
        depth plus the entry in its output register, and ``busy_o`` is high
        while it holds an entry.
-     - abc pdr, unbounded
+     - smtbmc yices, k-induction of depth 3
    * - ``be_queue`` (``dumps``)
      - as ``order``
      - A dump leaves with the sums it arrived with (``entry_acc_o``).
-     - abc pdr, unbounded
+     - smtbmc yices, k-induction of depth 3
    * - ``be_queue`` (``markers``)
      - as ``order``
      - At each ``marker_pop_i``, ``marker_block_o`` is the block of the
        oldest marker not yet popped.
-     - abc pdr, unbounded
+     - smtbmc yices, k-induction of depth 3
    * - ``be_done``
      - ``hwk_be_done`` with its retire FIFO of 2 entries, behind a reorder
        buffer of 4 entries in the wrapper
@@ -642,6 +643,25 @@ is used only where the wrapper writes data that fit in those bits.
        control-context updates are written (one, two for an aided L1 dump,
        none for a held dump).
      - smtbmc yices, k-induction of depth 3
+   * - ``be_order`` (``dispatch``)
+     - ``hwk_be_queue`` as in ``be_queue``, behind it a reorder buffer of 4
+       entries (``hwk_fifo_sync``, as in the back end) and ``hwk_be_done``
+     - Every entry taken leaves the queue once, in the order it was taken,
+       and in the order of the entries of its own channel.
+       ``dispatch_chan_o`` names the entry being dispatched. While the queue
+       holds an entry and ``dispatch_allow_i`` is high, the entry is
+       dispatched within ``Spacing`` - 1 cycles plus one cycle for each
+       channel, because only the spacing and an arriving dump can hold it.
+     - smtbmc bitwuzla, k-induction of depth 2
+   * - ``be_order`` (``complete``)
+     - as ``dispatch``
+     - Every entry leaves the reorder buffer once, in the order it reached
+       the queue, and in the order of the entries of its own channel. The
+       buffer never overflows. A dump that is not stale leaves only through
+       its retirement, its retirement names its own channel and number
+       within the channel, and unless it is held the loop state written at
+       its retirement carries the results computed for it.
+     - smtbmc bitwuzla, k-induction of depth 2
    * - ``fft_frame_delay`` (``delay1`` to ``delay256``)
      - ``hwk_fft_frame_delay`` at each delay that the engine uses: 1, 2, 3,
        4, 7, 8, 10, 16, 32, 34, 64, 103, 128, 130 and 256 cycles
@@ -722,10 +742,14 @@ or its output register, which the specification's one dump per channel in
 the back end implies. Channel numbers are below the proof's channel count, a
 marker arrives only while fewer than two marker blocks are held, a marker
 block is popped only after its marker arrived, and ``dispatch_allow_i`` is
-free. The wrapper uses only the ports of ``hwk_be_queue``, so the proof
-stands if the queue moves into RAM behind the wrapper. The dispatch spacing
-is a parameter of the queue (``Spacing``, 16 by default), set to 2 in the
-proof so that the prover fills the queue in few steps.
+free. The dispatch spacing is a parameter of the queue (``Spacing``, 16 by
+default), set to 2 in the proof so that the prover fills the queue in few
+steps. The wrapper asserts the invariants that close the induction: the
+head register, the bypass selection and every word of the queue RAM against
+the arrival numbers held, the RAM pointers and count, the dump buffer word
+of every channel with a dump held, and the marker FIFO against the blocks
+held. The proofs ran with abc pdr before the queue moved into RAM, and with
+the RAM the ``dumps`` task did not finish in 900 s under pdr.
 
 Note that ``be_ready_o`` does not look at the marker FIFO. A marker that
 arrives while the FIFO holds ``MarkerDepth`` blocks loses its block, and the
@@ -743,6 +767,28 @@ and writes them in the order it took them, the splitter answers each
 request once, and no install runs. The wrapper asserts the invariants that
 close the induction over the retire FIFO, the update counts and the issue
 state.
+
+In ``be_order`` the queue, a reorder buffer of 4 entries and the completion
+stage are connected as in the back end, and the wrapper dispatches only
+while the buffer has room for the entry in the queue's output register and
+no retirement writes the loop state. A free input holds dispatch in any
+other cycle, in the place of an install. Every entry carries its arrival
+number and its number among the entries of its channel in the generation
+field, and whether it is stale is free at the buffer's input. A channel has
+at most one dump from its arrival in the queue to its release, as the
+scheduler's interlock ensures, and the other assumptions are those of
+``be_queue`` and ``be_done``. The results of the dumps that are not stale
+become ready in buffer order and carry the dump's channel and number, as
+the arithmetic part returns them in dispatch order. The wrapper asserts the
+invariants of both earlier proofs over the queue RAM and the completion
+stage, the buffer words against the arrival numbers, each entry's number
+within its channel, and, for ``dispatch``, the cycles waited against the
+spacing count and the dumps that arrived meanwhile. The progress of the
+completion stage is not proved, because it depends on the arithmetic part
+and the scheduler. The benches bind ``hwk_be_order_check`` to the back end,
+which checks every release from the reorder buffer against the entries in
+the order they reached the queue, and ``hwk_be_queue_check`` checks the
+dispatch wait.
 
 In ``fft_frame_delay`` a frame start comes at least 512 cycles after the one
 before, as the input contract implies. The wrapper also asserts the

@@ -621,6 +621,12 @@ Throughput
 
 The queue takes one entry per cycle and holds 96 entries, more than the 40
 dumps, 40 epoch tokens and the markers that can be in the back end at once.
+It keeps 95 of them (kind, channel and generation, 16 bits each) in
+``hwk_ram_1r1w`` and the oldest in a head register, which is the RAM's read
+register or, for an entry that arrives while the RAM is empty and the head
+is free, a bypass register. The RAM is read in the cycle in which the head
+is dispatched or found empty, so the next entry is at the head one cycle
+later, and an entry can be dispatched in the cycle after it arrives.
 The dump buffer holds one dump per channel, because a channel has at most one
 dump in the back end. The back end starts one entry every 16 cycles and keeps
 up to twelve entries in flight. A dump takes 120 to 140 cycles from dispatch

@@ -653,11 +653,12 @@ record with the model.
 |---|---|---|
 | Line and branch coverage of the RTL, all CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 203 CI runs | 99.1% of lines (4,437 of 4,479), 98.4% of branches (3,161 of 3,211), every unit at or above 95.8% of each | `make test`, `make coverage` in `.ci/run` on commit aef8112 |
 | Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. All 14 cover properties in the RTL are hit | `make test`, `make coverage` in `.ci/run` on commit aef8112 |
-| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization), reorder buffer (control record) and output part (metadata, exponent and clipping flag of every frame by id, ids read in order, up to 8 frames in flight and frames back to back, full size with the arithmetic cut) | 30 of 30 runs pass, 29 proofs and the `fft_output reach` cover, in 209 CPU-s in `.ci/run` on commit aef8112, unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
+| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), back-end order per channel from the queue through a reorder buffer of 4 entries and the completion stage, and the dispatch wait (queue as above), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization), reorder buffer (control record) and output part (metadata, exponent and clipping flag of every frame by id, ids read in order, up to 8 frames in flight and frames back to back, full size with the arithmetic cut) | 30 of 30 runs pass, 29 proofs and the `fft_output reach` cover, in 209 CPU-s in `.ci/run` on commit aef8112, unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
 | Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 40 rows across 14 units | 35 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` |
 
 Each proved property is also a concurrent assertion in its RTL module, or
-for the back-end queue and completion stage and the FFT frame delay line,
+for the back-end queue, its completion stage and the order from the queue to
+the release (`hwk_be_order_check`, bound to `hwk_be_top`) and the FFT frame delay line,
 input part, reorder buffer and output part in a checker bound to the
 module, so the unit's Verilator tests check it too. Mutant M04 is proved
 equivalent by eqy, M39 by eqy on `hwk_acq_wipe`, and M40 by a k-induction
@@ -705,8 +706,12 @@ reported and do not fail `make test`.
   top, loop and lock CI lists but leaves one cycle of burst margin, is past
   40,000 cells because every dump on its crossing carries the whole
   coefficient set, and has no whole-block synthesis, so it is not in this
-  release. The queue, the context buffer's wide
-  fields and the coefficient sets are still in flops. `hwk_be_top` is about
+  release. The queue sits behind `hwk_ram_1r1w`, which is a flop array
+  at its 1,520 bits, and the context buffer's wide fields and the
+  coefficient sets are still in flops. `make submodules UNIT=be_queue`
+  gives 11,276 cells and 2,767 flops for `hwk_be_queue` with its dump
+  buffer and marker FIFO on commit 28078e7, against 10,549 cells and 2,749
+  flops with the queue in `hwk_fifo_sync` on commit a51c091. `hwk_be_top` is about
   780 lines long, past the 600 lines of logic at which a module is split.
 - The back end as one unit misses setup by 18.9 ps at `make synth UNIT=be`
   on commit 765ae82, on one endpoint: `install_ready_o`, which leaves the
@@ -877,7 +882,10 @@ reported and do not fail `make test`.
   records, back-end queue of 4 entries with 2 channels, 2 marker blocks and
   one dispatch every 2 cycles, back-end completion stage behind a reorder
   buffer of 4 entries), and the scheduler proof assumes its correlator and
-  back-end neighbours. The FFT proofs cover the blocks that carry a frame's
+  back-end neighbours. The back-end order proof (`be_order`) assumes that
+  the arithmetic part returns loop results in dispatch order and that a
+  channel has one dump from its arrival to its release, and it proves no
+  bound on the time a dump spends in the completion stage. The FFT proofs cover the blocks that carry a frame's
   control record (frame delay lines, input part, reorder buffer) and the
   output part's records by id with their lookup at word 0. The output
   part's proof assumes the order and the windows in which the input part
@@ -888,7 +896,7 @@ reported and do not fail `make test`.
   the whole engine did not finish. The DMA writer's burst side is not
   proved.
 - The back end's queue takes a marker whatever the fill of its marker FIFO,
-  so a marker that arrives while 4 marker blocks are held loses its block.
+  so a marker that arrives while 8 marker blocks are held loses its block.
   The queue proof assumes the specification's marker rate, and
   `marker_never_full_a` checks it in simulation.
 - The top-level benches measure lines and branches of `rtl/top`, the
