@@ -653,7 +653,7 @@ record with the model.
 |---|---|---|
 | Line and branch coverage of the RTL, all CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 203 CI runs | 99.1% of lines (4,437 of 4,479), 98.4% of branches (3,161 of 3,211), every unit at or above 95.8% of each | `make test`, `make coverage` in `.ci/run` on commit aef8112 |
 | Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. All 14 cover properties in the RTL are hit | `make test`, `make coverage` in `.ci/run` on commit aef8112 |
-| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), back-end order per channel from the queue through a reorder buffer of 4 entries and the completion stage, and the dispatch wait (queue as above), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization), reorder buffer (control record) and output part (metadata, exponent and clipping flag of every frame by id, ids read in order, up to 8 frames in flight and frames back to back, full size with the arithmetic cut) | 30 of 30 runs pass, 29 proofs and the `fft_output reach` cover, in 209 CPU-s in `.ci/run` on commit aef8112, unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
+| Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), back-end order per channel from the queue through a reorder buffer of 4 entries and the completion stage, and the dispatch wait (queue as above), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization), reorder buffer (control record) and output part (metadata, exponent and clipping flag of every frame by id, ids read in order, up to 8 frames in flight and frames back to back, full size with the arithmetic cut) | 32 of 32 runs pass, 31 proofs and the `fft_output reach` cover, in 379 CPU-s with two jobs on commit e40f402 (`be_order` 56 and 67 CPU-s, the three `be_queue` tasks 13), unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
 | Mutants (one-line RTL faults on lines drawn with shuf, half in control logic), 40 rows across 14 units | 35 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` |
 
 Each proved property is also a concurrent assertion in its RTL module, or
