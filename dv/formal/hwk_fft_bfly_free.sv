@@ -104,9 +104,11 @@ endmodule
 module hwk_fft_cmul
   import hwk_pkg::*;
   import hwk_fft_pkg::*;
-(
+#(
+    parameter type in_cplx_t = fft_cplx_t
+) (
     input  logic      clk_i,
-    input  fft_cplx_t a_i,
+    input  in_cplx_t  a_i,
     input  fft_cplx_t w_i,
     output fft_cplx_t p_o,
     output logic      sat_o

@@ -295,11 +295,12 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=acq_feed` | this release, present SDC | 27,585 | 4,766 | 7,043 | 2 | +45.8 ps (-71.8 ps on `req_o` before its copy register) | `reg_req_i` to the CM setup's Doppler centre |
 | `make synth UNIT=acq_prod` | this release, present SDC | 31,359 | 2,519 | 17,514 | 4 | +134.3 ps | `out_tag` to `out_meta_o` |
 | `make synth UNIT=acq_search` | this release, present SDC | 21,897 | 3,645 | 8,708 | 16 | +120.1 ps | `u_power.reference_o` to `reference_o` |
-| `make synth UNIT=fft_pair0` | this release, present SDC | 33,220 | 4,466 | 10,879 | 4 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
-| `make synth UNIT=fft_pair2` | this release, present SDC | 32,864 | 8,299 | 7,209 | 1 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
+| `make synth UNIT=fft_pair0` | this release (two fraction bits into the even stages' products), present SDC | 34,868 | 4,590 | 11,112 | 4 | +134.1 ps; the deepest register paths are the even stage's multipliers, +536.6 ps (26 levels) | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
+| `make synth UNIT=fft_pair0` | the RTL before the two fraction bits into the even stages' products, present SDC | 33,220 | 4,466 | 10,879 | 4 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
+| `make synth UNIT=fft_pair2` | the RTL before the two fraction bits into the even stages' products, present SDC | 32,864 | 8,299 | 7,209 | 1 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
 | `make synth UNIT=fft_input` | this release, present SDC | 4,928 | 1,140 | 7,785 | 17 | +27.9 ps | `in_first_q` to `meta_record_o` |
-| `make synth UNIT=fft_pair1` | this release, present SDC | 31,925 | 5,581 | 9,422 | 3 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
-| `make synth UNIT=fft_pair3` | this release, present SDC | 29,291 | 5,671 | 4,649 |  | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
+| `make synth UNIT=fft_pair1` | the RTL before the two fraction bits into the even stages' products, present SDC | 31,925 | 5,581 | 9,422 | 3 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
+| `make synth UNIT=fft_pair3` | the RTL before the two fraction bits into the even stages' products, present SDC | 29,291 | 5,671 | 4,649 |  | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
 | `make synth UNIT=fft_output` | this release, present SDC | 16,313 | 3,306 | 8,037 | 16 | +178.6 ps | `out_exp_o` to its port |
 | `make synth UNIT=sched` | this release, present SDC | 32,861 | 6,585 | 13,299 | 4 | +48.9 ps | `round_o` to `visit_o` |
 | `make synth UNIT=meas` | this release, present SDC | 34,742 | 7,007 | 12,035 | 3 | +119.1 ps | `u_epoch.epoch_next_o` to `epoch_next_o` |
@@ -335,6 +336,11 @@ them one cycle later, which no search sees, because the request cannot be
 written while a search runs. The NCO part's copy register has since been
 replaced by the setup load described below. The input registers that the
 150 ps input budget had required are kept.
+
+The whole-block run below predates two RTL changes of this release, the
+back end's queue in the 1R1W wrapper and the two fraction bits that the
+FFT's even stages keep into their products, and was not repeated on them.
+`make synth UNIT=fft_pair0` was (above), and the other three pairs were not.
 
 The whole block meets 533 MHz at the slow corner under the present SDC, with
 +49.8 ps of setup slack and no failing endpoint (`make synth` on commit
@@ -510,6 +516,8 @@ that count for sign-off. Each gives the RTL it ran on:
 | `make pnr UNIT=fft_input` | routed and filled, met, this release | 4,928 cells after synthesis, 5,644 after placement, 8,657 MB peak, 8,137 um2, 30.8% utilization, setup WNS 83.9 ps and TNS 0.0 ps (slow), hold WNS 12.7 ps (fast), 0 unrouted nets, 0 router DRC violations, 398 hold buffers, reset recovery WNS 964.2 ps (slow) and 983.6 ps (fast), 0 input-to-output paths, 28.043 mW slow, 28.898 mW fast, clock insertion 224.5 / 241.8 / 277.2 ps (min, mean, max, slow) and 126.2 / 138.8 / 165.3 ps (fast) |
 | `make pnr UNIT=acq_search` | routed and filled, met, this release | 21,897 cells after synthesis, 22,430 after placement, 11,886 MB peak, 9,077 um2, 30.9% utilization, setup WNS 94.1 ps and TNS 0.0 ps (slow), hold WNS 8.4 ps (fast), 0 unrouted nets, 0 router DRC violations, 208 hold buffers, reset recovery WNS 968.8 ps (slow) and 981.5 ps (fast), 0 input-to-output paths, 36.101 mW slow, 42.900 mW fast, clock insertion 271.9 / 290.3 / 308.4 ps (min, mean, max, slow) and 153.2 / 165.0 / 174.8 ps (fast) |
 | `make pnr UNIT=corr_datapath` | routed and filled, met, this release | 26,382 cells after synthesis, 26,802 after placement, 9,484 MB peak, 3,374 um2, 31.5% utilization, setup WNS 39.7 ps and TNS 0.0 ps (slow), hold WNS 9.1 ps (fast), 0 unrouted nets, 0 router DRC violations, 0 hold buffers, reset recovery WNS 979.0 ps (slow) and 985.8 ps (fast), 0 input-to-output paths, 10.516 mW slow, 16.853 mW fast, clock insertion 203.5 / 212.7 / 218.8 ps (min, mean, max, slow) and 112.5 / 117.9 / 121.9 ps (fast) |
+| `make pnr UNIT=fft_output` | routed and filled, met, this release (commit a51c091, whose output part is this release's) | 16,313 cells after synthesis, 16,658 after placement, 9,728 MB peak, 8,373 um2, 30.9% utilization, setup WNS 68.5 ps and TNS 0.0 ps (slow), hold WNS 11.3 ps (fast), 0 unrouted nets, 0 router DRC violations, 52 hold buffers, reset recovery WNS 959.3 ps (slow) and 977.2 ps (fast), 0 input-to-output paths, 38.248 mW slow, 46.400 mW fast, clock insertion 262.5 / 277.1 / 298.1 ps (min, mean, max, slow) and 149.7 / 156.7 / 169.3 ps (fast) |
+| `make pnr UNIT=sched`, second run, pins at least four tracks apart on M4 and M6 (horizontal) and M5 and M7 (vertical), 22% utilization and density 0.42 (commit a51c091, this release's scheduler) | stopped in global routing, missed | 32,872 cells after synthesis, 4 RAM macros, 1,716 MB peak, setup WNS -29.8 ps and TNS -1,622 ps after the clock tree on `u_ctx.wb_word_q`, 881 hold buffers, then global routing ended with congestion (GRT-0116) after its 30 extra iterations: 169 overflowing track crossings (at most 6 horizontal and 4 vertical on one edge, 85 of them on M6) at 15.8% average usage |
 | `make pnr UNIT=sched`, 22% utilization and density 0.42 (commit ded948e, this release's scheduler) | stopped in global routing, missed | 32,872 cells after synthesis, 40,356 after placement, 4 RAM macros, 1,727 MB peak, setup WNS -61.2 ps and TNS -278.8 ps after the clock tree, 167 hold buffers, then global routing ended with congestion (GRT-0116) after its 30 extra iterations: 739 overflowing track crossings (at most 4 horizontal and 5 vertical on one edge, mostly M4 to M6) at 16% average usage, all beside the pins of `visit_o` and `wb_i` |
 
 Runs under the earlier 150 ps input budget, without the reset entry
@@ -794,20 +802,22 @@ reported and do not fail `make test`.
   same signal shares, which is the most likely cause. It was not examined,
   and the check leaves little margin.
 - Layout (`make pnr`): under the present SDC and reset entry registers only
-  the register block, `hwk_fft_input`, `hwk_acq_search` and
-  `hwk_corr_datapath` are laid out, and all four meet setup and hold at both
-  corners with every net routed and no router violation. The sample port,
-  snapshot decimator, scheduler, measurement unit, DMA writer, the
-  correlator's other three parts, the
-  acquisition feed and product parts, the FFT engine's four pairs and
-  output part and the back end's parts have no run under the present SDC.
-  Their earlier runs under the 150 ps input budget (README, "Layout") do
-  not count: the snapshot decimator missed by 264.1 ps and the DMA writer by
-  111.2 ps on input ports, the scheduler's global routing overflowed on four
-  edges in both of its runs, and the sample port, DMA writer and
-  measurement unit were stopped in detailed routing. One run of 20,000 to
-  35,000 cells takes about an hour and 9 to 16 GB, so the runs go one at a
-  time. No unit has yet had two complete attempts that missed.
+  the register block, `hwk_fft_input`, `hwk_acq_search`,
+  `hwk_corr_datapath` and `hwk_fft_output` are laid out, and all five meet
+  setup and hold at both corners with every net routed and no router
+  violation. The scheduler missed in both of its complete attempts under
+  the present SDC: global routing ended with congestion, 739 overflowing
+  track crossings in the first and 169 in the second (its best figure),
+  after its pins were spread four tracks apart on two layers each way, and
+  the second run also missed setup by 29.8 ps after the clock tree on the
+  context store's write-back word. The scheduler is left there, and its
+  floorplan or a cut of its 1,600-bit visit word and context write-back is
+  still to be done. The sample port, snapshot decimator, measurement unit,
+  DMA writer, the correlator's other three parts, the acquisition feed and
+  product parts, the FFT engine's four pairs and the back end's parts have
+  no finished run under the present SDC. Their earlier runs under the 150 ps input
+  budget (README, "Layout") do not count. One run of 20,000 to 35,000
+  cells takes about an hour and 9 to 16 GB, so the runs go one at a time.
 - The netlist checks run on the whole block's netlist before placement
   only, and `make netlist-test` checks one record of one channel. The
   port-level bench
