@@ -35,8 +35,18 @@ module hwk_be_ctx_buf
 
   // Each group of fields is written by one step, so every stored bit has one write port, and
   // each step reads only the fields it uses. The previous prompt is read at dispatch and is not
-  // kept.
+  // kept. The loop-filter step takes its own copy of the dispatch fields it reads in its RAM
+  // word, which has room beside the loop state and arms, so the flops below have no read port
+  // for that step.
   typedef struct packed {
+    channel_t                chan;
+    chan_mode_e              mode;
+    logic                    l2;
+    logic [1:0]              coef_set;
+    int_len_t                length;
+    period_count_t           period;
+    iq_t                     prompt;
+    logic                    cl_first;
     accel_t                  accel;
     wide_t                   freq;
     wide_t                   code;
@@ -49,11 +59,8 @@ module hwk_be_ctx_buf
     chan_mode_e  mode;
     logic        l2;
     logic        hold;
-    logic [1:0]  coef_set;
-    int_len_t    length;
     dump_tag_t   tag;
     iq_t         prompt;
-    logic        cl_first;
   } entry_part_t;
 
   typedef struct packed {
@@ -90,11 +97,8 @@ module hwk_be_ctx_buf
           mode: entry_ctx_i.mode,
           l2: entry_ctx_i.l2,
           hold: entry_ctx_i.hold,
-          coef_set: entry_ctx_i.coef_set,
-          length: entry_ctx_i.length,
           tag: entry_ctx_i.tag,
-          prompt: entry_ctx_i.prompt,
-          cl_first: entry_ctx_i.cl_first
+          prompt: entry_ctx_i.prompt
       };
     end
     if (disc_valid_i) begin
@@ -108,7 +112,7 @@ module hwk_be_ctx_buf
     end
   end
 
-  // loop state and cl arms, read by the loop-filter step only
+  // filter word, read by the loop-filter step only
   // The step's word is fetched into the ram output ahead of its use, in the cycle of the
   // previous filter start when the entry is there. Reads take the port first, and a write waits
   // for a free cycle, because the dispatched state and arms stay on entry_ctx_i until the next
@@ -144,6 +148,14 @@ module hwk_be_ctx_buf
   assign ram_we = !fetch;
   assign ram_addr = fetch ? fetch_addr : store_addr;
   assign ram_wdata = '{
+          chan: entry_ctx_i.chan,
+          mode: entry_ctx_i.mode,
+          l2: entry_ctx_i.l2,
+          coef_set: entry_ctx_i.coef_set,
+          length: entry_ctx_i.length,
+          period: entry_ctx_i.tag.period,
+          prompt: entry_ctx_i.prompt,
+          cl_first: entry_ctx_i.cl_first,
           accel: entry_ctx_i.state.accel,
           freq: entry_ctx_i.state.freq,
           code: entry_ctx_i.state.code,
@@ -228,11 +240,9 @@ module hwk_be_ctx_buf
   assign lock_code_err_o = lock_disc.code_err;
 
   // loop-filter step
-  entry_part_t filter_entry;
-  disc_part_t  filter_disc;
+  disc_part_t filter_disc;
 
-  assign filter_entry = entry_q[filter_ptr_q];
-  assign filter_disc  = disc_q[filter_ptr_q];
+  assign filter_disc = disc_q[filter_ptr_q];
   lock_out_t filter_lock;
 
   assign filter_lock = lock_q[filter_ptr_q];
@@ -241,15 +251,15 @@ module hwk_be_ctx_buf
 
   always_comb begin
     filter_ctx_o = '0;
-    filter_ctx_o.chan = filter_entry.chan;
-    filter_ctx_o.mode = filter_entry.mode;
-    filter_ctx_o.l2 = filter_entry.l2;
-    filter_ctx_o.coef_set = filter_entry.coef_set;
-    filter_ctx_o.length = filter_entry.length;
-    filter_ctx_o.tag.period = filter_entry.tag.period;
-    filter_ctx_o.prompt = filter_entry.prompt;
+    filter_ctx_o.chan = ram_rdata.chan;
+    filter_ctx_o.mode = ram_rdata.mode;
+    filter_ctx_o.l2 = ram_rdata.l2;
+    filter_ctx_o.coef_set = ram_rdata.coef_set;
+    filter_ctx_o.length = ram_rdata.length;
+    filter_ctx_o.tag.period = ram_rdata.period;
+    filter_ctx_o.prompt = ram_rdata.prompt;
     filter_ctx_o.cl_arms = ram_rdata.arms;
-    filter_ctx_o.cl_first = filter_entry.cl_first;
+    filter_ctx_o.cl_first = ram_rdata.cl_first;
     filter_ctx_o.state.accel = ram_rdata.accel;
     filter_ctx_o.state.freq = ram_rdata.freq;
     filter_ctx_o.state.code = ram_rdata.code;
@@ -302,6 +312,9 @@ module hwk_be_ctx_buf
   `HWK_ASSERT(write_wait_once_a, entry_dump_i |-> !write_wait_q, clk_i, rst_ni)
   `HWK_ASSERT(stored_bound_a, 32'(stored_q) <= RobDepth, clk_i, rst_ni)
   `HWK_ASSERT(filter_fetched_a, filter_issue_i |-> fetched_q, clk_i, rst_ni)
+  `HWK_ASSERT(store_room_a, store |-> (32'(stored_q) < RobDepth), clk_i, rst_ni)
+  `HWK_ASSERT(filter_word_a, fetched_q |-> (ram_rdata.chan == entry_q[filter_ptr_q].chan), clk_i,
+              rst_ni)
   `HWK_ASSERT_KNOWN(pointers_known_a, {write_ptr_q, disc_ptr_q, lock_out_ptr_q, lock_ptr_q,
                                        filter_ptr_q, issue_ptr_q, done_ptr_q}, clk_i, rst_ni)
 
