@@ -215,6 +215,7 @@ module hwk_be_top
   logic install_busy;
   logic install_take;
   logic idle_q;
+  logic install_ready_q;
   logic install_owed_q;
   logic install_done_q;
 
@@ -708,7 +709,18 @@ module hwk_be_top
     end
   end
 
-  assign install_ready_o = idle_q;
+  // The port has its own copy of the idle flag, so the flag's other loads stay off the port path.
+  // The copy takes its own output where the flag takes the install take, which keeps synthesis
+  // from merging the two flops, and both stay equal from reset on.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      install_ready_q <= 1'b0;
+    end else begin
+      install_ready_q <= idle && !be_valid_i && !(install_valid_i && install_ready_q);
+    end
+  end
+
+  assign install_ready_o = install_ready_q;
 
   // channel settings and report fields
 
@@ -779,6 +791,7 @@ module hwk_be_top
   `HWK_ASSERT(no_entry_while_install_a, install_busy |-> !rob_valid, clk_i, rst_ni)
   `HWK_ASSERT(install_done_idle_a, install_done |-> done_idle, clk_i, rst_ni)
   `HWK_ASSERT(install_one_owed_a, install_take |-> !install_owed_q, clk_i, rst_ni)
+  `HWK_ASSERT(install_ready_copy_a, install_ready_q == idle_q, clk_i, rst_ni)
   `HWK_ASSERT(idle_flag_a, idle_q |-> !rob_valid && !install_busy && !install_owed_q, clk_i, rst_ni)
 
 endmodule
