@@ -387,8 +387,14 @@ against the plan once the first whole-block synthesis had been run.
        discriminators of the arithmetic part (``hwk_be_disc``, 15,816
        cells after ``make synth UNIT=be_disc``) are cut. The rest of the
        arithmetic part, the sequencer front and the sequencer settings are
-       still one block, and the queue, the context buffer's wide fields and
-       the coefficient sets are still in flops (README, known issues).
+       still one block. The queue is in ``hwk_ram_1r1w``, a flop array at
+       its size. The context buffer keeps the loop filter's fields in its
+       filter RAM word beside the loop state, which brought
+       ``hwk_be_ctx_buf`` from 16,878 cells on commit 0ca14ff to 16,137 on
+       commit 0dd3112 (``make submodules UNIT=be_track``). Its other
+       fields (3,096 bits) and the coefficient sets are still in flops,
+       because a RAM of that size is a flop array as well and most of
+       these fields have two to four readers (README, known issues).
    * - CR9
      - Operands sent from the sequencer to the shared multipliers and the
        CORDIC come back on fixed slots. A register added later on that
@@ -432,7 +438,17 @@ against the plan once the first whole-block synthesis had been run.
        fields now leave a register after the report RAM, and
        ``syn/registered_outputs.py`` finds no output of ``hwk_be_top``,
        ``hwk_be_lock`` or ``hwk_be_disc`` driven by logic or a macro. The
-       queue and the context buffer's wide fields are not yet in RAM.
+       context buffer's filter RAM word is read ahead of the loop filter
+       into the wrapper's hold register and goes to the loop filter inside
+       the same part. It is written once per dispatch, in a cycle without
+       a read, from the dispatched entry, whose fields stay in registers
+       and RAM read registers until the next dispatch (``store_room_a``,
+       ``filter_word_a``). ``make synth UNIT=be`` on commit 565cf03 has no
+       failing path with the loop filter's fields in that word. The
+       discriminator and
+       lock results that come from the other parts are written into flops,
+       not into a macro, and the queue and the context buffer's other
+       fields have no macro either.
 
 Implementation review
 ---------------------

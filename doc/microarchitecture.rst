@@ -245,8 +245,8 @@ for every earlier entry's write to the same context.
 
 Every signal to the scheduler leaves a register. ``release_valid_o`` and
 ``release_chan_o`` follow the completion by one cycle. ``be_idle_o`` and
-``install_ready_o`` are one register, which is cleared in the cycle after an
-entry arrives or an install is taken. A delayed copy of ``be_idle_o`` can still show an idle back end
+``install_ready_o`` leave two registers that hold the same value, which is
+cleared in the cycle after an entry arrives or an install is taken. A delayed copy of ``be_idle_o`` can still show an idle back end
 that has become busy, so the flag only lets the scheduler begin an install
 sequence. The transfer itself waits for ``install_ready_o`` and the end of the
 install for ``install_done_o``.

@@ -652,9 +652,17 @@ next dump of the channel cannot be dispatched before that, because the
 scheduler holds the channel until the release.
 
 The loop state (A, W and Z) and the CL-slot arms of the dumps in flight are
-kept in a RAM of twelve words. The word of the dump that is next for the
+kept in a RAM of twelve words. The same word holds the loop filter's own copy
+of the dump's channel, mode, band, coefficient set, dump length, period,
+prompt and first-CL flag, which fill 89 of the 128 bits that the two macros
+of the word left free. The word of the dump that is next for the
 loop filter is read ahead, in the cycle in which the dump before it starts
 its filter, and a dump starts its filter only once its word has been read.
+The settings, tag and prompt that the lock, update and retire steps read,
+and the discriminator, lock and handover results, stay in flops (3,096 bits
+for twelve dumps). They fit within the 4,096 bits up to which a RAM is kept
+in flops (``hwk_ram_1r1w``), and most of them are read by two to four steps
+at their own pointers, so a RAM would need a copy for each step.
 A held dump writes back only its previous prompt, so its A, W and Z stay as
 they are in the channel's loop state.
 

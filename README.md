@@ -273,6 +273,7 @@ the area includes the RAM macros, and the worst path is the first line of
 
 | Run | RTL, constraints | Cells | Flops | Area (um2) | RAM macros | Worst setup slack at 533 MHz | Worst path |
 |---|---|---|---|---|---|---|---|
+| `make synth UNIT=be` | commit 565cf03 (the loop filter's fields in the context buffer's RAM word, the install-ready copy register), present SDC | 158,770 | 26,805 | 40,638 | 12 | +80.9 ps, 0 failing endpoints; `install_ready_o` +172.6 ps (1 level); between registers +198.4 ps (30 levels, the lock state RAM to `u_lock.diff_err_q`) | the idle register to `be_idle_o` (3 levels) |
 | `make synth UNIT=be` | this release (commit 765ae82), present SDC | 158,245 | 26,793 | 40,556 | 12 | missed: -18.9 ps on 1 endpoint, `install_ready_o`; between registers +61.6 ps | the idle register to `install_ready_o` (5 levels) |
 | `make synth UNIT=be` | the RTL before the back end's registered outputs and discriminator part, present SDC | 156,131 | 25,279 | 39,990 | 12 | missed: -204.3 ps on 336 endpoints, all at output ports | `u_ctl.op_q` to `ctl_wr_o` (9 levels) |
 | `make synth UNIT=be` | the RTL before the back end's reset entry, registered outputs and lock part, 150 ps SDC | 148,848 |  | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |  |
@@ -493,6 +494,19 @@ register. The largest groups outside these three units are the sample
 port's level histograms (13,960 cells in counters) and the measurement
 unit's 40-entry field store of 4,100 flops (`hwk_ram_1r1w`).
 
+`make submodules UNIT=be_track` gives the back end's tracking part below.
+The second figure of each row is that of commit 0ca14ff, before the loop
+filter's fields joined its RAM word.
+
+| Submodule (instance) | Cells | Flops | Area (um2) | RAM macros |
+|---|---|---|---|---|
+| `hwk_be_ctx_buf` (`u_ctx_buf`) | 16,137 (16,878) | 3,609 (3,616) | 2,542 (2,654) | 2 |
+| `hwk_loop_filter` (`u_filter`) | 8,551 | 1,964 | 1,399 |  |
+| `hwk_fifo_sync` (`u_result_fifo`) | 3,887 | 911 | 596 |  |
+| `hwk_fifo_sync` (`u_ho_fifo`) | 3,522 | 919 | 580 |  |
+| own logic | 3,390 (3,392) | 532 | 461 |  |
+| total, commit 0dd3112 | 35,487 (36,230) | 7,935 (7,942) | 5,578 (5,690) | 2 |
+
 ### Layout
 
 `make pnr UNIT=name` takes a unit (module `hwk_<name>_top`) or a part
@@ -708,9 +722,9 @@ yet built. `doc/results.rst` gives the analysis behind each. Runs that fail
 and are known are listed in `dv/tests/known_issues.list`, so they are
 reported and do not fail `make test`.
 
-- Area: the back end is 158,245 cells after `make synth UNIT=be` on commit
-  765ae82, against 40,000 for one layout (148,848 on the RTL before its
-  reset entry, registered outputs and cut parts, and 212,606 before the
+- Area: the back end is 158,770 cells after `make synth UNIT=be` on commit
+  565cf03 (158,245 on commit 765ae82), against 40,000 for one layout
+  (148,848 on the RTL before its reset entry, registered outputs and cut parts, and 212,606 before the
   circulating CORDIC, the context RAM and the smaller result buffers).
   Two parts are cut, with registered crossings: the lock and handover part
   (`hwk_be_lock`, 37,893 cells after `make synth UNIT=be_lock`) and the
@@ -726,23 +740,43 @@ reported and do not fail `make test`.
   40,000 cells because every dump on its crossing carries the whole
   coefficient set, and has no whole-block synthesis, so it is not in this
   release. The queue sits behind `hwk_ram_1r1w`, which is a flop array
-  at its 1,520 bits, and the context buffer's wide fields and the
-  coefficient sets are still in flops. `make submodules UNIT=be_queue`
+  at its 1,520 bits. The context buffer keeps the loop filter's copy of
+  each dump's settings, period and prompt beside the loop state in its
+  filter RAM word, in 89 of the 128 bits that its two macros left free.
+  Its other fields (settings, tag, prompt, discriminator, lock and
+  handover results of twelve dumps, 3,096 bits) stay in flops with up to
+  four read ports. They were not moved behind `hwk_ram_1r1w`, which is a
+  flop array at that size too, because most of them are read by two to
+  four steps at their own pointers and would need a copy for each step.
+  `make submodules UNIT=be_track`
+  gives `hwk_be_ctx_buf` 16,137 cells and 3,609 flops on commit 0dd3112,
+  against 16,878 cells and 3,616 flops on commit 0ca14ff. The 32 runs of
+  the back-end CI benches (`be_smoke`, `be_model`, `be_model_cross`,
+  `be_lock`) give every output port of `hwk_be_top` the same value in
+  every cycle on commits 0ca14ff and 565cf03
+  (`dv/unit/be/port_trace.sh 0ca14ff 565cf03`). The coefficient sets are
+  still in flops. `make submodules UNIT=be_queue`
   gives 11,276 cells and 2,767 flops for `hwk_be_queue` with its dump
   buffer and marker FIFO on commit 28078e7, against 10,549 cells and 2,749
-  flops with the queue in `hwk_fifo_sync` on commit a51c091. `hwk_be_top` is about
-  780 lines long, past the 600 lines of logic at which a module is split.
-- The back end as one unit misses setup by 18.9 ps at `make synth UNIT=be`
-  on commit 765ae82, on one endpoint: `install_ready_o`, which leaves the
-  idle register through five buffer levels, because the same register also
-  drives the install take and the idle flag inside the unit. A copy of the
-  register for the port alone would remove them. Every other port path
-  meets its budget, no output is driven by logic, and within the whole
-  block, where this path ends at a register in the scheduler, it meets.
-  The run before the registered outputs missed by 204.3 ps on 336 output
-  endpoints (`ctl_wr_o`, `ctl_wr_valid_o`, `ctl_rd_valid_o`,
-  `ctl_rd_chan_o` and `fields_o`). The fields and round markers now leave
-  one cycle later than before.
+  flops with the queue in `hwk_fifo_sync` on commit a51c091. `hwk_be_top` is
+  797 lines long, past the 600 lines of logic at which a module is split.
+- The back end as one unit meets 533 MHz at `make synth UNIT=be` on
+  commit 565cf03 with +80.9 ps, on the idle register to `be_idle_o`
+  (three levels), and `install_ready_o` leaves its own register through
+  one level with +172.6 ps. On commit 765ae82 it missed by 18.9 ps on
+  `install_ready_o`, which left the idle register through five buffer
+  levels because the same register also drives the install take and the
+  idle flag. Yosys merges two flops with the same inputs. In a yosys run
+  of a two-flop module through the flow's mapping steps, a keep attribute
+  on the process or on the signal did not stop the merge. The port's copy
+  therefore takes its own output in the install-take term, where the idle
+  register takes itself, so the two flops have different inputs and stay
+  equal from reset on (`install_ready_copy_a`). The netlist of that run
+  holds both (`be_idle_o$_DFF_PN0_` and `install_ready_o$_DFF_PN0_`).
+  No output is driven by logic. The run before the registered outputs
+  missed by 204.3 ps on 336 output endpoints (`ctl_wr_o`,
+  `ctl_wr_valid_o`, `ctl_rd_valid_o`, `ctl_rd_chan_o` and `fields_o`).
+  The fields and round markers now leave one cycle later than before.
 - The back end's 40-dump burst leaves 2 cycles under the bench's limit of
   760 (758 worst, 757 before the discriminator part was cut). `be_model/model_s11` can push four round markers in 144
   cycles, far above the specified marker rate. It tripped `marker_margin_a`
