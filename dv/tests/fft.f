@@ -6,6 +6,7 @@ ${HWK_ROOT}/dv/unit/fft/hwk_fft_inbuf_check.sv
 ${HWK_ROOT}/dv/unit/fft/hwk_fft_reorder_check.sv
 ${HWK_ROOT}/dv/unit/fft/hwk_fft_input_check.sv
 ${HWK_ROOT}/dv/unit/fft/hwk_fft_output_check.sv
+${HWK_ROOT}/dv/unit/fft/hwk_fft_chain_check.sv
 ${HWK_ROOT}/dv/env/hwk_model_fft_pkg.sv
 ${HWK_ROOT}/dv/unit/fft/tb_fft_if.sv
 ${HWK_ROOT}/dv/unit/fft/tb_fft_pkg.sv

@@ -15,3 +15,4 @@ ${HWK_ROOT}/dv/env/hwk_env_corr_mon.sv
 ${HWK_ROOT}/dv/env/hwk_env_ring_mon.sv
 ${HWK_ROOT}/dv/env/hwk_env_stream_mon.sv
 -f ${HWK_ROOT}/dv/cov/cov.f
+${HWK_ROOT}/dv/unit/fft/hwk_fft_chain_check.sv
