@@ -542,19 +542,20 @@ below and states its properties as immediate assertions over registered
 state, with counting and history registers in the wrapper where a property
 needs them. Every proved property is also written as a concurrent assertion
 at the end of the RTL module, so the unit benches check it in simulation.
-The ``fft_top`` tasks are the exception, and the ``fft`` benches check
-their results by comparing every frame's exponent and flag with the bench
-model.
-The properties of the back end's queue and completion stage and of the FFT
+The properties of the back end's queue and completion stage, of the FFT
 engine's frame delay line, input buffer, reorder buffer, input part and
-output part are written instead in bound checkers (``hwk_be_queue_check``,
-``hwk_be_done_check``, ``hwk_be_order_check``, ``hwk_fft_frame_delay_check``,
+output part, and of the ``fft_top`` tasks are written instead in bound
+checkers (``hwk_be_queue_check``, ``hwk_be_done_check``,
+``hwk_be_order_check``, ``hwk_fft_frame_delay_check``,
 ``hwk_fft_inbuf_check``, ``hwk_fft_reorder_check``,
-``hwk_fft_input_check`` and ``hwk_fft_output_check``), which carry the same
-counting registers. The ``be_smoke``, ``be_model`` and ``be_model_cross``
-benches bind the first three to the back end at its full size, and the
-``fft`` and ``fft_smoke`` benches bind the other five to every instance in
-the engine.
+``hwk_fft_input_check``, ``hwk_fft_output_check`` and
+``hwk_fft_chain_check``), which carry the same counting registers. The
+``be_smoke``, ``be_model`` and ``be_model_cross`` benches bind the first
+three to the back end at its full size, and the ``fft`` and ``fft_smoke``
+benches bind the next five to every instance in the engine.
+``hwk_fft_chain_check`` is bound to ``hwk_fft_top`` in every bench that
+contains the engine: ``fft``, ``fft_smoke``, ``acq_engine`` and the
+top-level benches (``dv/tests/top_env.f``).
 
 RAMs are replaced in proofs by one of two models of ``hwk_ram_sp``. The
 free model leaves the read data undriven, and every proof that uses it runs
@@ -944,6 +945,110 @@ dropped, and the output delay line of an even stage one cycle short.
 A single proof of the whole engine with the same wrapper and helpers did
 not finish within 15 minutes (smtbmc yices, k-induction of depth 2), nor
 with abc pdr within 2 minutes.
+
+``hwk_fft_chain_check`` asserts the results of the six ``fft_top`` tasks in
+the benches, for every frame rather than one chosen frame. It follows the
+newest five frames by the cycles since their word 0 entered, numbers them
+from reset and takes each frame's direction, tag, schedule and
+normalization m from the engine's port, as the wrapper does. The links
+between the parts, the two records and the pairs' clipping reports are
+signals of ``hwk_fft_top``, and the clipping sources that the proof credits
+(each pair's odd-stage flag, its even stage's butterfly and twiddled-lane
+flags, and the flags of stages 9 to 11) are connected in the bind by
+hierarchical reference. The input contract that every task assumes is
+asserted as well.
+
+.. list-table:: Assertions of ``hwk_fft_chain_check``
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+     - Proved in
+   * - ``chain_in_reset_a``
+     - no input word while the parts' entry registers still hold reset
+     - assumed by every task
+   * - ``chain_in_frame_a``
+     - the 512 words of a frame in consecutive cycles
+     - assumed by every task
+   * - ``g_link[j].chain_link_a``
+     - link j carries every frame in its window, with its word index, id
+       n mod 8, direction and schedule
+     - ``input`` (link 0), ``pair0`` to ``pair3`` (links 1 to 4)
+   * - ``chain_record_a``
+     - the metadata record one cycle after word 0 with the frame's id,
+       direction and tag, and the exponent record with its id and E
+     - ``input``
+   * - ``g_pair[j].chain_report_a``
+     - every clipping report of pair j names a frame whose words passed the
+       reporting stage
+     - ``pair0`` to ``pair3``
+   * - ``g_pair[j].chain_report_done_a``
+     - once a frame's last word has left pair j, the pair has reported its id
+       exactly when the frame was clipped at one of the pair's sources
+     - ``pair0`` to ``pair3``
+   * - ``chain_out_a``
+     - ``out_first_o`` 2048 cycles after each frame's word 0 entered,
+       ``out_valid_o`` for its 512 words, and at word 0 the frame's
+       direction, tag, E and a flag equal to the OR of the pairs' reports of
+       its id and the clipping of stages 9 to 11
+     - ``output``
+
+Each assertion was made to fail on commit a213914. The RTL faults were
+applied to copies of ``rtl/`` by the mutant runner with a table of their own
+(``MUTANTS_TABLE``), and the two contract faults to a copy of the
+``fft_smoke`` bench. They are not rows of ``dv/mutants/mutants.tsv``, whose
+rows are drawn at random. Every run failed, and a second run of the same
+binary with ``+verilator+error+limit+1000`` logged the failing assertions of
+``hwk_fft_chain_check`` listed below.
+
+.. list-table:: Planted faults against ``hwk_fft_chain_check``
+   :header-rows: 1
+
+   * - Fault
+     - Run
+     - Assertions that failed
+   * - ``PadDelay`` one cycle longer (``hwk_fft_pkg``), so every frame leaves
+       after 2049 cycles
+     - ``fft_smoke/basic``
+     - ``chain_out_a``
+   * - frame ids counted in steps of two (``hwk_fft_input``)
+     - ``fft_smoke/basic``
+     - ``chain_link_a`` on links 0 and 1, ``chain_record_a``
+   * - exponent record one too high
+     - ``fft_smoke/basic``
+     - ``chain_record_a``, ``chain_out_a``
+   * - metadata record taken from the port one cycle after word 0
+     - ``fft_smoke/basic``
+     - ``chain_record_a``, ``chain_out_a``
+   * - each pair's odd-stage report sent with the id of the frame at the
+       pair's output (``hwk_fft_pair``)
+     - ``fft_smoke/basic``
+     - ``chain_report_a`` of all four pairs, ``chain_report_done_a`` of
+       pair 0
+   * - each pair's odd-stage report dropped
+     - ``fft_smoke/basic``
+     - ``chain_report_done_a`` of pair 1
+   * - output flag read from the next id (``hwk_fft_output``)
+     - ``fft_smoke/basic``
+     - ``chain_out_a``
+   * - clipping of the early lanes after the first clipped word cleared
+       instead of held (``hwk_fft_stage_even``)
+     - ``fft/sat_lanes_s9``
+     - ``chain_report_done_a`` of pair 0
+   * - bench: one idle cycle at word 100 of a frame
+     - ``fft_smoke/basic``
+     - ``chain_in_frame_a``, ``chain_link_a`` on link 0, ``chain_record_a``
+   * - bench: the first frame's word 0 in the cycle after reset is released
+     - ``fft_smoke/basic``
+     - ``chain_in_reset_a``, ``chain_in_frame_a``, ``chain_link_a`` on
+       link 0, ``chain_record_a``
+
+The checker takes the stage latencies and ``PadDelay`` from ``hwk_fft_pkg``,
+as the proof wrapper does, so the longer pad line moved its link windows
+too, and only the latency from port to port failed. A first version of the
+metadata fault, the record's id taken from the next-id register, did not
+fail, because that register still holds the frame's id in the cycle of the
+record.
 
 The part proofs above cover the blocks that carry the control record of a
 frame (id, direction and schedule): the frame delay line of every stage and
