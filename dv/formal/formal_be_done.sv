@@ -217,7 +217,7 @@ module formal_be_done
   always_comb begin
     assume (started_q || !rst_ni);
     assume (rob_kind_i != 2'd3);
-    assume (!op_ready_i || (OpsW'(ops_taken_q - ops_done_q) < OpsW'(2)));
+    assume (!op_ready_i || (OpsW'(ops_taken_q - ops_done_q) < OpsW'(OpCredits)));
     assume (!op_done_i || (ops_taken_q != ops_done_q));
     assume (!split_out_valid_i || (split_busy_q && !split_valid));
   end

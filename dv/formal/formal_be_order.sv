@@ -425,7 +425,7 @@ module formal_be_order
     assume (!(be_valid_i && (be_entry_i.kind == EntryDump)) || !dump_held_q[lane(be_entry_i.chan)]);
     assume (!(be_valid_i && (be_entry_i.kind == EntryMarker))
             || (32'(SeqW'(marker_in_q - marker_out_q)) < Markers));
-    assume (!op_ready_i || (OpsW'(ops_taken_q - ops_done_q) < OpsW'(2)));
+    assume (!op_ready_i || (OpsW'(ops_taken_q - ops_done_q) < OpsW'(OpCredits)));
     assume (!op_done_i || (ops_taken_q != ops_done_q));
     assume (!split_out_valid_i || (split_busy_q && !split_valid));
   end

@@ -10,4 +10,6 @@ ${HWK_ROOT}/rtl/be/hwk_be_track.sv
 ${HWK_ROOT}/rtl/be/hwk_be_cross.sv
 ${HWK_ROOT}/rtl/be/hwk_be_lock.sv
 ${HWK_ROOT}/rtl/be/hwk_be_disc.sv
+${HWK_ROOT}/rtl/be/hwk_be_arith.sv
+${HWK_ROOT}/rtl/be/hwk_be_arith_link.sv
 ${HWK_ROOT}/rtl/be/hwk_be_top.sv

@@ -16,6 +16,7 @@ module hwk_be_ctl
     input  mul_p_t      mul_a_i,
     input  mul_p_t      mul_b_i,
     output logic        done_o,
+    output channel_t    chan_o,
     output ctl_fold_t   fold_o,
     output logic        ctl_rd_valid_o,
     input  logic        ctl_rd_ready_i,
@@ -276,9 +277,11 @@ module hwk_be_ctl
       && ((state_q == StMerge) || (state_q == StWrite)) && (next_op_q.chan != op_q.chan);
 
   assign done = ((state_q == StWrite) && ctl_wr_ready_i) || (merge_end && skip_write);
-  assign op_ready_o = (state_q == StIdle) || (!next_valid_q && !done);
-  assign take = op_valid_i && op_ready_o && (state_q == StIdle);
-  assign take_next = op_valid_i && op_ready_o && (state_q != StIdle);
+  // An operation that arrives as the current one ends becomes the current one at once, because
+  // the sender's crossing cannot hold it back.
+  assign op_ready_o = (state_q == StIdle) || !next_valid_q;
+  assign take = op_valid_i && ((state_q == StIdle) || (done && !next_valid_q));
+  assign take_next = op_valid_i && (state_q != StIdle) && !next_valid_q && !done;
 
   always_comb begin
     next_phase_rsp = next_phase_q;
@@ -299,9 +302,6 @@ module hwk_be_ctl
     next_phase_d = next_phase_rsp;
     unique case (state_q)
       StIdle: begin
-        if (take) begin
-          state_d = StRead;
-        end
       end
       StRead: begin
         if (ctl_rd_ready_i) begin
@@ -346,6 +346,9 @@ module hwk_be_ctl
     if (take_next) begin
       next_valid_d = 1'b1;
       next_phase_d = NextQueued;
+    end
+    if (take) begin
+      state_d = StRead;
     end
   end
 
@@ -425,6 +428,7 @@ module hwk_be_ctl
   assign ctl_wr_valid_o = wr_valid_q;
   assign ctl_wr_o = wr_q;
   assign done_o = done;
+  assign chan_o = op_q.chan;
   assign fold_o = '{freq: fold_sum, carr_rate: fold_rate_q};
 
   `HWK_ASSERT(response_expected_a,

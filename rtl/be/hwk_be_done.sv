@@ -236,9 +236,10 @@ module hwk_be_done
   assign idle_o = (issue_state_q == IssueIdle) && !retire_valid && (ops_out_q == '0);
 
   `HWK_ASSERT(ops_exclusive_a, !(inst_op_valid_i && op_valid_o), clk_i, rst_ni)
-  `HWK_ASSERT(ops_bounded_a, ops_out_q != 2'd3, clk_i, rst_ni)
+  `HWK_ASSERT(ops_bounded_a, (ops_out_q == 2'd3) |-> !op_accept, clk_i, rst_ni)
   `HWK_ASSERT(ops_done_bounded_a, 32'(ops_done_q) <= 2 * 32'(retire_count) + 1, clk_i, rst_ni)
   `HWK_ASSERT(retire_has_dump_a, retire_valid |-> rob_valid_i, clk_i, rst_ni)
+  `HWK_ASSERT(result_order_a, issue_pop_o |-> (result_i.chan == issue_ctx_i.chan), clk_i, rst_ni)
   `HWK_ASSERT(retire_order_a, pop_o |-> (rob_head_i.chan == retire_ctx_i.chan), clk_i, rst_ni)
 
 endmodule

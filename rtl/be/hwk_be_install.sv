@@ -5,38 +5,36 @@ module hwk_be_install
   import hwk_loop_pkg::*;
   import hwk_be_pkg::*;
 (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               install_take_i,
-    input  install_t           install_i,
-    input  carr_rate_t         l1_if_rate_i,
-    input  carr_rate_t         l2_if_rate_i,
-    output channel_t           peer_chan_o,
-    input  chan_cfg_t          peer_cfg_i,
-    output logic               busy_o,
-    output logic               done_o,
-    output logic               state_en_o,
-    output logic               state_we_o,
-    output channel_t           state_addr_o,
-    output loop_state_t        state_wdata_o,
-    input  loop_state_t        state_rdata_i,
-    output logic               split_valid_o,
-    output logic signed [32:0] split_doppler_o,
-    input  logic               split_out_valid_i,
-    input  logic signed [32:0] split_quot_i,
-    input  aid_rem_t           split_rem_i,
-    output logic               op_valid_o,
-    input  logic               op_ready_i,
-    output ctl_op_t            op_o,
-    input  logic               op_done_i,
-    input  ctl_fold_t          op_fold_i,
-    input  issue_slot_t        slot_i,
-    output mul_req_t           mul_fold_o,
-    output mul_req_t           mul_init_o,
-    input  mul_p_t             mul_a_i,
-    output logic               aid_on_valid_o,
-    output channel_t           aid_on_chan_o,
-    output logic               aid_on_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 install_take_i,
+    input  install_t             install_i,
+    input  carr_rate_t           l1_if_rate_i,
+    input  carr_rate_t           l2_if_rate_i,
+    output channel_t             peer_chan_o,
+    input  chan_cfg_t            peer_cfg_i,
+    output logic                 busy_o,
+    output logic                 done_o,
+    output logic                 state_en_o,
+    output logic                 state_we_o,
+    output channel_t             state_addr_o,
+    output loop_state_t          state_wdata_o,
+    input  loop_state_t          state_rdata_i,
+    output logic                 split_valid_o,
+    output logic signed   [32:0] split_doppler_o,
+    input  logic                 split_out_valid_i,
+    input  logic signed   [32:0] split_quot_i,
+    input  aid_rem_t             split_rem_i,
+    output logic                 op_valid_o,
+    input  logic                 op_ready_i,
+    output ctl_op_t              op_o,
+    input  logic                 op_done_i,
+    input  ctl_fold_t            op_fold_i,
+    output inst_mul_in_t         mul_o,
+    input  inst_mul_out_t        mul_i,
+    output logic                 aid_on_valid_o,
+    output channel_t             aid_on_chan_o,
+    output logic                 aid_on_o
 );
 
 
@@ -111,24 +109,40 @@ module hwk_be_install
   logic init_start_q;
 
   // turning aiding on subtracts the terms from the l2 frequency integrator
+  // The fold and the initial product come from the arithmetic part, each with its own flag.
   logic [15:0] fold_frac;
   logic fold_valid;
   wide_t on_whole;
   wide_t on_sum;
+  logic init_done;
+  mul_p_t init_product;
 
-  hwk_loop_aid_fold #(
-      .Slots(SlotsInstFold)
-  ) u_fold (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(calc_start_q),
-      .rem_i  (rem_q),
-      .slot_i (slot_i),
-      .mul_o  (mul_fold_o),
-      .mul_i  (mul_a_i),
-      .valid_o(fold_valid),
-      .frac_o (fold_frac)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fold_valid <= 1'b0;
+      init_done  <= 1'b0;
+    end else begin
+      if (calc_start_q) begin
+        fold_valid <= 1'b0;
+      end else if (mul_i.fold_valid) begin
+        fold_valid <= 1'b1;
+      end
+      if (init_start_q) begin
+        init_done <= 1'b0;
+      end else if (mul_i.init_valid) begin
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mul_i.fold_valid) begin
+      fold_frac <= mul_i.frac;
+    end
+    if (mul_i.init_valid) begin
+      init_product <= mul_i.product;
+    end
+  end
 
   hwk_loop_add48 u_add_whole (
       .clk_i(clk_i),
@@ -149,8 +163,6 @@ module hwk_be_install
   carr_rate_t own_doppler_q;
   doppler_t init_doppler;
   logic init_start;
-  logic init_done;
-  mul_p_t init_product;
   code_rate_t code_offset_q;
 
   assign if_rate = l2_q ? l2_if_rate_i : l1_if_rate_i;
@@ -163,20 +175,13 @@ module hwk_be_install
     code_offset_q <= inst_q.ctl.cur.code_rate - CodeRateNominal - code_rate_t'(init_product >>> 32);
   end
 
-  hwk_loop_mul_port #(
-      .Slots(SlotsInstInit)
-  ) u_init (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(init_start),
-      .slot_i (slot_i),
-      .a_i    (mul_a_t'(init_doppler)),
-      .b_i    (mul_b_t'($signed({1'b0, l2_q ? AidScaleL2 : AidScaleL1}))),
-      .req_o  (mul_init_o),
-      .p_i    (mul_a_i),
-      .done_o (init_done),
-      .p_o    (init_product)
-  );
+  assign mul_o = '{
+          fold_valid: calc_start_q,
+          rem: rem_q,
+          init_valid: init_start,
+          doppler: init_doppler,
+          l2: l2_q
+      };
 
   // sequence
   assign init_start = init_start_q;

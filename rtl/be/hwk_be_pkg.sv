@@ -9,9 +9,9 @@ package hwk_be_pkg;
   localparam int unsigned MarkerDepth = 8;
   localparam int unsigned EntrySpacing = 16;
 
-  // slot of a dispatch into an empty back end, so that the entry reaches the loop filter in
-  // slot 0
-  localparam issue_slot_t DispatchSlot = 4'd7;
+  // slot of the arithmetic part as the rephase of a dispatch into an empty back end reaches it,
+  // so that the entry reaches the loop filter in slot 0
+  localparam issue_slot_t ArithRephaseSlot = 4'd6;
 
   typedef struct packed {
     be_entry_kind_e kind;
@@ -152,6 +152,7 @@ package hwk_be_pkg;
   } dump_ctx_t;
 
   typedef struct packed {
+    channel_t           chan;
     accel_t             accel;
     wide_t              freq;
     wide_t              code;
@@ -196,5 +197,88 @@ package hwk_be_pkg;
     wide_t      freq;
     carr_rate_t carr_rate;
   } ctl_fold_t;
+
+  // crossings of the arithmetic part
+  localparam int unsigned FilterCredits = 1;
+  localparam int unsigned FilterCreditW = $clog2(FilterCredits + 1);
+  localparam int unsigned OpCredits = 3;
+  localparam int unsigned OpCreditW = $clog2(OpCredits + 1);
+
+  typedef struct packed {
+    channel_t            chan;
+    logic [CoefSetW-1:0] set_index;
+    int_len_t            length;
+    disc_t               phase_err;
+    disc_t               code_err;
+    disc_t               freq_err;
+    accel_t              accel;
+    wide_t               freq;
+    wide_t               code;
+    carr_rate_t          if_rate;
+  } filter_in_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [CoefSetW-1:0] set_index;
+    coef_set_t           value;
+  } coef_write_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic               install;
+    logic signed [32:0] doppler;
+  } split_in_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic               install;
+    logic signed [32:0] quot;
+    aid_rem_t           rem;
+  } split_out_t;
+
+  typedef struct packed {
+    logic     fold_valid;
+    aid_rem_t rem;
+    logic     init_valid;
+    doppler_t doppler;
+    logic     l2;
+  } inst_mul_in_t;
+
+  typedef struct packed {
+    logic        fold_valid;
+    logic [15:0] frac;
+    logic        init_valid;
+    mul_p_t      product;
+  } inst_mul_out_t;
+
+  typedef struct packed {
+    logic    valid;
+    ctl_op_t op;
+  } op_in_t;
+
+  typedef struct packed {
+    logic      done;
+    channel_t  chan;
+    ctl_fold_t fold;
+  } op_out_t;
+
+  typedef struct packed {
+    logic         rephase;
+    coef_write_t  coef;
+    logic         filter_valid;
+    filter_in_t   filter;
+    op_in_t       op;
+    split_in_t    split;
+    inst_mul_in_t inst;
+  } to_arith_t;
+
+  typedef struct packed {
+    logic          filter_credit;
+    logic          result_valid;
+    loop_result_t  result;
+    op_out_t       op;
+    split_out_t    split;
+    inst_mul_out_t inst;
+  } from_arith_t;
 
 endpackage

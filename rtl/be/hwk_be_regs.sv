@@ -5,19 +5,21 @@ module hwk_be_regs
   import hwk_loop_pkg::*;
   import hwk_be_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  reg_req_t                     reg_req_i,
-    output reg_rsp_t                     reg_rsp_o,
-    output reg_req_t                     lock_req_o,
-    input  reg_rsp_t                     lock_rsp_i,
-    output coef_set_t  [NumCoefSets-1:0] coef_o,
-    output carr_rate_t                   l2_if_rate_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  reg_req_t    reg_req_i,
+    output reg_rsp_t    reg_rsp_o,
+    output reg_req_t    lock_req_o,
+    input  reg_rsp_t    lock_rsp_i,
+    output coef_write_t coef_write_o,
+    output carr_rate_t  l2_if_rate_o
 );
 
   coef_set_t [NumCoefSets-1:0] coef_q;
   carr_rate_t l2_if_rate_q;
   reg_rsp_t rsp_q;
+  logic coef_write_valid_q;
+  coef_write_t coef_write_q;
   logic forward_q;
   logic lock_valid_q;
   reg_req_t lock_req_q;
@@ -31,6 +33,7 @@ module hwk_be_regs
   logic is_coef;
   logic is_l2_if;
   coef_t coef_read;
+  coef_set_t coef_new;
 
   // decode
   assign in_lock_range = (reg_req_i.addr[15:8] == LockBase[15:8]);
@@ -50,6 +53,14 @@ module hwk_be_regs
     end
   end
 
+  // a write sends the whole set with its new gain
+  always_comb begin
+    coef_new = coef_q[set_index];
+    for (int unsigned g = 0; g < NumGains; g++) begin
+      if (32'(gain_index) == g) coef_new[g] = coef_t'(reg_req_i.wdata[$bits(coef_t)-1:0]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_q <= '0;
@@ -57,8 +68,10 @@ module hwk_be_regs
       rsp_q <= '0;
       forward_q <= 1'b0;
       lock_valid_q <= 1'b0;
+      coef_write_valid_q <= 1'b0;
     end else begin
       rsp_q <= '0;
+      coef_write_valid_q <= 1'b0;
       lock_valid_q <= reg_req_i.valid && in_lock_range;
       if (reg_req_i.valid && in_lock_range) begin
         forward_q <= 1'b1;
@@ -74,6 +87,7 @@ module hwk_be_regs
         end else if (reg_req_i.write) begin
           if (is_coef) begin
             coef_q[set_index][gain_index] <= coef_t'(reg_req_i.wdata[$bits(coef_t)-1:0]);
+            coef_write_valid_q <= 1'b1;
           end else begin
             l2_if_rate_q <= carr_rate_t'(reg_req_i.wdata);
           end
@@ -84,6 +98,11 @@ module hwk_be_regs
         end
       end
     end
+  end
+
+  // coefficient writes also go to the arithmetic part's copy
+  always_ff @(posedge clk_i) begin
+    coef_write_q <= '{valid: 1'b0, set_index: set_index, value: coef_new};
   end
 
   // requests to the lock part and its answers pass through flops
@@ -99,7 +118,10 @@ module hwk_be_regs
   end
 
   assign reg_rsp_o = rsp_q;
-  assign coef_o = coef_q;
+  always_comb begin
+    coef_write_o = coef_write_q;
+    coef_write_o.valid = coef_write_valid_q;
+  end
   assign l2_if_rate_o = l2_if_rate_q;
 
   `HWK_ASSERT(one_request_at_a_time_a, reg_req_i.valid |-> !forward_q, clk_i, rst_ni)

@@ -60,7 +60,7 @@ module hwk_be_top
   // register block
   reg_req_t lock_req;
   reg_rsp_t lock_rsp;
-  coef_set_t [NumCoefSets-1:0] coef;
+  coef_write_t coef_write;
   carr_rate_t l2_if_rate;
 
   hwk_be_regs u_regs (
@@ -70,7 +70,7 @@ module hwk_be_top
       .reg_rsp_o   (reg_rsp_o),
       .lock_req_o  (lock_req),
       .lock_rsp_i  (lock_rsp),
-      .coef_o      (coef),
+      .coef_write_o(coef_write),
       .l2_if_rate_o(l2_if_rate)
   );
 
@@ -282,43 +282,11 @@ module hwk_be_top
   );
 
   // issue slots
-  // The frame restarts when an entry is dispatched into an empty back end, so that a burst
-  // meets its slots without waiting. Nothing uses the multipliers at that point.
-  issue_slot_t slot_q;
+  // The arithmetic part restarts its slot frame when an entry is dispatched into an empty back
+  // end, so that a burst meets its slots without waiting. Nothing uses the multipliers then.
   logic rephase;
 
   assign rephase = dispatch && !rob_valid && !entry_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_q <= '0;
-    end else if (rephase) begin
-      slot_q <= DispatchSlot;
-    end else begin
-      slot_q <= slot_q + 1'b1;
-    end
-  end
-
-  // shared multipliers
-  localparam int unsigned NumMulA = 5;
-  localparam int unsigned NumMulB = 3;
-
-  mul_req_t [NumMulA-1:0] mul_a_req;
-  mul_req_t [NumMulB-1:0] mul_b_req;
-  mul_p_t mul_a_p;
-  mul_p_t mul_b_p;
-
-  hwk_loop_mul_pair #(
-      .NumA(NumMulA),
-      .NumB(NumMulB)
-  ) u_mul (
-      .clk_i  (clk_i),
-      .rst_ni (rst_n),
-      .req_a_i(mul_a_req),
-      .req_b_i(mul_b_req),
-      .p_a_o  (mul_a_p),
-      .p_b_o  (mul_b_p)
-  );
 
   // discriminator part
   // The entry leaves a register here and enters another in the part, so a dispatch into an
@@ -409,13 +377,17 @@ module hwk_be_top
   logic ho_credit;
   logic ho_back_valid;
   ho_out_t ho_back;
+  logic filter_send_valid;
+  filter_in_t filter_send;
+  logic filter_credit;
+  logic filter_back_valid;
+  loop_result_t filter_back;
 
   hwk_be_track u_track (
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .l1_if_rate_i(l1_if_rate_q),
       .l2_if_rate_i(l2_if_rate),
-      .coef_i(coef),
       .lock_valid_o(lock_send_valid),
       .lock_o(lock_send_entry),
       .lock_credit_i(lock_credit),
@@ -432,11 +404,11 @@ module hwk_be_top
       .disc_i(from_disc.result),
       .issue_pop_i(issue_pop),
       .done_pop_i(done_pop),
-      .slot_i(slot_q),
-      .mul_a_o(mul_a_req[0]),
-      .mul_b_o(mul_b_req[0]),
-      .mul_a_i(mul_a_p),
-      .mul_b_i(mul_b_p),
+      .filter_valid_o(filter_send_valid),
+      .filter_o(filter_send),
+      .filter_credit_i(filter_credit),
+      .filter_valid_i(filter_back_valid),
+      .filter_i(filter_back),
       .result_valid_o(result_valid),
       .result_o(result_head),
       .ho_o(ho_head),
@@ -530,33 +502,78 @@ module hwk_be_top
   assign ho_back = from_lock.ho;
   assign lock_rsp = from_lock.rsp;
 
-  // control-context engine, shared by completions and installs
-  logic op_valid;
-  logic op_ready;
-  ctl_op_t op;
+  // arithmetic part
+  // Every crossing to and from the part can take extra register stages in a bench build, which
+  // only delay its entries, because the part keeps its own issue slots.
+  logic op_room;
+  logic op_idle;
   logic op_done;
   ctl_fold_t op_fold;
   logic done_op_valid;
   ctl_op_t done_op;
   logic inst_op_valid;
   ctl_op_t inst_op;
+  logic done_split_valid;
+  logic inst_split_valid;
+  logic signed [32:0] inst_split_doppler;
+  logic split_out_valid;
+  logic signed [32:0] split_quot;
+  aid_rem_t split_rem;
+  logic split_for_install;
+  inst_mul_in_t inst_mul;
+  inst_mul_out_t inst_mul_back;
+  to_arith_t to_arith;
+  to_arith_t arith_in;
+  from_arith_t arith_out;
+  from_arith_t from_arith;
 
-  assign op_valid = done_op_valid || inst_op_valid;
-  assign op = inst_op_valid ? inst_op : done_op;
+  hwk_be_arith_link u_arith_link (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .rephase_i           (rephase),
+      .coef_write_i        (coef_write),
+      .filter_valid_i      (filter_send_valid),
+      .filter_i            (filter_send),
+      .filter_credit_o     (filter_credit),
+      .result_valid_o      (filter_back_valid),
+      .result_o            (filter_back),
+      .done_op_valid_i     (done_op_valid),
+      .done_op_i           (done_op),
+      .inst_op_valid_i     (inst_op_valid),
+      .inst_op_i           (inst_op),
+      .op_room_o           (op_room),
+      .op_idle_o           (op_idle),
+      .op_done_o           (op_done),
+      .op_fold_o           (op_fold),
+      .done_split_valid_i  (done_split_valid),
+      .done_split_doppler_i(33'(result_head.doppler)),
+      .inst_split_valid_i  (inst_split_valid),
+      .inst_split_doppler_i(inst_split_doppler),
+      .split_valid_o       (split_out_valid),
+      .split_quot_o        (split_quot),
+      .split_rem_o         (split_rem),
+      .split_install_o     (split_for_install),
+      .inst_mul_i          (inst_mul),
+      .inst_mul_o          (inst_mul_back),
+      .to_arith_o          (to_arith),
+      .from_arith_i        (from_arith)
+  );
 
-  hwk_be_ctl u_ctl (
+  hwk_be_cross #(
+      .Width ($bits(to_arith_t)),
+      .Stages(CrossStages)
+  ) u_to_arith (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(to_arith),
+      .data_o(arith_in)
+  );
+
+  hwk_be_arith u_arith (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .op_valid_i        (op_valid),
-      .op_ready_o        (op_ready),
-      .op_i              (op),
-      .slot_i            (slot_q),
-      .mul_a_o           (mul_a_req[1]),
-      .mul_b_o           (mul_b_req[1]),
-      .mul_a_i           (mul_a_p),
-      .mul_b_i           (mul_b_p),
-      .done_o            (op_done),
-      .fold_o            (op_fold),
+      .rst_ni            (rst_ni),
+      .in_i              (arith_in),
+      .out_o             (arith_out),
       .ctl_rd_valid_o    (ctl_rd_valid_o),
       .ctl_rd_ready_i    (ctl_rd_ready_i),
       .ctl_rd_chan_o     (ctl_rd_chan_o),
@@ -567,39 +584,14 @@ module hwk_be_top
       .ctl_wr_o          (ctl_wr_o)
   );
 
-  // aiding split, shared by completions and installs
-  logic split_valid;
-  logic signed [32:0] split_doppler;
-  logic done_split_valid;
-  logic inst_split_valid;
-  logic signed [32:0] inst_split_doppler;
-  logic split_out_valid;
-  logic signed [32:0] split_quot;
-  aid_rem_t split_rem;
-  logic split_for_install;
-  logic split_ready;
-
-  assign split_valid   = done_split_valid || inst_split_valid;
-  assign split_doppler = inst_split_valid ? inst_split_doppler : 33'(result_head.doppler);
-
-  hwk_loop_aid_split #(
-      .TagW(1)
-  ) u_split (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .valid_i  (split_valid),
-      .ready_o  (split_ready),
-      .doppler_i(split_doppler),
-      .tag_i    (inst_split_valid),
-      .slot_i   (slot_q),
-      .mul_a_o  (mul_a_req[2]),
-      .mul_b_o  (mul_b_req[2]),
-      .mul_a_i  (mul_a_p),
-      .mul_b_i  (mul_b_p),
-      .valid_o  (split_out_valid),
-      .quot_o   (split_quot),
-      .rem_o    (split_rem),
-      .tag_o    (split_for_install)
+  hwk_be_cross #(
+      .Width ($bits(from_arith_t)),
+      .Stages(CrossStages)
+  ) u_from_arith (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(arith_out),
+      .data_o(from_arith)
   );
 
   // completion, strictly in queue order
@@ -630,7 +622,7 @@ module hwk_be_top
       .partner_cfg_i    (partner_cfg),
       .inst_op_valid_i  (inst_op_valid),
       .op_valid_o       (done_op_valid),
-      .op_ready_i       (op_ready),
+      .op_ready_i       (op_room),
       .op_o             (done_op),
       .op_done_i        (op_done),
       .split_valid_o    (done_split_valid),
@@ -673,20 +665,18 @@ module hwk_be_top
       .split_quot_i     (split_quot),
       .split_rem_i      (split_rem),
       .op_valid_o       (inst_op_valid),
-      .op_ready_i       (op_ready),
+      .op_ready_i       (op_room),
       .op_o             (inst_op),
       .op_done_i        (op_done),
       .op_fold_i        (op_fold),
-      .slot_i           (slot_q),
-      .mul_fold_o       (mul_a_req[3]),
-      .mul_init_o       (mul_a_req[4]),
-      .mul_a_i          (mul_a_p),
+      .mul_o            (inst_mul),
+      .mul_i            (inst_mul_back),
       .aid_on_valid_o   (aid_on_valid),
       .aid_on_chan_o    (aid_on_chan),
       .aid_on_o         (aid_on_value)
   );
 
-  assign idle = !queue_busy && !rob_valid && !install_busy && op_ready;
+  assign idle = !queue_busy && !rob_valid && !install_busy && op_idle;
   assign install_take = install_valid_i && idle_q;
 
   // idle flag, install ready and install done
@@ -770,7 +760,6 @@ module hwk_be_top
   assign install_done_o = install_done_q;
 
   `HWK_ASSERT(results_bounded_a, 32'(track_count) <= 32'(rob_count), clk_i, rst_ni)
-  `HWK_ASSERT(split_free_a, split_valid |-> split_ready, clk_i, rst_ni)
   `HWK_ASSERT(split_owner_a, split_out_valid |-> (split_for_install == install_busy), clk_i, rst_ni)
   `HWK_ASSERT(rob_space_a, entry_valid_q |-> rob_in_ready, clk_i, rst_ni)
   `HWK_ASSERT(ho_bounded_a, 32'(ho_count) <= 32'(rob_count), clk_i, rst_ni)

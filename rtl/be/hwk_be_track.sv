@@ -6,39 +6,38 @@ module hwk_be_track
   import hwk_lock_pkg::*;
   import hwk_be_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  carr_rate_t                     l1_if_rate_i,
-    input  carr_rate_t                     l2_if_rate_i,
-    input  coef_set_t    [NumCoefSets-1:0] coef_i,
-    output logic                           lock_valid_o,
-    output lock_in_t                       lock_o,
-    input  logic                           lock_credit_i,
-    input  logic                           lock_valid_i,
-    input  lock_out_t                      lock_i,
-    output logic                           ho_in_valid_o,
-    output ho_in_t                         ho_in_o,
-    input  logic                           ho_in_credit_i,
-    input  logic                           ho_out_valid_i,
-    input  ho_out_t                        ho_out_i,
-    input  logic                           entry_dump_i,
-    input  dump_ctx_t                      entry_ctx_i,
-    input  logic                           disc_valid_i,
-    input  disc_out_t                      disc_i,
-    input  logic                           issue_pop_i,
-    input  logic                           done_pop_i,
-    input  issue_slot_t                    slot_i,
-    output mul_req_t                       mul_a_o,
-    output mul_req_t                       mul_b_o,
-    input  mul_p_t                         mul_a_i,
-    input  mul_p_t                         mul_b_i,
-    output logic                           result_valid_o,
-    output loop_result_t                   result_o,
-    output ho_out_t                        ho_o,
-    output dump_ctx_t                      issue_ctx_o,
-    output dump_ctx_t                      done_ctx_o,
-    output logic         [  RobCountW+1:0] in_flight_o,
-    output logic         [  RobCountW-1:0] ho_count_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  carr_rate_t                   l1_if_rate_i,
+    input  carr_rate_t                   l2_if_rate_i,
+    output logic                         lock_valid_o,
+    output lock_in_t                     lock_o,
+    input  logic                         lock_credit_i,
+    input  logic                         lock_valid_i,
+    input  lock_out_t                    lock_i,
+    output logic                         ho_in_valid_o,
+    output ho_in_t                       ho_in_o,
+    input  logic                         ho_in_credit_i,
+    input  logic                         ho_out_valid_i,
+    input  ho_out_t                      ho_out_i,
+    input  logic                         entry_dump_i,
+    input  dump_ctx_t                    entry_ctx_i,
+    input  logic                         disc_valid_i,
+    input  disc_out_t                    disc_i,
+    input  logic                         issue_pop_i,
+    input  logic                         done_pop_i,
+    output logic                         filter_valid_o,
+    output filter_in_t                   filter_o,
+    input  logic                         filter_credit_i,
+    input  logic                         filter_valid_i,
+    input  loop_result_t                 filter_i,
+    output logic                         result_valid_o,
+    output loop_result_t                 result_o,
+    output ho_out_t                      ho_o,
+    output dump_ctx_t                    issue_ctx_o,
+    output dump_ctx_t                    done_ctx_o,
+    output logic         [RobCountW+1:0] in_flight_o,
+    output logic         [RobCountW-1:0] ho_count_o
 );
 
   localparam int unsigned ResultCountW = $clog2(ResultDepth + 1);
@@ -201,36 +200,43 @@ module hwk_be_track
 
   assign lock_fifo_valid = (lock_count != '0);
 
-  // loop filters
+  // loop filter entries
+  // The arithmetic part starts the filter in its own slots. The dump goes to the handover
+  // sequencer as soon as it is ready, which can be before its filter entry.
   logic [CoefSetW-1:0] set_index;
   logic filter_valid;
-  loop_result_t filter_result;
   logic result_fifo_ready;
   logic result_fifo_valid;
   logic code_held;
-
-  // The loop filter starts only in slots 0 and 8, and a frame after its previous start, so its
-  // products keep to their own slots. The dump goes to the handover sequencer as soon as it is
-  // ready, which can be before that slot.
   logic ho_sent_q;
-  logic filter_ready;
+  filter_in_t filter_in;
 
-  // A filter starts only when the result fifo has room for it and for the results still in the
-  // filter. The handover fifo then needs one place more for the dump sent ahead of its filter.
-  logic [1:0] filter_flight_q;
+  // An entry is sent only when the result fifo has room for it and for the results still in the
+  // arithmetic part. The handover fifo then needs one place more for the dump sent ahead of its
+  // filter entry.
+  localparam int unsigned FlightW = $clog2(ResultDepth + 1);
+
+  logic [FlightW-1:0] filter_flight_q;
+  logic [FilterCreditW-1:0] filter_credit_q;
   logic result_room;
+  logic filter_room;
 
   assign result_room = (32'(result_count) + 32'(filter_flight_q) < ResultDepth);
+  assign filter_room = (filter_credit_q != '0);
   assign ho_send = lock_fifo_valid && filter_fetched && !ho_sent_q;
   assign ho_take = ho_send && ho_room;
   assign filter_issue = lock_fifo_valid && filter_fetched && (ho_sent_q || ho_room)
-      && filter_ready && result_room && SlotsFilter[slot_i];
+      && filter_room && result_room;
+  assign filter_valid = filter_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filter_flight_q <= '0;
+      filter_credit_q <= FilterCreditW'(FilterCredits);
     end else begin
-      filter_flight_q <= filter_flight_q + 2'(filter_issue) - 2'(filter_valid);
+      filter_flight_q <= filter_flight_q + FlightW'(filter_issue) - FlightW'(filter_valid);
+      filter_credit_q <= filter_credit_q - FilterCreditW'(filter_issue)
+          + FilterCreditW'(filter_credit_i);
     end
   end
 
@@ -264,32 +270,39 @@ module hwk_be_track
     ho_in.arms = filter_ctx.cl_arms;
   end
 
-  hwk_loop_filter u_filter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (filter_issue),
-      .ready_o    (filter_ready),
-      .coef_i     (coef_i[set_index]),
-      .length_i   (filter_ctx.length),
-      .phase_err_i(filter_phase_err),
-      .code_err_i (code_held ? disc_t'(0) : filter_ctx.code_err),
-      .freq_err_i (filter_ctx.cl_first ? disc_t'(0) : filter_ctx.freq_err),
-      .accel_i    (filter_ctx.state.accel),
-      .freq_i     (filter_ctx.state.freq),
-      .code_i     (filter_ctx.state.code),
-      .if_rate_i  (filter_ctx.l2 ? l2_if_rate_i : l1_if_rate_i),
-      .mul_a_o    (mul_a_o),
-      .mul_b_o    (mul_b_o),
-      .mul_a_i    (mul_a_i),
-      .mul_b_i    (mul_b_i),
-      .valid_o    (filter_valid),
-      .accel_o    (filter_result.accel),
-      .freq_o     (filter_result.freq),
-      .code_o     (filter_result.code),
-      .carr_rate_o(filter_result.carr_rate),
-      .code_part_o(filter_result.code_part),
-      .doppler_o  (filter_result.doppler)
-  );
+  assign filter_in = '{
+          chan: filter_ctx.chan,
+          set_index: set_index,
+          length: filter_ctx.length,
+          phase_err: filter_phase_err,
+          code_err: code_held ? disc_t'(0) : filter_ctx.code_err,
+          freq_err: filter_ctx.cl_first ? disc_t'(0) : filter_ctx.freq_err,
+          accel: filter_ctx.state.accel,
+          freq: filter_ctx.state.freq,
+          code: filter_ctx.state.code,
+          if_rate: filter_ctx.l2 ? l2_if_rate_i : l1_if_rate_i
+      };
+
+  // the entry is held until the next one, which the arithmetic part relies on
+  logic filter_valid_q;
+  filter_in_t filter_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filter_valid_q <= 1'b0;
+    end else begin
+      filter_valid_q <= filter_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (filter_issue) begin
+      filter_q <= filter_in;
+    end
+  end
+
+  assign filter_valid_o = filter_valid_q;
+  assign filter_o = filter_q;
 
   hwk_fifo_sync #(
       .Width($bits(loop_result_t)),
@@ -299,7 +312,7 @@ module hwk_be_track
       .rst_ni     (rst_ni),
       .in_valid_i (filter_valid),
       .in_ready_o (result_fifo_ready),
-      .in_data_i  (filter_result),
+      .in_data_i  (filter_i),
       .out_valid_o(result_fifo_valid),
       .out_ready_i(issue_pop_i),
       .out_data_o (result_o),
@@ -336,7 +349,7 @@ module hwk_be_track
   `HWK_ASSERT(disc_tag_a, disc_valid |-> (disc_i.chan == entry_at_disc), clk_i, rst_ni)
   `HWK_ASSERT(result_space_a, filter_valid |-> result_fifo_ready, clk_i, rst_ni)
   `HWK_ASSERT(ho_space_a, ho_out_valid |-> ho_fifo_ready, clk_i, rst_ni)
-  `HWK_ASSERT(filter_flight_a, filter_flight_q != 2'd3, clk_i, rst_ni)
+  `HWK_ASSERT(filter_flight_a, 32'(filter_flight_q) <= ResultDepth, clk_i, rst_ni)
   `HWK_ASSERT(ho_order_a, issue_pop_i |-> ho_fifo_valid && (ho_o.chan == issue_ctx_o.chan), clk_i,
               rst_ni)
   `HWK_ASSERT(lock_order_a, filter_issue |-> (lock_head_chan == filter_ctx.chan), clk_i, rst_ni)
