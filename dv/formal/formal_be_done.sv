@@ -298,7 +298,7 @@ module formal_be_done
         end
       end
       assert (dut.ops_out_q == 2'(ops_taken_q - ops_done_q));
-      assert (OpsW'(ops_taken_q - ops_done_q) <= OpsW'(2));
+      assert (OpsW'(ops_taken_q - ops_done_q) <= OpsW'(OpCredits));
       assert (32'(dut.ops_done_q) == 32'(OpsW'(ops_done_q - ops_owed_q)));
       assert (OpsW'(ops_taken_q - ops_owed_q) == owed_now);
       assert (state != 2'd3);

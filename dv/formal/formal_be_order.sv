@@ -614,7 +614,7 @@ module formal_be_order
         end
       end
       assert (u_done.ops_out_q == 2'(ops_taken_q - ops_done_q));
-      assert (OpsW'(ops_taken_q - ops_done_q) <= OpsW'(2));
+      assert (OpsW'(ops_taken_q - ops_done_q) <= OpsW'(OpCredits));
       assert (32'(u_done.ops_done_q) == 32'(OpsW'(ops_done_q - ops_owed_q)));
       assert (OpsW'(ops_taken_q - ops_owed_q) == owed_now);
       assert (issue_state != 2'd3);
