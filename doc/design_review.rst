@@ -383,12 +383,16 @@ against the plan once the first whole-block synthesis had been run.
        (queue, context buffer, completion) and sequencer settings (install,
        channel settings, register block).
      - Partly covered. The lock and handover part (``hwk_be_lock``,
-       37,893 cells after ``make synth UNIT=be_lock``) and the
-       discriminators of the arithmetic part (``hwk_be_disc``, 15,816
-       cells after ``make synth UNIT=be_disc``) are cut. The rest of the
-       arithmetic part, the sequencer front and the sequencer settings are
-       still one block, and the queue, the context buffer's wide fields and
-       the coefficient sets are still in flops (README, known issues).
+       37,893 cells after ``make synth UNIT=be_lock``), the discriminators
+       of the arithmetic part (``hwk_be_disc``, 15,816 cells after
+       ``make synth UNIT=be_disc``) and the rest of the arithmetic part
+       (``hwk_be_arith``, 45,126 cells after
+       ``make synth UNIT=be_arith`` on commit 6efd804) are cut. The
+       arithmetic part is past the 40,000 cells of a part, mostly in the
+       control-context engine, the multiplier pair and the loop filter. The
+       sequencer front and the sequencer settings are still one block, and
+       the queue, the context buffer's wide fields and the register block's
+       coefficient sets are still in flops (README, known issues).
    * - CR9
      - Operands sent from the sequencer to the shared multipliers and the
        CORDIC come back on fixed slots. A register added later on that
@@ -398,16 +402,19 @@ against the plan once the first whole-block synthesis had been run.
      - Every user of a shared multiplier or the CORDIC sits in the same part
        as it. Only registered, tagged entries cross forward, and write-backs
        carry their channel and field.
-     - Covered for the lock part, which uses no shared multiplier or
-       CORDIC, and for the discriminator part, which holds the CORDIC and
-       the multiplier of the frequency discriminator with their only user.
-       The inputs of both are registered entries, with credits for the lock
-       part, and their results return in order with their channel.
-       ``make test`` runs the model bench with one extra register on every
-       crossing of both parts (``be_model_cross``). The loop filter, the
-       control-context engine, the 60/77 split and the install's products
-       still share the two multipliers inside one block, so their crossings
-       wait for the rest of CR8.
+     - Covered. The lock part uses no shared multiplier or CORDIC, the
+       discriminator part holds the CORDIC and the multiplier of the
+       frequency discriminator with their only user, and the arithmetic
+       part holds the two shared multipliers with all their users (loop
+       filter, control-context engine, 60/77 split, install fold and
+       initial product) and its own slot counter, which a registered
+       rephase entry restarts. The inputs of the parts are registered
+       entries, with credits where the part can hold an entry back (lock
+       and handover entries, loop-filter entries, control-context
+       operations). Results return in order with their channel, or with
+       their owner for the split. The model bench with one extra register
+       on every crossing of the three parts (``be_model_cross``) passed on
+       commit 6efd804 (``dv/run_tests.sh ci``, runs ``be_model_cross/*``).
    * - CR10
      - A RAM word sent from the macro (about 220 ps clock to data) straight
        to another part leaves about 80 ps for the wrapper and the route,

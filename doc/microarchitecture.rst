@@ -40,12 +40,14 @@ Units
        overrun flags, code generator settings
    * - Back end
      - ``hwk_be_top``
-     - back-end queue, dump buffer, loop state, report fields, issue slots,
-       two shared multipliers (``hwk_loop_mul_pair``), dump path
-       (``hwk_be_track``) with the loop filters (``hwk_loop_*``), the
-       discriminator part (``hwk_be_disc``) with the discriminators
-       (``hwk_disc_*``), and the lock and handover part (``hwk_be_lock``)
-       with lock and sync (``hwk_lock_*``)
+     - back-end queue, dump buffer, loop state, report fields, dump path
+       (``hwk_be_track``), the arithmetic part (``hwk_be_arith``) with the
+       issue slots, the loop filter and the 60/77 split (``hwk_loop_*``),
+       the two shared multipliers (``hwk_loop_mul_pair``), the
+       control-context engine (``hwk_be_ctl``) and a copy of the
+       coefficient sets, the discriminator part (``hwk_be_disc``) with the
+       discriminators (``hwk_disc_*``), and the lock and handover part
+       (``hwk_be_lock``) with lock and sync (``hwk_lock_*``)
    * - Measurement
      - ``hwk_meas_top``
      - epoch schedule, latch buffer, record assembly, record view

@@ -1521,6 +1521,38 @@ before the cut, against the bench's limit of 760), and the dump round takes
 the sequencer settings were not cut, and the rest of the back end was not
 synthesized again.
 
+The rest of the arithmetic part (``hwk_be_arith``) is the third part. It
+holds the loop filter, the two shared multipliers, the 60/77 split, the
+control-context engine and the fold and initial product of an install, so
+every user of a multiplier issues in the part's own slots. A coefficient
+write sends the whole updated set to a RAM copy in the part, and a dump's
+filter entry carries only the set index. ``make synth UNIT=be_arith`` on
+commit 6efd804 gives 45,126 cells, 8,137 flops and 8,215.3 um2 with one RAM
+macro, and meets 533 MHz with +139.9 ps and no unregistered output. By
+``make submodules UNIT=be_arith`` on the same commit the control-context
+engine is 11,946 cells, the multiplier pair 12,052 and the loop filter 8,567
+of 37,934, and the coefficient RAM with its read hold is 445 cells, so the
+part is past 40,000 cells because of the engine, the multipliers and the
+filter and not because of the coefficients. A first version that was not
+committed, with the coefficient copy in flops, two operation credits and no
+input register on the split, gave 49,192 cells and missed 533 MHz by 67.5 ps
+on 3 endpoints, from ``in_i`` to ``u_split.scaled_q`` through 27 levels.
+With two credits the engine waited for each credit's round trip, and the
+slow-scheduler bursts took up to 791 cycles against the bench's limit of
+760. With a third credit and a skid register at the part's input they take
+746 to 760 cycles over seeds 5 and 11 to 16, and the dump round takes
+5145 cycles at the true clock ratio (``dv/run_tests.sh ci`` on commit
+6efd804, ``be_smoke/smoke_burst_slow``, ``smoke_burst_slow_s11`` to ``s16``
+and ``top/dump_round``). On the same commit the back-end, lock, loop,
+scheduler and top runs of ``dv/run_tests.sh ci`` (``RUNS`` of
+``^(be_smoke|be_model|be_model_cross|be_lock|sched|top|loops|lock)/``) passed,
+87 of 87, and so did ``loops_l2/l2_lock_s12`` of ``dv/run_tests.sh accept``.
+The other runs of ``loops_l1`` and ``loops_l2`` were not run. The
+completion-stage and back-end order proofs (``be_done``, ``be_order``
+dispatch and complete) pass with three operations outstanding on commit
+596586a. The sequencer front and the sequencer settings are not cut, and the
+back end was not synthesized whole after this cut.
+
 The paths between registers have +49.5 ps of slack in the present
 synthesis and -128.5 ps before these changes, both in the lock unit's bit-sync
 histogram. These two figures come from an OpenSTA query on the netlist of

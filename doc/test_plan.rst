@@ -190,7 +190,8 @@ Benches
        (``same_chan_slip_s7``). With ``+partner`` the aided L2 channel's dumps
        and tokens and the aiding writes go in between (``same_chan_aid_s8``).
        ``tb_be_model_cross`` runs the same bench with one extra register on
-       every crossing of the lock part (``CrossStages`` of 1)
+       every crossing of the lock, discriminator and arithmetic parts
+       (``CrossStages`` of 1)
    * - ``tb_be_smoke``, ``tb_be_lock``
      - ``hwk_be_top``
      - Loop arithmetic, installs with aiding on and off, hold, stale entries,

@@ -557,10 +557,13 @@ aiding arithmetic share two pipelined multipliers, A and B
 (``hwk_loop_mul_pair``). Each takes a 40-bit and a 24-bit signed operand and
 returns the exact 64-bit product five cycles later. The cycles are counted
 modulo 16 in issue slots, and every user issues only in its own slots, so the
-two multipliers never have two users in one cycle. The slot counter runs
-freely and is set to 9 when an entry is dispatched into an empty back end.
-With the lock part's latency an entry of a burst then reaches the loop filter
-in slot 0.
+two multipliers never have two users in one cycle. The multipliers, all of
+their users and the slot counter are in the arithmetic part
+(``hwk_be_arith``). The counter runs freely and is set to 6 when the rephase
+entry of a dispatch into an empty back end reaches the part, two cycles after
+the dispatch. The filter entry of a dump takes the same two cycles to reach
+the part, so the slot in which a burst entry can start its loop filter is the
+same as before the cut.
 
 The loop filter of a dump starts in slot 0 or slot 8, and at least 16 cycles
 after the start of the dump before it. Its products are issued at fixed
@@ -669,19 +672,25 @@ engine for about 15 cycles and any other dump for about 10, so the back end
 takes one entry every 16 cycles for as long as the scheduler answers a read
 within the merge of the update before it and finishes a write within 3 cycles.
 In the back-end bench a burst of 40 dumps, half of them aided L1 dumps, takes
-742 to 758 cycles (the queue's spacing plus the pipeline latency), both with a
+746 to 760 cycles (the queue's spacing plus the pipeline latency), both with a
 scheduler that answers at once and with one that answers a read after 1 to 4
-cycles and holds off reads and writes a quarter of the time (``make test``,
-``be_smoke/smoke_burst_fast`` and ``smoke_burst_slow``, seeds 5 and 11 to 16).
+cycles and holds off reads and writes a quarter of the time
+(``RUNS='^be_smoke/' dv/run_tests.sh ci`` on commit 6efd804,
+``be_smoke/smoke_burst_fast`` and ``smoke_burst_slow``, seeds 5 and 11 to
+16). The bench's limit is 760 cycles, so the slowest burst
+(``smoke_burst_slow``, seed 5) has no cycle to spare. Before the arithmetic
+part was cut the bursts took 742 to 758 cycles.
 
 Layout parts
 ------------
 
-Two parts are cut from the back end: the lock and handover unit
-(``hwk_be_lock``) and the discriminators (``hwk_be_disc``), which
-``make synth UNIT=be_lock`` and ``make synth UNIT=be_disc`` take. The rest
-of the back end is still one part. Every signal between the parts leaves a
-register, and each part has its own reset entry register.
+Three parts are cut from the back end: the lock and handover unit
+(``hwk_be_lock``), the discriminators (``hwk_be_disc``) and the rest of the
+arithmetic part (``hwk_be_arith``), which ``make synth UNIT=be_lock``,
+``make synth UNIT=be_disc`` and ``make synth UNIT=be_arith`` take. The
+sequencer front and the sequencer settings are still one part. Every signal
+between the parts leaves a register, and each part has its own reset entry
+register.
 
 .. list-table::
    :header-rows: 1
@@ -713,6 +722,31 @@ register, and each part has its own reset entry register.
    * - discriminator errors (``disc_out_t``)
      - out of the discriminator part
      - none, written in order into the context buffer
+   * - loop-filter entry (``filter_in_t``)
+     - into the arithmetic part
+     - one credit, returned when the filter starts
+   * - loop results (``loop_result_t``) with their channel
+     - out of the arithmetic part
+     - none, taken in order into the result FIFO
+   * - control-context operation (``ctl_op_t``)
+     - into the arithmetic part
+     - three credits, one returned when an operation is finished
+   * - operation finished, with its channel and fold (``op_out_t``)
+     - out of the arithmetic part
+     - none
+   * - split request and result (``split_in_t``, ``split_out_t``)
+     - both
+     - none, one split at a time, each tagged with its owner
+   * - install fold and initial product (``inst_mul_in_t``,
+       ``inst_mul_out_t``)
+     - both
+     - none, one product at a time during an install
+   * - coefficient write (``coef_write_t``)
+     - into the arithmetic part
+     - none, one register write at a time
+   * - slot rephase
+     - into the arithmetic part
+     - none
 
 The dumps and handover inputs enter a FIFO of two in the lock part, so a dump
 reaches the lock unit two cycles after it leaves the discriminator FIFO, and
@@ -744,9 +778,35 @@ registered once before ``fields_o``, so the fields leave two cycles after
 their token reaches the head of the reorder buffer, and the round markers
 take two flops to stay behind them.
 
+The arithmetic part holds the loop filter, the two shared multipliers, the
+60/77 split, the control-context engine and the fold and initial product of
+an install, so every user of a multiplier issues in the part's own slots. The
+dump path sends a dump's filter operands (set index, length, the three
+errors, A, W, Z and the IF rate) as one entry, which it holds until the
+credit comes back, and the part reads the entry from its port when the filter
+starts. The part keeps its own copy of the coefficient sets in a RAM
+(``hwk_ram_sp``, 8 words of 147 bits). A coefficient write in the register
+block sends the whole updated set, and the part reads a set when the filter
+entry arrives. A set that was never written reads as zeros, as the register
+block's copy does after reset. The filter results leave with their channel,
+which the completion stage compares with its dump (assertion
+``result_order_a``).
+
+Completions and installs send control-context operations against three
+credits. The engine holds its current and next operation, and one more waits
+in a skid register at the part's input, so the round trip of a credit does
+not stall the engine. With two credits and no skid register the engine
+waited for each credit's round trip, and the slow-scheduler bursts took up to
+791 cycles against the bench's limit of 760 (a trial that was not committed).
+The engine takes an operation
+that arrives in the cycle in which the current one finishes as the new
+current one. The split request is registered at the part's input, because the
+split scales it by 60 on its way in.
+
 ``hwk_be_top`` has the parameter ``CrossStages`` (default 0). It is a
 structural latency parameter and not a mode: it places that many extra
-registers on every crossing of the lock part and of the discriminator part.
+registers on every crossing of the lock part, the discriminator part and the
+arithmetic part.
 The bench ``be_model_cross`` sets it to 1 and checks the back end against
 the reference model as ``be_model`` does.
 

@@ -281,6 +281,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=lock` | this release before the lock unit's registered ranking, earlier SDC | 32,734 |  | 10,352 | 4 | +3.1 ps |  |
 | `make synth UNIT=be_lock` | this release, present SDC | 37,893 | 5,192 | 11,159 | 4 | +148.4 ps | `ho_o` to its port |
 | `make synth UNIT=be_lock` | this release before the lock unit's registered ranking, present SDC | 37,514 | 4,992 | 11,060 | 4 | missed: -51.4 ps, 35 levels | `u_lock.u_state_ram` macro to `u_lock.u_hist.rank_q` |
+| `make synth UNIT=be_arith` | commit 6efd804, present SDC | 45,126 | 8,137 | 8,215 | 1 | +139.9 ps, 0 unregistered outputs | `u_filter.valid_q` to `out_o` |
 | `make synth UNIT=be_disc` | this release, present SDC | 15,816 | 2,104 | 2,190 |  | +181.9 ps, 0 unregistered outputs, 0 input-to-output paths | `u_disc.valid_q` to `out_valid_o` |
 | `make synth UNIT=be_disc` | this release before the part's input register, present SDC | 14,507 | 1,839 | 1,996 |  | missed: -47.0 ps on 4 endpoints, 19 levels | `in_i` to `u_disc.carrier_q` |
 | `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
@@ -504,8 +505,9 @@ or unreadable report, on a missed sign-off and on a port reference pin more
 than 50 ps from the mean insertion delay. The small units are laid out whole
 and the FFT engine, correlator and acquisition controller as their cut
 parts. Of the back end's planned layout parts only the lock and handover
-part (`hwk_be_lock`) and the discriminator part (`hwk_be_disc`) are cut, and
-the back end has no layout run.
+part (`hwk_be_lock`), the discriminator part (`hwk_be_disc`) and the
+arithmetic part (`hwk_be_arith`) are cut, and the back end has no layout
+run.
 
 Runs with the present SDC and the reset entry registers, which are the runs
 that count for sign-off. Each gives the RTL it ran on:
@@ -711,27 +713,33 @@ reported and do not fail `make test`.
 - Area: the back end is 158,245 cells after `make synth UNIT=be` on commit
   765ae82, against 40,000 for one layout (148,848 on the RTL before its
   reset entry, registered outputs and cut parts, and 212,606 before the
-  circulating CORDIC, the context RAM and the smaller result buffers).
-  Two parts are cut, with registered crossings: the lock and handover part
-  (`hwk_be_lock`, 37,893 cells after `make synth UNIT=be_lock`) and the
-  discriminators of the arithmetic part (`hwk_be_disc`, 15,816 cells
-  after `make synth UNIT=be_disc`). The rest of the arithmetic part (loop
-  filter, shared multipliers, 60/77 split, control-context engine), the
+  circulating CORDIC, the context RAM and the smaller result buffers). Three
+  parts are cut, with registered crossings: the lock and handover part
+  (`hwk_be_lock`, 37,893 cells after `make synth UNIT=be_lock`), the
+  discriminators (`hwk_be_disc`, 15,816 cells after `make synth
+  UNIT=be_disc`) and the rest of the arithmetic part (`hwk_be_arith`, with
+  the loop filter, the shared multipliers, the 60/77 split, the
+  control-context engine and the install's products). The arithmetic part is
+  45,126 cells after `make synth UNIT=be_arith` on commit 6efd804, past
+  40,000. By `make submodules UNIT=be_arith` on the same commit the part is
+  37,934 cells, of which the control-context engine is 11,946 (3,255 flops,
+  most of them its two operations, its two contexts, the merge base and the
+  write register), the multiplier pair 12,052 and the loop filter 8,567. The
   sequencer front and the sequencer settings are still one block in
-  `hwk_be_top`, and the install's products still come from
-  `hwk_be_install`. A cut of that arithmetic part (`hwk_be_arith`, 49,429
-  cells, 180.7 ps short of 533 MHz alone, and 49,562 cells meeting it with
-  one more register on the split's request) passed the back-end, scheduler,
-  top, loop and lock CI lists but leaves one cycle of burst margin, is past
-  40,000 cells because every dump on its crossing carries the whole
-  coefficient set, and has no whole-block synthesis, so it is not in this
-  release. The queue sits behind `hwk_ram_1r1w`, which is a flop array
-  at its 1,520 bits, and the context buffer's wide fields and the
-  coefficient sets are still in flops. `make submodules UNIT=be_queue`
-  gives 11,276 cells and 2,767 flops for `hwk_be_queue` with its dump
-  buffer and marker FIFO on commit 28078e7, against 10,549 cells and 2,749
-  flops with the queue in `hwk_fifo_sync` on commit a51c091. `hwk_be_top` is about
-  780 lines long, past the 600 lines of logic at which a module is split.
+  `hwk_be_top`, and the back end has had no whole-block synthesis since the
+  arithmetic part was cut. The queue sits behind `hwk_ram_1r1w`, which is a
+  flop array at its 1,520 bits, and the context buffer's wide fields and the
+  register block's coefficient sets are still in flops. The arithmetic part
+  keeps its own copy of the coefficient sets in a RAM macro. `make
+  submodules UNIT=be_queue` gives 11,276 cells and 2,767 flops for
+  `hwk_be_queue` with its dump buffer and marker FIFO on commit 28078e7,
+  against 10,549 cells and 2,749 flops with the queue in `hwk_fifo_sync` on
+  commit a51c091. `hwk_be_top` is 773 lines long, past the 600 lines of
+  logic at which a module is split.
+- Burst margin: with the arithmetic part cut, a burst of 40 dumps takes 746
+  to 760 cycles in the back-end bench against its limit of 760
+  (`be_smoke/smoke_burst_slow`, seeds 5 and 11 to 16, on commit 6efd804),
+  so the slowest burst has no cycle to spare (742 to 758 before the cut).
 - The back end as one unit misses setup by 18.9 ps at `make synth UNIT=be`
   on commit 765ae82, on one endpoint: `install_ready_o`, which leaves the
   idle register through five buffer levels, because the same register also
