@@ -425,7 +425,7 @@ module formal_be_order
     assume (!(be_valid_i && (be_entry_i.kind == EntryDump)) || !dump_held_q[lane(be_entry_i.chan)]);
     assume (!(be_valid_i && (be_entry_i.kind == EntryMarker))
             || (32'(SeqW'(marker_in_q - marker_out_q)) < Markers));
-    assume (!op_ready_i || (OpsW'(ops_taken_q - ops_done_q) < OpsW'(2)));
+    assume (!op_ready_i || (OpsW'(ops_taken_q - ops_done_q) < OpsW'(OpCredits)));
     assume (!op_done_i || (ops_taken_q != ops_done_q));
     assume (!split_out_valid_i || (split_busy_q && !split_valid));
   end
@@ -614,7 +614,7 @@ module formal_be_order
         end
       end
       assert (u_done.ops_out_q == 2'(ops_taken_q - ops_done_q));
-      assert (OpsW'(ops_taken_q - ops_done_q) <= OpsW'(2));
+      assert (OpsW'(ops_taken_q - ops_done_q) <= OpsW'(OpCredits));
       assert (32'(u_done.ops_done_q) == 32'(OpsW'(ops_done_q - ops_owed_q)));
       assert (OpsW'(ops_taken_q - ops_owed_q) == owed_now);
       assert (issue_state != 2'd3);

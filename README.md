@@ -120,7 +120,7 @@ acceptance run writes.
 |---|---|---|---|
 | Correlator engine time, 40 channels, true core-to-sample clock ratio | under 70% | 61.4% | `make test`, `top/engine_load` |
 | Round in which all 40 channels dump, with epoch tokens, a marker and aiding writes, true clock ratio | 5280 of 8336 cycles | 5145 cycles, every dump released within the round, on the RTL with the discriminator part cut | `make test`, `top/dump_round` |
-| Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 742 to 758 cycles over seeds 5 and 11 to 16 with the discriminator part cut, against the bench's limit of 760 | `make test`, `be_smoke/smoke_burst_slow`, `smoke_burst_slow_s11` to `s16` |
+| Back-end burst of 40 dumps (20 aided), scheduler port answering after 1 to 4 cycles | one entry per 16 cycles | 746 to 760 cycles over seeds 5 and 11 to 16 with the arithmetic part cut (commit 6efd804), against the bench's limit of 760 | `make test`, `be_smoke/smoke_burst_slow`, `smoke_burst_slow_s11` to `s16` |
 | Idle cycles between back-to-back visits | at most 4 | 0 | `make test`, `corr_smoke/back_to_back` |
 | Visit time with fresh L2 starts on composite chips 0 to 2 on about two visits in three, no port gaps | at most 132 cycles | 130.3 cycles on average | `make test`, `corr/l2_restart_rate_s16` |
 | Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean, from commit 7da96c1 (not repeated) | `make accept`, `loops_l1/steady_rate5_s4` |
@@ -282,6 +282,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=lock` | this release before the lock unit's registered ranking, earlier SDC | 32,734 |  | 10,352 | 4 | +3.1 ps |  |
 | `make synth UNIT=be_lock` | this release, present SDC | 37,893 | 5,192 | 11,159 | 4 | +148.4 ps | `ho_o` to its port |
 | `make synth UNIT=be_lock` | this release before the lock unit's registered ranking, present SDC | 37,514 | 4,992 | 11,060 | 4 | missed: -51.4 ps, 35 levels | `u_lock.u_state_ram` macro to `u_lock.u_hist.rank_q` |
+| `make synth UNIT=be_arith` | commit 6efd804, present SDC | 45,126 | 8,137 | 8,215 | 1 | +139.9 ps, 0 unregistered outputs | `u_filter.valid_q` to `out_o` |
 | `make synth UNIT=be_disc` | this release, present SDC | 15,816 | 2,104 | 2,190 |  | +181.9 ps, 0 unregistered outputs, 0 input-to-output paths | `u_disc.valid_q` to `out_valid_o` |
 | `make synth UNIT=be_disc` | this release before the part's input register, present SDC | 14,507 | 1,839 | 1,996 |  | missed: -47.0 ps on 4 endpoints, 19 levels | `in_i` to `u_disc.carrier_q` |
 | `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
@@ -518,8 +519,9 @@ or unreadable report, on a missed sign-off and on a port reference pin more
 than 50 ps from the mean insertion delay. The small units are laid out whole
 and the FFT engine, correlator and acquisition controller as their cut
 parts. Of the back end's planned layout parts only the lock and handover
-part (`hwk_be_lock`) and the discriminator part (`hwk_be_disc`) are cut, and
-the back end has no layout run.
+part (`hwk_be_lock`), the discriminator part (`hwk_be_disc`) and the
+arithmetic part (`hwk_be_arith`) are cut, and the back end has no layout
+run.
 
 Runs with the present SDC and the reset entry registers, which are the runs
 that count for sign-off. Each gives the RTL it ran on:
@@ -725,61 +727,67 @@ reported and do not fail `make test`.
 
 - Area: the back end is 158,770 cells after `make synth UNIT=be` on commit
   565cf03 (158,245 on commit 765ae82), against 40,000 for one layout
-  (148,848 on the RTL before its reset entry, registered outputs and cut parts, and 212,606 before the
-  circulating CORDIC, the context RAM and the smaller result buffers).
-  Two parts are cut, with registered crossings: the lock and handover part
-  (`hwk_be_lock`, 37,893 cells after `make synth UNIT=be_lock`) and the
-  discriminators of the arithmetic part (`hwk_be_disc`, 15,816 cells
-  after `make synth UNIT=be_disc`). The rest of the arithmetic part (loop
-  filter, shared multipliers, 60/77 split, control-context engine), the
-  sequencer front and the sequencer settings are still one block in
-  `hwk_be_top`, and the install's products still come from
-  `hwk_be_install`. A cut of that arithmetic part (`hwk_be_arith`, 49,429
-  cells, 180.7 ps short of 533 MHz alone, and 49,562 cells meeting it with
-  one more register on the split's request) passed the back-end, scheduler,
-  top, loop and lock CI lists but leaves one cycle of burst margin, is past
-  40,000 cells because every dump on its crossing carries the whole
-  coefficient set, and has no whole-block synthesis, so it is not in this
-  release. The queue sits behind `hwk_ram_1r1w`, which is a flop array
-  at its 1,520 bits. The context buffer keeps the loop filter's copy of
-  each dump's settings, period and prompt beside the loop state in its
-  filter RAM word, in 89 of the 128 bits that its two macros left free.
-  Its other fields (settings, tag, prompt, discriminator, lock and
-  handover results of twelve dumps, 3,096 bits) stay in flops with up to
-  four read ports. They were not moved behind `hwk_ram_1r1w`, which is a
-  flop array at that size too, because most of them are read by two to
-  four steps at their own pointers and would need a copy for each step.
-  `make submodules UNIT=be_track`
-  gives `hwk_be_ctx_buf` 16,137 cells and 3,609 flops on commit 0dd3112,
-  against 16,878 cells and 3,616 flops on commit 0ca14ff. The 32 runs of
-  the back-end CI benches (`be_smoke`, `be_model`, `be_model_cross`,
-  `be_lock`) give every output port of `hwk_be_top` the same value in
-  every cycle on commits 0ca14ff and 565cf03
-  (`dv/unit/be/port_trace.sh 0ca14ff 565cf03`). The coefficient sets are
-  still in flops. `make submodules UNIT=be_queue`
-  gives 11,276 cells and 2,767 flops for `hwk_be_queue` with its dump
-  buffer and marker FIFO on commit 28078e7, against 10,549 cells and 2,749
-  flops with the queue in `hwk_fifo_sync` on commit a51c091. `hwk_be_top` is
-  797 lines long, past the 600 lines of logic at which a module is split.
+  (148,848 on the RTL before its reset entry, registered outputs and cut
+  parts, and 212,606 before the circulating CORDIC, the context RAM and the
+  smaller result buffers). That run predates the arithmetic part's cut, and
+  the back end has had no whole-block synthesis since. Three parts are cut,
+  with registered crossings: the lock and handover part (`hwk_be_lock`,
+  37,893 cells after `make synth UNIT=be_lock`), the discriminators
+  (`hwk_be_disc`, 15,816 cells after `make synth UNIT=be_disc`) and the
+  rest of the arithmetic part (`hwk_be_arith`, with the loop filter, the
+  shared multipliers, the 60/77 split, the control-context engine and the
+  install's products). The arithmetic part is 45,126 cells after
+  `make synth UNIT=be_arith` on commit 6efd804, past 40,000. By
+  `make submodules UNIT=be_arith` on the same commit the part is 37,934
+  cells, of which the control-context engine is 11,946 (3,255 flops, most of
+  them its two operations, its two contexts, the merge base and the write
+  register), the multiplier pair 12,052 and the loop filter 8,567. The
+  arithmetic part keeps its own copy of the coefficient sets in a RAM macro,
+  and the register block's copy is still in flops. The sequencer front and
+  the sequencer settings are still one block in `hwk_be_top`, which is
+  about 800 lines long, past the 600 lines of logic at which a module is
+  split. The queue sits behind `hwk_ram_1r1w`, which is a flop array at its
+  1,520 bits. The context buffer keeps the loop filter's copy of each
+  dump's settings, period and prompt beside the loop state in its filter
+  RAM word, in 89 of the 128 bits that its two macros left free. Its other
+  fields (settings, tag, prompt, discriminator, lock and handover results
+  of twelve dumps, 3,096 bits) stay in flops with up to four read ports.
+  They were not moved behind `hwk_ram_1r1w`, which is a flop array at that
+  size too, because most of them are read by two to four steps at their own
+  pointers and would need a copy for each step. `make submodules
+  UNIT=be_track` gives `hwk_be_ctx_buf` 16,137 cells and 3,609 flops on
+  commit 0dd3112, against 16,878 cells and 3,616 flops on commit 0ca14ff.
+  The 32 runs of the back-end CI benches (`be_smoke`, `be_model`,
+  `be_model_cross`, `be_lock`) give every output port of `hwk_be_top` the
+  same value in every cycle on commits 0ca14ff and 565cf03
+  (`dv/unit/be/port_trace.sh 0ca14ff 565cf03`). `make submodules
+  UNIT=be_queue` gives 11,276 cells and 2,767 flops for `hwk_be_queue` with
+  its dump buffer and marker FIFO on commit 28078e7, against 10,549 cells
+  and 2,749 flops with the queue in `hwk_fifo_sync` on commit a51c091.
 - The back end as one unit meets 533 MHz at `make synth UNIT=be` on
-  commit 565cf03 with +80.9 ps, on the idle register to `be_idle_o`
-  (three levels), and `install_ready_o` leaves its own register through
-  one level with +172.6 ps. On commit 765ae82 it missed by 18.9 ps on
-  `install_ready_o`, which left the idle register through five buffer
-  levels because the same register also drives the install take and the
-  idle flag. Yosys merges two flops with the same inputs. In a yosys run
-  of a two-flop module through the flow's mapping steps, a keep attribute
-  on the process or on the signal did not stop the merge. The port's copy
-  therefore takes its own output in the install-take term, where the idle
-  register takes itself, so the two flops have different inputs and stay
-  equal from reset on (`install_ready_copy_a`). The netlist of that run
-  holds both (`be_idle_o$_DFF_PN0_` and `install_ready_o$_DFF_PN0_`).
-  No output is driven by logic. The run before the registered outputs
-  missed by 204.3 ps on 336 output endpoints (`ctl_wr_o`,
-  `ctl_wr_valid_o`, `ctl_rd_valid_o`, `ctl_rd_chan_o` and `fields_o`).
-  The fields and round markers now leave one cycle later than before.
-- The back end's 40-dump burst leaves 2 cycles under the bench's limit of
-  760 (758 worst, 757 before the discriminator part was cut). `be_model/model_s11` can push four round markers in 144
+  commit 565cf03, before the arithmetic part's cut, with +80.9 ps, on the
+  idle register to `be_idle_o` (three levels), and `install_ready_o` leaves
+  its own register through one level with +172.6 ps. On commit 765ae82 it
+  missed by 18.9 ps on `install_ready_o`, which left the idle register
+  through five buffer levels because the same register also drives the
+  install take and the idle flag. Yosys merges two flops with the same
+  inputs. In a yosys run of a two-flop module through the flow's mapping
+  steps, a keep attribute on the process or on the signal did not stop the
+  merge. The port's copy therefore takes its own output in the install-take
+  term, where the idle register takes itself, so the two flops have
+  different inputs and stay equal from reset on (`install_ready_copy_a`).
+  The netlist of that run holds both (`be_idle_o$_DFF_PN0_` and
+  `install_ready_o$_DFF_PN0_`). No output is driven by logic. The run
+  before the registered outputs missed by 204.3 ps on 336 output endpoints
+  (`ctl_wr_o`, `ctl_wr_valid_o`, `ctl_rd_valid_o`, `ctl_rd_chan_o` and
+  `fields_o`). The fields and round markers now leave one cycle later than
+  before.
+- Burst margin: with the arithmetic part cut, a burst of 40 dumps takes 746
+  to 760 cycles in the back-end bench against its limit of 760
+  (`be_smoke/smoke_burst_slow`, seeds 5 and 11 to 16, on commit 6efd804),
+  so the slowest burst has no cycle to spare (742 to 758 before the cut,
+  757 before the discriminator part was cut).
+- `be_model/model_s11` can push four round markers in 144
   cycles, far above the specified marker rate. It tripped `marker_margin_a`
   with an earlier lock unit and passes now, most likely because the lock
   unit's timing changed which dumps the bench sends. `be_model/model_s15`
