@@ -79,6 +79,12 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 endif
+# Hold is repaired with the parasitics of placement and global routing. On
+# the measurement unit the routed paths from flops to RAM write pins came out
+# up to 27 ps faster at the fast corner than repair had assumed, so repair
+# aims 30 ps past zero.
+export HOLD_SLACK_MARGIN = 30
+
 # Cells that global placement leaves beside a macro may need to move further
 # than the default search of about 27 um to reach a free site.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {200 100}
