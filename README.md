@@ -107,11 +107,13 @@ snapshots for cold-start acquisition. The RTL is SystemVerilog for ASAP7.
 ## Measured results
 
 Figures measured in simulation, each with the make target and run that
-measured it. Targets are the requirements' figures. The RTL of this release
-is that of commit 1c48da6. A row measured with `make accept` names the
-commit it ran on, and a row that names another commit, or the RTL before
-this release's changes, was not repeated on this release's RTL, so its
-figure may differ there. The analysis behind the misses is in
+measured it. Targets are the requirements' figures. A row measured with
+`make accept` names the commit it ran on. The back end's arithmetic part,
+context buffer and install-ready register, and the FFT's even stages,
+changed after most of those commits, so a row that names an earlier commit,
+or the RTL before this release's changes, was not repeated on this
+release's RTL and its figure may differ there. `make test` rows were run on
+this release by `.ci/run` (README, "CI time"). The analysis behind the misses is in
 `doc/results.rst`, and its section "Host settings" gives the coefficient
 sets, arm spacings and lock, handover and acquisition registers that each
 acceptance run writes.
@@ -856,7 +858,13 @@ reported and do not fail `make test`.
   the second run also missed setup by 29.8 ps after the clock tree on the
   context store's write-back word. The scheduler is left there, and its
   floorplan or a cut of its 1,600-bit visit word and context write-back is
-  still to be done. The sample port, snapshot decimator, measurement unit,
+  still to be done. The measurement unit's first run under the present SDC
+  routed cleanly and met setup, and missed hold at the fast corner by
+  26.3 ps on 335 endpoints, mostly flops straight into RAM write data,
+  because hold repair ran on the parasitics of global routing and the
+  routed paths came out faster. Hold repair now aims 30 ps past zero
+  (`HOLD_SLACK_MARGIN` in `syn/config.mk`), and the unit has not yet been
+  laid out again with it. The sample port, snapshot decimator,
   DMA writer, the correlator's other three parts, the acquisition feed and
   product parts, the FFT engine's four pairs and the back end's parts have
   no finished run under the present SDC. Their earlier runs under the 150 ps input
