@@ -89,6 +89,14 @@ submodules:
 	mkdir -p $(BUILD)/submodules
 	SUBMODULES_OUT=$(BUILD)/submodules syn/submodules.py $(or $(UNIT),$(SUBMODULE_UNITS))
 
+# flops after the flow's synthesis steps up to dfflibmap, with the keep attributes or
+# (KEEP=no) without them, to see which identical flops a flattened synthesis merges
+FLOP_TOP ?= hwk_corr_nco
+.PHONY: flop-check
+flop-check:
+	syn/flop_check.sh $(FLOP_TOP) $(BUILD)/flop_check/$(FLOP_TOP)_$(if $(filter no,$(KEEP)),nokeep,keep) \
+		$(if $(filter no,$(KEEP)),nokeep)
+
 # synthesis and layout with the openroad flow scripts in $(FLOW_HOME), run in build/syn
 .PHONY: synth pnr pnr-report
 FLOW_CORES ?= 4
