@@ -182,11 +182,60 @@ its own beat counter, and keeps it in one flop per arm, one for the NCO
 state and one for the parameters besides the original, all loaded
 identically, to limit the fan-out of each. The copies sit in the same module
 as the selects they drive. An arm keeps its loaded step on beat 0 and
-rebuilds it from the chip index on every other cycle. The flag, its copies and
-the beat counter carry a keep attribute, and so does the front's own beat
-counter for the setup release and the ring request. Without it a flattened
-synthesis merges the identical flops, so that one of them takes the loads of
-the others. ``first_copies_a`` checks that the copies agree.
+rebuilds it from the chip index on every other cycle. ``first_copies_a``
+checks that the copies agree.
+
+The copies and the two beat counters stay separate flops in synthesis. Each
+copy's next state (``beat_i ? last_q : copy_q``) is also the load select of
+the registers it drives, so yosys keeps the hold outside the flop and every
+copy takes its own output at its input. The merge of identical cells compares
+inputs and cannot join such flops. The beat counter of the NCO stage and the
+front's own counter for the setup release and the ring request differ in the
+same way, because each takes its own count. The always blocks of the flag,
+the copies and both counters also carry a keep attribute, which holds the
+flops apart if a later synthesis folds the hold into an enable. The attribute
+must be placed on the process, where it lands on the flop cell, because yosys
+does not look at it on a signal when it merges cells.
+
+.. list-table:: Flops after synthesis, RTL of commit f3ebe94
+   :header-rows: 1
+
+   * - Run
+     - Module
+     - Keep attributes
+     - Flops
+   * - ``make synth UNIT=corr_nco``
+     - ``hwk_corr_nco``
+     - present
+     - 5,307
+   * - ``make flop-check``
+     - ``hwk_corr_nco``
+     - present
+     - 5,307
+   * - ``make flop-check KEEP=no``
+     - ``hwk_corr_nco``
+     - removed
+     - 5,307
+   * - ``make flop-check FLOP_TOP=hwk_corr_top``
+     - ``hwk_corr_top``
+     - present
+     - 20,098
+   * - ``make flop-check FLOP_TOP=hwk_corr_top KEEP=no``
+     - ``hwk_corr_top``
+     - removed
+     - 20,098
+
+In the netlist of ``make synth UNIT=corr_nco`` the flag (``first_q``),
+``last_q``, ``beat_q[0]`` to ``beat_q[6]`` and ``g_first_copy[0].copy_q`` to
+``g_first_copy[6].copy_q`` are separate flops, and each copy has its own input
+net. ``make flop-check`` runs the flow's yosys steps up to ``dfflibmap``
+without ABC, flattened as the flow does. In all four of its netlists the flag,
+the seven copies and the NCO stage's counter are separate flops, and in
+``hwk_corr_top`` so are the front's flag and counter. The whole block was
+not synthesized for this check, and ``make synth UNIT=corr`` was not run
+because of its size (105,944 cells in its last run). The whole block is
+flattened by the same steps, so the same result is expected there but has not
+been measured.
 
 Arm start
 ---------

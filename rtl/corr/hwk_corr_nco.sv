@@ -82,8 +82,8 @@ module hwk_corr_nco
   logic                          after_odd;
 
   // beat position of the running stream
-  // Keep stops a flattened synthesis from merging this counter with the front's, or the flag
-  // with one of its copies below, which would add their loads to one flop.
+  // Keep sits on the process, because yosys ignores it on a signal when it merges identical
+  // flops. A merge of the flag with its copies would put all their loads on one flop.
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,8 +98,8 @@ module hwk_corr_nco
   end
 
   // The first-beat flag is copied once per arm, once for the state and once for the parameters,
-  // because each copy drives the load select of several hundred flops. The copies carry keep so
-  // that a flattened synthesis of the whole block does not merge them back into one flop.
+  // because each copy drives the load select of several hundred flops. Each copy feeds its own
+  // output back through the hold, and keep holds them apart if synthesis folds the hold away.
   for (genvar a = 0; a < NumCopies; a++) begin : g_first_copy
     (* keep *) logic copy_q;
 

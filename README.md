@@ -288,6 +288,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=corr_front` | this release, present SDC | 29,689 | 4,212 | 4,009 |  | +139.5 ps; `u_setup.param_o` to `u_setup.chain_q` +572.0 ps (26 levels) | `u_setup.param_o` to `param_o` |
 | `make synth UNIT=corr_front` | this release before the entry and sum room fixes (IR8, IR9), present SDC | 29,806 | 4,212 | 4,028 |  | +131.2 ps; `u_setup.state_o` to `u_setup.chain_q` +623.0 ps (25 levels) | `u_setup.param_o` to `param_o` |
 | `make synth UNIT=corr_front` | this release before the split setup chain, present SDC | 29,571 | 4,212 | 4,032 |  | +139.1 ps | `u_setup.param_o` to `param_o` |
+| `make synth UNIT=corr_nco` | commit f3ebe94, present SDC | 32,820 | 5,307 | 4,655 |  | +125.2 ps, 0 failing endpoints | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
 | `make synth UNIT=corr_nco` | this release, present SDC | 32,820 | 5,307 | 4,655 |  | +125.2 ps; from `first_q` +1,509.9 ps (6 levels) | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
 | `make synth UNIT=corr_nco` | this release before the setup load, present SDC | 34,928 | 6,637 | 5,215 |  | +125.2 ps; from `first_q` +429.1 ps (29 levels); -333.0 ps before its setup copy, from `setup_param_i` into the arm step registers | `end_valid_o` to `lane_last_o`, which synthesis drives from the same flop |
 | `make synth UNIT=corr_datapath` | this release, present SDC | 26,382 | 2,422 | 3,227 |  | +92.9 ps | `sums_o` to its port |
