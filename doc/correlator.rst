@@ -237,6 +237,14 @@ because of its size (105,944 cells in its last run). The whole block is
 flattened by the same steps, so the same result is expected there but has not
 been measured.
 
+The same runs showed that the four parts' reset entry registers
+(``hwk_rst_entry``), which have identical inputs, merged into one flop in the
+flattened ``hwk_corr_top``, so one register drove all four reset trees. The
+entry register now carries keep on its process, and
+``make flop-check FLOP_TOP=hwk_corr_top`` gives 20,101 flops, one entry
+register for each of the four parts. The whole block was not run with this
+change.
+
 Arm start
 ---------
 

@@ -9,6 +9,9 @@ module hwk_rst_entry (
 
   logic rst_q;
 
+  // Every entry register has the same inputs, so without keep a flattened synthesis of several
+  // units merges them into one flop that drives all of their reset trees.
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rst_q <= 1'b0;
