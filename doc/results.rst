@@ -175,7 +175,134 @@ The eight phases of the runs do not hold the slowest start. Over 64 phases
 (``--phases 64 --dumps 30``, with the model's fall back to ``LockFll`` after
 the off count) the worst of 20 seeds at 50 dB-Hz reaches ``LockPll`` from
 the 11th dump, one past the limit, and from the 10th with the on count of 3
-that the CL runs write. No CM row was run with the on count of 3.
+that the CL runs write. The worst start is -2 Hz at 0.7266 cycle (first e_p
++0.247 cycle), which lies between two phases of the runs.
+
+``LOCK_PLL_COUNT`` is one register, so a station that pulls in CL channels
+with the on count of 3 pulls in its CM channels with it too. The rows named
+``_pll3_`` repeat the four CM rows with ``+pll_on=3`` and every other
+setting as above. They ran on commit cba3623, whose RTL is that of commit
+0ca14ff, with ``dv/run_tests.sh accept``, each beside a staged handover
+trial on a machine that also ran a layout and other simulations. Every channel is in ``LockPll`` from dump 7 or 8 to
+the end of its run. Against the rows with the on count of 4 on commit
+496ec94 that is sooner at ten of the sixteen starts (by two dumps at +1 Hz
+and 1/4 cycle) and the same at the other six. In each run every dump, write-back,
+latch and record matches the model (205 records, and the 60/77 split at 88
+epochs), and the runs took 698, 900, 942 and 754 CPU-s in the order of the
+table. The model column comes from the sweep of the test plan with
+``--pll-on 3``.
+
+.. list-table:: Aided CM pull-in at 50 dB-Hz with ``LOCK_PLL_COUNT`` 0x0A03, PLL limit 10 dumps
+   :header-rows: 1
+
+   * - Carrier error
+     - Phase (cycle)
+     - First e_p (cycle)
+     - PLL from dump
+     - Model, worst of 20 seeds
+     - Run
+   * - +1 Hz
+     - 0
+     - -0.0151
+     - 7
+     - 7
+     - ``l2_pull_in_1hz_low_pll3_s21``
+   * - +1 Hz
+     - 0.125
+     - +0.1109
+     - 7
+     - 7
+     - ``l2_pull_in_1hz_low_pll3_s21``
+   * - +1 Hz
+     - 0.25
+     - +0.2243
+     - 7
+     - 8
+     - ``l2_pull_in_1hz_low_pll3_s21``
+   * - +1 Hz
+     - 0.375
+     - -0.1423
+     - 7
+     - 7
+     - ``l2_pull_in_1hz_low_pll3_s21``
+   * - +1 Hz
+     - 0.5625
+     - +0.0475
+     - 7
+     - 7
+     - ``l2_pull_in_1hz_high_pll3_s21``
+   * - +1 Hz
+     - 0.6875
+     - +0.1733
+     - 7
+     - 7
+     - ``l2_pull_in_1hz_high_pll3_s21``
+   * - +1 Hz
+     - 0.8125
+     - -0.2132
+     - 7
+     - 8
+     - ``l2_pull_in_1hz_high_pll3_s21``
+   * - +1 Hz
+     - 0.9375
+     - -0.0798
+     - 7
+     - 7
+     - ``l2_pull_in_1hz_high_pll3_s21``
+   * - -2 Hz
+     - 0
+     - +0.0054
+     - 7
+     - 7
+     - ``l2_pull_in_neg2hz_low_pll3_s22``
+   * - -2 Hz
+     - 0.125
+     - +0.1286
+     - 7
+     - 8
+     - ``l2_pull_in_neg2hz_low_pll3_s22``
+   * - -2 Hz
+     - 0.25
+     - -0.2485
+     - 8
+     - 8
+     - ``l2_pull_in_neg2hz_low_pll3_s22``
+   * - -2 Hz
+     - 0.375
+     - -0.1255
+     - 7
+     - 7
+     - ``l2_pull_in_neg2hz_low_pll3_s22``
+   * - -2 Hz
+     - 0.5625
+     - +0.0678
+     - 7
+     - 7
+     - ``l2_pull_in_neg2hz_high_pll3_s22``
+   * - -2 Hz
+     - 0.6875
+     - +0.1911
+     - 8
+     - 8
+     - ``l2_pull_in_neg2hz_high_pll3_s22``
+   * - -2 Hz
+     - 0.8125
+     - -0.1860
+     - 7
+     - 8
+     - ``l2_pull_in_neg2hz_high_pll3_s22``
+   * - -2 Hz
+     - 0.9375
+     - -0.0630
+     - 7
+     - 7
+     - ``l2_pull_in_neg2hz_high_pll3_s22``
+
+The first e_p of each start differs from that of the commit 496ec94 runs
+by up to 0.011 cycle. Those runs had another RTL, and the cause of the
+difference was not traced. The rows with the on count of 4
+(``l2_pull_in_*_s21``, ``_s22``) and ``loops/l2_pull_in_hard_s21`` were not
+run again.
 
 Neither change is enough alone. In the same model sweep over 20 seeds and
 20 dumps, the pull-in gains with the filter shift of 3 reach ``LockPll`` from
@@ -870,8 +997,20 @@ trials not run, as printed by a start of each run). The trials of commit
 ``s501`` to ``s509`` ran earlier on the RTL and bench of commit 24350bc,
 whose last RTL change is adb4b8c, and the RTL has changed since. Every run
 compared every dump, write-back, latch, record and status read with the
-model, and a run that found no difference is shown as matched. The commit
+model, and a run that found no difference is shown as matched. ``s518`` to
+``s520`` ran on commit cba3623, whose RTL and benches are those of commit
+0ca14ff, in the same way, each beside one other simulation. The commit
 column gives the commit each result comes from.
+
+Before those runs the trial bench was read to check that the seed chooses
+the satellite, Doppler and true class. ``test_design_trials`` shuffles the
+32 PRNs with the bench's own generator, seeded from ``+seed``, and the
+same generator draws the L1 Doppler, code phase and carrier phase of each
+pair and its true class, which ``place_trial_class`` sets at the E0 of pass
+0 by moving the signal's CL code by whole CM periods. A start of ``s501``,
+``s505`` and ``s518`` to ``s520`` on that commit printed the PRN, Doppler
+and true class that the table gives for each, five PRNs and five Dopplers
+with no repeat, so the bench needed no change.
 
 .. list-table::
    :header-rows: 1
@@ -1060,32 +1199,32 @@ column gives the commit each result comes from.
      - 16
      - -457
      - 24
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 24
+     - 0
+     - yes
+     - 2,450
+     - cba3623
+     - every result matched
    * - 519
      - 2
      - +806
      - 70
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 70
+     - 0
+     - yes
+     - 3,463
+     - cba3623
+     - every result matched
    * - 520
      - 30
      - +2,601
      - 37
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 37
+     - 0
+     - yes
+     - 3,806
+     - cba3623
+     - every result matched
 
 On commit 1c48da6 ``s510`` to ``s514`` ran to their end, each verified the
 true class with every result matching the model, and none verified a wrong
@@ -1099,10 +1238,56 @@ On commit 0490f9e, whose RTL has the back end's registered outputs and
 discriminator part and the correlator's queue room fixes, ``s515`` to
 ``s517`` ran to their end, and each verified the true class in pass 0 after
 35 L2 dumps with every result matching the model (226 to 260 records and
-34 status reads each). ``s518`` to ``s520`` were not run, for lack of
-machine time. Of the 20 trials 17 have run, 8 on the RTL of this release
-or of commit 1c48da6, all correct within two passes and none with data
-corruption.
+34 status reads each).
+
+On commit cba3623 ``s518`` to ``s520`` ran to their end and verified the
+true class in pass 0 after 35 L2 dumps, with every result matching the
+model (236, 282 and 306 records, 34 status reads each). The log of each pass
+gives the winner, its metric, the runner-up's metric and the true class:
+
+.. list-table:: Passes of the trials on commit cba3623
+   :header-rows: 1
+
+   * - Seed
+     - Pass
+     - Winner
+     - Metric
+     - Runner-up
+     - True class
+     - Verification
+     - CL code at the end (composite chip)
+   * - 518
+     - 0
+     - 24
+     - 572,857
+     - 114,053
+     - 24
+     - verified
+     - 0.0902
+   * - 519
+     - 0
+     - 70
+     - 806,405
+     - 112,642
+     - 70
+     - verified
+     - 0.0024
+   * - 520
+     - 0
+     - 37
+     - 1,106,725
+     - 94,849
+     - 37
+     - verified
+     - -0.1149
+
+No trial reached pass 1, and no wrong class passed verification, so none
+shows data corruption. The L1 channel was ready for its partner after 771,
+794 and 844 L1 dumps. ``s501`` to ``s509`` were not run on this
+commit, because a trial takes 40 to 65 minutes on this machine and none
+could end before the stop. Of the 20 trials all have run, 11 on the RTL of
+this release or of commits 1c48da6 and 0490f9e, all correct within two
+passes and none with data corruption.
 
 On commit 24350bc ``s501`` to ``s509`` each verified the true class, eight
 in pass 0 after 35 L2 dumps and ``s507`` in pass 1 after 57. In ``s507`` the
@@ -1113,10 +1298,11 @@ that it caught. The bench now gives, for every pass, the winning class with
 its metric, the runner-up's metric and the true class, and whether
 verification accepted or rejected the winner.
 
-No trial on either commit verified a wrong class. Every verified CL code was
-within 0.176 composite chip of the signal at the end, against the bench's
-limit of 0.5. The L1 channel was ready for its partner 0.84 to 1.20 s into
-the signal (745 to 826 L1 dumps), and a trial took 2,137 to 3,363 CPU-s. The
+No trial on any of these commits verified a wrong class. Every verified CL
+code was within 0.176 composite chip of the signal at the end, against the
+bench's limit of 0.5. The L1 channel was ready for its partner 0.84 to
+1.66 s into the signal (745 to 844 L1 dumps), and a trial took 2,137 to
+3,806 CPU-s. The
 acceptance figure of 18 of 20 on one commit is neither shown nor missed.
 
 Staging of the L1 channel
@@ -2076,9 +2262,63 @@ target runs, checked the log of each pass on the bench of commit c5d56a8.
 It printed class 20 as the winner of pass 0 with metric 1,073,680,133
 against a runner-up of 7,411,969, the true class 20, and then its
 verification, and it passed (1,707 CPU-s). The same line without the word
-that named the class true or wrong is in the bench now. No CM pull-in row,
-``l2_lock_s12``, ``l2_lock_cl_s20`` or ``loops/l2_pull_in_hard_s21`` was
-run again.
+that named the class true or wrong is in the bench now.
+
+The rows below ran on commit cba3623, whose RTL and benches are those of
+commit 0ca14ff, with ``RUNS`` naming each row, ``nice -n 5`` and
+``dv/run_tests.sh accept``, two at a time on a machine that also ran a
+layout and other simulations. The run limit of each row was the time left
+to the stop at 17:05 machine time (at most 7,200 s), and a row was started
+only if it could end by then. The ``_pll3_`` rows write ``LOCK_PLL_COUNT``
+0x0A03 and are otherwise the CM pull-in rows and ``l2_lock_s12``.
+
+.. list-table:: Acceptance rows run on commit cba3623
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Figures
+     - CPU-s
+   * - ``loops_l2/l2_pull_in_1hz_low_pll3_s21``
+     - passes
+     - PLL from dumps 7, 7, 7 and 7, 205 records bit exact
+     - 698
+   * - ``loops_l2/l2_pull_in_1hz_high_pll3_s21``
+     - passes
+     - PLL from dumps 7, 7, 7 and 7, 205 records bit exact
+     - 900
+   * - ``loops_l2/l2_pull_in_neg2hz_low_pll3_s22``
+     - passes
+     - PLL from dumps 7, 7, 8 and 7, 205 records bit exact
+     - 942
+   * - ``loops_l2/l2_pull_in_neg2hz_high_pll3_s22``
+     - passes
+     - PLL from dumps 7, 8, 7 and 7, 205 records bit exact
+     - 754
+   * - ``loops_l2/l2_lock_pll3_s12``
+     - passes
+     - PLL from the 7th of 16 dumps (first e_p +0.199 cycle), final carrier
+       error 1.813 Hz against the bench's 2 Hz, 100 records bit exact
+     - 1,102
+   * - ``l2_handover/pair_38db_s518``
+     - passes
+     - PRN 16, true class 24 verified in pass 0, 236 records and 34 status
+       reads bit exact
+     - 2,450
+   * - ``l2_handover/pair_38db_s519``
+     - passes
+     - PRN 2, true class 70 verified in pass 0, 282 records and 34 status
+       reads bit exact
+     - 3,463
+   * - ``l2_handover/pair_38db_s520``
+     - passes
+     - PRN 30, true class 37 verified in pass 0, 306 records and 34 status
+       reads bit exact
+     - 3,806
+
+``l2_lock_s12``, ``l2_lock_cl_s20``, the CM pull-in rows with the on count
+of 4 and ``loops/l2_pull_in_hard_s21`` were not run again, nor was any
+other row of ``make accept``.
 
 Test cost
 ---------

@@ -1496,6 +1496,14 @@ The runs program the pull-in settings of ``program_l2_pull_in``:
      - on 4, off 10, windows of 4 dumps
      - as in the other closed-loop runs
 
+``LOCK_PLL_COUNT`` is one register for every channel, and the CL pull-in
+below needs an on count of 3, so a station that pulls in CL channels runs
+its CM pull-in with 3 as well. The rows named ``_pll3_``
+(``l2_pull_in_1hz_low_pll3_s21`` to ``l2_pull_in_neg2hz_high_pll3_s22`` and
+``l2_lock_pll3_s12``) repeat the four CM pull-in rows and ``l2_lock_s12``
+with ``+pll_on=3``, which ``program_loops`` writes for the L1 and L2
+channels alike.
+
 With ``+cl`` the runs also program ``program_l2_cl_pull_in`` and install
 the L2 channels with ``coef_set`` 2:
 

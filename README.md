@@ -138,6 +138,11 @@ acceptance run writes.
 | Same, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 7, 8, 8 and 7 on commit 496ec94 (not repeated) | `make accept`, `loops_l2/l2_pull_in_1hz_high_s21` |
 | Same, carrier error -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 8, 8, 9 and 8 on commit 496ec94 (not repeated) | `make accept`, `loops_l2/l2_pull_in_neg2hz_low_s22` |
 | Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 8, 8, 8 and 8 on commit 496ec94 (not repeated) | `make accept`, `loops_l2/l2_pull_in_neg2hz_high_s22` |
+| Same as `l2_lock_s12` with `LOCK_PLL_COUNT` 0xA03 | | passes, PLL from the 7th of 16 dumps (first e_p +0.199 cycle), 100 records bit exact, 1,102 CPU-s, on commit cba3623 | `make accept`, `loops_l2/l2_lock_pll3_s12` |
+| Same four runs with `LOCK_PLL_COUNT` 0xA03, the value a station with CL pull-in writes, +1 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 7, 7, 7 and 7, every dump, latch, write-back and record bit exact, on commit cba3623 | `make accept`, `loops_l2/l2_pull_in_1hz_low_pll3_s21` |
+| Same with 0xA03, +1 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 7, 7, 7 and 7, bit exact, on commit cba3623 | `make accept`, `loops_l2/l2_pull_in_1hz_high_pll3_s21` |
+| Same with 0xA03, -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 7, 7, 8 and 7, bit exact, on commit cba3623 | `make accept`, `loops_l2/l2_pull_in_neg2hz_low_pll3_s22` |
+| Same with 0xA03, -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 7, 8, 7 and 7, bit exact, on commit cba3623 | `make accept`, `loops_l2/l2_pull_in_neg2hz_high_pll3_s22` |
 | Same, carrier error +1 Hz, one pair at 1/4 cycle (the slowest phase of the runs above), 10 dumps at 2 core cycles per sample | PLL by dump 10 | PLL from dump 8 on the present RTL (commit 1c48da6, first e_p +0.222 cycle), 318 and 294 CPU-s in two runs (dump 9 on the RTL of the CM runs above) | `make test`, `loops/l2_pull_in_hard_s21` |
 | Aided CL pull-in to PLL at 50 dB-Hz after a direct CL install, with the pull-in settings below, every dump, latch, write-back and record bit exact | | passes on the present RTL: first e_p -0.422 cycle, PLL from the 12th of 24 dumps, 148 records. With the tracking gains in set 2 and the reset `LOCK_PLI` it ended in FLL on commit b5bbc94 | `make accept`, `loops_l2/l2_lock_cl_s20` |
 | Aided CL pull-in at 50 dB-Hz with the CL pull-in settings below after a direct CL install, carrier error +1 Hz at install, phases 0, 1/8, 1/4 and 3/8 cycle, four pairs in one run, every dump, latch, write-back and record bit exact | PLL by dump 10 | PLL from dumps 7, 7, 7 and 8 on commit c5d56a8 with the RTL of commit 765ae82, 1,806 CPU-s (7, 7, 11 and 12 with the CM pull-in settings on commit 1c48da6) | `make accept`, `loops_l2/l2_pull_in_cl_1hz_low_s23` |
@@ -177,7 +182,7 @@ acceptance run writes.
 | Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, from commit 71718d2 before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
 | Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,964,609 cycles, from commit 4ef17c9 (not repeated) | `make accept`, `acq_smoke/budget` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified, repeated on this release's model | `make accept`, `l2_handover/trials_38db_s200` |
-| CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 to bit sync and PLL, then aided L2 on the signal's code, Doppler and phase), PRN, Doppler and true class drawn from the seed, every result compared with the model | 18 of 20, no wrong class verified | not shown on one commit: on commit 1c48da6 5 of 20 trials ran (`s510` to `s514`), each verified the true class (4 in pass 0, `s513` in pass 1) with every result bit exact; on commit 0490f9e, this release's RTL, `s515` to `s517` verified the true class in pass 0, bit exact; no wrong class verified; `s518` to `s520` not run; `s501` to `s509` verified the true class on the earlier RTL of commit 24350bc (8 in pass 0, `s507` in pass 1) and were not run again | `make accept`, `l2_handover/pair_38db_s501` to `s520` |
+| CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 to bit sync and PLL, then aided L2 on the signal's code, Doppler and phase), PRN, Doppler and true class drawn from the seed, every result compared with the model | 18 of 20, no wrong class verified | not shown on one commit. On commit 1c48da6 `s510` to `s514` verified the true class (4 in pass 0, `s513` in pass 1), on commit 0490f9e `s515` to `s517` verified it in pass 0, and on commit cba3623 `s518` to `s520` verified it in pass 0, every result bit exact. `s501` to `s509` verified it on the earlier RTL of commit 24350bc (8 in pass 0, `s507` in pass 1) and were not run again. No wrong class was verified | `make accept`, `l2_handover/pair_38db_s501` to `s520` |
 | CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes on the RTL before the back-end, part and registered-input changes of this release: class 7 in pass 0, CL code within 0.0449 composite chip, 35 dumps, 69 records and 34 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
 | Same, true class 74 (the rollover reached by jump-ahead, DR6) | true class verified | passes on the RTL before the back-end, part and registered-input changes of this release: class 74 in pass 0, CL code within 0.0728 composite chip, 38 dumps, 76 records and 37 status reads bit exact | `make accept`, `l2_handover/handover_class74_s2` |
 | Same, CL code blanked over the true class's search period | wrong class fails verification | passes on the RTL before the back-end, part and registered-input changes of this release: wrong class 30 (true 40) failed verification, pass 1 verified class 62 (the true class at its E0), CL code within 0.0964 composite chip, 57 dumps, 114 records and 56 status reads bit exact | `make accept`, `l2_handover/handover_planted_s3` |
@@ -193,7 +198,10 @@ settings below, which `program_l2_pull_in` of the loop benches writes. The
 L2 channel is installed with `coef_set` 1, so it takes set 2 in `LockNone`
 and `LockFll` and set 3 in `LockPll`. A channel installed directly in CL
 mode is staged with `coef_set` 2 instead and takes sets 4 and 5, which
-`program_l2_cl_pull_in` writes with `LOCK_PLL_COUNT` 0xA03.
+`program_l2_cl_pull_in` writes with `LOCK_PLL_COUNT` 0xA03. That register
+serves every channel, so a station with CL pull-in writes 0xA03 and its CM
+channels pull in with the on count of 3 as well, which the `_pll3_` rows of
+the results table show.
 `doc/results.rst` ("Aided CM pull-in", "Aided CL pull-in") gives the
 analysis.
 
@@ -207,7 +215,7 @@ analysis.
 | set 5, and the code gains of set 4 | the words of set 3 and of set 2 | CL tracking as CM tracking |
 | `COEF_C3[4]`, `COEF_F3[4]` | 0 | |
 | `LOCK_PLI` | 0x1CD | fraction 205, filter shift 1 |
-| `LOCK_PLL_COUNT` | 0xA04, or 0xA03 with CL pull-in | on 4 (3), off 10 |
+| `LOCK_PLL_COUNT` | 0xA03 (0xA04 in the CM rows without `_pll3_`) | on 3 (4), off 10 |
 | `LOCK_CN0_WIN` | 2 | windows of 4 dumps |
 | `LOCK_IQ_SHIFT`, `LOCK_IQ_EXTRA`, `LOCK_CODE_THR` | reset values | |
 
@@ -782,11 +790,16 @@ reported and do not fail `make test`.
   second-order gain set reaches it with a dump to spare, and a C3 in the
   pull-in set alone leaves the acceleration integrator ramping the
   frequency under the tracking set. `LOCK_PLL_COUNT` is one register, so the
-  on count of 3 also holds for C/A channels and for CM pull-in, whose rows
-  (`l2_pull_in_*`, `l2_lock_s12`, `loops/l2_pull_in_hard_s21`) ran with 4
-  and were not repeated. Over 64 phases the model gives the CM pull-in
-  11 dumps at worst with 4 and 10 with 3, so the eight phases of the CM
-  rows miss its slowest start. `l2_lock_cl_s20` still installs its CL
+  on count of 3 also holds for C/A channels and for CM pull-in. The four CM
+  pull-in rows repeated with it (`loops_l2/l2_pull_in_*_pll3_*`, commit
+  cba3623) reach PLL from dump 8 at worst, bit exact, and `l2_lock_pll3_s12`
+  from the 7th of 16 dumps, with a final carrier error of 1.813 Hz. The rows with
+  4 (`l2_pull_in_*_s21`, `_s22`, `l2_lock_s12`) and the CI row
+  `loops/l2_pull_in_hard_s21`, which still writes 4, were not run again.
+  Over 64 phases the model gives the CM pull-in 11 dumps at worst with 4
+  and 10 with 3 (-2 Hz, 0.727 cycle), so with 3 it meets the limit with no
+  dump to spare, and the eight phases of the CM rows miss its slowest
+  start. `l2_lock_cl_s20` still installs its CL
   channel with `coef_set` 1. A channel that reaches CL through the handover
   keeps `coef_set` 1, so after a loss of lock it pulls in on the CM pull-in
   set, which the model gives 13 dumps at worst. The phase-lock indicator is
@@ -828,11 +841,12 @@ reported and do not fail `make test`.
   (`l2_handover/pair_38db_s501` to `s520`) are not all on one commit. On
   commit 1c48da6 `s510` to `s514` ran to their end and verified the true
   class (`s513` in pass 1), on commit 0490f9e (this release's RTL) `s515`
-  to `s517` verified it in pass 0, `s518` to `s520` were not run, and
+  to `s517` verified it in pass 0, and on commit cba3623 (the RTL of
+  commit 0ca14ff) `s518` to `s520` verified it in pass 0, and
   `s501` to `s509` were not run again. Those nine verified the true class on the RTL
   of commit 24350bc, which has changed since. The acceptance figure of 18
   of 20 through the top is therefore neither shown nor missed. A trial
-  takes 2,100 to 3,400 CPU-s. In `s507` and `s513` the winner of pass 0
+  takes 2,100 to 3,500 CPU-s. In `s507` and `s513` the winner of pass 0
   failed verification. Both ran before the bench logged each pass's
   winning class with its metric, the runner-up's and the true class, so
   for them a true class that verification rejected cannot be told from a
@@ -874,7 +888,9 @@ reported and do not fail `make test`.
   discriminator part, and the correlator's queue room fixes) were followed
   by the staged handover trials `s515` to `s517` only. Every row not run keeps
   the figure of the commit that its results row names, and each was bit
-  exact against the model on the RTL it ran on.
+  exact against the model on the RTL it ran on. On commit cba3623 only the
+  four CM pull-in rows with `LOCK_PLL_COUNT` 0xA03, `l2_lock_pll3_s12` and
+  the staged trials `s518` to `s520` ran, and all passed.
 - TEC: with the settings of `tec_l1_code_s16`, the fast ionospheric run
   misses the CM code target by 0.00011 chip (`loops_l2/tec_iono_fast_s16`,
   0.002114 chip on commit 1c48da6, 0.002083 chip on commit b5bbc94) through the 4-bit
