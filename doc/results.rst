@@ -2269,7 +2269,7 @@ commit 0ca14ff, with ``RUNS`` naming each row, ``nice -n 5`` and
 ``dv/run_tests.sh accept``, two at a time on a machine that also ran a
 layout and other simulations. The run limit of each row was the time left
 to a stop at 17:05 machine time when it was taken up (17:10 for
-``l2_lock_pll3_s12``), and no row came near it. ``s501`` to ``s509`` could
+``l2_lock_pll3_s12``). ``s520`` ended four minutes inside its limit. ``s501`` to ``s509`` could
 not end by then and were not started. The ``_pll3_`` rows write ``LOCK_PLL_COUNT``
 0x0A03 and are otherwise the CM pull-in rows and ``l2_lock_s12``.
 
