@@ -300,6 +300,9 @@ where wrap is 1 when code_chip wraps to 0. A code epoch is at sample s when
 the chip count wrapped in the increment from s-1 to s, which uses the rate in
 force for sample s-1. There is no code epoch at the start sample 256B itself,
 whatever the staged phase. The code rate is limited to 2^27 <= V <= 2^29.
+``STG_CODE_RATE`` refuses a value outside this range, and the back end
+saturates the rates that the code loop writes to it (Tracking back end, "Code
+loop").
 
 Arms and code dither
 ~~~~~~~~~~~~~~~~~~~~

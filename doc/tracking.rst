@@ -304,7 +304,8 @@ The code loop is carrier aided. It keeps one integrator Z (48 bits, in 2^-48
 chip per sample)::
 
     Z' = wrap_48(Z + term(D2, N e_c))
-    V  = 2^28 + G + wrap_32(((Z' + term(D1, e_c)) mod 2^48) >> 16)   (mod 2^32)
+    S  = 2^28 + G + wrap_32(((Z' + term(D1, e_c)) mod 2^48) >> 16)
+    V  = min(max(S, 2^27), 2^29)
 
 G is the carrier aiding from the Doppler D of the new carrier rate::
 
@@ -317,6 +318,21 @@ with K = 2788940 for L1 (2^32 / 1540) and K = 3579139 for L2 (2^32 / 1200),
 both rounded to the nearest integer. R and IF are read as signed 32-bit values
 in D. q is the newest aiding term of the channel (from ``pend`` when
 ``pend_valid`` is set, else ``cur``), after this dump's own changes.
+
+S is formed without wrap, with the wrap_32 term read as a signed value, and
+V saturates to the correlator's code-rate range of 2^27 to 2^29 (Interface,
+"Code NCO"). The saturation is applied where the control-context update forms
+V, so the correlator never receives a rate outside its range, whatever the
+coefficient set. A D1 of 32767 with shift 0 moves S by about 2^30 times the
+ratio (|E| - |L|) / (|E| + |L|), so such a set reaches 2^29 at a ratio near
++1/4 and 2^27 near -1/8.
+
+Z is not held while V is at a limit. Z' is written back before V is formed,
+and the loop filter does not see the aiding term G, so it cannot tell that
+the update will saturate. V leaves the limit on the first dump whose S is
+back inside the range. With a small D2 that is as soon as e_c falls. With a
+large D2, Z goes on integrating e_c at the limit, and V stays there until
+e_c of the other sign has brought S back inside.
 
 Hold
 ~~~~

@@ -6,6 +6,8 @@ package hwk_model_be_pkg;
   localparam longint Mask48 = 64'h0000_ffff_ffff_ffff;
   localparam longint KaidL1 = 2788940;
   localparam longint KaidL2 = 3579139;
+  localparam longint CodeRateLow = 64'sd134217728;
+  localparam longint CodeRateHigh = 64'sd536870912;
 
   function automatic longint sext(longint value, int width);
     longint shifted;
@@ -881,6 +883,7 @@ package hwk_model_be_pkg;
       longint dot;
       longint cross_product;
       longint code_in;
+      longint code_sum;
       longint term_c3;
       longint term_f3;
       longint unsigned effective;
@@ -996,8 +999,11 @@ package hwk_model_be_pkg;
                                           32)) + if_rate(entry.chan);
       code_in = (st.mode == ModeClSearch || st.mode == ModeClVerify) ? 0 : code_err;
       st.code_int = sext(st.code_int + gain(set, GainD2, ms * code_in), 48);
-      rates.code_rate = 32'h1000_0000 + code_rate_t'(aiding_term(entry.chan, rates.carr_rate, rates)
-          ) + code_rate_t'(sext(((st.code_int + gain(set, GainD1, code_in)) & Mask48) >> 16, 32));
+      code_sum = 64'sd268435456 + aiding_term(entry.chan, rates.carr_rate, rates)
+          + sext(((st.code_int + gain(set, GainD1, code_in)) & Mask48) >> 16, 32);
+      if (code_sum > CodeRateHigh) code_sum = CodeRateHigh;
+      if (code_sum < CodeRateLow) code_sum = CodeRateLow;
+      rates.code_rate = code_rate_t'(code_sum);
       if (lock_out.align_valid) begin
         rates.int_len = lock_out.int_len;
         st.dump_ms = int'(lock_out.int_len);

@@ -29,6 +29,9 @@ module hwk_be_ctl
 );
 
   localparam int unsigned CountW = 3;
+  localparam int unsigned CodeSumW = $bits(code_rate_t) + 2;
+
+  typedef logic signed [CodeSumW-1:0] code_sum_t;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -80,7 +83,8 @@ module hwk_be_ctl
   logic rate_done;
   mul_p_t rate_product;
   logic rate_ready_q;
-  code_rate_t code_rate_q;
+  code_sum_t code_sum_q;
+  code_rate_t code_rate;
 
   assign rate_start = (state_q == StMerge) && (count_q == '0) && (op_q.kind == OpDump);
   assign arith_start = (state_q == StMerge) && (count_q == CountW'(1));
@@ -110,8 +114,20 @@ module hwk_be_ctl
   end
 
   always_ff @(posedge clk_i) begin
-    code_rate_q <= CodeRateNominal + code_rate_t'(rate_product >>> 32)
-        + code_rate_t'(op_q.code_part);
+    code_sum_q <= code_sum_t'(CodeRateNominal) +
+        code_sum_t'($signed(code_rate_t'(rate_product >>> 32))) + code_sum_t'(op_q.code_part);
+  end
+
+  // The sum is saturated on its way to the write register and not before code_sum_q, so the
+  // adder keeps its own cycle.
+  always_comb begin
+    if (code_sum_q > code_sum_t'(CodeRateMax)) begin
+      code_rate = CodeRateMax;
+    end else if (code_sum_q < code_sum_t'(CodeRateMin)) begin
+      code_rate = CodeRateMin;
+    end else begin
+      code_rate = code_rate_t'(code_sum_q);
+    end
   end
 
   logic [15:0] fold_frac;
@@ -200,7 +216,7 @@ module hwk_be_ctl
     unique case (op_q.kind)
       OpDump: begin
         ctl_new.pend.carr_rate = op_q.carr_rate;
-        ctl_new.pend.code_rate = code_rate_q;
+        ctl_new.pend.code_rate = code_rate;
         if (op_q.step_valid) begin
           ctl_new.pend.int_len = op_q.int_len;
           ctl_new.step = '{

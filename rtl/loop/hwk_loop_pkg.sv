@@ -49,6 +49,8 @@ package hwk_loop_pkg;
   localparam logic [AidScaleW-1:0] AidScaleL1 = 23'd2788940;
   localparam logic [AidScaleW-1:0] AidScaleL2 = 23'd3579139;
   localparam code_rate_t CodeRateNominal = 32'h1000_0000;
+  localparam code_rate_t CodeRateMin = 32'h0800_0000;
+  localparam code_rate_t CodeRateMax = 32'h2000_0000;
 
   // shared multipliers
   localparam int unsigned MulAW = 40;
