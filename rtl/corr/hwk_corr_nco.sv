@@ -476,6 +476,7 @@ module hwk_corr_nco
               rst_ni)
   `HWK_ASSERT(one_dump_per_visit_a, beat_i |-> !(dumped && (dump_even || dump_odd)), clk_i, rst_ni)
   `HWK_ASSERT(code_rate_bound_a, beat_i |-> param.code_rate <= MaxCodeRate, clk_i, rst_ni)
+  `HWK_ASSERT(code_rate_floor_a, beat_i |-> param.code_rate >= MinCodeRate, clk_i, rst_ni)
   `HWK_ASSERT(latch_kept_a, ready_valid_q[1] && ready_valid_q[0] |=> ready_valid_q[1], clk_i,
               rst_ni)
 

@@ -30,6 +30,7 @@ package hwk_corr_pkg;
   localparam chip_count_t L2ChipLast = chip_count_t'(L2CompositeLength - 1);
   localparam period_count_t CaPeriodLast = period_count_t'(CaPeriodsPerBit - 1);
   localparam period_count_t L2PeriodLast = period_count_t'(CmPeriodsPerCl - 1);
+  localparam code_rate_t MinCodeRate = 32'h0800_0000;
   localparam code_rate_t MaxCodeRate = 32'h2000_0000;
 
   // code_gen layout

@@ -433,5 +433,6 @@ module hwk_corr_setup
   `HWK_ASSERT(consume_when_done_a, consume_i |-> phase_q == PhaseDone, clk_i, rst_ni)
   `HWK_ASSERT(jump_only_l2_a, phase_q == PhaseJump |-> param.l2, clk_i, rst_ni)
   `HWK_ASSERT(code_rate_bound_a, phase_q == 3'd2 |-> param.code_rate <= MaxCodeRate, clk_i, rst_ni)
+  `HWK_ASSERT(code_rate_floor_a, phase_q == 3'd2 |-> param.code_rate >= MinCodeRate, clk_i, rst_ni)
 
 endmodule
