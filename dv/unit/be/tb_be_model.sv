@@ -114,6 +114,16 @@ module tb_be_model #(
   int unsigned num_slips;
   int unsigned num_steps;
 
+  // code rates of a run with the extreme code gain
+  localparam code_rate_t CodeRateLow = 32'h0800_0000;
+  localparam code_rate_t CodeRateHigh = 32'h2000_0000;
+  localparam int unsigned LimitDumps = 20;
+
+  bit code_limit;
+  int unsigned rate_high[NumChannels];
+  int unsigned rate_low[NumChannels];
+  code_rate_t rate_written[NumChannels][$];
+
   ctl_ctx_t rd_pipe[$];
   int unsigned rd_due[$];
 
@@ -160,6 +170,9 @@ module tb_be_model #(
         fail($sformatf("update %0d of channel %0d", k, c));
       end
       checked_updates[c] = k;
+      if (ctl_wr.ctl.pend.code_rate == CodeRateHigh) rate_high[c]++;
+      if (ctl_wr.ctl.pend.code_rate == CodeRateLow) rate_low[c]++;
+      rate_written[c].push_back(ctl_wr.ctl.pend.code_rate);
       if (c >= NumL1Channels && ctl_wr.ctl.hold) held_writes++;
       if (ctl_wr.ctl.step.valid && ctl_wr.ctl.step.block == ctl_wr.ctl.pend_block) num_steps++;
       ctx[c] = ctl_wr.ctl;
@@ -367,6 +380,17 @@ module tb_be_model #(
         real scale;
         scale = (arm == ArmPrompt) ? 1.0 : ((arm == ArmEarly || arm == ArmLate) ? 0.6 : 0.2);
         if (arm == ArmEarly) scale = scale + 0.01 * real'($urandom_range(0, 20));
+
+        // e_c of +2/3, then -2/3, then near zero
+        if (code_limit && n <= LimitDumps) begin
+          if (arm == ArmEarly) scale = 1.0;
+          if (arm == ArmLate) scale = 0.2;
+        end else if (code_limit && n <= 2 * LimitDumps) begin
+          if (arm == ArmEarly) scale = 0.2;
+          if (arm == ArmLate) scale = 1.0;
+        end else if (code_limit && arm == ArmEarly) begin
+          scale = 0.6;
+        end
         a[arm][slot].i = 32'($rtoi(amp * scale * $cos(phase)) + $urandom_range(0, 40000) - 20000);
         a[arm][slot].q = 32'($rtoi(amp * scale * $sin(phase)) + $urandom_range(0, 40000) - 20000);
       end
@@ -450,6 +474,7 @@ module tb_be_model #(
     num_dumps = 0;
     cn0_free = $test$plusargs("cn0_free");
     held_l2 = $test$plusargs("held_l2");
+    code_limit = $test$plusargs("code_limit");
     held_writes = 0;
     num_pll = 0;
     num_slips = 0;
@@ -476,6 +501,8 @@ module tb_be_model #(
       mode[c] = ModeOff;
       checked_updates[c] = 0;
       dump_number[c] = 0;
+      rate_high[c] = 0;
+      rate_low[c] = 0;
     end
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -508,6 +535,14 @@ module tb_be_model #(
       end
     end
 
+    // D1 of 32767 with shift 0, which moves V by 2^30 e_c and so past both limits
+    if (code_limit) begin
+      for (int k = 0; k < 8; k++) begin
+        model_cfg.coef[k][GainD1] = 32'h0000_7FFF;
+        reg_write(16'h0800 + 16'(k * 32 + 32'(GainD1) * 4), 32'h0000_7FFF);
+      end
+    end
+
     do_install(6'd20, ModeCm, carr_rate_t'(model_cfg.l2_if_rate + 32'sd4000), 32'h1000_0100, 1'b0,
                1'b1, 56'd100);
     do_install(6'd0, ModeCa, carr_rate_t'(l1_if_rate + 32'sd52000), 32'h1000_0040, 1'b0, 1'b0,
@@ -534,7 +569,19 @@ module tb_be_model #(
       do_install(6'd24, ModeCm, carr_rate_t'(model_cfg.l2_if_rate + 32'sd300), 32'h1000_0000,
                  1'b1, 1'b1, 56'd100);
     end
-    if ($value$plusargs("same_chan=%d", same_chan)) begin
+    if (code_limit) begin
+      same_channel(6'd0, 56'd100, 3 * LimitDumps, 1'b1);
+      for (int c = 0; c < NumChannels; c += NumL1Channels) begin
+        $display("channel %0d writes %0d at 2^29 %0d at 2^27 %0d", c, rate_written[c].size(),
+                 rate_high[c], rate_low[c]);
+        if (rate_high[c] == 0 || rate_low[c] == 0) fail($sformatf("channel %0d missed a limit", c));
+        for (int k = rate_written[c].size() - 10; k < rate_written[c].size(); k++) begin
+          if (rate_written[c][k] <= CodeRateLow || rate_written[c][k] >= CodeRateHigh) begin
+            fail($sformatf("channel %0d did not leave the limits, V %h", c, rate_written[c][k]));
+          end
+        end
+      end
+    end else if ($value$plusargs("same_chan=%d", same_chan)) begin
       step_chan = int'(same_chan);
       same_channel(channel_t'(same_chan), 56'd100, NumRounds / 2, $test$plusargs("partner"));
       $display("tokens right behind a slipped dump %0d", token_slips);
@@ -543,22 +590,24 @@ module tb_be_model #(
       run_rounds(56'd100, NumRounds / 2);
     end
 
-    do_install(6'd0, ModeCa, carr_rate_t'(l1_if_rate - 32'sd33333), 32'h1000_0000, 1'b0, 1'b0,
-               56'd100 + 56'(NumRounds));
-    if (held_l2) begin
-      do_install(6'd3, ModeOff, 0, 0, 1'b0, 1'b0, 56'd100 + 56'(NumRounds));
-      do_install(6'd4, ModeCa, carr_rate_t'(l1_if_rate + 32'sd12000), 32'h1000_0000, 1'b0, 1'b0,
+    if (!code_limit) begin
+      do_install(6'd0, ModeCa, carr_rate_t'(l1_if_rate - 32'sd33333), 32'h1000_0000, 1'b0, 1'b0,
                  56'd100 + 56'(NumRounds));
+      if (held_l2) begin
+        do_install(6'd3, ModeOff, 0, 0, 1'b0, 1'b0, 56'd100 + 56'(NumRounds));
+        do_install(6'd4, ModeCa, carr_rate_t'(l1_if_rate + 32'sd12000), 32'h1000_0000, 1'b0, 1'b0,
+                   56'd100 + 56'(NumRounds));
+      end
+      run_rounds(56'd100 + 56'(NumRounds), NumRounds / 4);
+      do_install(6'd2, ModeOff, 0, 0, 1'b0, 1'b0, 56'd100 + 56'(2 * NumRounds));
+      do_install(6'd0, ModeOff, 0, 0, 1'b0, 1'b0, 56'd100 + 56'(2 * NumRounds));
+      if (held_l2) begin
+        do_install(6'd3, ModeCa, carr_rate_t'(l1_if_rate - 32'sd2500), 32'h1000_0000, 1'b0, 1'b0,
+                   56'd100 + 56'(2 * NumRounds));
+        do_install(6'd4, ModeOff, 0, 0, 1'b0, 1'b0, 56'd100 + 56'(2 * NumRounds));
+      end
+      run_rounds(56'd100 + 56'(2 * NumRounds), NumRounds / 4);
     end
-    run_rounds(56'd100 + 56'(NumRounds), NumRounds / 4);
-    do_install(6'd2, ModeOff, 0, 0, 1'b0, 1'b0, 56'd100 + 56'(2 * NumRounds));
-    do_install(6'd0, ModeOff, 0, 0, 1'b0, 1'b0, 56'd100 + 56'(2 * NumRounds));
-    if (held_l2) begin
-      do_install(6'd3, ModeCa, carr_rate_t'(l1_if_rate - 32'sd2500), 32'h1000_0000, 1'b0, 1'b0,
-                 56'd100 + 56'(2 * NumRounds));
-      do_install(6'd4, ModeOff, 0, 0, 1'b0, 1'b0, 56'd100 + 56'(2 * NumRounds));
-    end
-    run_rounds(56'd100 + 56'(2 * NumRounds), NumRounds / 4);
 
     while (!be_idle) @(negedge clk);
     repeat (20) @(negedge clk);
