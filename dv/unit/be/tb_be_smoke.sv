@@ -116,6 +116,12 @@ module tb_be_smoke;
       return (v <<< 16) >>> 16;
     endfunction
 
+    static function longint code_sat(longint v);
+      if (v > 64'sd536870912) return 64'sd536870912;
+      if (v < 64'sd134217728) return 64'sd134217728;
+      return v;
+    endfunction
+
     static function longint sat32(longint v);
       if (v > 64'sd2147483647) return 64'sd2147483647;
       if (v < -64'sd2147483648) return -64'sd2147483648;
@@ -701,7 +707,7 @@ module tb_be_smoke;
         if (align) nlen[c] = 20;
         exp_writes[c].push_back(
             '{own: 1, eff: b[15:0] + 1'b1, set_rates: 1, set_carr: 0, carr_rate: own_rate[c],
-            code_rate: code_rate_t'(be_ref::wrap32(longint'(32'h1000_0000) + g + part)),
+            code_rate: code_rate_t'(be_ref::code_sat(longint'(32'h1000_0000) + g + part)),
             set_aid: 0, aid_en: 0, aid_q: 0, aid_r: 0, step: align, keep_step: 0,
             src: next_dump_id});
         if (!l2) begin
