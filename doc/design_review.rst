@@ -611,3 +611,27 @@ and the run that covers it.
        ``top``, ``acq_top``, ``loops``, ``acq_track`` and ``l2_handover``
        CI lists pass, with ``top/engine_load`` and ``top/dump_round``
        unchanged.
+   * - IR10
+     - The control-context update formed the code rate V of a dump modulo
+       2^32 and did not limit it to the correlator's range of 2^27 to 2^29,
+       which only ``STG_CODE_RATE`` enforced. A code gain D1 of 32767 with
+       shift 0 took V past 2^29 at a ratio (|E| - |L|) / (|E| + |L|) near
+       +1/4 and below 2^27 near -1/8, where the correlator's arm timing no
+       longer holds. ``code_rate_bound_a`` flagged the upper side only, and
+       the back-end benches' references wrapped V as the RTL did.
+     - correlator outside its range (medium)
+     - The update forms the sum in 34 bits in its own register and
+       saturates it to the range on the way to the write register, so the
+       adder keeps its cycle. The back-end model and the smoke bench's
+       reference saturate the same way, and ``code_rate_floor_a`` checks the
+       lower limit beside ``code_rate_bound_a`` in the setup and NCO parts.
+       The code integrator is not held at a limit (Tracking back end, "Code
+       loop").
+     - ``be_model/code_limit_s17`` takes an L1 channel and its aided L2
+       partner to both limits and back inside, bit exact, and failed at the
+       channel's first update on a copy of the RTL without the saturation.
+       Mutants M46 and M47 drop either limit and are killed by it. Five
+       ``be_smoke`` runs whose random gains reach a limit failed until the
+       smoke bench's reference saturated too. The ``be_smoke``,
+       ``be_model``, ``be_model_cross``, ``be_lock``, ``loops`` and ``top``
+       CI lists pass.

@@ -189,6 +189,11 @@ Benches
        run requires a slip in the token right behind its dump
        (``same_chan_slip_s7``). With ``+partner`` the aided L2 channel's dumps
        and tokens and the aiding writes go in between (``same_chan_aid_s8``).
+       With ``+code_limit`` every set's D1 is 32767 with shift 0, and channel
+       0 and its aided L2 partner get 20 dumps with e_c near +2/3, 20 near
+       -2/3 and 20 near zero. The run requires written code rates at both
+       2^29 and 2^27 on both channels, and the last 10 writes of each
+       strictly inside the range (``code_limit_s17``).
        ``tb_be_model_cross`` runs the same bench with one extra register on
        every crossing of the lock, discriminator and arithmetic parts
        (``CrossStages`` of 1)

@@ -701,7 +701,11 @@ the module, so the unit's Verilator tests check it too. Mutant M04 is proved
 equivalent by eqy, M39 by eqy on `hwk_acq_wipe`, and M40 by a k-induction
 of depth 2 on the latch-register block beside the real latch store
 (`dv/mutants/prove_context.sh`). M20 and M27 are waived with reasons in
-`dv/mutants/waived.txt`.
+`dv/mutants/waived.txt`. M46 and M47, which drop the back end's code-rate
+saturation, were added after that run. With `MUTANTS_TABLE` holding them and
+M12, whose line moved, `dv/mutants/run.sh` killed all three on commit
+7a1272c (M46 and M47 by `be_model/code_limit_s17`). The full table has not
+been run since.
 
 ### CI time
 
@@ -1036,13 +1040,13 @@ reported and do not fail `make test`.
   `corr_smoke/acc_full`), where the back end refuses entries for thousands
   of cycles. No top-level run shows whether the back end ever refuses
   entries that long.
-- The code rate V that the loop filters write is not limited to the
-  correlator's range of 2^27 to 2^29, which only `STG_CODE_RATE` enforces.
-  A coefficient set such as `COEF_D1` of 32767 with shift 0 moves V by about
-  2^29 for a discriminator ratio e_c of one half. The correlator's
-  `code_rate_bound_a` flags a rate above 2^29 in simulation, nothing flags
-  one below 2^27, and nothing clamps either in the back end. This was found
-  by reading, and no run shows it.
+- The back end saturates the code rate V that the code loop writes to the
+  correlator's range of 2^27 to 2^29, but the code integrator Z is not held
+  at a limit (doc/tracking.rst, "Code loop"). With a large `COEF_D2`, V stays
+  at the limit until e_c of the other sign has unwound Z. Only
+  `be_model/code_limit_s17` drives V to the limits, on the back end alone,
+  so the correlator's `code_rate_floor_a` and `code_rate_bound_a` have seen
+  no rate outside the range in any run.
 
 ## Repository layout
 
