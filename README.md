@@ -283,7 +283,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=be_lock` | this release, present SDC | 37,893 | 5,192 | 11,159 | 4 | +148.4 ps | `ho_o` to its port |
 | `make synth UNIT=be_lock` | this release before the lock unit's registered ranking, present SDC | 37,514 | 4,992 | 11,060 | 4 | missed: -51.4 ps, 35 levels | `u_lock.u_state_ram` macro to `u_lock.u_hist.rank_q` |
 | `make synth UNIT=be_arith` | commit 6efd804, present SDC | 45,126 | 8,137 | 8,215 | 1 | +139.9 ps, 0 unregistered outputs | `u_filter.valid_q` to `out_o` |
-| `make synth UNIT=be_arith` | commit 12ea394 (the code-rate saturation), present SDC | 45,280 | 8,139 | 8,235 | 1 | +139.9 ps, 0 unregistered outputs; into `u_ctl.code_sum_q` +754.3 ps, from it to `u_ctl.ctl_wr_o` +1,263.6 ps (10 levels) | `u_filter.valid_q` to `out_o` |
+| `make synth UNIT=be_arith` | commit 12ea394 (the code-rate saturation), present SDC | 45,280 | 8,139 | 8,235 | 1 | +139.9 ps, 0 unregistered outputs; into `u_ctl.code_sum_q` +754.3 ps, from it to `u_ctl.ctl_wr_o` +1,263.6 ps (10 levels), both by `report_checks` on the same database | `u_filter.valid_q` to `out_o` |
 | `make synth UNIT=be_disc` | this release, present SDC | 15,816 | 2,104 | 2,190 |  | +181.9 ps, 0 unregistered outputs, 0 input-to-output paths | `u_disc.valid_q` to `out_valid_o` |
 | `make synth UNIT=be_disc` | this release before the part's input register, present SDC | 14,507 | 1,839 | 1,996 |  | missed: -47.0 ps on 4 endpoints, 19 levels | `in_i` to `u_disc.carrier_q` |
 | `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
