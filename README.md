@@ -293,6 +293,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=be_lock` | this release, present SDC | 37,893 | 5,192 | 11,159 | 4 | +148.4 ps | `ho_o` to its port |
 | `make synth UNIT=be_lock` | this release before the lock unit's registered ranking, present SDC | 37,514 | 4,992 | 11,060 | 4 | missed: -51.4 ps, 35 levels | `u_lock.u_state_ram` macro to `u_lock.u_hist.rank_q` |
 | `make synth UNIT=be_arith` | commit 6efd804, present SDC | 45,126 | 8,137 | 8,215 | 1 | +139.9 ps, 0 unregistered outputs | `u_filter.valid_q` to `out_o` |
+| `make synth UNIT=be_arith` | commit 12ea394 (the code-rate saturation), present SDC | 45,280 | 8,139 | 8,235 | 1 | +139.9 ps, 0 unregistered outputs; into `u_ctl.code_sum_q` +754.3 ps, from it to `u_ctl.ctl_wr_o` +1,263.6 ps (10 levels), both by `report_checks` on the same database | `u_filter.valid_q` to `out_o` |
 | `make synth UNIT=be_disc` | this release, present SDC | 15,816 | 2,104 | 2,190 |  | +181.9 ps, 0 unregistered outputs, 0 input-to-output paths | `u_disc.valid_q` to `out_valid_o` |
 | `make synth UNIT=be_disc` | this release before the part's input register, present SDC | 14,507 | 1,839 | 1,996 |  | missed: -47.0 ps on 4 endpoints, 19 levels | `in_i` to `u_disc.carrier_q` |
 | `make synth UNIT=corr` (four parts) | this release before the keep attributes, earlier SDC | 105,944 |  | 14,718 |  | +168.5 ps |  |
@@ -712,7 +713,11 @@ the module, so the unit's Verilator tests check it too. Mutant M04 is proved
 equivalent by eqy, M39 by eqy on `hwk_acq_wipe`, and M40 by a k-induction
 of depth 2 on the latch-register block beside the real latch store
 (`dv/mutants/prove_context.sh`). M20 and M27 are waived with reasons in
-`dv/mutants/waived.txt`.
+`dv/mutants/waived.txt`. M46 and M47, which drop the back end's code-rate
+saturation, were added after that run. With `MUTANTS_TABLE` holding them and
+M12, whose line moved, `dv/mutants/run.sh` killed all three on commit
+7a1272c (M46 and M47 by `be_model/code_limit_s17`). The full table has not
+been run since.
 
 ### CI time
 
@@ -1061,13 +1066,13 @@ reported and do not fail `make test`.
   `corr_smoke/acc_full`), where the back end refuses entries for thousands
   of cycles. No top-level run shows whether the back end ever refuses
   entries that long.
-- The code rate V that the loop filters write is not limited to the
-  correlator's range of 2^27 to 2^29, which only `STG_CODE_RATE` enforces.
-  A coefficient set such as `COEF_D1` of 32767 with shift 0 moves V by about
-  2^29 for a discriminator ratio e_c of one half. The correlator's
-  `code_rate_bound_a` flags a rate above 2^29 in simulation, nothing flags
-  one below 2^27, and nothing clamps either in the back end. This was found
-  by reading, and no run shows it.
+- The back end saturates the code rate V that the code loop writes to the
+  correlator's range of 2^27 to 2^29, but the code integrator Z is not held
+  at a limit (doc/tracking.rst, "Code loop"). With a large `COEF_D2`, V stays
+  at the limit until e_c of the other sign has unwound Z. Only
+  `be_model/code_limit_s17` drives V to the limits, on the back end alone,
+  so the correlator's `code_rate_floor_a` and `code_rate_bound_a` have seen
+  no rate outside the range in any run.
 
 ## Repository layout
 
