@@ -546,6 +546,7 @@ that count for sign-off. Each gives the RTL it ran on:
 | `make pnr UNIT=corr_datapath` | routed and filled, met, this release | 26,382 cells after synthesis, 26,802 after placement, 9,484 MB peak, 3,374 um2, 31.5% utilization, setup WNS 39.7 ps and TNS 0.0 ps (slow), hold WNS 9.1 ps (fast), 0 unrouted nets, 0 router DRC violations, 0 hold buffers, reset recovery WNS 979.0 ps (slow) and 985.8 ps (fast), 0 input-to-output paths, 10.516 mW slow, 16.853 mW fast, clock insertion 203.5 / 212.7 / 218.8 ps (min, mean, max, slow) and 112.5 / 117.9 / 121.9 ps (fast) |
 | `make pnr UNIT=fft_output` | routed and filled, met, this release (commit a51c091, whose output part is this release's) | 16,313 cells after synthesis, 16,658 after placement, 9,728 MB peak, 8,373 um2, 30.9% utilization, setup WNS 68.5 ps and TNS 0.0 ps (slow), hold WNS 11.3 ps (fast), 0 unrouted nets, 0 router DRC violations, 52 hold buffers, reset recovery WNS 959.3 ps (slow) and 977.2 ps (fast), 0 input-to-output paths, 38.248 mW slow, 46.400 mW fast, clock insertion 262.5 / 277.1 / 298.1 ps (min, mean, max, slow) and 149.7 / 156.7 / 169.3 ps (fast) |
 | `make pnr UNIT=corr_merge` | routed and filled, met, this release (commit 2f0361e, whose merge part is this release's; later changes to the correlator add assertions and comments only) | 29,968 cells after synthesis, 32,634 after placement, 14,382 MB peak, 5,832 um2, 34.8% utilization, setup WNS 74.5 ps and TNS 0.0 ps (slow), hold WNS 18.5 ps (fast), 0 unrouted nets, 0 router DRC violations, 3,503 hold buffers, reset recovery WNS 952.3 ps (slow) and 972.2 ps (fast), 0 input-to-output paths, 18.475 mW slow, 29.644 mW fast, clock insertion 231.7 / 252.6 / 281.1 ps (min, mean, max, slow) and 131.0 / 143.0 / 161.9 ps (fast) |
+| `make pnr UNIT=snap` (commit d5766cf, this release's snapshot decimator, hold repair 30 ps past zero) | routed and filled, missed setup at the slow corner | 11,211 cells after synthesis, 13,248 after placement, 14,507 MB peak, 36,136 um2, 30.6% utilization, setup WNS -69.6 ps and TNS -358.5 ps (slow) on 17 endpoints, which were not yet examined (every register-to-register path meets), hold WNS 26.5 ps (fast), 0 unrouted nets, 0 router DRC violations, 2,737 hold buffers, reset recovery WNS 895.1 ps (slow) and 950.8 ps (fast), 0 input-to-output paths, 17.622 mW slow, 18.812 mW fast, clock insertion 424.8 / 470.3 / 522.1 ps (min, mean, max, slow) and 236.6 / 266.7 / 301.2 ps (fast) |
 | `make pnr UNIT=meas` (commit 2f0361e, this release's measurement unit, hold repair without margin) | routed and filled, missed hold at the fast corner | 34,742 cells after synthesis, 35,889 after placement, 19,623 MB peak, 12,706 um2, 31.4% utilization, setup WNS 58.3 ps and TNS 0.0 ps (slow), hold WNS -26.3 ps and TNS -3,773.1 ps (fast) on 335 endpoints, mostly flops straight into the write data of the latch and view RAMs, 0 unrouted nets, 0 router DRC violations, 1,692 hold buffers, reset recovery WNS 1,003.2 ps (slow) and 997.4 ps (fast), 0 input-to-output paths, 16.539 mW slow, 23.525 mW fast, clock insertion 336.7 / 352.6 / 381.6 ps (min, mean, max, slow) and 190.1 / 199.1 / 222.0 ps (fast) |
 | `make pnr UNIT=sched`, second run, pins at least four tracks apart on M4 and M6 (horizontal) and M5 and M7 (vertical), 22% utilization and density 0.42 (commit a51c091, this release's scheduler) | stopped in global routing, missed | 32,872 cells after synthesis, 4 RAM macros, 1,716 MB peak, setup WNS -29.8 ps and TNS -1,622 ps after the clock tree on `u_ctx.wb_word_q`, 881 hold buffers, then global routing ended with congestion (GRT-0116) after its 30 extra iterations: 169 overflowing track crossings (at most 6 horizontal and 4 vertical on one edge, 85 of them on M6) at 15.8% average usage |
 | `make pnr UNIT=sched`, 22% utilization and density 0.42 (commit ded948e, this release's scheduler) | stopped in global routing, missed | 32,872 cells after synthesis, 40,356 after placement, 4 RAM macros, 1,727 MB peak, setup WNS -61.2 ps and TNS -278.8 ps after the clock tree, 167 hold buffers, then global routing ended with congestion (GRT-0116) after its 30 extra iterations: 739 overflowing track crossings (at most 4 horizontal and 5 vertical on one edge, mostly M4 to M6) at 16% average usage, all beside the pins of `visit_o` and `wb_i` |
@@ -881,7 +882,9 @@ reported and do not fail `make test`.
   because hold repair ran on the parasitics of global routing and the
   routed paths came out faster. Hold repair now aims 30 ps past zero
   (`HOLD_SLACK_MARGIN` in `syn/config.mk`), and the unit has not yet been
-  laid out again with it. The sample port, snapshot decimator,
+  laid out again with it. The snapshot decimator's first run under the
+  present SDC routed cleanly and met hold, and missed setup by 69.6 ps on
+  17 endpoints that were not yet examined. The sample port,
   DMA writer, the correlator's front and NCO parts, the acquisition feed and
   product parts, the FFT engine's four pairs and the back end's parts have
   no finished run under the present SDC. Their earlier runs under the 150 ps input
