@@ -9,20 +9,28 @@ set sample_period 61095
 # unit takes wire_budget and the skew between clock trees built in separate
 # runs takes skew_budget. The input logic up to the first register, setup
 # included, gets the rest of the cycle. Every output holds for hold_budget
-# after the edge, and every input may change as early as hold_budget after it.
+# after the edge at its own unit's registers. The unit that drives an input
+# may have a tree up to skew_budget earlier than this unit's, so an input from
+# another unit may change as early as hold_budget less skew_budget after the
+# edge at this unit's registers.
 set output_budget 300
 set wire_budget 476
 set skew_budget 100
 set input_budget [expr {$core_period - $output_budget - $wire_budget - $skew_budget}]
 set hold_budget 50
+set input_hold [expr {$hold_budget - $skew_budget}]
 
 # The block's own ports face an integrator whose AXI ready may depend on
 # valid in the same cycle, so their inputs reach a register within
-# top_input_budget of the clock edge.
+# top_input_budget of the clock edge and their outputs are valid within
+# top_output_budget, both at the block's edge. The integrator holds every
+# input for hold_budget. A unit that holds such ports is placed at the
+# block's edge, and the route from its pins to the edge is given
+# edge_wire_budget (about 0.2 mm with repeaters) out of both figures.
 set top_input_budget 400
-if { $::env(DESIGN_NAME) eq "hwk_top" } {
-  set input_budget $top_input_budget
-}
+set top_output_budget 300
+set edge_wire_budget 80
+source [file join $::env(HWK_ROOT) syn block_ports.tcl]
 
 # clocks
 # The whole block names its core clock clk_core_i, and a unit or cut module
@@ -82,18 +90,67 @@ foreach port [all_inputs -no_clocks] {
 set core_outputs [all_outputs]
 
 # io delays
-set_input_delay -clock clk_core -reference_pin $reference_pin -max \
-  [expr {$core_period - $input_budget}] $core_inputs
-set_input_delay -clock clk_core -reference_pin $reference_pin -min $hold_budget $core_inputs
+if { $::env(DESIGN_NAME) eq "hwk_top" } {
+  set block_inputs $core_inputs
+  set block_outputs $core_outputs
+  set unit_inputs {}
+  set unit_outputs {}
+  set block_input_budget $top_input_budget
+  set block_output_budget $top_output_budget
+} else {
+  set block_inputs {}
+  set unit_inputs {}
+  foreach port $core_inputs {
+    if { [is_block_port $::env(DESIGN_NAME) [get_full_name $port]] } {
+      lappend block_inputs $port
+    } else {
+      lappend unit_inputs $port
+    }
+  }
+  set block_outputs {}
+  set unit_outputs {}
+  foreach port $core_outputs {
+    if { [is_block_port $::env(DESIGN_NAME) [get_full_name $port]] } {
+      lappend block_outputs $port
+    } else {
+      lappend unit_outputs $port
+    }
+  }
+  set block_input_budget [expr {$top_input_budget - $edge_wire_budget}]
+  set block_output_budget [expr {$top_output_budget - $edge_wire_budget}]
+}
+
+if { [llength $unit_inputs] > 0 } {
+  set_input_delay -clock clk_core -reference_pin $reference_pin -max \
+    [expr {$core_period - $input_budget}] $unit_inputs
+  set_input_delay -clock clk_core -reference_pin $reference_pin -min $input_hold $unit_inputs
+}
+if { [llength $unit_outputs] > 0 } {
+  set_output_delay -clock clk_core -reference_pin $reference_pin -max \
+    [expr {$core_period - $output_budget}] $unit_outputs
+  set_output_delay -clock clk_core -reference_pin $reference_pin -min \
+    [expr {-$hold_budget}] $unit_outputs
+}
+if { [llength $block_inputs] > 0 } {
+  set_input_delay -clock clk_core -reference_pin $reference_pin -max \
+    [expr {$core_period - $block_input_budget}] $block_inputs
+  set_input_delay -clock clk_core -reference_pin $reference_pin -min $hold_budget $block_inputs
+}
+if { [llength $block_outputs] > 0 } {
+  set_output_delay -clock clk_core -reference_pin $reference_pin -max \
+    [expr {$core_period - $block_output_budget}] $block_outputs
+  set_output_delay -clock clk_core -reference_pin $reference_pin -min \
+    [expr {-$hold_budget}] $block_outputs
+}
 if { [llength $async_resets] > 0 } {
   set_false_path -from $async_resets
 }
-set_output_delay -clock clk_core -reference_pin $reference_pin -max \
-  [expr {$core_period - $output_budget}] $core_outputs
-set_output_delay -clock clk_core -reference_pin $reference_pin -min \
-  [expr {-$hold_budget}] $core_outputs
 if { [llength $sample_inputs] > 0 } {
-  set_input_delay -clock clk_sample -max [expr {$sample_period - $input_budget}] $sample_inputs
+  set sample_input_budget $input_budget
+  if { $::env(DESIGN_NAME) eq "hwk_top" } {
+    set sample_input_budget $top_input_budget
+  }
+  set_input_delay -clock clk_sample -max [expr {$sample_period - $sample_input_budget}] $sample_inputs
   set_input_delay -clock clk_sample -min $hold_budget $sample_inputs
 }
 

@@ -127,6 +127,18 @@ def run_report(work_home, nickname):
         ("power, fast corner (mW)", f"{figure(figures, ('power_mw', 'BC')):.3f}"),
     ]
 
+    block_met = True
+    for side in ("input", "output"):
+        count = int(figure(figures, f"block_{side}s"))
+        rows.append((f"block {side} ports", f"{count}"))
+        if count == 0:
+            continue
+        for check, corner, label in (("setup", "WC", "slow"), ("hold", "BC", "fast")):
+            slack = figure(figures, (f"block_{side}_{check}_wns_ps", corner))
+            rows.append((f"block {side} {check}, {label} (ps)", f"{slack:.1f}"))
+            if slack < 0:
+                block_met = False
+
     sinks = int(figure(figures, "clock_sinks"))
     if sinks == 0:
         raise ReportError("no register clock pins in 6_signoff.rpt")
@@ -144,7 +156,7 @@ def run_report(work_home, nickname):
         if abs(offset) > REFERENCE_TOLERANCE_PS:
             tree_met = False
     met = (min(setup_wns, hold_wns, other_worst, recovery_wc, recovery_bc) >= 0 and unrouted == 0
-           and drc == 0 and feedthrough == 0 and tree_met)
+           and drc == 0 and feedthrough == 0 and tree_met and block_met)
     rows.append(("sign-off", "met" if met else "missed"))
 
     print(nickname)

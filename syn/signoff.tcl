@@ -33,6 +33,38 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# the block's own ports, timed by name
+source [file join $::env(HWK_ROOT) syn block_ports.tcl]
+set block_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if { $::env(DESIGN_NAME) eq "hwk_top" || [is_block_port $::env(DESIGN_NAME) [get_full_name $port]] } {
+    lappend block_inputs $port
+  }
+}
+set block_outputs {}
+foreach port [all_outputs] {
+  if { $::env(DESIGN_NAME) eq "hwk_top" || [is_block_port $::env(DESIGN_NAME) [get_full_name $port]] } {
+    lappend block_outputs $port
+  }
+}
+puts $report "block_inputs [llength $block_inputs]"
+puts $report "block_outputs [llength $block_outputs]"
+foreach {side ports direction} [list input $block_inputs -from output $block_outputs -to] {
+  if { [llength $ports] == 0 } {
+    continue
+  }
+  foreach {check min_max corner} {setup max WC hold min BC} {
+    set worst [find_timing_paths -path_delay $min_max $direction $ports -corner $corner \
+      -group_path_count 1]
+    if { [llength $worst] == 0 } {
+      puts $report "block_${side}_${check}_wns_ps $corner none"
+    } else {
+      puts $report [format "block_%s_%s_wns_ps %s %.1f" $side $check $corner \
+        [get_property [lindex $worst 0] slack]]
+    }
+  }
+}
+
 # paths from an input port straight to an output port
 set feedthrough [find_timing_paths -path_delay max -from [all_inputs -no_clocks] \
   -to [all_outputs] -group_path_count 1000 -endpoint_path_count 1]
