@@ -84,8 +84,9 @@ of the rising edge of ``clk_core_i``, setup included, so an integrator whose
 AXI ready or valid depends on the block's outputs in the same cycle has the
 rest of the cycle for its own logic and wire. Every core-domain output leaves
 a register and is valid within 300 ps of the same edge. Both figures are at
-the slow corner, measured from the clock at the block's registers, and every
-output holds for at least 50 ps after the edge. No input reaches an output
+the slow corner, measured from the clock at the block's registers. Every
+output holds for at least 50 ps after the edge, and every input must be held
+for at least 50 ps after it. No input reaches an output
 in the same cycle. The sample inputs are captured on ``clk_sample_i`` and
 have the rest of the sample period.
 

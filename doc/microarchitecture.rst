@@ -358,14 +358,31 @@ set in ``syn/constraint.sdc``.
      - input port to the first register, setup included, at the slow corner
    * - Hold
      - 50 ps
-     - an output holds this long after the clock edge, and an input may
-       change this early, at the fast corner
+     - an output holds this long after the clock edge at its own unit's
+       registers, at the fast corner
+   * - Input hold
+     - -50 ps
+     - an input from another unit may change this early, the hold budget
+       less the skew, because the driving unit's tree may be up to the skew
+       earlier
 
-The four budgets fill the 1876 ps cycle. The block's own core-domain inputs
-get 400 ps instead, as the interface specification gives under "Port
-timing". Outputs are driven straight from registers, through buffers at
-most, and no path may run from an input of a unit or part to one of its
-outputs in the same cycle.
+The four setup budgets fill the 1876 ps cycle, and the two hold budgets
+leave the skew between them. Outputs are driven straight from registers,
+through buffers at most, and no path may run from an input of a unit or
+part to one of its outputs in the same cycle.
+
+The block's own core-domain ports have the figures of the interface
+specification, "Port timing", instead. The whole block's ``make synth``
+times them at its ports. In layout they are timed by name in the runs of
+the units that hold them, the register block (``s_axil_*`` and ``irq_o``)
+and the DMA writer (``m_axi_*``), as listed in ``syn/block_ports.tcl``.
+These two units must be placed at the block's edge, and 80 ps of each
+figure is kept for the route between their pins and the edge (about
+0.2 mm with repeaters). Their block inputs therefore reach a register
+within 320 ps, setup included, and their block outputs are valid at the pin
+within 220 ps. The integrator holds every input for 50 ps, so these inputs
+keep the 50 ps hold budget. ``syn/pnr_report.py`` prints the worst setup
+and hold slack of these ports, and a miss on them fails the run.
 ``make synth UNIT=name`` writes every output that is not to
 ``unregistered_outputs.txt`` among the flow's reports. The DMA writer's AW
 and W outputs leave their output register with ``awready`` or ``wready`` on
