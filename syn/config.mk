@@ -85,6 +85,10 @@ endif
 # aims 30 ps past zero.
 export HOLD_SLACK_MARGIN = 30
 
+# repair after the clock tree with a larger buffer cap
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(HWK_ROOT)/syn/cts_repair.tcl
+
 # Cells that global placement leaves beside a macro may need to move further
 # than the default search of about 27 um to reach a free site.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {200 100}

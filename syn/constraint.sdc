@@ -81,9 +81,20 @@ if { $::env(DESIGN_NAME) eq "hwk_top" } {
   set async_resets [get_ports -quiet {rst_sample_ni}]
 }
 set sample_inputs [get_ports -quiet {l1_i_i* l1_q_i* l2_i_i* l2_q_i*}]
+
+# The synchronized core reset leaves one synchronizer in hwk_top for every
+# unit, so the skew of its release is paid once at that source, whose output
+# must hold for hold_budget plus skew_budget. A unit's reset port keeps the
+# hold budget, because the removal check at its entry register cannot be
+# mended by hold repair.
+set reset_inputs {}
+if { $::env(DESIGN_NAME) ne "hwk_top" } {
+  set reset_inputs [get_ports -quiet {rst_ni}]
+}
 set core_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if { [lsearch -exact $sample_inputs $port] < 0 && [lsearch -exact $async_resets $port] < 0 } {
+  if { [lsearch -exact $sample_inputs $port] < 0 && [lsearch -exact $async_resets $port] < 0
+       && [lsearch -exact $reset_inputs $port] < 0 } {
     lappend core_inputs $port
   }
 }
@@ -141,6 +152,11 @@ if { [llength $block_outputs] > 0 } {
     [expr {$core_period - $block_output_budget}] $block_outputs
   set_output_delay -clock clk_core -reference_pin $reference_pin -min \
     [expr {-$hold_budget}] $block_outputs
+}
+if { [llength $reset_inputs] > 0 } {
+  set_input_delay -clock clk_core -reference_pin $reference_pin -max \
+    [expr {$core_period - $input_budget}] $reset_inputs
+  set_input_delay -clock clk_core -reference_pin $reference_pin -min $hold_budget $reset_inputs
 }
 if { [llength $async_resets] > 0 } {
   set_false_path -from $async_resets
