@@ -602,8 +602,9 @@ release. A core reset returns both bands to idle, clears the start offered to
 the scheduler and clears every status bit, and the RAM contents are then
 undefined.
 
-The command check relies on the sample port delivering pairs at least four
-core cycles apart. At the specified clocks they are about 32 cycles apart.
+From the capture command to its last sample, the sample port must deliver
+pairs at least four core cycles apart. At the specified clocks they are about
+32 cycles apart.
 
 Ports
 ~~~~~
@@ -847,10 +848,11 @@ reads as zero.
      - code rate
    * - 8
      - 31:0
-     - aiding term q
+     - aiding term q (the stored term, also while aiding is off)
    * - 9
      - 6:0, 7, 12:8
-     - aiding term r, aiding enabled, integration length
+     - aiding term r (the stored term, also while aiding is off), aiding
+       enabled, integration length
    * - 10
      - 7:0, 13:8, 16
      - generation, channel, kind (1 for a snapshot latch)

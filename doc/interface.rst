@@ -108,8 +108,11 @@ Time base
 ---------
 
 The core counts samples with a 64-bit sample index. Index 0 is the first
-sample accepted after the core reset ends. A block is 256 samples, and block b
-holds samples 256b to 256b+255.
+sample accepted after the core reset ends. At the rated clocks it is the
+sample of the fifth rising edge of ``clk_sample_i`` after the later of the two
+reset releases, or of the sixth, because a synchronizer leaves one edge of
+uncertainty. A block is 256 samples, and block b holds samples 256b to
+256b+255.
 
 An event at sample s (a code epoch, a dump, a bit edge, a measurement epoch, a
 snapshot start) belongs to block floor(s/256). The event marks s as the first
@@ -196,6 +199,7 @@ configuration is the visit of block B, with accumulators at zero.
 An install of L1 channel i also waits until channel 20+i has nothing in
 flight. In the same step it rewrites the aiding terms of channel 20+i from the
 new L1 carrier rate, or turns aiding off if channel i is being switched off.
+Installs due at one block are made in ascending channel order.
 
 A commit is refused with SLVERR, and the ``COMMIT_REFUSED`` interrupt cause is
 raised, when any of the following holds:
@@ -231,12 +235,14 @@ For each sample n of a channel, in sample order::
     Phi(n+1) = Phi(n) + sext64(R_eff) + c(n)          (mod 2^64)
 
 where R_eff = R + q (32-bit two's complement, wrapping) and c(n) is the
-aiding carry. Without aiding q = 0 and c(n) = 0. With aiding, the channel's
-remainder rho (0 to 76) steps as::
+aiding carry. Without aiding the NCO uses neither q nor the carry. With
+aiding, the channel's remainder rho (0 to 76) steps as::
 
     t = rho(n) + r
     c(n) = 1 if t >= 77 else 0
     rho(n+1) = t - 77 c(n)
+
+An install sets rho to 0. Without aiding r is taken as 0, so rho holds.
 
 R is the channel's own rate and (q, r) are its aiding terms (see Aiding).
 All of R, q, r and the aiding enable are held for a whole block, and a change
@@ -498,9 +504,10 @@ from block d+1: every sample of block d+1 and later uses it. Updates of one
 channel arrive in non-decreasing effective-block order. A one-time carrier
 step (a half-cycle correction) or a change of the period count (bit
 alignment) is applied once, to the state for the first sample 256E of its
-effective block E, before that sample is used: the step is added to Phi and
-the adjustment to code_period modulo M. A latch or dump test at 256E
-therefore sees the stepped state. Period adjustments are used in C/A mode and
+effective block E, before that sample is used. The step, a signed 32-bit
+value in 2^-32 cycle, is sign-extended and added to Phi, and the adjustment is
+added to code_period modulo M. A latch or dump test at 256E therefore sees the
+stepped state. Period adjustments are used in C/A mode and
 by the CL handover's takeover in CL verify, and are zero otherwise.
 
 Register access
@@ -511,13 +518,15 @@ whole aligned words. A write whose byte strobe is not 1111 is refused with
 SLVERR and changes nothing, in every range and for every kind of register,
 write-one-to-clear bits and commands included. A read of an address that no
 register occupies returns zero with SLVERR, and a write there is ignored with
-SLVERR. A write of a
-value outside a field's legal range is answered with SLVERR and leaves the
-register unchanged. Values wider than 32 bits are written low word first and
-take effect on the high-word write, and reading the low word of a wider
-counter captures its high word for the next read. Reads and writes are served
-one at a time in the order the AXI4-Lite port accepts them. When a write and
-a read arrive in the same cycle, the write is served first.
+SLVERR. A write of a value outside a field's legal range is answered with
+SLVERR and leaves the register unchanged. A write to a read-only register is
+refused with SLVERR and changes nothing, except that a write to
+``CHAN_STATUS`` is answered OKAY. Values wider than 32 bits are written low
+word first and take effect on the high-word write. Until the high-word write,
+a read of the low word returns the value in effect. Reading the low word of a
+wider counter captures its high word for the next read. Reads and writes are
+served one at a time in the order the AXI4-Lite port accepts them. When a
+write and a read arrive in the same cycle, the write is served first.
 
 Register map
 ------------
@@ -894,9 +903,11 @@ Resets
 ------
 
 Each clock domain has its own asynchronous active-low reset, released
-synchronously inside the block. No port accepts a transfer while the logic
-behind it is in reset: the AXI4-Lite ready signals and the AXI4 master's valid
-signals are low during a core reset.
+synchronously inside the block. The two resets may be released in either
+order, and the sample clock may start after the core reset ends. The sample
+reset then lasts two sample clocks once the clock runs. No port accepts a
+transfer while the logic behind it is in reset: the AXI4-Lite ready signals
+and the AXI4 master's valid signals are low during a core reset.
 
 The core reset is released through a two-stage synchronizer and then through
 one entry register at the input of every unit and layout part, so every unit
@@ -926,8 +937,7 @@ accepted on edge 5 (``make test``, run ``top/reset``).
 
 A core reset alone returns every core register, context and ring pointer to
 its reset state and restarts the sample index at zero. While it lasts, the
-sample side discards samples and does not count this as overflow. The first
-sample captured after the core reset ends has index 0.
+sample side discards samples and does not count this as overflow.
 
 A sample reset alone stops the sample stream. The core keeps its state, and
 when samples resume the sample index continues from where it stopped. The
@@ -992,12 +1002,13 @@ Epoch schedule
 
 While enabled, epochs fall at the samples START + k PERIOD. Setting the
 enable while it is clear, or writing ``EPOCH_START_HI`` while enabled, makes
-START the next epoch. Writing the enable as one while it is set changes
-nothing. ``EPOCH_COUNT``, ``VIEW_SEQ`` and the record view are read only, and
-writes to them are refused with SLVERR. Such a write is refused with SLVERR if the block of START has already
-begun (floor(START/256) at or below the newest round started). A change of
-``EPOCH_PERIOD`` takes effect after the next epoch. Clearing the enable drops
-epochs that have not yet been latched.
+START the next epoch. Such a write is refused with SLVERR if the block of
+START has already begun (floor(START/256) at or below the newest round
+started). Writing the enable as one while it is set changes nothing.
+``EPOCH_COUNT``, ``VIEW_SEQ`` and the record view are read only, and writes to
+them are refused with SLVERR. A change of ``EPOCH_PERIOD`` takes effect after
+the next epoch. Clearing the enable drops epochs that have not yet been
+latched.
 
 Records
 ~~~~~~~
@@ -1048,10 +1059,10 @@ at the lowest address, each little endian.
      - prompt Q of the same dump
    * - 5
      - 31:0
-     - aiding term q in force at s
+     - aiding term q at s (the stored term, also while aiding is off)
    * - 5
      - 38:32
-     - aiding term r
+     - aiding term r (the stored term, also while aiding is off)
    * - 5
      - 39
      - aiding enabled

@@ -697,8 +697,9 @@ The Costas loop of the CM modes can settle at either of two phases half a
 cycle apart, and the CL code has no data. The first dump in CL mode (the dump
 at T + 1) clears ``cl_take`` and the ``cl_load`` valid bits. When its CL
 prompt I is negative, its update also writes a one-time step with
-``carr_step`` = 2^31 (half a cycle) and ``period_adj`` = 0. The slip rule
-"Handover correction" flags the same dump. This dump enters the carrier loop
+``carr_step`` = 2^31, which as a signed step moves the carrier phase back by
+half a cycle, and ``period_adj`` = 0. The slip rule "Handover correction"
+flags the same dump. This dump enters the carrier loop
 with e_f = 0, and with e_p + 2^15 (mod 2^16) when it steps, so the loop does
 not see the half cycle that the step removes. Later dumps in CL tracking make
 no handover changes, and the CL generator rolls over to S_0 every 75 periods.
