@@ -284,7 +284,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | Run | RTL, constraints | Cells | Flops | Area (um2) | RAM macros | Worst setup slack at 533 MHz | Worst path |
 |---|---|---|---|---|---|---|---|
 | `make synth UNIT=be` | commit 565cf03 (the loop filter's fields in the context buffer's RAM word, the install-ready copy register), present SDC | 158,770 | 26,805 | 40,638 | 12 | +80.9 ps, 0 failing endpoints; `install_ready_o` +172.6 ps (1 level); between registers +198.4 ps (30 levels, the lock state RAM to `u_lock.diff_err_q`) | the idle register to `be_idle_o` (3 levels) |
-| `make synth UNIT=be` | this release (commit 765ae82), present SDC | 158,245 | 26,793 | 40,556 | 12 | missed: -18.9 ps on 1 endpoint, `install_ready_o`; between registers +61.6 ps | the idle register to `install_ready_o` (5 levels) |
+| `make synth UNIT=be` | commit 765ae82, present SDC | 158,245 | 26,793 | 40,556 | 12 | missed: -18.9 ps on 1 endpoint, `install_ready_o`; between registers +61.6 ps | the idle register to `install_ready_o` (5 levels) |
 | `make synth UNIT=be` | the RTL before the back end's registered outputs and discriminator part, present SDC | 156,131 | 25,279 | 39,990 | 12 | missed: -204.3 ps on 336 endpoints, all at output ports | `u_ctl.op_q` to `ctl_wr_o` (9 levels) |
 | `make synth UNIT=be` | the RTL before the back end's reset entry, registered outputs and lock part, 150 ps SDC | 148,848 |  | 38,850 | 12 | missed: -637.9 ps, only on paths from or to ports |  |
 | `make synth UNIT=be` | this release before the circulating CORDIC and the context RAM, 150 ps SDC | 212,606 |  | 43,747 | 9 | missed: -653.0 ps on paths from or to ports, -128.5 ps between registers in `hwk_lock_hist` |  |
@@ -322,7 +322,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=dma` | this release, present SDC | 16,543 | 4,086 | 8,702 | 4 | +155.3 ps (+31.1 ps before the output register with its skid entry) | `u_aw_slice.out_valid_o` to `m_axi_awvalid_o` |
 | `make synth UNIT=sp` | this release, present SDC | 19,978 | 4,077 | 29,869 | 8 | +67.2 ps (core clock), +979.6 ps (sample clock) | `u_ring.ring_req_ready_o` to `ring_req_ready_o` |
 | `make synth UNIT=regs` | this release, present SDC | 2,387 | 548 | 375 |  | +75.3 ps | `write_q` to `target_req_o` |
-| `make synth`, whole block | this release (commit 765ae82), present SDC | 589,843 | 107,803 | 234,153 | 104 | +49.8 ps, 0 failing endpoints | an acquisition power buffer RAM to `u_acq.u_search.u_power.sum_o` (36 levels) |
+| `make synth`, whole block | commit 765ae82, present SDC | 589,843 | 107,803 | 234,153 | 104 | +49.8 ps, 0 failing endpoints | an acquisition power buffer RAM to `u_acq.u_search.u_power.sum_o` (36 levels) |
 | `make synth`, whole block | the RTL before the back end's registered outputs and discriminator part and the correlator's queue room fixes (commit ddb5cba), present SDC | 579,382 | 104,825 | 232,422 | 104 | +62.8 ps, 0 failing endpoints | `u_be.u_loop_state` RAM to the 60/77 split's `scaled_q` (34 levels) |
 | `make synth`, whole block | the RTL before the lock unit's registered ranking and the NCO part's setup load, present SDC | 581,890 | 105,671 | 232,870 | 104 | missed: -126.5 ps on 244 endpoints (TNS -6,737 ps) | `u_be.u_track.u_lock` state RAM to `u_hist.rank_q` (38 levels) |
 | `make synth`, whole block | this release before the input registers of the register block, scheduler, measurement unit and DMA writer, 150 ps SDC | 577,237 |  | 231,395 | 104 | missed: -77.3 ps |  |
@@ -351,12 +351,17 @@ written while a search runs. The NCO part's copy register has since been
 replaced by the setup load described below. The input registers that the
 150 ps input budget had required are kept.
 
-The whole-block run below predates two RTL changes of this release, the
-back end's queue in the 1R1W wrapper and the two fraction bits that the
-FFT's even stages keep into their products, and was not repeated on them.
-`make synth UNIT=fft_pair0` was (above), and the other three pairs were not.
+The whole-block `make synth` below ran on commit 765ae82 and has not been
+repeated since. The RTL changed after that commit in the two fraction bits
+that the FFT's even stages keep into their products, the back end's queue in
+the 1R1W wrapper, the loop filter's fields in the context buffer's RAM word,
+the install-ready copy register, the back end's arithmetic part with its RAM
+copy of the coefficient sets and its credited crossings, the code-rate
+saturation and the keep attribute on the reset entry registers, besides an
+assertion and comments in the correlator's NCO part. Of the FFT pairs only
+`make synth UNIT=fft_pair0` was run on the new even stages (above).
 
-The whole block meets 533 MHz at the slow corner under the present SDC, with
+The whole block met 533 MHz at the slow corner under the present SDC, with
 +49.8 ps of setup slack and no failing endpoint (`make synth` on commit
 765ae82, which has the back end's registered outputs, its lock and
 discriminator parts and the correlator's queue room fixes). The worst paths
@@ -625,10 +630,10 @@ The netlist checks take the netlist of the last `make synth` (`1_2_yosys.v`,
 before placement) and the behavioural RAM models in `dv/gate`.
 `make NETLIST=<file>` points them at another netlist. `make netlist-reset`
 and `make netlist-test` were run on the whole-block synthesis of commit
-765ae82 (589,843 cells, 104 RAM macros), the run that meets 533 MHz on this
-release's RTL, and both passed. They had passed before on the whole-block
-synthesis of commit ddb5cba (579,382 cells) and of commit 073e1a9
-(577,237 cells).
+765ae82 (589,843 cells, 104 RAM macros), and both passed. Neither has been
+run on the RTL changed after that commit (see "Synthesis"). They had passed
+before on the whole-block synthesis of commit ddb5cba (579,382 cells) and of
+commit 073e1a9 (577,237 cells).
 
 `make netlist-reset` runs the whole block with the flow's ASAP7 cell models
 in Icarus from X through both resets and looks at 17 control outputs on the
