@@ -3,7 +3,7 @@
 # more buffers than the 20% of the design that the flow's own repair after the clock tree
 # allows, and that repair stops with an error. The repair runs here in its place with a
 # larger cap.
-repair_timing_helper -max_buffer_percent 60
+repair_timing_helper -max_buffer_percent 100
 
 set result [catch { detailed_placement } msg]
 if { $result != 0 } {
