@@ -85,6 +85,11 @@ endif
 # aims 30 ps past zero.
 export HOLD_SLACK_MARGIN = 30
 
+# Repair aims 20 ps past zero for setup. The register block's routed output
+# paths came out about 5 ps slower than repair had estimated them, after
+# hold repair had used their last picoseconds.
+export SETUP_SLACK_MARGIN = 20
+
 # repair after the clock tree with a larger buffer cap
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(HWK_ROOT)/syn/cts_repair.tcl
