@@ -170,14 +170,17 @@ module hwk_acq_peak
   pass_side_t t3_q;
   bin_result_t ctx_pass_q;
   bin_result_t ctx_use;
+  bin_result_t ctx_bin_q;
+  logic pass_end;
   power_t [FftLanes-1:0] masked_q;
   power_t [1:0] pass_pair_q;
   power_t pass_word_q;
   power_t second_q;
   pass_side_t pass_in;
 
-  assign pass_in = pass_side_q[PassDelay-1];
-  assign ctx_use = pass_in.first ? ctx_q : ctx_pass_q;
+  assign pass_in  = pass_side_q[PassDelay-1];
+  assign ctx_use  = pass_in.first ? ctx_q : ctx_pass_q;
+  assign pass_end = pass_in.valid && pass_in.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,6 +189,7 @@ module hwk_acq_peak
       t2_q <= '0;
       t3_q <= '0;
       ctx_pass_q <= '0;
+      ctx_bin_q <= '0;
     end else begin
       pass_side_q[0] <= '{
           valid: pass_valid_i,
@@ -202,6 +206,11 @@ module hwk_acq_peak
       t3_q <= t2_q;
       if (pass_in.valid && pass_in.first) begin
         ctx_pass_q <= ctx_q;
+      end
+      // With one millisecond per bin the next pass reloads ctx_pass_q before the bin result
+      // four cycles on, so the result takes the context held from the pass's last word.
+      if (pass_end) begin
+        ctx_bin_q <= ctx_use;
       end
     end
   end
@@ -262,11 +271,11 @@ module hwk_acq_peak
       if (bin_done_q) begin
         carr_rate_t  bin_rate;
         bin_result_t result;
-        bin_rate = (ctx_pass_q.bin == '0) ? first_rate_i : rate_q + step_i;
+        bin_rate = (ctx_bin_q.bin == '0) ? first_rate_i : rate_q + step_i;
         rate_q <= bin_rate;
-        result = ctx_pass_q;
+        result = ctx_bin_q;
         result.second = second_q;
-        if (ctx_pass_q.bin == '0 || ctx_pass_q.peak > best_q.peak) begin
+        if (ctx_bin_q.bin == '0 || ctx_bin_q.peak > best_q.peak) begin
           best_q <= result;
           best_rate_q <= bin_rate;
         end
@@ -289,6 +298,7 @@ module hwk_acq_peak
   assign best_rate_o = best_rate_q;
 
   `HWK_ASSERT(pass_after_context_a, pass_in.valid && pass_in.first |-> !s3_last_q, clk_i, rst_ni)
+  `HWK_ASSERT(bin_context_held_a, pass_end |=> !pass_end ##1 !pass_end ##1 !pass_end, clk_i, rst_ni)
   `HWK_ASSERT_KNOWN(done_known_a, done_o, clk_i, rst_ni)
 
 endmodule
