@@ -533,15 +533,42 @@ and `syn/constraint.sdc`, and `syn/pnr_report.py` prints the figures below.
 It also prints the built clock tree's insertion delay (minimum, mean and
 maximum over the register clock pins) at both corners. It fails on a missing
 or unreadable report, on a missed sign-off and on a port reference pin more
-than 50 ps from the mean insertion delay. The small units are laid out whole
+than 50 ps from the mean insertion delay. For the register block and the
+DMA writer, which hold the block's own ports, it also prints the worst setup
+and hold slack of those ports against the block's figures less the 80 ps
+route to the block's edge, and a miss there fails the run. The small units are laid out whole
 and the FFT engine, correlator and acquisition controller as their cut
 parts. Of the back end's planned layout parts only the lock and handover
 part (`hwk_be_lock`), the discriminator part (`hwk_be_disc`) and the
 arithmetic part (`hwk_be_arith`) are cut, and the back end has no layout
 run.
 
-Runs with the present SDC and the reset entry registers, which are the runs
-that count for sign-off. Each gives the RTL it ran on:
+Runs with the present SDC, whose input hold budget is 50 ps before the edge
+(the hold budget less the skew between separately built trees) and which
+times the block's own ports by name, are the runs that count for sign-off.
+Each gives the RTL and commit it ran on:
+
+| Run | Result | Figures |
+|---|---|---|
+| `make pnr UNIT=regs`, second run, setup repair aiming 20 ps past zero (commit 3436049, this release's register block) | routed and filled, met | 2,387 cells after synthesis, 3,349 after placement, 3,429 MB peak in the steps from the clock tree on, 633 um2, 51.1% utilization, setup WNS 19.8 ps and TNS 0.0 ps (slow), hold WNS 16.3 ps (fast), 0 unrouted nets, 0 router DRC violations, 2,456 hold buffers, reset recovery WNS 968.5 ps (slow) and 983.4 ps (fast), 0 input-to-output paths, 1.229 mW slow, 1.943 mW fast, 79 block inputs with setup slack 178.8 ps (slow) and hold slack 54.3 ps (fast), 42 block outputs with 19.8 ps and 16.3 ps, clock insertion 132.5 / 137.6 / 142.5 ps (min, mean, max, slow) and 62.0 / 65.0 / 67.6 ps (fast) |
+| `make pnr UNIT=regs`, first run (commit 4e68283) | routed and filled, missed setup by 4.9 ps | as the second run up to the clock tree, 4,473 MB peak, 635 um2, 51.3% utilization, setup WNS -4.9 ps and TNS -4.9 ps (slow) on `s_axil_rdata_o[28]`, whose path took a hold buffer of 40 ps (slow) for the 50 ps output hold and reached the port after 221 ps against 220, hold WNS 26.2 ps (fast), 0 unrouted nets, 0 router DRC violations, 2,489 hold buffers, block inputs 176.4 ps setup and 56.4 ps hold slack |
+
+The register block's 417 hold endpoints behind inputs from other units need
+about 80 ps each at the fast corner to meet the input hold budget with the
+30 ps repair margin, which took 2,456 hold buffers, 73% of its placed
+cells. A unit with many input bits needs more buffers than the flow's own
+repair after the clock tree allows (20% of the design), so that repair runs
+from `syn/cts_repair.tcl` with a cap of 100%. Two earlier starts of the
+register block stopped in that repair, on commit 7991a28 at the flow's 20%
+cap and on the removal check of the reset entry register, which hold repair
+did not mend while the reset port had the input hold budget, and on commit
+e93a904 at a cap of 60%. The reset port now keeps the 50 ps hold budget, because the skew of
+the synchronized reset is paid once at its synchronizer in `hwk_top`.
+
+Runs under the earlier SDC, whose inputs were timed to change no earlier
+than 50 ps after the edge, with the reset entry registers. They met their
+SDC and do not count for sign-off under the present one. Each gives the
+RTL it ran on:
 
 | Run | Result | Figures |
 |---|---|---|
