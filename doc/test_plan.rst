@@ -92,8 +92,10 @@ Benches
        whose records in the acquisition ring and in ``ACQ_RESULT`` match the
        model bit for bit, the true cell at 40 dB-Hz, a faded millisecond that
        changes the frame exponents, a measurement epoch on the snapshot start
-       sample, the refusals of the request, start, capture and release, a
-       sample reset during a capture and the first access after each reset
+       sample, C/A and CM searches of one millisecond or one segment over two
+       to six bins in turn on one capture of both bands, the refusals of the
+       request, start, capture and release, a sample reset during a capture
+       and the first access after each reset
    * - ``tb_acq_track``
      - ``hwk_top``
      - Acquisition runs against the channel, back-end and search models
@@ -496,8 +498,9 @@ register block's checker is bound in the top-level benches only, because
    * - Acquisition records
      - ``hwk_cov_acq``, ``hwk_acq_top``
      - A C/A record, a CM record, each CM error status (no latch, no lock, no
-       bit sync), each saturation flag, the done interrupt, and a reset in a
-       search.
+       bit sync), each saturation flag, a C/A and a CM record of one
+       millisecond or one segment over two or more bins, the done interrupt,
+       and a reset in a search.
    * - FFT
      - ``hwk_cov_fft``, ``hwk_fft_top``
      - A frame of each direction with no stage shifted, some stages shifted
@@ -1416,10 +1419,11 @@ sessions load, so the runner starts every run in its own session.
 Acquisition runs
 ----------------
 
-Every ``acq_*`` run captures 20 ms of L1 at the lowest clock ratio the
-sample port allows (four core cycles per sample), so a capture alone takes
-about 1.31 million core cycles. The CI runs take 60 to 80 s of CPU each,
-above the usual CI budget, because the capture cannot be shortened.
+Every ``acq_*`` run captures 20 ms of L1 (and of L2 in ``acq_length_one``)
+at the lowest clock ratio the sample port allows (four core cycles per
+sample), so a capture alone takes about 1.31 million core cycles. The CI
+runs take 60 to 85 s of CPU each, above the usual CI budget, because the
+capture cannot be shortened.
 Sample index 0 is found by matching the pairs on the sample port's stream
 output against the front-end history. The model decimates that history and
 searches the result, and every ring record is compared as eight 64-bit
@@ -1452,6 +1456,17 @@ samples of the code delay computed from the signal generator.
      - CI
      - no search
      -
+   * - ``acq_length_one``
+     - CI
+     - C/A searches of 1 ms in turn on one capture, with 500 Hz bins (PRN 1
+       over 2 bins, PRN 1 and 8 over 3, PRN 8 over 4, PRN 8 and 20 over 5,
+       PRN 1 and 20 over 6 with k_p = 6, PRN 20 over 2), PRN 1 at 50 dB-Hz
+       and 500 Hz, PRN 20 at 47 dB-Hz and -500 Hz and PRN 8 absent. CM
+       searches of one segment on PRN 5 at 50 dB-Hz follow, with 1000 Hz bins
+       (3, 2, 4, 2 and 2 bins, windows of 1024 to 128 positions, two of them
+       on noise alone). Every record and ``ACQ_RESULT`` must match the model,
+       and on the signal the true bin, never bin 0, must win
+     - 8,031 to 20,088 (C/A)
    * - ``acq_full``
      - accept
      - 32 PRNs, 21 bins, 10 ms, checked against the budget of 8,000,000

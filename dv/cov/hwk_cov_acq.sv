@@ -12,12 +12,16 @@ module hwk_cov_acq
   logic [63:0] header;
   logic        cm;
   logic [ 3:0] status;
+  logic [ 5:0] bin_count;
+  logic [ 4:0] length;
   logic        busy_q;
   logic        rst_q;
 
-  assign header = rec_i[63:0];
-  assign cm     = header[41];
-  assign status = header[51:48];
+  assign header    = rec_i[63:0];
+  assign cm        = header[41];
+  assign status    = header[51:48];
+  assign bin_count = rec_i[325:320];
+  assign length    = rec_i[332:328];
 
   always_ff @(posedge clk_i) begin
     busy_q <= |busy_i;
@@ -33,6 +37,13 @@ module hwk_cov_acq
   accumulator_saturated: cover property (@(posedge clk_i) rec_valid_i && header[56]);
   product_saturated: cover property (@(posedge clk_i) rec_valid_i && header[57]);
   fft_saturated: cover property (@(posedge clk_i) rec_valid_i && header[58]);
+
+  // one millisecond or one segment over two or more bins
+  ca_length_one_bins: cover property (@(posedge clk_i) rec_valid_i && !cm && (status == 4'd0)
+                                      && (length == 5'd1) && (bin_count > 6'd1));
+  cm_length_one_bins: cover property (@(posedge clk_i) rec_valid_i && cm && (status == 4'd0)
+                                      && (length == 5'd1) && (bin_count > 6'd1));
+
   search_done: cover property (@(posedge clk_i) done_i);
   reset_in_search: cover property (@(posedge clk_i) rst_q && !rst_ni && busy_q);
 

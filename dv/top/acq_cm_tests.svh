@@ -1,88 +1,3 @@
-  typedef hwk_model_acq_pkg::hwk_model_acq_cm cm_model_t;
-
-  localparam int unsigned CmPositions = hwk_model_acq_pkg::CmPositions;
-  localparam int unsigned SnapShiftL1 = 8;
-  localparam int unsigned SnapShiftL2 = 8;
-
-  snap_model_t snap_l2_model;
-  cm_model_t   cm_model;
-  int          acq_searches = 0;
-
-  function automatic int if_rate_l2();
-    return int'(longint'(IfL2Hz / SampleRateHz * 4294967296.0 + 0.5));
-  endfunction
-
-  // L2 code position at snapshot sample 0, in samples of the CM period at 2.048 Msps
-  function automatic real truth_cm_position(hwk_env_sat item, longint unsigned start);
-    real t;
-    real composite;
-    real position;
-    t = (real'(sample_offset + longint'(start)) + SnapOutputCentre) / SampleRateHz;
-    composite = item.code_phase_chips + ChipRateHz * t + item.doppler_hz * t / L2CyclesPerChip;
-    position = composite * 2048.0 / 1023.0;
-    return position - real'(CmPositions) * $floor(position / real'(CmPositions));
-  endfunction
-
-  function automatic real cm_distance(real a, real b);
-    real d;
-    d = a - b;
-    d = d - real'(CmPositions) * $floor(d / real'(CmPositions));
-    if (d > real'(CmPositions) / 2.0) d = real'(CmPositions) - d;
-    return d;
-  endfunction
-
-  // both snapshot bands from the front-end history
-  task automatic model_both_bands(longint unsigned start);
-    longint first;
-    first = sample_offset + longint'(start);
-    while (longint'(gen.hist_l2.size()) < first + hwk_model_acq_pkg::SnapInputs) begin
-      wait_cycles(1000);
-    end
-    snap_model.capture(gen.hist_l1, first, if_rate_l1(), SnapShiftL1);
-    acq_model.snapshot = snap_model.words;
-    snap_l2_model.capture(gen.hist_l2, first, if_rate_l2(), SnapShiftL2);
-    cm_model.snapshot = snap_l2_model.words;
-  endtask
-
-  task automatic snapshot_setup();
-    expect_write(RegSnapL1IfRate, if_rate_l1(), RespOkay, "SNAP_L1_IF_RATE");
-    expect_write(RegSnapL2IfRate, if_rate_l2(), RespOkay, "SNAP_L2_IF_RATE");
-    expect_write(RegSnapShift, (32'(SnapShiftL2) << 8) | 32'(SnapShiftL1), RespOkay,
-                 "SNAP_SHIFT");
-    acq_ring_enable();
-  endtask
-
-  task automatic cm_request(int prn, logic [26:0] state, int bin_count, int length, int centre,
-                            int step, int width_exp, int window_chip, bit source_l1,
-                            int source_chan);
-    expect_write(RegAcqMode, 32'd3, RespOkay, "ACQ_MODE CM on L2");
-    expect_write(RegAcqPrns, 32'd1 << (prn - 1), RespOkay, "ACQ_PRNS");
-    expect_write(RegAcqCentre, centre, RespOkay, "ACQ_CENTRE");
-    expect_write(RegAcqStep, step, RespOkay, "ACQ_STEP");
-    expect_write(RegAcqBins, bin_count, RespOkay, "ACQ_BINS");
-    expect_write(RegAcqLength, length, RespOkay, "ACQ_LENGTH");
-    expect_write(RegAcqSched, 32'h07FF_07FF, RespOkay, "ACQ_SCHED");
-    expect_write(RegAcqShift, 32'd7, RespOkay, "ACQ_SHIFT");
-    expect_write(RegAcqCmWindow, (32'(width_exp) << 16) | 32'(window_chip), RespOkay,
-                 "ACQ_CM_WINDOW");
-    expect_write(RegAcqCmSource, (32'(source_chan) << 8) | 32'(source_l1), RespOkay,
-                 "ACQ_CM_SOURCE");
-    expect_write(RegAcqCmState, 32'(state), RespOkay, "ACQ_CM_STATE");
-    cm_model.cm_state = state;
-    cm_model.bin_count = bin_count;
-    cm_model.length = length;
-    cm_model.centre = centre;
-    cm_model.step = step;
-    cm_model.sched_fwd = 11'h7FF;
-    cm_model.sched_inv = 11'h7FF;
-    cm_model.product_shift = 7;
-    cm_model.width_exp = width_exp;
-    cm_model.status = 0;
-    cm_model.source_l1 = source_l1;
-    cm_model.source_chan = source_l1 ? source_chan : 0;
-    if (!source_l1) cm_model.host_window(window_chip);
-  endtask
-
   // status that the source channel's entry and newest epoch fields give
   function automatic int expected_status(int chan, longint snap_start, output latch_t latch);
     hwk_env_chan_cfg cfg;
@@ -125,36 +40,6 @@
     feed_model(longint'(dut.round) + 1);
   endtask
 
-  // next CM record against the model
-  task automatic check_cm_record(int prn, longint unsigned start, output acq_result_t result);
-    acq_record_t want;
-    acq_record_t seen;
-    int waited;
-    acq_searches++;
-    cm_model.search_cm(prn, result);
-    cm_model.pack_cm(result, acq_searches, start, want);
-    waited = 0;
-    while (ring_records() < acq_records_read + 1 && waited < 200) begin
-      wait_cycles(500);
-      waited++;
-    end
-    if (ring_records() != acq_records_read + 1) begin
-      note_error($sformatf("%0d acquisition records in the ring, expected %0d", ring_records(),
-                           acq_records_read + 1));
-      return;
-    end
-    ring_record(acq_records_read, seen);
-    acq_records_read++;
-    $display("CM PRN %0d status %0d: bin %0d lag %0d position %0d peak %0d second %0d noise %0d",
-             prn, cm_model.status, result.bin, result.lag, cm_model.position_of(int'(result.lag)),
-             result.peak, result.second, result.noise);
-    if (seen != want) begin
-      note_error($sformatf("CM record of PRN %0d differs:\n  expected%s\n  seen    %s", prn,
-                           record_text(want), record_text(seen)));
-    end
-    check_result_view(want);
-  endtask
-
   // CM search with refusals while it runs
   task automatic run_cm_search(int prn, longint unsigned start, output acq_result_t result);
     longint cycles;
@@ -167,21 +52,6 @@
     $display("CM search took %0d cycles", cycles);
     check_cm_record(prn, start, result);
   endtask
-
-  // satellites
-  function automatic hwk_env_sat l2_satellite(int prn, real cn0);
-    hwk_env_sat item;
-    item = new();
-    item.l2 = 1'b1;
-    item.prn = prn;
-    item.doppler_hz = real'(rng.range(-2300, 2300));
-    item.code_phase_chips = real'(rng.below(2 * CmLength * 64)) / 64.0;
-    item.carrier_phase_cycles = rng.uniform();
-    item.cn0_dbhz = cn0;
-    item.cm_reset = 27'(rng.next32() | 1);
-    item.cl_reset = 27'(rng.next32() | 2);
-    return item;
-  endfunction
 
   function automatic hwk_env_sat l1_satellite(int prn, real cn0, bit with_bits);
     hwk_env_sat item;
@@ -215,19 +85,6 @@
     cfg.coef_set = 0;
     cfg.set_code_state();
     return cfg;
-  endfunction
-
-  function automatic void check_cm_truth(hwk_env_sat item, longint unsigned start,
-                                         acq_result_t result);
-    real truth;
-    int  found;
-    truth = truth_cm_position(item, start);
-    found = cm_model.position_of(int'(result.lag));
-    $display("CM code position %0d, signal at %0.1f", found, truth);
-    if (cm_distance(real'(found), truth) > 2.0) begin
-      note_error($sformatf("PRN %0d CM peak at position %0d, signal at %0.1f", item.prn, found,
-                           truth));
-    end
   endfunction
 
   // host window and source errors

@@ -2,6 +2,7 @@
   localparam logic [39:0] AcqRingBase = 40'h00_8000_0000;
   localparam int unsigned AcqRingSize = 64;
   localparam real AcqRatePerHz = 2097.152;
+  localparam real SnapOutputCentre = 0.5 * 1023.0 / 128.0 - 0.5;
 
   typedef hwk_model_acq_pkg::hwk_model_snap snap_model_t;
   typedef hwk_model_acq_pkg::hwk_model_acq acq_model_t;
@@ -510,4 +511,280 @@
     expect_read(RegSnapStatus, '1, 32'd0, RespOkay, "SNAP_STATUS after the core reset");
     expect_read(RegAcqStep, '1, 32'd1048576, RespOkay, "ACQ_STEP after the core reset");
     snap_command(8, 1'b1, 1'b0, RespOkay, "capture after the core reset");
+  endtask
+
+  // CM searches
+  typedef hwk_model_acq_pkg::hwk_model_acq_cm cm_model_t;
+
+  localparam int unsigned CmPositions = hwk_model_acq_pkg::CmPositions;
+  localparam int unsigned SnapShiftL1 = 8;
+  localparam int unsigned SnapShiftL2 = 8;
+
+  snap_model_t snap_l2_model;
+  cm_model_t   cm_model;
+  int          acq_searches = 0;
+
+  function automatic int if_rate_l2();
+    return int'(longint'(IfL2Hz / SampleRateHz * 4294967296.0 + 0.5));
+  endfunction
+
+  // L2 code position at snapshot sample 0, in samples of the CM period at 2.048 Msps
+  function automatic real truth_cm_position(hwk_env_sat item, longint unsigned start);
+    real t;
+    real composite;
+    real position;
+    t = (real'(sample_offset + longint'(start)) + SnapOutputCentre) / SampleRateHz;
+    composite = item.code_phase_chips + ChipRateHz * t + item.doppler_hz * t / L2CyclesPerChip;
+    position = composite * 2048.0 / 1023.0;
+    return position - real'(CmPositions) * $floor(position / real'(CmPositions));
+  endfunction
+
+  function automatic real cm_distance(real a, real b);
+    real d;
+    d = a - b;
+    d = d - real'(CmPositions) * $floor(d / real'(CmPositions));
+    if (d > real'(CmPositions) / 2.0) d = real'(CmPositions) - d;
+    return d;
+  endfunction
+
+  // both snapshot bands from the front-end history
+  task automatic model_both_bands(longint unsigned start);
+    longint first;
+    first = sample_offset + longint'(start);
+    while (longint'(gen.hist_l2.size()) < first + hwk_model_acq_pkg::SnapInputs) begin
+      wait_cycles(1000);
+    end
+    snap_model.capture(gen.hist_l1, first, if_rate_l1(), SnapShiftL1);
+    acq_model.snapshot = snap_model.words;
+    snap_l2_model.capture(gen.hist_l2, first, if_rate_l2(), SnapShiftL2);
+    cm_model.snapshot = snap_l2_model.words;
+  endtask
+
+  task automatic snapshot_setup();
+    expect_write(RegSnapL1IfRate, if_rate_l1(), RespOkay, "SNAP_L1_IF_RATE");
+    expect_write(RegSnapL2IfRate, if_rate_l2(), RespOkay, "SNAP_L2_IF_RATE");
+    expect_write(RegSnapShift, (32'(SnapShiftL2) << 8) | 32'(SnapShiftL1), RespOkay,
+                 "SNAP_SHIFT");
+    acq_ring_enable();
+  endtask
+
+  task automatic cm_request(int prn, logic [26:0] state, int bin_count, int length, int centre,
+                            int step, int width_exp, int window_chip, bit source_l1,
+                            int source_chan);
+    expect_write(RegAcqMode, 32'd3, RespOkay, "ACQ_MODE CM on L2");
+    expect_write(RegAcqPrns, 32'd1 << (prn - 1), RespOkay, "ACQ_PRNS");
+    expect_write(RegAcqCentre, centre, RespOkay, "ACQ_CENTRE");
+    expect_write(RegAcqStep, step, RespOkay, "ACQ_STEP");
+    expect_write(RegAcqBins, bin_count, RespOkay, "ACQ_BINS");
+    expect_write(RegAcqLength, length, RespOkay, "ACQ_LENGTH");
+    expect_write(RegAcqSched, 32'h07FF_07FF, RespOkay, "ACQ_SCHED");
+    expect_write(RegAcqShift, 32'd7, RespOkay, "ACQ_SHIFT");
+    expect_write(RegAcqCmWindow, (32'(width_exp) << 16) | 32'(window_chip), RespOkay,
+                 "ACQ_CM_WINDOW");
+    expect_write(RegAcqCmSource, (32'(source_chan) << 8) | 32'(source_l1), RespOkay,
+                 "ACQ_CM_SOURCE");
+    expect_write(RegAcqCmState, 32'(state), RespOkay, "ACQ_CM_STATE");
+    cm_model.cm_state = state;
+    cm_model.bin_count = bin_count;
+    cm_model.length = length;
+    cm_model.centre = centre;
+    cm_model.step = step;
+    cm_model.sched_fwd = 11'h7FF;
+    cm_model.sched_inv = 11'h7FF;
+    cm_model.product_shift = 7;
+    cm_model.width_exp = width_exp;
+    cm_model.status = 0;
+    cm_model.source_l1 = source_l1;
+    cm_model.source_chan = source_l1 ? source_chan : 0;
+    if (!source_l1) cm_model.host_window(window_chip);
+  endtask
+
+  // next CM record against the model
+  task automatic check_cm_record(int prn, longint unsigned start, output acq_result_t result);
+    acq_record_t want;
+    acq_record_t seen;
+    int waited;
+    acq_searches++;
+    cm_model.search_cm(prn, result);
+    cm_model.pack_cm(result, acq_searches, start, want);
+    waited = 0;
+    while (ring_records() < acq_records_read + 1 && waited < 200) begin
+      wait_cycles(500);
+      waited++;
+    end
+    if (ring_records() != acq_records_read + 1) begin
+      note_error($sformatf("%0d acquisition records in the ring, expected %0d", ring_records(),
+                           acq_records_read + 1));
+      return;
+    end
+    ring_record(acq_records_read, seen);
+    acq_records_read++;
+    $display("CM PRN %0d status %0d: bin %0d lag %0d position %0d peak %0d second %0d noise %0d",
+             prn, cm_model.status, result.bin, result.lag, cm_model.position_of(int'(result.lag)),
+             result.peak, result.second, result.noise);
+    if (seen != want) begin
+      note_error($sformatf("CM record of PRN %0d differs:\n  expected%s\n  seen    %s", prn,
+                           record_text(want), record_text(seen)));
+    end
+    check_result_view(want);
+  endtask
+
+  // L2 satellite with random CM and CL states
+  function automatic hwk_env_sat l2_satellite(int prn, real cn0);
+    hwk_env_sat item;
+    item = new();
+    item.l2 = 1'b1;
+    item.prn = prn;
+    item.doppler_hz = real'(rng.range(-2300, 2300));
+    item.code_phase_chips = real'(rng.below(2 * CmLength * 64)) / 64.0;
+    item.carrier_phase_cycles = rng.uniform();
+    item.cn0_dbhz = cn0;
+    item.cm_reset = 27'(rng.next32() | 1);
+    item.cl_reset = 27'(rng.next32() | 2);
+    return item;
+  endfunction
+
+  function automatic void check_cm_truth(hwk_env_sat item, longint unsigned start,
+                                         acq_result_t result);
+    real truth;
+    int  found;
+    truth = truth_cm_position(item, start);
+    found = cm_model.position_of(int'(result.lag));
+    $display("CM code position %0d, signal at %0.1f", found, truth);
+    if (cm_distance(real'(found), truth) > 2.0) begin
+      note_error($sformatf("PRN %0d CM peak at position %0d, signal at %0.1f", item.prn, found,
+                           truth));
+    end
+  endfunction
+
+  typedef struct {
+    logic [31:0] prns;
+    int          bin_count;
+    int          centre;
+    int          step;
+    int          shift;
+  } acq_case_t;
+
+  // searches of one millisecond or one segment over several bins, in turn on one capture
+  task automatic test_acq_length_one();
+    acq_case_t   cases[$] = '{
+        '{prns: 32'h0000_0001, bin_count: 2, centre: 1048576, step: 1048576, shift: 7},
+        '{prns: 32'h0000_0081, bin_count: 3, centre: 0, step: 1048576, shift: 7},
+        '{prns: 32'h0000_0080, bin_count: 4, centre: 0, step: 1048576, shift: 7},
+        '{prns: 32'h0008_0080, bin_count: 5, centre: 0, step: 1048576, shift: 7},
+        '{prns: 32'h0008_0001, bin_count: 6, centre: 0, step: 1048576, shift: 6},
+        '{prns: 32'h0008_0000, bin_count: 2, centre: -1048576, step: 1048576, shift: 7}};
+    int          ca_prns[$] = '{1, 20};
+    real         ca_dopplers[$] = '{500.0, -500.0};
+    real         ca_cn0s[$] = '{50.0, 47.0};
+    int          cm_bins[$] = '{3, 2, 4, 2, 2};
+    int          cm_signal_bins[$] = '{2, -1, 1, 1, -1};
+    int          cm_widths[$] = '{10, 10, 9, 8, 7};
+    hwk_env_sat  sats[$];
+    hwk_env_sat  l2_sat;
+    longint unsigned block;
+    longint unsigned start;
+    longint      cycles;
+    logic [31:0] value;
+    int          waited;
+    int          centre;
+    int          want_bin;
+    acq_result_t results[$];
+    acq_result_t result;
+    acq_record_t last;
+
+    needs_dumps = 1'b0;
+    foreach (ca_prns[k]) begin
+      hwk_env_sat sat;
+      sat = new();
+      sat.prn = ca_prns[k];
+      sat.doppler_hz = ca_dopplers[k];
+      sat.code_phase_chips = 1023.0 * rng.uniform();
+      sat.carrier_phase_cycles = rng.uniform();
+      sat.cn0_dbhz = ca_cn0s[k];
+      gen.add(sat);
+      sats.push_back(sat);
+    end
+    l2_sat = l2_satellite(5, 50.0);
+    gen.add(l2_sat);
+    $display("L1 PRN 1 at %0.0f Hz and PRN 20 at %0.0f Hz, L2 PRN %0d at %0.0f Hz", ca_dopplers[0],
+             ca_dopplers[1], l2_sat.prn, l2_sat.doppler_hz);
+
+    snap_model = new();
+    snap_l2_model = new();
+    acq_model = new();
+    cm_model = new();
+    u_rf.set_ratio(4.0);
+    reset_all();
+    align_pairs();
+    snapshot_setup();
+
+    // capture of both bands
+    host.read_sample_index(start);
+    block = start / 256 + 16;
+    start = 256 * block;
+    snap_command(block, 1'b1, 1'b1, RespOkay, "capture L1 and L2");
+    step_name = "capturing";
+    waited = 0;
+    do begin
+      wait_cycles(20000);
+      waited += 20000;
+      host.read_value(RegSnapStatus, value);
+    end while ((value[1] || value[5]) && waited < 2_000_000);
+    expect_read(RegSnapStatus, 32'h377, 32'h11, RespOkay, "both bands valid");
+    model_both_bands(start);
+
+    // C/A searches, each checked in the ring and in the result view
+    foreach (cases[n]) begin
+      acq_request(cases[n].prns, cases[n].bin_count, 1, cases[n].centre, cases[n].step,
+                  32'h07FF_07FF, cases[n].shift);
+      expect_write(RegAcqStart, 32'd1, RespOkay, "ACQ_START");
+      wait_search_done(500_000, cycles);
+      acq_searches++;
+      $display("search %0d: PRNs %h, %0d bins from %0d by %0d, 1 ms, %0d cycles", acq_searches,
+               cases[n].prns, cases[n].bin_count, acq_model.bin_rate(0), cases[n].step, cycles);
+      check_records(cases[n].prns, acq_searches, start, results);
+      acq_model.pack(results[$], acq_searches, start, last);
+      check_result_view(last);
+
+      // the true cell wins, away from bin 0
+      foreach (sats[k]) begin
+        real lag;
+        if (!cases[n].prns[sats[k].prn-1]) continue;
+        want_bin = int'($floor((sats[k].doppler_hz * AcqRatePerHz - real'(cases[n].centre))
+                               / real'(cases[n].step) + 0.5)) + cases[n].bin_count / 2;
+        lag = true_lag(sats[k], start);
+        foreach (results[r]) begin
+          if (results[r].prn != sats[k].prn) continue;
+          if (want_bin == 0 || results[r].bin != want_bin
+              || circular_distance(real'(results[r].lag), lag) > 2) begin
+            note_error($sformatf("PRN %0d: model found bin %0d lag %0d, signal at bin %0d lag %.1f",
+                                 sats[k].prn, results[r].bin, results[r].lag, want_bin, lag));
+          end
+        end
+      end
+    end
+
+    // CM searches on the signal and on windows of noise alone
+    foreach (cm_bins[n]) begin
+      int chip;
+      chip = int'($floor(truth_cm_position(l2_sat, start) * 1023.0 / 4096.0))
+          - (1 << cm_widths[n]) / 16;
+      if (cm_signal_bins[n] < 0) chip += CmLength / 2;
+      chip = (chip + CmLength) % CmLength;
+      centre = int'(l2_sat.doppler_hz * AcqRatePerHz);
+      if (cm_signal_bins[n] >= 0) centre -= (cm_signal_bins[n] - cm_bins[n] / 2) * 2097152;
+      cm_request(l2_sat.prn, l2_sat.cm_reset, cm_bins[n], 1, centre, 2097152, cm_widths[n], chip,
+                 1'b0, 0);
+      expect_write(RegAcqStart, 32'd1, RespOkay, "ACQ_START CM");
+      wait_search_done(500_000, cycles);
+      check_cm_record(l2_sat.prn, start, result);
+      if (cm_signal_bins[n] < 0) continue;
+      check_cm_truth(l2_sat, start, result);
+      if (result.bin != cm_signal_bins[n]) begin
+        note_error($sformatf("CM peak in bin %0d, signal in bin %0d", result.bin,
+                             cm_signal_bins[n]));
+      end
+    end
+    expect_read(RegAcqCount, '1, 32'(acq_searches), RespOkay, "ACQ_COUNT");
   endtask

@@ -4,7 +4,6 @@
   localparam logic [39:0] MeasRingBase = 40'h20_0010_0000;
   localparam int unsigned MeasRingSize = 64;
   localparam int unsigned EpochSpacing = 163680;
-  localparam real SnapOutputCentre = 0.5 * 1023.0 / 128.0 - 0.5;
 
   int          measurements_checked = 0;
   int          entries_compared = 0;

@@ -1297,6 +1297,7 @@
       "acq_search": test_acq_search();
       "acq_rules": test_acq_rules();
       "acq_resets": test_acq_resets();
+      "acq_length_one": test_acq_length_one();
       "host_errors": test_host_errors();
       "strobes": test_strobes();
       default: fail_now($sformatf("unknown test %s", test_name));
