@@ -23,6 +23,8 @@ module hwk_dma_slice #(
   // The port's ready enables the output register, whose bits drive the port
   // straight from their flops. The skid entry takes a word that arrives
   // while the port stalls, so the writer side never sees the port's ready.
+  // The skid word loads on every push, also when the output register takes
+  // the word, so the port's ready reaches only the output register's enables.
   assign push = in_valid_i && !skid_valid_q;
   assign out_free = !out_valid_q || out_ready_i;
 
@@ -45,7 +47,7 @@ module hwk_dma_slice #(
       if (out_free) begin
         out_data_q <= skid_valid_q ? skid_data_q : in_data_i;
       end
-      if (push && !out_free) begin
+      if (push) begin
         skid_data_q <= in_data_i;
       end
     end
