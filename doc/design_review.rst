@@ -635,3 +635,56 @@ and the run that covers it.
        smoke bench's reference saturated too. The ``be_smoke``,
        ``be_model``, ``be_model_cross``, ``be_lock``, ``loops`` and ``top``
        CI lists pass.
+   * - IR11
+     - With a noncoherent length of 1 and two or more Doppler bins, the
+       peak search's second pass over one bin's sums ends one cycle before
+       the flush pass of the next bin starts. The pass context register was
+       reloaded with the next bin before the bin result, four cycles after
+       the last word, read it, so every record took P_b, L_b, N_b and b of
+       the next bin, R_b drifted, and the best of an earlier PRN or search
+       was never replaced by a smaller one.
+     - data corruption (high)
+     - The bin result reads a context register loaded at the pass's last
+       word. ``bin_context_held_a`` checks that no pass ends within the
+       three cycles that follow. The other registers of the peak search
+       and the power stage that consecutive passes reload were read for
+       the same hazard and are used before their next load.
+     - ``top/acq_length_one`` (six C/A searches of one or two PRNs over 2
+       to 6 bins and five CM searches over 2 to 4 bins, all of 1 ms or one
+       segment, in turn on one capture, every record and result view
+       against the model) failed on the earlier RTL with 55 mismatching
+       words and passes. The ``acq`` and ``acq_top`` CI lists pass.
+   * - IR12
+     - Every unit's inputs were timed as changing no earlier than 50 ps
+       after the edge at its own registers and every output as holding for
+       50 ps after the edge at its own. With the driving unit's tree 100 ps
+       earlier, the skew budget, an input can change 50 ps before the edge,
+       and no run timed the difference.
+     - hold miss between units (high)
+     - An input from another unit has a minimum delay of the hold budget
+       less the skew budget (-50 ps). The synchronized core reset keeps
+       50 ps at every unit, because its skew is paid once at the
+       synchronizer in ``hwk_top``. Hold repair after the clock tree may
+       insert as many buffers as the design has cells and use the
+       platform's hold buffers (``syn/cts_repair.tcl``), and setup repair
+       aims 20 ps past zero.
+     - ``make pnr`` of the register block, ``hwk_acq_search`` and the DMA
+       writer under the present SDC (README, "Layout"). The other units and
+       parts were laid out under the earlier hold budget and are listed in
+       the known issues.
+   * - IR13
+     - The block's own port figures (400 ps to the first register, 300 ps
+       to a valid output) applied only to the whole block's synthesis. The
+       register block and the DMA writer, which hold those ports, were laid
+       out with the unit budgets, so a 900 ps path from
+       ``s_axil_wvalid_i`` to its first register would have passed.
+     - missed requirement
+     - The runs of those two units time their block ports by name
+       (``syn/block_ports.tcl``) against the block's figures less 80 ps for
+       the route to the block's edge, where the two units must be placed,
+       and ``syn/pnr_report.py`` prints and checks the ports' slack. The
+       DMA slices' skid word now loads on every push, so ``awready`` and
+       ``wready`` reach only the output registers' enables, after they
+       missed the 320 ps input figure by 91.5 ps after the clock tree.
+     - ``make pnr UNIT=regs`` and ``UNIT=dma`` (README, "Layout"), and the
+       ``dma`` and ``top`` CI lists on the changed slice.
