@@ -308,7 +308,8 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=corr_merge` | this release before the sum room fix (IR9), present SDC | 30,023 | 8,191 | 5,040 |  | +148.6 ps | `wb_valid_o` to its port |
 | `make synth UNIT=acq_feed` | this release, present SDC | 27,585 | 4,766 | 7,043 | 2 | +45.8 ps (-71.8 ps on `req_o` before its copy register) | `reg_req_i` to the CM setup's Doppler centre |
 | `make synth UNIT=acq_prod` | this release, present SDC | 31,359 | 2,519 | 17,514 | 4 | +134.3 ps | `out_tag` to `out_meta_o` |
-| `make synth UNIT=acq_search` | this release, present SDC | 21,897 | 3,645 | 8,708 | 16 | +120.1 ps | `u_power.reference_o` to `reference_o` |
+| `make synth UNIT=acq_search`, the synthesis step of `make pnr UNIT=acq_search` | this release (commit ec5d6b1, the bin context held at the pass's last word), present SDC | 22,520 | 3,726 | 8,781 | 16 | +128.9 ps | `u_power.reference_o` to `reference_o` |
+| `make synth UNIT=acq_search` | the RTL before the bin context held at the pass's last word, present SDC | 21,897 | 3,645 | 8,708 | 16 | +120.1 ps | `u_power.reference_o` to `reference_o` |
 | `make synth UNIT=fft_pair0` | this release (two fraction bits into the even stages' products), present SDC | 34,868 | 4,590 | 11,112 | 4 | +134.1 ps; the deepest register paths are the even stage's multipliers, +536.6 ps (26 levels) | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
 | `make synth UNIT=fft_pair0` | the RTL before the two fraction bits into the even stages' products, present SDC | 33,220 | 4,466 | 10,879 | 4 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
 | `make synth UNIT=fft_pair2` | the RTL before the two fraction bits into the even stages' products, present SDC | 32,864 | 8,299 | 7,209 | 1 | +134.1 ps | `u_pair.u_even.u_out_frame.ctl_o` to `out_ctl_o` |
@@ -551,6 +552,7 @@ Each gives the RTL and commit it ran on:
 | Run | Result | Figures |
 |---|---|---|
 | `make pnr UNIT=regs`, second run, setup repair aiming 20 ps past zero (commit 3436049, this release's register block) | routed and filled, met | 2,387 cells after synthesis, 3,349 after placement, 3,429 MB peak in the steps from the clock tree on, 633 um2, 51.1% utilization, setup WNS 19.8 ps and TNS 0.0 ps (slow), hold WNS 16.3 ps (fast), 0 unrouted nets, 0 router DRC violations, 2,456 hold buffers, reset recovery WNS 968.5 ps (slow) and 983.4 ps (fast), 0 input-to-output paths, 1.229 mW slow, 1.943 mW fast, 79 block inputs with setup slack 178.8 ps (slow) and hold slack 54.3 ps (fast), 42 block outputs with 19.8 ps and 16.3 ps, clock insertion 132.5 / 137.6 / 142.5 ps (min, mean, max, slow) and 62.0 / 65.0 / 67.6 ps (fast) |
+| `make pnr UNIT=acq_search` (commit ec5d6b1, this release's search part with the bin context held at the pass's last word) | routed and filled, met | 22,520 cells after synthesis, 22,995 after placement, 13,250 MB peak, 9,344 um2, 31.6% utilization, setup WNS 42.0 ps and TNS 0.0 ps (slow), hold WNS 20.5 ps (fast), 0 unrouted nets, 0 router DRC violations, 2,872 hold buffers, reset recovery WNS 952.2 ps (slow) and 971.5 ps (fast), 0 input-to-output paths, 35.818 mW slow, 42.459 mW fast, clock insertion 283.4 / 297.5 / 315.0 ps (min, mean, max, slow) and 159.5 / 167.9 / 180.1 ps (fast), 27.6 minutes |
 | `make pnr UNIT=regs`, first run (commit 4e68283) | routed and filled, missed setup by 4.9 ps | as the second run up to the clock tree, 4,473 MB peak, 635 um2, 51.3% utilization, setup WNS -4.9 ps and TNS -4.9 ps (slow) on `s_axil_rdata_o[28]`, whose path took a hold buffer of 40 ps (slow) for the 50 ps output hold and reached the port after 221 ps against 220, hold WNS 26.2 ps (fast), 0 unrouted nets, 0 router DRC violations, 2,489 hold buffers, block inputs 176.4 ps setup and 56.4 ps hold slack |
 
 The register block's 417 hold endpoints behind inputs from other units need
@@ -574,7 +576,7 @@ RTL it ran on:
 |---|---|---|
 | `make pnr UNIT=regs` | routed and filled, met, this release | 2,387 cells after synthesis, 3,348 after placement, 5,389 MB peak, 454 um2, 36.7% utilization, setup WNS 52.8 ps and TNS 0.0 ps (slow), hold WNS 11.9 ps (fast), 0 unrouted nets, 0 router DRC violations, 0 hold buffers, reset recovery WNS 986.2 ps (slow) and 992.9 ps (fast), 0 input-to-output paths, 1.142 mW slow, 1.807 mW fast, clock insertion 135.4 / 137.5 / 140.1 ps (min, mean, max, slow) and 63.5 / 65.1 / 66.9 ps (fast) |
 | `make pnr UNIT=fft_input` | routed and filled, met, this release | 4,928 cells after synthesis, 5,644 after placement, 8,657 MB peak, 8,137 um2, 30.8% utilization, setup WNS 83.9 ps and TNS 0.0 ps (slow), hold WNS 12.7 ps (fast), 0 unrouted nets, 0 router DRC violations, 398 hold buffers, reset recovery WNS 964.2 ps (slow) and 983.6 ps (fast), 0 input-to-output paths, 28.043 mW slow, 28.898 mW fast, clock insertion 224.5 / 241.8 / 277.2 ps (min, mean, max, slow) and 126.2 / 138.8 / 165.3 ps (fast) |
-| `make pnr UNIT=acq_search` | routed and filled, met, this release | 21,897 cells after synthesis, 22,430 after placement, 11,886 MB peak, 9,077 um2, 30.9% utilization, setup WNS 94.1 ps and TNS 0.0 ps (slow), hold WNS 8.4 ps (fast), 0 unrouted nets, 0 router DRC violations, 208 hold buffers, reset recovery WNS 968.8 ps (slow) and 981.5 ps (fast), 0 input-to-output paths, 36.101 mW slow, 42.900 mW fast, clock insertion 271.9 / 290.3 / 308.4 ps (min, mean, max, slow) and 153.2 / 165.0 / 174.8 ps (fast) |
+| `make pnr UNIT=acq_search` | routed and filled, met, the RTL before the bin context held at the pass's last word | 21,897 cells after synthesis, 22,430 after placement, 11,886 MB peak, 9,077 um2, 30.9% utilization, setup WNS 94.1 ps and TNS 0.0 ps (slow), hold WNS 8.4 ps (fast), 0 unrouted nets, 0 router DRC violations, 208 hold buffers, reset recovery WNS 968.8 ps (slow) and 981.5 ps (fast), 0 input-to-output paths, 36.101 mW slow, 42.900 mW fast, clock insertion 271.9 / 290.3 / 308.4 ps (min, mean, max, slow) and 153.2 / 165.0 / 174.8 ps (fast) |
 | `make pnr UNIT=corr_datapath` | routed and filled, met, this release | 26,382 cells after synthesis, 26,802 after placement, 9,484 MB peak, 3,374 um2, 31.5% utilization, setup WNS 39.7 ps and TNS 0.0 ps (slow), hold WNS 9.1 ps (fast), 0 unrouted nets, 0 router DRC violations, 0 hold buffers, reset recovery WNS 979.0 ps (slow) and 985.8 ps (fast), 0 input-to-output paths, 10.516 mW slow, 16.853 mW fast, clock insertion 203.5 / 212.7 / 218.8 ps (min, mean, max, slow) and 112.5 / 117.9 / 121.9 ps (fast) |
 | `make pnr UNIT=fft_output` | routed and filled, met, this release (commit a51c091, whose output part is this release's) | 16,313 cells after synthesis, 16,658 after placement, 9,728 MB peak, 8,373 um2, 30.9% utilization, setup WNS 68.5 ps and TNS 0.0 ps (slow), hold WNS 11.3 ps (fast), 0 unrouted nets, 0 router DRC violations, 52 hold buffers, reset recovery WNS 959.3 ps (slow) and 977.2 ps (fast), 0 input-to-output paths, 38.248 mW slow, 46.400 mW fast, clock insertion 262.5 / 277.1 / 298.1 ps (min, mean, max, slow) and 149.7 / 156.7 / 169.3 ps (fast) |
 | `make pnr UNIT=corr_merge` | routed and filled, met, this release (commit 2f0361e, whose merge part is this release's; later changes to the correlator add assertions and comments only) | 29,968 cells after synthesis, 32,634 after placement, 14,382 MB peak, 5,832 um2, 34.8% utilization, setup WNS 74.5 ps and TNS 0.0 ps (slow), hold WNS 18.5 ps (fast), 0 unrouted nets, 0 router DRC violations, 3,503 hold buffers, reset recovery WNS 952.3 ps (slow) and 972.2 ps (fast), 0 input-to-output paths, 18.475 mW slow, 29.644 mW fast, clock insertion 231.7 / 252.6 / 281.1 ps (min, mean, max, slow) and 131.0 / 143.0 / 161.9 ps (fast) |
@@ -896,32 +898,45 @@ reported and do not fail `make test`.
   proportional step carries the L1 phase noise that every channel on the
   same signal shares, which is the most likely cause. It was not examined,
   and the check leaves little margin.
-- Layout (`make pnr`): under the present SDC and reset entry registers only
-  the register block, `hwk_fft_input`, `hwk_acq_search`,
-  `hwk_corr_datapath`, `hwk_fft_output` and `hwk_corr_merge` are laid out,
-  and all six meet
-  setup and hold at both corners with every net routed and no router
-  violation. The scheduler missed in both of its complete attempts under
-  the present SDC: global routing ended with congestion, 739 overflowing
-  track crossings in the first and 169 in the second (its best figure),
-  after its pins were spread four tracks apart on two layers each way, and
-  the second run also missed setup by 29.8 ps after the clock tree on the
-  context store's write-back word. The scheduler is left there, and its
-  floorplan or a cut of its 1,600-bit visit word and context write-back is
-  still to be done. The measurement unit's first run under the present SDC
-  routed cleanly and met setup, and missed hold at the fast corner by
-  26.3 ps on 335 endpoints, mostly flops straight into RAM write data,
-  because hold repair ran on the parasitics of global routing and the
-  routed paths came out faster. Hold repair now aims 30 ps past zero
-  (`HOLD_SLACK_MARGIN` in `syn/config.mk`), and the unit has not yet been
-  laid out again with it. The snapshot decimator's first run under the
-  present SDC routed cleanly and met hold, and missed setup by 69.6 ps on
-  17 endpoints that were not yet examined. The sample port,
-  DMA writer, the correlator's front and NCO parts, the acquisition feed and
-  product parts, the FFT engine's four pairs and the back end's parts have
-  no finished run under the present SDC. Their earlier runs under the 150 ps input
-  budget (README, "Layout") do not count. One run of 20,000 to 35,000
-  cells takes about an hour and 9 to 16 GB, so the runs go one at a time.
+- Layout (`make pnr`): under the present SDC, with its input hold budget
+  of 50 ps before the edge and the block's own ports timed by name, only
+  the register block, `hwk_acq_search` and the DMA writer have been laid
+  out (README, "Layout"). RESULTS_PENDING
+  `hwk_fft_input`, `hwk_corr_datapath`, `hwk_fft_output` and
+  `hwk_corr_merge` met setup and hold at both corners under the earlier
+  SDC, whose inputs were timed as changing no earlier than 50 ps after the
+  edge, and were not laid out again, so they are not signed off against
+  the present hold budget, which needs about 80 ps of hold buffering on
+  every input bit. The same holds for the three units that missed under
+  the earlier SDC. The scheduler missed in both of its complete attempts:
+  global routing ended with congestion, 739 overflowing track crossings in
+  the first and 169 in the second (its best figure), after its pins were
+  spread four tracks apart on two layers each way, and the second run also
+  missed setup by 29.8 ps after the clock tree on the context store's
+  write-back word. The scheduler is left there, and its floorplan or a cut
+  of its 1,600-bit visit word and context write-back is still to be done.
+  The measurement unit's first run routed cleanly and met setup, and missed
+  hold at the fast corner by 26.3 ps on 335 endpoints, mostly flops
+  straight into RAM write data, because hold repair ran on the parasitics
+  of global routing and the routed paths came out faster. Hold repair now
+  aims 30 ps past zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`), and the
+  unit has not been laid out again. The snapshot decimator's first run
+  routed cleanly and met hold, and missed setup by 69.6 ps on 17 endpoints
+  that were not examined. The sample port, the correlator's front and NCO
+  parts, the acquisition feed and product parts, the FFT engine's four
+  pairs and the back end's parts have no finished run under either SDC.
+  One run of 20,000 to 35,000 cells takes about an hour and 9 to 16 GB, so
+  the runs go one at a time.
+- The synchronized core reset's output at its synchronizer in `hwk_top`
+  must hold for 150 ps after the edge, the hold budget plus the skew,
+  because every unit's reset port is timed with the 50 ps hold budget.
+  The logic of `hwk_top` outside its units has no layout run, so this is
+  checked in no run.
+- The present input hold budget costs about five BUFx2 hold buffers per
+  input bit from another unit where the platform's hold buffers are not
+  used (2,456 in the register block, 73% of its placed cells, and 12,092
+  in the DMA writer's first run under the present SDC, whose detailed
+  placement then failed).
 - The netlist checks run on the whole block's netlist before placement
   only, and `make netlist-test` checks one record of one channel. The
   port-level bench
