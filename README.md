@@ -274,7 +274,11 @@ the layout budgets. An output leaves a register and reaches its port within
 of logic to its first register, setup included. The synchronized core reset
 port of a unit or part drives only its entry register and is timed as any
 other input, and the outside asynchronous resets are left untimed, because
-each goes only to a reset synchronizer. Rows marked "150 ps SDC" gave an
+each goes only to a reset synchronizer. The block's own ports held by the
+register block and the DMA writer get the block's figures less 80 ps for
+the route to the block's edge (320 ps to the first register, 220 ps to the
+output), which the rows of those two units that name no commit predate.
+The hold budgets do not change these setup figures. Rows marked "150 ps SDC" gave an
 input 150 ps and the synchronized reset half the cycle, and rows marked
 "earlier SDC" gave unit ports 20% of the period as io delay. Each row names
 the RTL it was run on. Flops are the sequential cells in `synth_stat.txt`,
