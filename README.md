@@ -738,11 +738,11 @@ record with the model.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Line and branch coverage of the RTL, all CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 204 CI runs | 99.1% of lines (4,492 of 4,533), 98.5% of branches (3,247 of 3,297), every unit at or above 95.8% of each | `make test`, `make coverage` in `.ci/run` on commit dc23331 |
-| Cover points of the test plan (`dv/cov`, 130 points, the 256-bin dump-offset covergroup counted as one) | 121 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. All 14 cover properties in the RTL are hit | `make test`, `make coverage` in `.ci/run` on commit dc23331 |
+| Line and branch coverage of the RTL, all CI benches (the top-level benches with the units of `dv/cov/top.vlt` left to their own benches), 205 CI runs | 99.1% of lines (4,492 of 4,533), 98.5% of branches (3,249 of 3,299), every unit at or above 95.8% of each | `make test`, `make coverage` in `.ci/run` on commit f48cdc6 |
+| Cover points of the test plan (`dv/cov`, 132 points, the 256-bin dump-offset covergroup counted as one) | 123 hit, 9 listed with reasons in `dv/cov/shortfalls.txt`: 8 handover mode changes that only `make accept` reaches, and a commit of a mode code that `STG_MODE` refuses. All 14 cover properties in the RTL are hit | `make test`, `make coverage` in `.ci/run` on commit f48cdc6 |
 | Formal proofs: async FIFO (4 entries, both clocks), register block AXI4-Lite handshake, DMA ring order, slots and bounds (FIFO of 4 records), scheduler context ownership and interlock (40 channels), back-end queue order, dump sums and marker blocks (4 entries, 2 channels, 2 marker blocks, one dispatch every 2 cycles), back-end completion order (reorder buffer of 4 entries), back-end order per channel from the queue through a reorder buffer of 4 entries and the completion stage, and the dispatch wait (queue as above), FFT frame delay line at each of the engine's 15 delays, FFT input part (metadata and exponent records, control record, normalization), reorder buffer (control record) and output part (metadata, exponent and clipping flag of every frame by id, ids read in order, up to 8 frames in flight and frames back to back, full size with the arithmetic cut), and the FFT engine as a chain of its six parts (every frame leaves 2048 cycles after it entered with its own direction, tag and block exponent, and with its saturation flag set exactly when one of its stages clipped, frame n carrying id n mod 8, full size with the arithmetic cut) | 38 runs, 37 proofs and the `fft_output reach` cover; figures of the last `.ci/run` are under "CI time". Before they were put together, 32 of 32 (with `be_order`, 56 and 67 CPU-s) passed on commit e40f402 and 36 of 36 (with `fft_top`, 275 CPU-s for its six tasks) on commit 6b31739. Unbounded (abc pdr) or by k-induction of depth 2 to 4 | `make formal` |
 | Concurrent assertions of the `fft_top` properties (`hwk_fft_chain_check`, bound to `hwk_fft_top` in the `fft`, `fft_smoke`, `acq_engine` and top-level benches) | 32 of 32 runs of the `fft`, `fft_smoke`, `acq_engine` and `acq_smoke` CI lists pass, and so do 29 of 29 runs of the `top`, `acq_top` and `acq_track` lists, which run the engine inside `hwk_top`. The `loops` and `l2_handover` benches carry the checker too and were not run. Every assertion failed on a planted fault (`doc/test_plan.rst`, "Formal proofs"). The 22 `fft`, `fft_smoke` and `acq_engine` runs took 33.7 CPU-s against 25.1 CPU-s without the checker, and their three bench builds 808 CPU-s against 709 CPU-s, both on a loaded machine with the shared compiler cache. The 29 top-level runs took 855 CPU-s with the checker and 857 CPU-s without it, and the `top` and `acq_track` builds 699 and 673 CPU-s | `make test` lists `fft`, `acq`, `top`, `acq_top` and `acq_track` on commit a213914 |
-| Mutants (one-line RTL faults, 40 on lines drawn with shuf, half in control logic, and M46 and M47 on the back end's code-rate saturation), 42 rows across 14 units | 37 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` in `.ci/run` on commit dc23331 |
+| Mutants (one-line RTL faults, 40 on lines drawn with shuf, half in control logic, and M46 and M47 on the back end's code-rate saturation), 42 rows across 14 units | 37 killed, 3 proved equivalent (M04, M39, M40), 2 waived (M20, M27), 0 survived | `make mutants` in `.ci/run` on commit f48cdc6 |
 
 Each proved property is also a concurrent assertion in its RTL module, or
 for the back-end queue, its completion stage and the order from the queue to
@@ -758,18 +758,19 @@ saturation and are killed by `be_model/code_limit_s17`.
 
 ### CI time
 
-`.ci/run` was last started in a fresh clone of commit dc23331 with an empty
-HOME and eight jobs, on a machine that was also running a layout (load 8 to
-12 on 8 cores). The compiler cache in `/var/tmp/hwk-ccache` held the objects
-of earlier `make test` runs on this machine, so the bench builds reused the
-objects of unchanged files. Lint and elab passed, the CI benches built in
-4,566 CPU-s, the 204 CI runs took 3,076 CPU-s with 204 passed, 0 failed and
-no known issue reported, `make coverage` passed (99.1% of lines, 98.5% of
-branches, 121 of 130 bound cover points and 14 of 14 design cover points
-hit), `make formal` took 402 CPU-s with 38 of 38 runs passing, and
+`.ci/run` was last started in a fresh clone of commit f48cdc6 with an empty
+HOME, on five of the machine's eight cores (`taskset`, so five jobs), while
+the machine was also running the layout of `hwk_acq_search` and then the
+whole block's synthesis. The compiler cache in `/var/tmp/hwk-ccache` held the
+objects of earlier `make test` runs on this machine, so the bench builds
+reused the objects of unchanged files. Lint and elab passed, the CI benches
+built in 2,618 CPU-s, the 205 CI runs took 1,787 CPU-s with 205 passed, 0
+failed and no known issue reported, `make coverage` passed (99.1% of lines,
+98.5% of branches, 123 of 132 bound cover points and 14 of 14 design cover
+points hit), `make formal` took 248 CPU-s with 38 of 38 runs passing, and
 `make mutants` ran 42 of 42 rows (37 killed, 3 proved equivalent, 2
-waived). The whole run took 38.0 minutes and 147.2 CPU-minutes. The commits
-after dc23331 change documents only.
+waived). The whole run took 20.6 minutes and 87.1 CPU-minutes. The commits
+after f48cdc6 change documents only.
 
 ## Known issues
 
