@@ -1094,6 +1094,16 @@ reported and do not fail `make test`.
   only when the two bands' pointer synchronizers settle on different core
   edges. RTL simulation cannot reach that case, so no run shows the fault
   or its absence, and the fix rests on the structure.
+- The acquisition power stage holds a PRN's reference exponent and its
+  engine and accumulation saturation flags in one register each. The record
+  reads them about 530 cycles after the PRN's flush starts, and only the
+  next PRN's first inverse frame, which the search schedule places about
+  2,000 cycles later, overwrites them. That spacing comes from the
+  schedule, and no assertion checks it.
+- Searches with a noncoherent length of 1 over several bins run at the top
+  level only (`top/acq_length_one`). The acquisition unit benches' search
+  test also checks that the peak is at least four times the second peak,
+  which its stimulus does not give in 1 ms, so it has no such run.
 - The acquisition controller reads the snapshot for code frames too and
   discards the data, so that every issued word has a returned valid. Added
   registers on the snapshot read path are tested in the acquisition unit
