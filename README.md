@@ -327,6 +327,7 @@ the area includes the RAM macros, and the worst path is the first line of
 | `make synth UNIT=dma` | this release, present SDC | 16,543 | 4,086 | 8,702 | 4 | +155.3 ps (+31.1 ps before the output register with its skid entry) | `u_aw_slice.out_valid_o` to `m_axi_awvalid_o` |
 | `make synth UNIT=sp` | this release, present SDC | 19,978 | 4,077 | 29,869 | 8 | +67.2 ps (core clock), +979.6 ps (sample clock) | `u_ring.ring_req_ready_o` to `ring_req_ready_o` |
 | `make synth UNIT=regs` | this release, present SDC | 2,387 | 548 | 375 |  | +75.3 ps | `write_q` to `target_req_o` |
+| `make synth`, whole block | this release (commit e087f5f), present SDC | 596,987 | 110,350 | 237,266 | 105 | +66.4 ps, 0 failing endpoints | the snapshot decimator's IF phase register into itself (34 levels) |
 | `make synth`, whole block | commit 765ae82, present SDC | 589,843 | 107,803 | 234,153 | 104 | +49.8 ps, 0 failing endpoints | an acquisition power buffer RAM to `u_acq.u_search.u_power.sum_o` (36 levels) |
 | `make synth`, whole block | the RTL before the back end's registered outputs and discriminator part and the correlator's queue room fixes (commit ddb5cba), present SDC | 579,382 | 104,825 | 232,422 | 104 | +62.8 ps, 0 failing endpoints | `u_be.u_loop_state` RAM to the 60/77 split's `scaled_q` (34 levels) |
 | `make synth`, whole block | the RTL before the lock unit's registered ranking and the NCO part's setup load, present SDC | 581,890 | 105,671 | 232,870 | 104 | missed: -126.5 ps on 244 endpoints (TNS -6,737 ps) | `u_be.u_track.u_lock` state RAM to `u_hist.rank_q` (38 levels) |
@@ -356,29 +357,30 @@ written while a search runs. The NCO part's copy register has since been
 replaced by the setup load described below. The input registers that the
 150 ps input budget had required are kept.
 
-The whole-block `make synth` below ran on commit 765ae82 and has not been
-repeated since. The RTL changed after that commit in the two fraction bits
-that the FFT's even stages keep into their products, the back end's queue in
-the 1R1W wrapper, the loop filter's fields in the context buffer's RAM word,
-the install-ready copy register, the back end's arithmetic part with its RAM
-copy of the coefficient sets and its credited crossings, the code-rate
-saturation and the keep attribute on the reset entry registers, besides an
-assertion and comments in the correlator's NCO part. Of the FFT pairs only
-`make synth UNIT=fft_pair0` was run on the new even stages (above).
+The whole block meets 533 MHz at the slow corner under the present SDC,
+with +66.4 ps of setup slack and no failing endpoint (`make synth` on commit
+e087f5f, the RTL of this release). The worst paths are between registers:
+the snapshot decimator's IF phase register into itself (+66.4 ps, 34
+levels), the correlator front's setup stage (+103.8 ps), a CORDIC stage of
+the back end's discriminator part (+117.2 ps), an FFT complex multiplier of
+the fourth pair (+126.3 ps) and an acquisition product multiplier
+(+135.4 ps). The worst port paths are the DMA writer's `m_axi_awvalid_o`
+(+155.3 ps), `m_axi_wready_i` into the W slice's output register
+(+158.0 ps, 5 levels), `m_axi_wvalid_o` (+158.9 ps) and the register
+block's `s_axil_rvalid_o` (+160.7 ps). `unregistered_outputs.txt` lists no
+output and no path from an input to an output, and the two asynchronous
+reset ports have no input delay, as the SDC intends. Yosys took 19.9
+minutes (21.2 minutes for the whole step) with a peak of 3.0 GB. Of the FFT
+pairs only `make synth UNIT=fft_pair0` was run alone on the even stages'
+two fraction bits (above), and `make synth UNIT=be` was not repeated after
+the back end's arithmetic part was cut.
 
-The whole block met 533 MHz at the slow corner under the present SDC, with
-+49.8 ps of setup slack and no failing endpoint (`make synth` on commit
-765ae82, which has the back end's registered outputs, its lock and
-discriminator parts and the correlator's queue room fixes). The worst paths
-are between registers: an acquisition power buffer RAM into its sum
-(+49.8 ps, 36 levels), the back end's context buffer pointer into the 60/77
-split's scaled product (+60.8 ps, 38 levels) and a CORDIC stage (+68.2 ps).
-The worst port paths are the DMA writer's `m_axi_awvalid_o` and
-`m_axi_wvalid_o` (+155.3 and +158.9 ps) and the register block's
-`s_axil_rvalid_o` (+160.7 ps), and `unregistered_outputs.txt` lists no
-output and no path from an input to an output. The two asynchronous reset
-ports have no input delay, as the SDC intends. Yosys took 28.5 minutes with
-a peak of 3.2 GB. The run on commit ddb5cba, before these changes, met with
+The run on commit 765ae82 met with +49.8 ps, on an acquisition power buffer
+RAM into its sum (36 levels), the back end's context buffer pointer into
+the 60/77 split's scaled product (+60.8 ps, 38 levels) and a CORDIC stage
+(+68.2 ps). Yosys took 28.5 minutes with a peak of 3.2 GB. The run on
+commit ddb5cba, before the back end's registered outputs, its lock and
+discriminator parts and the correlator's queue room fixes, met with
 +62.8 ps.
 
 The run before it, on the RTL before the lock unit's registered ranking, the
