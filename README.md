@@ -786,7 +786,8 @@ reported and do not fail `make test`.
   (148,848 on the RTL before its reset entry, registered outputs and cut
   parts, and 212,606 before the circulating CORDIC, the context RAM and the
   smaller result buffers). That run predates the arithmetic part's cut, and
-  the back end has had no whole-block synthesis since. Three parts are cut,
+  `make synth UNIT=be` was not run since. The whole block's `make synth` on
+  commit e087f5f includes the cut back end and meets 533 MHz. Three parts are cut,
   with registered crossings: the lock and handover part (`hwk_be_lock`,
   37,893 cells after `make synth UNIT=be_lock`), the discriminators
   (`hwk_be_disc`, 15,816 cells after `make synth UNIT=be_disc`) and the
