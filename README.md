@@ -181,8 +181,8 @@ acceptance run writes.
 | FFT error vector magnitude, tone at bin 722.0124 with the phase found closest to the bound near a bin, all-ones schedule | -60 dB | -60.18 dB worst (forward at 0 dB), -60.19 to -60.28 dB in the other five frames, on commit 8f09ce1 (-59.95 dB with two fraction bits into stage 11 alone) | `make test`, `fft/evm_tone_tuned` |
 | FFT latency and throughput, 3000 frames back to back with alternating direction | 2048 cycles | 2048 cycles on every frame, 1,536,000 words in 1,540,610 cycles, on commit 1c48da6 | `make accept`, `fft/throughput_s11` |
 | Cold start: 5 PRNs (2 absent), 5 bins, 10 ms at 40 dB-Hz, records bit exact against the model | true cell wins | passes | `make test`, `top/acq_search` |
-| Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,961,214 cycles, from commit 71718d2 before the acquisition controller's registered outputs (not repeated) | `make accept`, `top/acq_full` |
-| Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,964,609 cycles, from commit 4ef17c9 (not repeated) | `make accept`, `acq_smoke/budget` |
+| Search of 32 PRNs, 21 bins, 10 ms through `hwk_top`, records bit exact | 8 M core cycles | 6,968,002 cycles (`ACQ_CYCLES`) on commit e75aa2e, this release's RTL, 305 CPU-s | `make accept`, `top/acq_full` |
+| Same search on the acquisition bench with the engine's latency, this release | 8 M core cycles | 6,968,002 cycles on commit e75aa2e, this release's RTL | `make accept`, `acq_smoke/budget` |
 | CL handover at 38 dB-Hz, 20 fixed-seed trials, true class within two passes, reference model alone | 18 of 20, no wrong class verified | 20 of 20 (18 in pass 0, 2 in pass 1), no wrong class verified, repeated on this release's model | `make accept`, `l2_handover/trials_38db_s200` |
 | CL handover at 38 dB-Hz through `hwk_top`, one staged satellite pair per trial (L1 to bit sync and PLL, then aided L2 on the signal's code, Doppler and phase), PRN, Doppler and true class drawn from the seed, every result compared with the model | 18 of 20, no wrong class verified | not shown on one commit. On commit 1c48da6 `s510` to `s514` verified the true class (4 in pass 0, `s513` in pass 1), on commit 0490f9e `s515` to `s517` verified it in pass 0, and on commit cba3623 `s518` to `s520` verified it in pass 0, every result bit exact. `s501` to `s509` verified it on the earlier RTL of commit 24350bc (8 in pass 0, `s507` in pass 1) and were not run again. No wrong class was verified | `make accept`, `l2_handover/pair_38db_s501` to `s520` |
 | CL handover through `hwk_top` at 50 dB-Hz, true class 7, V = 2 | true class verified | passes on the RTL before the back-end, part and registered-input changes of this release: class 7 in pass 0, CL code within 0.0449 composite chip, 35 dumps, 69 records and 34 status reads bit exact | `make accept`, `l2_handover/handover_s1` |
