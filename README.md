@@ -665,19 +665,19 @@ The netlist checks take the netlist of the last `make synth` (`1_2_yosys.v`,
 before placement) and the behavioural RAM models in `dv/gate`.
 `make NETLIST=<file>` points them at another netlist. `make netlist-reset`
 and `make netlist-test` were run on the whole-block synthesis of commit
-765ae82 (589,843 cells, 104 RAM macros), and both passed. Neither has been
-run on the RTL changed after that commit (see "Synthesis"). They had passed
-before on the whole-block synthesis of commit ddb5cba (579,382 cells) and of
-commit 073e1a9 (577,237 cells).
+e087f5f, this release's RTL (596,987 cells, 105 RAM macros), and both
+passed. They had passed before on the whole-block synthesis of commit
+765ae82 (589,843 cells), of commit ddb5cba (579,382 cells) and of commit
+073e1a9 (577,237 cells).
 
 `make netlist-reset` runs the whole block with the flow's ASAP7 cell models
 in Icarus from X through both resets and looks at 17 control outputs on the
 falling edge of each of the 64 core cycles after the core reset ends. These
 are the AXI4-Lite ready, valid and response signals, the AXI4 write address
 channel, the write valid, last and strobes, `m_axi_bready_o` and `irq_o`.
-Every one of them was known in every cycle on all three netlists. The write
+Every one of them was known in every cycle on all four netlists. The write
 data has no reset, so it stays unknown and is only reported. On the netlist
-of commit 765ae82 build and run took 4.0 minutes with a peak of 6.9 GB.
+of commit e087f5f build and run took 3.0 minutes with a peak of 7.0 GB.
 
 `make netlist-test` runs `dv/gate/tb_gate_test.sv`, which drives `hwk_top`
 through its ports only. It stages and commits one closed-loop C/A channel
@@ -689,12 +689,13 @@ the reference model builds from the same samples. Sample index 0 is found
 from the ports, because only the index count is visible there. The bench
 stops the sample clock, reads `SAMPLE_INDEX`, and opens one 16-sample
 histogram window during the stop, which counts the captured samples that
-the index does not include yet. On the netlist of commit 765ae82 the first
+the index does not include yet. On the netlist of commit e087f5f the first
 record was bit exact after 42,839 core cycles (seed 1), and the whole check
-took 15 minutes with a peak of 7.0 GB. The netlist of commit ddb5cba gave
-the same cycle count, as did its RTL (`make tb TB=gate_test`, seed 1). On
-the netlist of commit 073e1a9 it was bit exact after 42,834 cycles, before
-the registered unit inputs added a few. The bench is in no CI list.
+took 12.7 minutes with a peak of 7.1 GB. The netlists of commits 765ae82 and
+ddb5cba gave the same cycle count, as did the RTL of commit ddb5cba
+(`make tb TB=gate_test`, seed 1). On the netlist of commit 073e1a9 it was
+bit exact after 42,834 cycles, before the registered unit inputs added a
+few. The bench is in no CI list.
 
 Verilator does not finish the whole block with the cell models, and Icarus
 runs it at under two core cycles per CPU-second, so the test runs on a gate
@@ -723,12 +724,16 @@ optimization. Two smaller checks run first and must pass.
   after a reset pulse that falls between two edges, because Verilator
   samples the assertion's disable at the edge.
 
-| Step of `make netlist-test` | CPU time | Peak memory | Result |
+| Step of `make netlist-test`, commit e087f5f | CPU time | Peak memory | Result |
 | --- | --- | --- | --- |
-| Gate rewrite (yosys) | 202 s | 6.6 GB | 1,453,087 cells, 104,825 flops, 104 RAM macros |
-| Verilator | 436 s | 6.9 GB | |
-| C++ build, four jobs, `-O0` | 619 s | 1.2 GB | |
-| Test run, seed 1 | 125 s | 51 MB | first record bit exact after 42,839 core cycles |
+| Gate rewrite (yosys) | 153 s | 6.8 GB | 1,488,227 cells, 110,350 flops, 105 RAM macros |
+| Verilator | 331 s | 7.1 GB | |
+| C++ build, four jobs, `-O0` | 570 s | 1.2 GB | |
+| Test run, seed 1 | 153 s | 54 MB | first record bit exact after 42,839 core cycles |
+
+`make netlist-cells` checked 192 cells with 0 mismatches, and
+`make netlist-unit` ran 20,000 cycles with 47 resets and 0 mismatches, both
+in the same run.
 
 ## Verification
 
