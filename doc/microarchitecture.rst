@@ -374,7 +374,9 @@ reset port keeps the 50 ps hold budget. Hold repair cannot add delay in
 front of the removal check at a unit's reset entry register. Hold repair
 after the clock tree runs from ``syn/cts_repair.tcl`` in place of the
 flow's own step, because the input hold budget needs more buffers than
-that step allows in a unit with many input bits. Outputs are driven straight from registers,
+that step allows in a unit with many input bits. It may use the platform's
+hold buffers (``HB1xp67`` to ``HB4xp67``), which the platform otherwise
+leaves unused, and setup repair aims 20 ps past zero. Outputs are driven straight from registers,
 through buffers at most, and no path may run from an input of a unit or
 part to one of its outputs in the same cycle.
 
