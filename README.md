@@ -916,7 +916,17 @@ reported and do not fail `make test`.
 - Layout (`make pnr`): under the present SDC, with its input hold budget
   of 50 ps before the edge and the block's own ports timed by name, only
   the register block, `hwk_acq_search` and the DMA writer have been laid
-  out (README, "Layout"). RESULTS_PENDING
+  out (README, "Layout"). The register block and `hwk_acq_search` meet
+  setup and hold at both corners with every net routed and no router
+  violation. The DMA writer missed in both of its attempts: the first
+  stopped in detailed placement after 12,092 hold buffers, and the second
+  (its best figure) routed with one router violation (M2 spacing at a
+  ring FIFO macro pin) and missed setup by 17.8 ps (TNS -411.9 ps) on the
+  block inputs `m_axi_awready_i` and `m_axi_wready_i` into the AW and W
+  output registers, against the 320 ps input figure. The port's ready
+  still enables every bit of the output register. A slice whose ready
+  moves only a read pointer of a two-entry buffer would take it off the
+  data enables and was not built. FFT_INPUT_PENDING
   `hwk_fft_input`, `hwk_corr_datapath`, `hwk_fft_output` and
   `hwk_corr_merge` met setup and hold at both corners under the earlier
   SDC, whose inputs were timed as changing no earlier than 50 ps after the
