@@ -668,10 +668,10 @@ and the run that covers it.
        insert as many buffers as the design has cells and use the
        platform's hold buffers (``syn/cts_repair.tcl``), and setup repair
        aims 20 ps past zero.
-     - ``make pnr`` of the register block, ``hwk_acq_search`` and the DMA
-       writer under the present SDC (README, "Layout"). The other units and
-       parts were laid out under the earlier hold budget and are listed in
-       the known issues.
+     - ``make pnr`` of the register block, ``hwk_acq_search``,
+       ``hwk_fft_input`` and the DMA writer under the present SDC (README,
+       "Layout"). The other units and parts were laid out under the earlier
+       hold budget or not at all, and are listed in the known issues.
    * - IR13
      - The block's own port figures (400 ps to the first register, 300 ps
        to a valid output) applied only to the whole block's synthesis. The
