@@ -370,8 +370,9 @@ The four setup budgets fill the 1876 ps cycle, and the two hold budgets
 leave the skew between them. The synchronized core reset is the exception.
 It leaves one synchronizer in ``hwk_top`` for every unit, so its skew is
 paid once at that source, whose output must hold for 150 ps, and a unit's
-reset port keeps the 50 ps hold budget. Hold repair cannot add delay in
-front of the removal check at a unit's reset entry register. Hold repair
+reset port keeps the 50 ps hold budget. With the input hold budget, hold
+repair left the removal check at the register block's reset entry register
+43 ps short. Hold repair
 after the clock tree runs from ``syn/cts_repair.tcl`` in place of the
 flow's own step, because the input hold budget needs more buffers than
 that step allows in a unit with many input bits. It may use the platform's

@@ -74,7 +74,8 @@ set reference_pin $register_clock_pins([lindex [lsort [array names register_cloc
 # asynchronous clear of a reset synchronizer, which takes its release on its
 # own clock edge, so the port has no timing of its own. The core reset port of
 # a unit or part is the synchronized core reset and drives only the reset
-# entry register of that unit or part, so it is timed as any other input.
+# entry register of that unit or part, so it is timed for setup as any other
+# input.
 if { $::env(DESIGN_NAME) eq "hwk_top" } {
   set async_resets [get_ports {rst_core_ni rst_sample_ni}]
 } else {
@@ -85,8 +86,8 @@ set sample_inputs [get_ports -quiet {l1_i_i* l1_q_i* l2_i_i* l2_q_i*}]
 # The synchronized core reset leaves one synchronizer in hwk_top for every
 # unit, so the skew of its release is paid once at that source, whose output
 # must hold for hold_budget plus skew_budget. A unit's reset port keeps the
-# hold budget, because the removal check at its entry register cannot be
-# mended by hold repair.
+# hold budget. With the input hold budget, hold repair left the removal
+# check at the register block's entry register 43 ps short.
 set reset_inputs {}
 if { $::env(DESIGN_NAME) ne "hwk_top" } {
   set reset_inputs [get_ports -quiet {rst_ni}]

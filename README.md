@@ -780,7 +780,7 @@ failed and no known issue reported, `make coverage` passed (99.1% of lines,
 points hit), `make formal` took 248 CPU-s with 38 of 38 runs passing, and
 `make mutants` ran 42 of 42 rows (37 killed, 3 proved equivalent, 2
 waived). The whole run took 20.6 minutes and 87.1 CPU-minutes. The commits
-after f48cdc6 change documents only.
+after f48cdc6 change documents and one comment of the SDC only.
 
 ## Known issues
 
