@@ -669,7 +669,8 @@ and the run that covers it.
        platform's hold buffers (``syn/cts_repair.tcl``), and setup repair
        aims 20 ps past zero.
      - ``make pnr`` of the register block, ``hwk_acq_search``,
-       ``hwk_fft_input`` and the DMA writer under the present SDC (README,
+       ``hwk_fft_input``, ``hwk_fft_output`` and the DMA writer under the
+       present SDC (README,
        "Layout"). The other units and parts were laid out under the earlier
        hold budget or not at all, and are listed in the known issues.
    * - IR13

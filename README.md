@@ -560,6 +560,7 @@ Each gives the RTL and commit it ran on:
 | `make pnr UNIT=regs`, second run, setup repair aiming 20 ps past zero (commit 3436049, this release's register block) | routed and filled, met | 2,387 cells after synthesis, 3,349 after placement, 3,429 MB peak in the steps from the clock tree on, 633 um2, 51.1% utilization, setup WNS 19.8 ps and TNS 0.0 ps (slow), hold WNS 16.3 ps (fast), 0 unrouted nets, 0 router DRC violations, 2,456 hold buffers, reset recovery WNS 968.5 ps (slow) and 983.4 ps (fast), 0 input-to-output paths, 1.229 mW slow, 1.943 mW fast, 79 block inputs with setup slack 178.8 ps (slow) and hold slack 54.3 ps (fast), 42 block outputs with 19.8 ps and 16.3 ps, clock insertion 132.5 / 137.6 / 142.5 ps (min, mean, max, slow) and 62.0 / 65.0 / 67.6 ps (fast) |
 | `make pnr UNIT=acq_search` (commit ec5d6b1, this release's search part with the bin context held at the pass's last word) | routed and filled, met | 22,520 cells after synthesis, 22,995 after placement, 13,250 MB peak, 9,344 um2, 31.6% utilization, setup WNS 42.0 ps and TNS 0.0 ps (slow), hold WNS 20.5 ps (fast), 0 unrouted nets, 0 router DRC violations, 2,872 hold buffers, reset recovery WNS 952.2 ps (slow) and 971.5 ps (fast), 0 input-to-output paths, 35.818 mW slow, 42.459 mW fast, clock insertion 283.4 / 297.5 / 315.0 ps (min, mean, max, slow) and 159.5 / 167.9 / 180.1 ps (fast), 27.6 minutes |
 | `make pnr UNIT=fft_input` (commit f48cdc6, this release's input part) | routed and filled, met | 4,928 cells after synthesis, 5,644 after placement, 9,282 MB peak, 8,211 um2, 31.1% utilization, setup WNS 39.7 ps and TNS 0.0 ps (slow), hold WNS 22.1 ps (fast), 0 unrouted nets, 0 router DRC violations, 1,037 hold buffers, reset recovery WNS 895.4 ps (slow) and 951.7 ps (fast), 0 input-to-output paths, 28.055 mW slow, 28.919 mW fast, clock insertion 224.8 / 242.4 / 276.4 ps (min, mean, max, slow) and 126.4 / 139.2 / 164.7 ps (fast), 12.7 minutes |
+| `make pnr UNIT=fft_output` (commit f48cdc6, this release's output part) | routed and filled, met | 16,313 cells after synthesis, 16,658 after placement, 10,705 MB peak, 8,466 um2, 31.3% utilization, setup WNS 58.2 ps and TNS 0.0 ps (slow), hold WNS 23.3 ps (fast), 0 unrouted nets, 0 router DRC violations, 963 hold buffers, reset recovery WNS 961.0 ps (slow) and 978.0 ps (fast), 0 input-to-output paths, 38.316 mW slow, 46.509 mW fast, clock insertion 262.9 / 277.3 / 297.1 ps (min, mean, max, slow) and 149.9 / 156.8 / 168.5 ps (fast), 27.4 minutes |
 | `make pnr UNIT=dma`, second run (commit f48cdc6, this release's DMA writer with the skid word loaded on every push, the platform's hold buffers in the repair after the clock tree) | routed and filled, missed setup by 17.8 ps and left 1 router violation | 16,713 cells after synthesis, 18,037 after placement, 14,258 MB peak, 9,583 um2, 32.5% utilization, setup WNS -17.8 ps and TNS -411.9 ps (slow), all from `m_axi_awready_i` and `m_axi_wready_i` into the AW and W output registers, whose path from the port takes 293 ps through the port buffer, the output-free term, two fanout buffers and the enable select against the 320 ps figure, with the endpoint's clock 19 ps earlier than the reference register's, hold WNS 10.6 ps (fast), 0 unrouted nets, 1 router DRC violation (M2 metal spacing at a pin of a ring FIFO RAM macro), 3,764 hold buffers, reset recovery WNS 882.7 ps (slow) and 937.7 ps (fast), 0 input-to-output paths, 10.798 mW slow, 13.490 mW fast, 9 block inputs with setup slack -17.8 ps (slow) and hold slack 49.8 ps (fast), 140 block outputs with 40.4 ps and 10.6 ps, clock insertion 294.8 / 306.1 / 318.9 ps (min, mean, max, slow) and 166.5 / 173.7 / 182.1 ps (fast), 42 minutes |
 | `make pnr UNIT=dma`, first run (the placement of a start on commit 7991a28, whose SDC still gave the reset port the input hold budget, then the clock tree and repair of commit 3436049) | stopped in detailed placement after the clock tree | setup WNS -91.5 ps on 115 endpoints after the clock tree, from `m_axi_awready_i` into the AW slice's skid word, then 12,092 BUFx2 hold buffers on 2,204 endpoints, after which detailed placement failed |
 | `make pnr UNIT=regs`, first run (commit 4e68283) | routed and filled, missed setup by 4.9 ps | as the second run up to the clock tree, 4,473 MB peak, 635 um2, 51.3% utilization, setup WNS -4.9 ps and TNS -4.9 ps (slow) on `s_axil_rdata_o[28]`, whose path took a hold buffer of 40 ps (slow) for the 50 ps output hold and reached the port after 221 ps against 220, hold WNS 26.2 ps (fast), 0 unrouted nets, 0 router DRC violations, 2,489 hold buffers, block inputs 176.4 ps setup and 56.4 ps hold slack |
@@ -916,9 +917,9 @@ reported and do not fail `make test`.
   and the check leaves little margin.
 - Layout (`make pnr`): under the present SDC, with its input hold budget
   of 50 ps before the edge and the block's own ports timed by name, only
-  the register block, `hwk_acq_search`, `hwk_fft_input` and the DMA writer
-  have been laid out (README, "Layout"). The register block,
-  `hwk_acq_search` and `hwk_fft_input` meet
+  the register block, `hwk_acq_search`, `hwk_fft_input`, `hwk_fft_output`
+  and the DMA writer have been laid out (README, "Layout"). The register
+  block, `hwk_acq_search`, `hwk_fft_input` and `hwk_fft_output` meet
   setup and hold at both corners with every net routed and no router
   violation. The DMA writer missed in both of its attempts: the first
   stopped in detailed placement after 12,092 hold buffers, and the second
@@ -929,7 +930,7 @@ reported and do not fail `make test`.
   still enables every bit of the output register. A slice whose ready
   moves only a read pointer of a two-entry buffer would take it off the
   data enables and was not built.
-  `hwk_corr_datapath`, `hwk_fft_output` and
+  `hwk_corr_datapath` and
   `hwk_corr_merge` met setup and hold at both corners under the earlier
   SDC, whose inputs were timed as changing no earlier than 50 ps after the
   edge, and were not laid out again, so they are not signed off against
@@ -964,7 +965,7 @@ reported and do not fail `make test`.
   placed cells, 2,872 in `hwk_acq_search`, and 12,092 in the DMA writer's
   first run, whose detailed placement then failed). With the platform's
   hold buffers allowed in the repair after the clock tree, the DMA writer
-  took 3,764 and `hwk_fft_input` 1,037. The register block and
+  took 3,764, `hwk_fft_input` 1,037 and `hwk_fft_output` 963. The register block and
   `hwk_acq_search` ran before they were allowed.
 - The netlist checks run on the whole block's netlist before placement
   only, and `make netlist-test` checks one record of one channel. The
