@@ -524,10 +524,11 @@ SLVERR and leaves the register unchanged. A write to a read-only register is
 refused with SLVERR and changes nothing, except that a write to
 ``CHAN_STATUS`` is answered OKAY. Values wider than 32 bits are written low
 word first and take effect on the high-word write. Until the high-word write,
-a read of the low word returns the value in effect. Reading the low word of a
-wider counter captures its high word for the next read. Reads and writes are
-served one at a time in the order the AXI4-Lite port accepts them. When a
-write and a read arrive in the same cycle, the write is served first.
+a read of ``STG_START_LO`` returns the value in effect, and a read of any other
+low word returns the value written. Reading the low word of a wider counter
+captures its high word for the next read. Reads and writes are served one at
+a time in the order the AXI4-Lite port accepts them. When a write and a read
+arrive in the same cycle, the write is served first.
 
 Register map
 ------------
