@@ -769,19 +769,19 @@ saturation and are killed by `be_model/code_limit_s17`.
 
 ### CI time
 
-`.ci/run` was last started in a fresh clone of commit f48cdc6 with an empty
-HOME, on five of the machine's eight cores (`taskset`, so five jobs), while
-the machine was also running the layout of `hwk_acq_search` and then the
-whole block's synthesis. The compiler cache in `/var/tmp/hwk-ccache` held the
-objects of earlier `make test` runs on this machine, so the bench builds
-reused the objects of unchanged files. Lint and elab passed, the CI benches
-built in 2,618 CPU-s, the 205 CI runs took 1,787 CPU-s with 205 passed, 0
-failed and no known issue reported, `make coverage` passed (99.1% of lines,
-98.5% of branches, 123 of 132 bound cover points and 14 of 14 design cover
-points hit), `make formal` took 248 CPU-s with 38 of 38 runs passing, and
-`make mutants` ran 42 of 42 rows (37 killed, 3 proved equivalent, 2
-waived). The whole run took 20.6 minutes and 87.1 CPU-minutes. The commits
-after f48cdc6 change documents and one comment of the SDC only.
+`.ci/run` was last started in a fresh clone of commit 8833218 with an empty
+HOME, on all eight cores (eight jobs), with nothing else running on the
+machine. The compiler cache in `/var/tmp/hwk-ccache` held the objects of
+earlier `make test` runs on this machine, so the bench builds reused the
+objects of unchanged files. Lint and elab passed, the CI benches built in
+2,845 CPU-s, the 205 CI runs took 2,160 CPU-s with 205 passed, 0 failed and
+no known issue reported, `make coverage` passed (99.1% of lines, 98.5% of
+branches, 123 of 132 bound cover points and 14 of 14 design cover points
+hit), `make formal` took 265 CPU-s with 38 of 38 runs passing, and `make
+mutants` ran 42 of 42 rows (37 killed, 3 proved equivalent, 2 waived). The
+whole run took 19.7 minutes and 99.9 CPU-minutes (user and system time).
+The RTL, benches and SDC are those of commit f48cdc6, where the coverage
+and mutant figures in the table above were first measured.
 
 ## Known issues
 
