@@ -780,8 +780,8 @@ branches, 123 of 132 bound cover points and 14 of 14 design cover points
 hit), `make formal` took 265 CPU-s with 38 of 38 runs passing, and `make
 mutants` ran 42 of 42 rows (37 killed, 3 proved equivalent, 2 waived). The
 whole run took 19.7 minutes and 99.9 CPU-minutes (user and system time).
-The RTL, benches and SDC are those of commit f48cdc6, where the coverage
-and mutant figures in the table above were first measured.
+Since commit f48cdc6, where the table above was first measured with the
+same figures, only documents and comments of the SDC have changed.
 
 ## Known issues
 
