@@ -105,6 +105,12 @@ phases, which biases carrier phase by up to about 0.012 cycle, and no replica
 dither can remove an error that is in the input. The acceptance tests use an
 IF of 4.112 MHz (fs/4 + 20 kHz).
 
+The code figures hold for chip edges band-limited by the front end. The
+acceptance tests ramp each edge linearly over 1/8 chip on either side.
+Rectangular chips without noise leave every edge at the same sub-sample phase,
+so the samples place it only to within one sample, and a code error of up to
+1/32 chip remains that no replica dither can remove.
+
 Time base
 ---------
 
