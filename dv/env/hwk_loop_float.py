@@ -155,6 +155,10 @@ def ca_chips(prn):
     return chips
 
 
+def normal_cdf(values):
+    return 0.5 * (1.0 + np.frompyfunc(math.erf, 1, 1)(values / math.sqrt(2.0)).astype(float))
+
+
 BITREV8 = np.array([int(f"{value:08b}"[::-1], 2) for value in range(256)])
 RAMP_CHIPS = 0.125
 CLEAN_AMPLITUDE = 6.0
@@ -174,6 +178,18 @@ class SampledArms:
         self.early = early
         self.composite = composite
         self.sums = np.zeros(2, dtype=complex)
+        self.amplitude = CLEAN_AMPLITUDE
+        self.noise_sigma = 0.0
+
+    def level(self, value):
+        """The generator's odd 4-bit level, or its mean over Gaussian noise of noise_sigma."""
+        if self.noise_sigma == 0.0:
+            return 2.0 * np.clip(np.floor(value / 2.0), -8, 7) + 1.0
+        grid = np.linspace(-24.0, 24.0, 48001)
+        mean = np.full_like(grid, -15.0)
+        for k in range(-7, 8):
+            mean += 2.0 * normal_cdf((grid - 2.0 * k) / self.noise_sigma)
+        return np.interp(value, grid, mean)
 
     def value(self, chip):
         if not self.composite:
@@ -203,10 +219,8 @@ class SampledArms:
         if carrier is not None:
             # the generator's clean amplitude and 4-bit odd levels, wiped by an exact replica
             signal, replica_carrier = carrier
-            level_i = 2.0 * np.clip(np.floor(CLEAN_AMPLITUDE * received
-                                             * np.cos(2.0 * np.pi * signal) / 2.0), -8, 7) + 1.0
-            level_q = 2.0 * np.clip(np.floor(CLEAN_AMPLITUDE * received
-                                             * np.sin(2.0 * np.pi * signal) / 2.0), -8, 7) + 1.0
+            level_i = self.level(self.amplitude * received * np.cos(2.0 * np.pi * signal))
+            level_q = self.level(self.amplitude * received * np.sin(2.0 * np.pi * signal))
             received = (level_i + 1j * level_q) * np.exp(-2j * np.pi * replica_carrier)
         for arm, offset in enumerate((self.early, -self.early)):
             phase = replica + offset
@@ -308,6 +322,19 @@ def parse_gains(text):
     return gains
 
 
+def tracking_sets(args):
+    """L1 sets 0 and 1 with --l1-code, and set 1 with --l1-track-code over it."""
+    sets = [dict(gains, **parse_gains(args.l1_code)) for gains in L1_SETS]
+    if args.l1_track_code:
+        sets[1].update(parse_gains(args.l1_track_code))
+    return tuple(sets)
+
+
+def l2_track(l2_sets, args):
+    """The L2 tracking set: --gains with --l2-track over it."""
+    return dict(l2_sets, **parse_gains(args.l2_track)) if args.l2_track else l2_sets
+
+
 def parse_log(path):
     params = {}
     with open(path, encoding="utf-8") as log:
@@ -349,11 +376,11 @@ def run(params, l2_sets, args):
                               args.l2_early, True)
     elif args.cross:
         before, after = cl_cross_sums(params["cm_reset"], params["cl_reset"])
-    l1_sets = tuple(dict(gains, **parse_gains(args.l1_code)) for gains in L1_SETS)
+    l1_sets = tracking_sets(args)
     l1 = Channel(truth1, Loop(l1_sets, 1, args.l1_early, L1_CYCLES_PER_CHIP), CA_LENGTH,
                  arms[0])
     l1.quantized = args.quantized
-    l2 = Channel(truth2, Loop((l2_sets, l2_sets), 20, args.l2_early, L2_CYCLES_PER_CHIP),
+    l2 = Channel(truth2, Loop((l2_sets, l2_track(l2_sets, args)), 20, args.l2_early, L2_CYCLES_PER_CHIP),
                  COMPOSITE_LENGTH, arms[1])
     l2.quantized = args.quantized_l2
 
@@ -495,8 +522,8 @@ def steady_state(params, l2_sets, args, before, after):
     """Code error of each band from the loop equations, as a check on the simulation."""
     lines = []
     for name, sets, dump_ms, early, iono_scale in (
-            ("L1", dict(L1_SETS[1], **parse_gains(args.l1_code)), 1, args.l1_early, 1.0),
-            ("L2", l2_sets, 20, args.l2_early, (77.0 / 60.0) ** 2)):
+            ("L1", tracking_sets(args)[1], 1, args.l1_early, 1.0),
+            ("L2", l2_track(l2_sets, args), 20, args.l2_early, (77.0 / 60.0) ** 2)):
         samples = dump_ms * SAMPLE_RATE / 1000.0
         scale = 0.5 / (1.0 - early)
         k1 = gain(sets["D1"]) * scale * samples
@@ -879,6 +906,87 @@ def cn0_case(args, correlation, snr_factor, rng):
     return values, measured, windows
 
 
+def edge_bias(args):
+    """Code error at the zero of early-minus-late against the sub-sample phase of the edges.
+
+    The code rate is nominal, so every chip edge of a dump sits at the same sub-sample phase.
+    Each phase is the mean over four carrier phases of a quarter cycle. A linear tracking code
+    loop (the tracking set's D1 and D2, one update per dump, the error taken half a dump late)
+    is then driven by that error as the code Doppler slides the edges across the samples, and
+    the worst code error after two seconds is given for each Doppler. At zero Doppler it is the
+    largest error of the table, the phase at which edges that do not move can hold the loop.
+    """
+    phases = 64
+    carriers = 4
+    if args.edge_band == 1:
+        chips = ((ca_chips(args.prn),), CA_LENGTH, args.l1_early, False)
+        samples = int(SAMPLE_RATE / 1000.0)
+        sets, dump_ms, early = tracking_sets(args)[1], 1, args.l1_early
+    else:
+        chips = ((lfsr_chips(1, CM_LENGTH), lfsr_chips(2, CL_LENGTH)), COMPOSITE_LENGTH,
+                 args.l2_early, True)
+        samples = int(SAMPLE_RATE / 50.0)
+        sets, dump_ms, early = l2_track(parse_gains(args.gains), args), 20, args.l2_early
+    amplitude = CLEAN_AMPLITUDE
+    if args.noise_sigma > 0.0:
+        amplitude = args.noise_sigma * math.sqrt(2.0 * 10.0 ** (args.cn0 / 10.0) / SAMPLE_RATE)
+    index = np.arange(samples, dtype=float)
+
+    def discriminator(truth, signal, offset):
+        arms = SampledArms(*chips)
+        arms.amplitude = amplitude
+        arms.noise_sigma = args.noise_sigma
+        arms.add(truth + offset, truth, (signal, signal))
+        return arms.take()
+
+    table = np.zeros(phases)
+    for phase in range(phases):
+        truth = (index + phase / phases) / 16.0
+        for carrier in range(carriers):
+            signal = IF_HZ * index / SAMPLE_RATE + carrier / (4.0 * carriers)
+            zero = discriminator(truth, signal, 0.0)
+            slope = (discriminator(truth, signal, 0.01) - zero) / 0.01
+            table[phase] -= zero / slope / carriers
+    print(f"EDGE band {args.edge_band} amplitude {amplitude:.2f} noise {args.noise_sigma}: "
+          f"worst {np.max(np.abs(table)):.6f} chip, mean {np.mean(table):+.6f} chip over "
+          f"{phases} sub-sample phases")
+
+    scale = 0.5 / (1.0 - early)
+    k1 = gain(sets["D1"]) * scale * samples
+    k2 = gain(sets["D2"]) * scale * dump_ms * samples
+    integral = np.concatenate(([0.0], np.cumsum(np.tile(table, 2)))) / phases
+    points = np.arange(2 * phases + 1)
+
+    def mean_over(start, stop):
+        offset = math.floor(start)
+        start, stop = start - offset, stop - offset
+        whole = math.floor(stop)
+        total = whole * integral[phases] + np.interp((stop - whole) * phases, points, integral) \
+            - np.interp(start * phases, points, integral)
+        return total / (stop - start)
+
+    dump_s = dump_ms / 1000.0
+    for doppler in (float(value) for value in args.dopplers.split(",")):
+        # edges slide by the code Doppler, D / 1540 chip/s on both bands, 16 samples a chip
+        slide = abs(doppler) / L1_CYCLES_PER_CHIP * 16.0 * dump_s
+        # edges that do not move hold the loop at the bias of any phase
+        worst = np.max(np.abs(table)) if slide == 0.0 else 0.0
+        for start in ((0.0, 0.33, 0.61) if slide > 0.0 else ()):
+            error = integrator = previous = 0.0
+            for dump in range(int(6.0 / dump_s)):
+                first = start + slide * dump
+                bias = mean_over(first, first + slide) if slide > 0.0 \
+                    else table[int(first * phases) % phases]
+                step = -(error + 0.5 * previous - bias)
+                integrator += k2 * step
+                previous = integrator + k1 * step
+                error += previous
+                if dump * dump_s >= 2.0:
+                    worst = max(worst, abs(error))
+        print(f"EDGE doppler {doppler:g} Hz: K1 {k1:.4f}, K2 {k2:.6f} per dump, worst code "
+              f"error {worst:.6f} chip")
+
+
 def cn0_runs(args):
     correlation = shaped_correlation(args.prn)
     snr_factor = quantizer_gain()
@@ -916,6 +1024,17 @@ def main():
     parser.add_argument("--gains", default=L2_DEFAULT, help="L2 gains as name:value:shift")
     parser.add_argument("--l1-code", default="D1:512:10,D2:256:14",
                         help="L1 code gains of both sets as name:value:shift")
+    parser.add_argument("--l1-track-code", default="",
+                        help="L1 code gains of the tracking set alone, over --l1-code")
+    parser.add_argument("--l2-track", default="",
+                        help="L2 gains of the tracking set alone, over --gains")
+    parser.add_argument("--edge-bias", action="store_true",
+                        help="code error against the sub-sample phase of the chip edges, and the "
+                        "tracking code loop's worst error at each of --dopplers")
+    parser.add_argument("--edge-band", type=int, default=1, choices=(1, 2))
+    parser.add_argument("--noise-sigma", type=float, default=0.0,
+                        help="with --edge-bias, Gaussian noise in levels, amplitude from --cn0")
+    parser.add_argument("--dopplers", default="0,50,100,150,200,300,405,700,1032,2257,4000")
     parser.add_argument("--doppler", type=float, default=0.0)
     parser.add_argument("--rate", type=float, default=5.0)
     parser.add_argument("--iono", type=float, default=0.2)
@@ -976,6 +1095,9 @@ def main():
         return
     if args.cn0_run:
         cn0_runs(args)
+        return
+    if args.edge_bias:
+        edge_bias(args)
         return
 
     params = {"doppler": args.doppler, "rate": args.rate, "l1_code": 0.0, "l2_code": 0.0,

@@ -81,6 +81,21 @@
   endfunction
 
   // loop and lock programming
+
+  // +name=d1:shift:d2:shift writes the code gains D1 and D2 of one set
+  task automatic track_code_gains(string name, int set);
+    /*verilator no_inline_task*/
+    string text;
+    int    gains[4];
+    if (!$value$plusargs({name, "=%s"}, text)) return;
+    if ($sscanf(text, "%d:%d:%d:%d", gains[0], gains[1], gains[2], gains[3]) != 4) begin
+      note_error($sformatf("+%s=%s is not d1:shift:d2:shift", name, text));
+      return;
+    end
+    write_gain(set, hwk_model_be_pkg::GainD1, gains[0], gains[1]);
+    write_gain(set, hwk_model_be_pkg::GainD2, gains[2], gains[3]);
+  endtask
+
   task automatic write_gain(int set, hwk_model_be_pkg::gain_e which, int value, int shift);
     /*verilator no_inline_task*/
     logic [31:0] word;
@@ -96,8 +111,9 @@
   // frequency error per dump. The FLL also sees the proportional PLL step, so C2 carries 0.0485
   // to leave 0.011 net. Both sets use a critically damped carrier-aided DLL (K1 0.125 and K2
   // 0.0039 per ms), because a weaker code integrator holds its pull-in charge as a code bias.
-  // A run can replace the code gains with +l1_d1 and +l1_d2 (shifts 10 and 14), and the
-  // pull-in FLL with +l1_f2 (shift 10).
+  // A run can replace the code gains with +l1_d1 and +l1_d2 (shifts 10 and 14), the tracking
+  // set's alone with +l1_track_code=d1:shift:d2:shift, and the pull-in FLL with +l1_f2 (shift
+  // 10).
   task automatic program_loops(int cn0_window, int pll_on, int bs_min, int bs_margin,
                                int bs_length);
     /*verilator no_inline_task*/
@@ -124,6 +140,7 @@
       write_gain(set, hwk_model_be_pkg::GainD1, code_k1, 10);
       write_gain(set, hwk_model_be_pkg::GainD2, code_k2, 14);
     end
+    track_code_gains("l1_track_code", 1);
 
     expect_write(RegLockPllCount, (32'd10 << 8) | 32'(pll_on), RespOkay, "LOCK_PLL_COUNT");
     be_cfg.pll_on  = pll_on;
@@ -411,7 +428,8 @@
 
   // The L2 sets are the same second-order PLL and carrier-aided DLL in both lock states, scaled
   // for 20 ms dumps (K1 0.3 and K2 0.03 per dump for the carrier, 0.25 and 0.016 for the code).
-  // A run can replace the gains with +l2_c1, +l2_c2, +l2_d1 and +l2_d2 (shifts 13, 20, 13, 20).
+  // A run can replace the gains with +l2_c1, +l2_c2, +l2_d1 and +l2_d2 (shifts 13, 20, 13, 20),
+  // and the code gains of the tracking set 3 alone with +l2_track_code=d1:shift:d2:shift.
   task automatic program_l2_loops(int code_gain = 410, int code_k2 = 168);
     /*verilator no_inline_task*/
     int carrier_k1;
@@ -434,6 +452,7 @@
       write_gain(set, hwk_model_be_pkg::GainD1, code_gain, 13);
       write_gain(set, hwk_model_be_pkg::GainD2, code_k2, 20);
     end
+    track_code_gains("l2_track_code", 3);
   endtask
 
   // The CM pull-in set 2 adds an FLL that removes half of the frequency error per dump, and

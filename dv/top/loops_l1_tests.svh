@@ -1,4 +1,5 @@
-  // carrier and code error in steady state, against the acceptance figures
+  // carrier and code error in steady state, against the acceptance figures; +doppler fixes
+  // the Doppler in Hz
   task automatic test_steady();
     real    rate;
     int     settle_ms;
@@ -26,6 +27,7 @@
     if (!$value$plusargs("measure_ms=%d", measure_ms)) measure_ms = 100;
     u_rf.set_ratio(4.0);
     sat = new_sat(85.0);
+    void'($value$plusargs("doppler=%f", sat.doppler_hz));
     sat.doppler_rate_hz_s = rng.chance(50) ? rate : -rate;
     gen.noise_sigma = 1.0;
     gen.add(sat);

@@ -230,6 +230,8 @@
 
   // Dual-frequency run with noise off: L1 and aided CM from one satellite with delay, Doppler,
   // Doppler rate and an ionospheric term that delays the code and advances the carrier.
+  // +doppler fixes the L1 Doppler in Hz, and +start_hz and +start_code the carrier and code
+  // errors at the installs (5 Hz on L1 and 0.05 chip on both by default).
   task automatic test_tec();
     real    rate;
     real    iono;
@@ -237,6 +239,8 @@
     int     settle_dumps;
     int     measure_dumps;
     int     iq_shift;
+    real    start_hz;
+    real    start_code;
     longint first;
     longint last;
     real    carrier_rms[2];
@@ -259,9 +263,12 @@
     if (!$value$plusargs("settle_dumps=%d", settle_dumps)) settle_dumps = 15;
     if (!$value$plusargs("measure_dumps=%d", measure_dumps)) measure_dumps = 10;
     if (!$value$plusargs("iq_shift=%d", iq_shift)) iq_shift = 13;
+    if (!$value$plusargs("start_hz=%f", start_hz)) start_hz = 5.0;
+    if (!$value$plusargs("start_code=%f", start_code)) start_code = 0.05;
     u_rf.set_ratio(4.0);
     gen.noise_off = 1'b1;
     sat = new_sat(85.0);
+    void'($value$plusargs("doppler=%f", sat.doppler_hz));
     sat.doppler_rate_hz_s = rng.chance(50) ? rate : -rate;
     sat.iono_chips = iono;
     sat.iono_rate_chips_s = iono_rate;
@@ -280,7 +287,7 @@
     expect_write(RegLockIqShift, 32'(iq_shift), RespOkay, "LOCK_IQ_SHIFT");
     be_cfg.iq_shift = iq_shift;
 
-    start_tracking(5.0, 0.05);
+    start_tracking(start_hz, start_code);
     $display("truth: doppler %0.6f Hz, rate %0.3f Hz/s, L1 code %0.6f chip, L1 carrier %0.6f",
              sat.doppler_hz, sat.doppler_rate_hz_s, sat.code_phase_chips,
              sat.carrier_phase_cycles);
@@ -296,7 +303,7 @@
         return;
       end
       current_round(round);
-      start_l2(track_cfg.chan + NumL1Channels, round + 4, ModeCm, 1'b1, 0.0, 0.05);
+      start_l2(track_cfg.chan + NumL1Channels, round + 4, ModeCm, 1'b1, 0.0, start_code);
     end
     first = 256 * (longint'(l2_cfg.start_block) + 64 * 20 * settle_dumps);
     last = first + 256 * 64 * 20 * measure_dumps;
