@@ -905,15 +905,54 @@ the model's distribution and not a margin.
 Dual-frequency runs
 ~~~~~~~~~~~~~~~~~~~
 
-The noise-free dual-frequency runs meet every target only with a slower L1
-code loop than the other L1 runs use (``loops_l2/tec_l1_code_s16``, K1 0.031
-and K2 0.00049 per 1 ms dump, with the CM arms at 0.125 chip). With the
-default L1 code loop (K1 0.125) the L1 code error reaches 0.0027 chip (0.0012
-rms) in ``tec_gains_s16`` and ``tec_narrow_s16``. Without noise the
-generator's 4-bit samples of the clean signal carry a quantization error that
-changes the early and late sums from dump to dump, and the faster loop passes
-it. The double-precision loop model (``dv/env/hwk_loop_float.py --sampled
---quantized``) reproduces it (0.0023 chip worst) and chose the slower loop.
+With the noise off, the dual-frequency code figures depend on the L1
+Doppler. At the nominal code rate a chip is exactly 16 samples, so every
+chip edge of a dump falls at the same phase within a sample, and the
+generator's 4-bit samples of an edge's ramp, which no noise dithers, move
+the zero of the early-minus-late discriminator with that phase: by up to
+0.0085 chip on C/A (arms at 0.5 chip) and 0.0072 chip on CM (arms at 0.125
+chip) in the loop model (``dv/env/hwk_loop_float.py --edge-bias``, which no
+make target runs). The code Doppler slides the edges across the samples,
+one sample in 96.25/|D| s for an L1 Doppler D, and a code loop averages the
+error only where that slide is fast compared with the loop. The settings of
+``loops_l2/tec_l1_code_s16`` (L1 K1 0.031 per 1 ms dump in both sets, CM K1
+0.40 per 20 ms dump in both) met the targets at the L1 Doppler of seed 16
+(1675 Hz) and miss at 405 Hz: ``tec_l1_code_dop405_s16`` gives 0.0040 chip
+on L1 and 0.0039 chip on CM, worst epochs, every record bit exact (3,176
+CPU-s).
+
+The host settings narrow the tracking sets' code loops to a natural
+frequency of 2.8 rad/s (L1 K1 0.0039 per 1 ms dump, CM K1 0.078 per 20 ms
+dump, damping 0.71), and give the pull-in sets code loops that settle before
+``LockPll`` without leaving a charge in the code integrator (test plan,
+"Sub-sample phase of the chip edges"). In the RTL with these sets,
+``tec_track_s16`` (1675 Hz), ``tec_track_dop405_s16`` and
+``tec_track_dop1032_s16`` meet every target (L1 code 0.00073, 0.00079 and
+0.00070 chip, CM code 0.00022, 0.00045 and 0.00042 chip, worst epochs), and
+``tec_track_dop200_s16`` meets them at 200 Hz over a 50-dump window (0.0012
+chip on L1, 0.0014 chip on CM), every record bit exact. In the loop model
+the L1 code error is 0.0019 chip at 200 Hz and below 0.0014 chip from 300 to
+4000 Hz. Below about 200 Hz the target is missed: the model gives 0.0024
+chip at 150 Hz, 0.0034 chip at 100 Hz and 0.0058 chip at 50 Hz on L1,
+``tec_track_dop100_s16`` gives 0.0030 chip on L1 and 0.0033 chip on CM at
+100 Hz (every record bit exact), and at zero Doppler, where the edges do not
+move, the loop holds the error of whatever phase they sit at, up to 0.0085
+chip. A narrower loop lowers the Doppler below which the target is missed
+and settles more slowly, and no code loop averages edges that do not move,
+so this miss is listed in the README's known issues. With the noise of the
+L1 steady-state runs (85 dB-Hz, sigma of 1 level) the sub-sample error is
+smooth and at most 0.0013 chip (``--edge-bias --noise-sigma 1 --cn0 85``),
+which the default L1 code loop keeps below 0.0014 chip at every Doppler of
+the model, and ``loops_l1/steady_dop405_s4`` measures 0.0010 chip rms at 405
+Hz.
+
+The narrow loops need about 1.3 s in ``LockPll`` to absorb the start errors
+and the code-carrier divergence rate (about 2.5 s with the fast ionospheric
+term), so their runs take the window after 75 L2 dumps (125 with the fast
+term) and cost 5,800 to 9,700 CPU-s each. With the fast ionospheric term
+``tec_iono_fast_track_s16`` meets every target: L1 code 0.0015 chip and CM
+code 0.00062 chip worst, divergence residual 0.00028 chip against an
+injected change of 0.0259 chip, every record bit exact.
 
 With the CM arms at 0.5 chip, the CL chips that the CM slot's early and late
 arms take beside each CM chip move the CM code by 0.0039 chip rms from dump to
@@ -1896,6 +1935,23 @@ L2 code gains are in composite chips. F3 is 0x00000000 in every set.
      - 0x00000000
      - 0x000D03D7 at 0.5 chip, 0x000D0624 at 0.2 chip, K1 0.599
      - 0x00000000
+   * - L1 narrow code
+     - 0 and 1
+     - unchanged
+     - unchanged
+     - unchanged
+     - unchanged
+     - set 0 0x000A0200, K1 0.125, and set 1 0x000C0040, K1 0.0039, at
+       0.5 chip
+     - set 0 0x00000000, and set 1 0x00160080, K2 7.6e-6
+   * - L2 narrow code
+     - 2 and 3
+     - as L2 wide
+     - as L2 wide
+     - 0x00000000
+     - 0x00000000
+     - set 2 as L2 narrow arms, set 3 0x000D00E0, K1 0.078 at 0.125 chip
+     - set 2 as L2 narrow arms, set 3 0x00140037, K2 0.0030
    * - L1 narrow FLL
      - 0
      - unchanged
@@ -1921,10 +1977,10 @@ L2 code gains are in composite chips. F3 is 0x00000000 in every set.
      - as L2 standard
      - as L2 standard
 
-The L1 slow code set keeps the carrier gains of the L1 pull-in and tracking
-sets and replaces their code gains. The L1 narrow FLL replaces only F2 of
-the L1 pull-in set. The CL sets serve channels staged with ``coef_set`` 2,
-so they stand beside sets 2 and 3 of the CM channels.
+The L1 slow code and L1 narrow code sets keep the carrier gains of the L1
+pull-in and tracking sets and replace their code gains. The L1 narrow FLL
+replaces only F2 of the L1 pull-in set. The CL sets serve channels staged
+with ``coef_set`` 2, so they stand beside sets 2 and 3 of the CM channels.
 
 Tracking runs
 ~~~~~~~~~~~~~
@@ -1941,7 +1997,7 @@ and code phase against the signal.
      - Channels
      - Lock and handover registers
    * - ``loops_l1/steady_rate5_s4``, ``steady_rate0_s5``,
-       ``code_bias_low_s6``, ``code_bias_high_s6``
+       ``steady_dop405_s4``, ``code_bias_low_s6``, ``code_bias_high_s6``
      - L1 pull-in, L1 tracking
      - One C/A channel, ``STG_SPACING`` 0x04000200, started 100 Hz and
        0.2 chip off (50 Hz and 0.1 chip in the code bias runs)
@@ -2015,6 +2071,16 @@ and code phase against the signal.
    * - ``loops_l2/tec_iono_fast_dll_s16``
      - L1 slow code, L2 slow code
      - As ``tec_narrow_s16``
+     - As ``tec_s16``
+   * - ``loops_l2/tec_track_s16``, ``tec_track_dop*_s16``,
+       ``tec_iono_fast_track_s16``
+     - L1 narrow code, L2 narrow code
+     - As ``tec_narrow_s16``, at the L1 Doppler of the run name where it
+       names one
+     - As ``tec_s16``
+   * - ``loops_l2/tec_l1_code_dop405_s16``
+     - L1 slow code, L2 narrow arms
+     - As ``tec_narrow_s16``, at an L1 Doppler of 405 Hz
      - As ``tec_s16``
    * - ``loops_l2/scint_cl_s19``, ``scint_cm_slip3_s19``, ``scint_cm_s19``
      - L1 pull-in, L1 tracking, L2 wide. After the L2 commit, set 0 is
@@ -2359,7 +2425,9 @@ Test cost
 A top-level L2 run needs about 3 s of CPU per millisecond of signal, so the
 L2 acceptance runs take 12 to 56 CPU-minutes each (12 for a CM pull-in run
 of four pairs, 17 to 18 for a CL pull-in run of 14 dumps), except the
-aiding switch run (190 CPU-s). The only L2 run in CI is the CM pull-in from
+aiding switch run (190 CPU-s) and the dual-frequency runs with the narrow
+code sets, which need 1.7 to 2.7 s of L2 signal and took 97 to 161
+CPU-minutes each, so their lines set a run limit of 14,400 s. The only L2 run in CI is the CM pull-in from
 one hard phase (``loops/l2_pull_in_hard_s21``), which took 276 and 292 CPU-s
 in two runs, and 318 and 294 CPU-s on the RTL of commit 1c48da6.
 Its limit of 10 dumps is 200 ms of L2 signal, so no shorter run checks it,

@@ -1705,17 +1705,17 @@ because the signal carries no data bits and bit sync is never declared. It
 reaches ``LockPll`` within its first 20 dumps and holds it, so in the
 measurement window its dumps use coefficient set 1. That is the third-order
 PLL (C1 492, C2 315 and C3 268 with shifts 10, 14 and 20) and the
-carrier-aided DLL with D1 512 (shift 10) and D2 256 (shift 14), which at
-the 0.5 chip arm spacing are K1 0.125 and K2 0.0039 per dump. The aided CM
+carrier-aided DLL with D1 512 (shift 10) and D2 256 (shift 14), which at the
+0.5 chip arm spacing are K1 0.125 and K2 0.0039 per dump. The aided CM
 channel integrates 20 ms. Its sets 2 (``LockNone`` and ``LockFll``) and 3
 (``LockPll``) hold the same gains, so its lock state does not change its
-loops. It runs a second-order PLL on top of the 60/77 aiding and a
-second-order carrier-aided DLL. The runs write ``LOCK_IQ_SHIFT`` = 13,
-which keeps the noise-free 20 ms CM prompt (largest 1.09 x 10^8, 13,335
-after the shift) inside 16 bits with a factor of two to spare. At the reset
-shift of 8 the CM channel never gained code lock and stayed in
-``LockNone``, and the L1 C/N0 read 256 dB-Hz at times. With the shift of 13
-every L1 and CM dump of the window is in ``LockPll``.
+loops, except in the ``tec_track`` runs below. It runs a second-order PLL on
+top of the 60/77 aiding and a second-order carrier-aided DLL. The runs write
+``LOCK_IQ_SHIFT`` = 13, which keeps the noise-free 20 ms CM prompt (largest
+1.09 x 10^8, 13,335 after the shift) inside 16 bits with a factor of two to
+spare. At the reset shift of 8 the CM channel never gained code lock and
+stayed in ``LockNone``, and the L1 C/N0 read 256 dB-Hz at times. With the
+shift of 13 every L1 and CM dump of the window is in ``LockPll``.
 
 Carrier aiding gives each code loop the carrier's Doppler, in which the
 ionospheric term is an advance, while the code is delayed by the same term.
@@ -1944,7 +1944,183 @@ from the run's log, for example::
 
 It takes about two CPU-minutes with ``--sampled`` and seconds without.
 ``--no-cross`` gives the ideal triangle on the CM slot, ``--l1-code``
-replaces the L1 code gains, and ``--trace`` prints every epoch and L2 dump.
+replaces the L1 code gains, ``--l1-track-code`` and ``--l2-track`` replace
+the gains of the tracking sets 1 and 3 alone, ``--doppler`` sets the L1
+Doppler of the default truth, and ``--trace`` prints every epoch and L2
+dump.
+
+Sub-sample phase of the chip edges
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the nominal code rate a chip is exactly 16 samples, so every chip edge of
+a dump falls at the same phase within a sample. With the noise off, the
+4-bit samples of an edge's ramp are not dithered by noise, and the zero of
+the early-minus-late discriminator depends on that phase.
+``hwk_loop_float.py --edge-bias`` sums the arms over 64 sub-sample phases
+(each the mean of four carrier phases) and gives the code error at the zero:
+up to 0.0085 chip on C/A (PRN 13, arms at 0.5 chip) and 0.0072 chip on CM
+(arms at 0.125 chip), as a sawtooth with three teeth a sample. With the
+noise of the L1 steady-state runs (85 dB-Hz, sigma 1 level,
+``--noise-sigma 1 --cn0 85``) the C/A error is at most 0.0013 chip and
+smooth. The code Doppler slides the edges across the samples by one
+sample in 96.25/|D| s for an L1 Doppler D, on both bands. A code loop
+averages the error only where that slide is fast compared with the loop,
+and no loop averages it at zero Doppler, where the edges do not move.
+``--edge-bias`` also drives a linear model of the tracking set's code loop
+with the error at each Doppler of ``--dopplers``.
+
+The ``tec_track`` runs use tracking sets with narrow code loops, chosen
+with the model: the L1 tracking set 1 has D1 64 (shift 12) and D2 128
+(shift 22), K1 0.0039 and K2 7.6e-6 per 1 ms dump, and the CM tracking set 3
+has D1 224 (shift 13) and D2 55 (shift 20), K1 0.078 and K2 0.0030 per
+20 ms dump at 0.125 chip. Both have a natural frequency of 2.8 rad/s and a
+damping of 0.71. The L1 pull-in set 0 has the first-order DLL of D1 512
+(K1 0.125) and D2 0, so that it leaves no charge in the code integrator
+when the channel enters ``LockPll`` after about 20 ms, and the CM pull-in
+set 2 keeps the code gains of ``tec_narrow_s16``, which settle within the
+19 dumps before ``LockPll``. The narrow loops then absorb the
+code-carrier divergence rate and the start errors in about 1.3 s (about
+2.5 s with the fast ionospheric term), so the window starts after 75 L2
+dumps (125 with the fast term). The runs pass
+``+l1_d2=0 +l1_track_code=64:12:128:22 +l2_track_code=224:13:55:20`` with
+the CM settings of ``tec_narrow_s16``, and ``+doppler`` fixes the L1 Doppler.
+
+The model in ``tec`` mode (``--sampled --quantized --quantized-l2``, PRN
+1, 5 Hz/s, 0.01 chip/s of ionospheric rate, window from the 75th to the
+125th L2 dump) gives these worst epochs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - L1 Doppler (Hz)
+     - 0
+     - 50
+     - 100
+     - 150
+     - 200
+     - 300
+     - 405
+     - 700
+     - 1032
+     - 2257
+     - 4000
+   * - L1 code (chip)
+     - 0.0037
+     - 0.0058
+     - 0.0034
+     - 0.0024
+     - 0.0019
+     - 0.0013
+     - 0.0010
+     - 0.00072
+     - 0.00058
+     - 0.00038
+     - 0.00040
+   * - CM code (chip)
+     - 0.0035
+     - 0.0016
+     - 0.0022
+     - 0.0014
+     - 0.00093
+     - 0.0012
+     - 0.00072
+     - 0.00050
+     - 0.00040
+     - 0.00040
+     - 0.00030
+
+At -405 and -1032 Hz it gives 0.00071 and 0.00046 chip on L1 and 0.00046
+and 0.00034 chip on CM. With the fast ionospheric term and the window from
+the 125th to the 150th dump it gives 0.0013 and 0.00073 chip on L1 and
+0.0016 and 0.00030 chip on CM at 405 and 1032 Hz. The settings of
+``tec_l1_code_s16`` (L1 K1 0.031 in both sets, CM K1 0.40 in both) give
+0.0055 chip on L1 and 0.0032 chip on CM at 405 Hz and 0.0026 and 0.0016
+chip at 1032 Hz (window from the 20th to the 45th dump). The row is
+reproduced with, for example::
+
+    python3 dv/env/hwk_loop_float.py --doppler 405 --settle-dumps 75 --measure-dumps 50 \
+        --gains C1:900:13,C2:1500:20,C3:0:0,D1:1148:13,D2:1469:20 --l2-early 0.125 \
+        --l1-code D1:512:10,D2:0:0 --l1-track-code D1:64:12,D2:128:22 \
+        --l2-track D1:224:13,D2:55:20 --sampled --quantized --quantized-l2
+
+The RTL runs, on commit 635a0c9, draw PRN 24, CM and CL codes and a
+Doppler rate of -5 Hz/s from seed 16. Every dump, latch and record matched
+the model bit for bit in each of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - L1 Doppler (Hz)
+     - Window (L2 dumps)
+     - L1 code (chip, worst and rms)
+     - CM code (chip, worst and rms)
+     - Carriers (cycle, worst L1 and CM)
+     - Result
+     - CPU-s
+   * - ``tec_track_s16``
+     - 1675
+     - 75 to 85
+     - 0.00073, 0.00062
+     - 0.00022, 0.00015
+     - 0.000045, 0.00016
+     - passes
+     - 5,792
+   * - ``tec_track_dop405_s16``
+     - 405
+     - 75 to 100
+     - 0.00079, 0.00034
+     - 0.00045, 0.00022
+     - 0.000050, 0.000086
+     - passes
+     - 7,030
+   * - ``tec_track_dop1032_s16``
+     - 1032
+     - 75 to 100
+     - 0.00070, 0.00035
+     - 0.00042, 0.00016
+     - 0.000041, 0.00015
+     - passes
+     - 6,931
+   * - ``tec_track_dop200_s16``
+     - 200
+     - 75 to 125
+     - 0.0012, 0.00041
+     - 0.0014, 0.00040
+     - 0.000033, 0.000082
+     - passes
+     - 8,944
+   * - ``tec_track_dop100_s16``
+     - 100
+     - 75 to 125
+     - 0.0030, 0.00096
+     - 0.0033, 0.0012
+     - 0.000033, 0.000086
+     - fails (known)
+     - 8,762
+   * - ``tec_iono_fast_track_s16``
+     - 1675
+     - 125 to 135
+     - 0.0015, 0.0012
+     - 0.00062, 0.00049
+     - 0.000031, 0.000024
+     - passes
+     - 9,672
+   * - ``tec_l1_code_dop405_s16``
+     - 405
+     - 20 to 45
+     - 0.0040, 0.0014
+     - 0.0039, 0.0015
+     - 0.00011, 0.00013
+     - fails (known)
+     - 3,176
+
+The last run has the settings of ``tec_l1_code_s16``, which met the targets
+at 1675 Hz. The divergence residual is 0.00033, 0.00051, 0.00051 and 0.0017
+chip worst in the four runs that pass at the slow ionospheric rate, and
+0.00028 chip in ``tec_iono_fast_track_s16`` against an injected change of
+0.0259 chip. Its L1 code error is mostly a steady 0.0012 chip that the code
+integrator is still taking from the fast divergence rate.
 
 L2 code bias runs
 -----------------

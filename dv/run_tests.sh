@@ -46,6 +46,11 @@ run_one() {
   set -- $line
   bench=$1; name=$2; shift 2
   log="$BUILD/tests/$bench/$name.log"
+  # a line may set its own limit in seconds with +run_timeout=N
+  limit=$RUN_TIMEOUT
+  for arg in "$@"; do
+    case $arg in +run_timeout=*) limit=${arg#+run_timeout=} ;; esac
+  done
   # a binary left by an earlier or orphaned build must not stand in for a failed one
   if grep -qx "build failed: $bench" "$BUILD/build_failures.txt"; then
     echo "FAIL $bench/$name (build failed)"; return
@@ -57,7 +62,7 @@ run_one() {
   # Each run gets its own session, because the kernel's autogroup scheduling otherwise gives all
   # runs of the suite one CPU share between them when other sessions load the machine. The log is
   # line-buffered, so that a run stopped by the time limit leaves its log up to that point.
-  { time timeout "$RUN_TIMEOUT" setsid -w stdbuf -oL "$BUILD/tests/$bench/sim" \
+  { time timeout "$limit" setsid -w stdbuf -oL "$BUILD/tests/$bench/sim" \
       +verilator+rand+reset+2 \
       +verilator+coverage+file+"$COV/$bench.$name.dat" "$@" > "$log" 2>&1; } 2> "$log.time"
   rc=$?

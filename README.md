@@ -128,6 +128,7 @@ acceptance run writes.
 | Steady-state carrier phase error, noise-free (85 dB-Hz), 5 Hz/s Doppler rate | 0.001 cycle | 0.000091 cycle rms, 0.000086 cycle mean, from commit 7da96c1 (not repeated) | `make accept`, `loops_l1/steady_rate5_s4` |
 | Steady-state code error, same run | 0.002 chip | 0.00067 chip rms, from commit 7da96c1 (not repeated) | `make accept`, `loops_l1/steady_rate5_s4` |
 | Steady-state errors at zero Doppler rate | 0.001 cycle, 0.002 chip | 0.000081 cycle mean, 0.0011 chip rms, from commit 9d8dd7d (not repeated) | `make accept`, `loops_l1/steady_rate0_s5` |
+| Steady-state errors at 85 dB-Hz, 5 Hz/s, at an L1 Doppler of 405 Hz, 500 ms window | 0.001 cycle, 0.002 chip | 0.000116 cycle rms, 0.0010 chip rms (0.00059 mean), 2,249 CPU-s, on commit 635a0c9 | `make accept`, `loops_l1/steady_dop405_s4` |
 | Code bias across sub-sample delays, zero code Doppler, 1/16-sample steps | 0.002 chip | 0.0013 chip worst, from commit 7da96c1 (not repeated) | `make accept`, `loops_l1/code_bias_low_s6`, `loops_l1/code_bias_high_s6` |
 | C/N0 error, whole tracking chain, at 35 dB-Hz, with the narrow pull-in FLL and slow code loop of the host settings below | 1 dB | 0.41 dB (34.59 dB-Hz, channel in FLL as the indicator gives at 35 dB-Hz on 1 ms dumps), every record bit exact, on commit 5d48d22 with the RTL of commit 765ae82 (1.38 dB with the earlier settings on commit 1c48da6) | `make accept`, `loops_l1/cn0_35_s7` |
 | Same, at 40, 45 and 50 dB-Hz | 1 dB | 0.70 dB at 40 dB-Hz on commit 1c48da6; 0.86 and 0.69 dB at 45 and 50 dB-Hz from commit 9d8dd7d (not repeated) | `make accept`, `loops_l1/cn0_40_s8` to `loops_l1/cn0_50_s10` |
@@ -152,7 +153,13 @@ acceptance run writes.
 | Same, carrier error -2 Hz, phases 0, 1/8, 1/4 and 3/8 cycle | PLL by dump 10 | PLL from dumps 7, 7, 8 and 8, 1,798 CPU-s (8, 8, 9 and 9 on commit 1c48da6) | `make accept`, `loops_l2/l2_pull_in_cl_neg2hz_low_s24` |
 | Same, carrier error -2 Hz, phases 9/16, 11/16, 13/16 and 15/16 cycle | PLL by dump 10 | PLL from dumps 9, 8, 8 and 7, 1,908 CPU-s (12, 11, 9 and 7 on commit 1c48da6) | `make accept`, `loops_l2/l2_pull_in_cl_neg2hz_high_s24` |
 | L2 carrier rate step where aiding turns off and on again (DR7), from the carrier phase of the blocks either side | 0.01 Hz | -0.0021 Hz off, +0.0015 Hz on, every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/l2_aid_switch_s13` |
-| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00015 worst), 0.00056 chip rms (0.0010 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
+| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, host settings below (narrow tracking code loops), L1 Doppler of seed 16 (1675 Hz), window after 75 L2 dumps | 0.001 cycle, 0.002 chip | L1 0.000045 cycle and 0.00073 chip, CM 0.00016 cycle and 0.00022 chip, worst epochs (rms 0.000024, 0.00062, 0.000083, 0.00015), divergence residual 0.00033 chip worst against an injected change of 0.0026 chip, every record bit exact, 5,792 CPU-s, on commit 635a0c9 | `make accept`, `loops_l2/tec_track_s16` |
+| Same at an L1 Doppler of 405 Hz and of 1032 Hz, 25-dump window | 0.001 cycle, 0.002 chip | L1 code 0.00079 and 0.00070 chip, CM code 0.00045 and 0.00042 chip, carriers below 0.00015 cycle, worst epochs, every record bit exact, on commit 635a0c9 | `make accept`, `loops_l2/tec_track_dop405_s16`, `tec_track_dop1032_s16` |
+| Same at an L1 Doppler of 200 Hz, 50-dump window | 0.001 cycle, 0.002 chip | L1 code 0.0012 chip and CM code 0.0014 chip worst (0.00041 and 0.00040 rms), carriers below 0.00009 cycle, divergence residual 0.0017 chip worst, every record bit exact, 8,944 CPU-s, on commit 635a0c9 | `make accept`, `loops_l2/tec_track_dop200_s16` |
+| Same at an L1 Doppler of 100 Hz, 50-dump window | 0.001 cycle, 0.002 chip | missed: L1 code 0.0030 chip and CM code 0.0033 chip worst (0.00096 and 0.0012 rms), carriers below 0.00009 cycle, every record bit exact, 8,762 CPU-s, on commit 635a0c9 | `make accept`, `loops_l2/tec_track_dop100_s16` |
+| Same settings, fast ionospheric term (injected divergence change 0.0259 chip over the window), window after 125 L2 dumps | 0.001 cycle, 0.002 chip | L1 0.000031 cycle and 0.0015 chip, CM 0.000024 cycle and 0.00062 chip, worst epochs (rms 0.000017, 0.0012, 0.000012, 0.00049), divergence residual 0.00028 chip worst, every record bit exact, 9,672 CPU-s, on commit 635a0c9 | `make accept`, `loops_l2/tec_iono_fast_track_s16` |
+| Noise-free dual-frequency run with the earlier settings (L1 code loop K1 0.031 per ms in both sets, CM K1 0.40 per dump in both) at an L1 Doppler of 405 Hz, window after 20 L2 dumps | 0.001 cycle, 0.002 chip | missed: L1 code 0.0040 chip and CM code 0.0039 chip worst (0.0014 and 0.0015 rms), carriers below 0.00014 cycle, every record bit exact, on commit 635a0c9 | `make accept`, `loops_l2/tec_l1_code_dop405_s16` |
+| Noise-free dual-frequency run, 5 Hz/s, ionospheric term, L1 code loop K1 0.031 per ms, L1 Doppler of seed 16 (1675 Hz) | 0.001 cycle, 0.002 chip | 0.000068 cycle rms (0.00015 worst), 0.00056 chip rms (0.0010 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Same run, aided CM with arms at 0.125 chip | 0.001 cycle, 0.002 chip | 0.000063 cycle rms (0.00013 worst), 0.00081 chip rms (0.0017 worst), on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Same run, recovered L1-L2 code-carrier divergence against the injected term | | residual 0.0011 chip rms (0.0016 worst), injected change 0.0026 chip over the window, all records bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_l1_code_s16` |
 | Noise-free dual-frequency run, 5 Hz/s, fast ionospheric term (injected divergence change 0.0259 chip over the window), settings of `tec_l1_code_s16` | 0.001 cycle, 0.002 chip | missed: CM code 0.002114 chip worst (0.00095 rms), L1 carrier 0.000026 cycle, L1 code 0.00096 chip and CM carrier 0.000062 cycle worst, every record bit exact, on commit 1c48da6 | `make accept`, `loops_l2/tec_iono_fast_s16` |
@@ -245,8 +252,7 @@ register words. A register not named keeps its reset value, so
 | L1 steady-state carrier and code errors, L1 code bias | L1 pull-in (set 0), L1 tracking (set 1) | 0x04000200 (0.5 chip) | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 4 | `loops_l1/steady_*`, `code_bias_*` |
 | C/N0 error, whole tracking chain, 40 to 50 dB-Hz | as above | 0x04000200 | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 6 | `loops_l1/cn0_40_s8` to `cn0_50_s10` |
 | C/N0 error at 35 dB-Hz | L1 pull-in with the L1 narrow FLL (set 0), L1 tracking (set 1), both with L1 slow code | 0x04000200 | reset | reset | `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 6 | `loops_l1/cn0_35_s7` |
-| Dual-frequency carrier and code errors with the ionospheric term | L1 slow code (sets 0 and 1), L2 narrow arms (sets 2 and 3) | C/A 0x04000200, CM 0x04000080 (0.125 chip) | reset | reset | `LOCK_IQ_SHIFT` 13, `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 4 | `loops_l2/tec_l1_code_s16` |
-| Same with the fast ionospheric term | L1 slow code, L2 slow code (sets 2 and 3) | as above | reset | reset | as above | `loops_l2/tec_iono_fast_dll_s16` |
+| Dual-frequency carrier and code errors with the ionospheric term and with the fast ionospheric term | L1 narrow code (sets 0 and 1), L2 narrow code (sets 2 and 3) | C/A 0x04000200, CM 0x04000080 (0.125 chip) | reset | reset | `LOCK_IQ_SHIFT` 13, `LOCK_PLL_COUNT` 0x0A08, `LOCK_CN0_WIN` 4 | `loops_l2/tec_track_s16`, `tec_track_dop*_s16`, `tec_iono_fast_track_s16` |
 | CL jitter, no slip in a 15 dB fade, slip flag on a step past capture | L1 pull-in and tracking, then L1 tracking in set 0 once L2 is committed, L2 wide (sets 2 and 3) | 0x04000200 | 0x4000 (1/4 cycle) | 2 | `LOCK_CODE_THR` 0x15001800, `LOCK_PLL_COUNT` 0x0A04, `LOCK_CN0_WIN` 2 | `loops_l2/scint_cl_s19` |
 | Same on aided CM | as above | 0x04000200 | 0x3000 (3/16 cycle) | 2 | as above | `loops_l2/scint_cm_slip3_s19` |
 | L2 code bias with arms off whole samples | L1 pull-in and tracking, L2 first-order code (sets 2 and 3) | L2 0x02CD00CD (0.2 chip) | reset | reset | `LOCK_IQ_SHIFT` 13, `LOCK_PLL_COUNT` 0x0A04, `LOCK_CN0_WIN` 2 | `loops_l2/l2_code_bias_cm_frac_s17`, `l2_code_bias_cl_frac_s18` |
@@ -256,8 +262,16 @@ At the reset `LOCK_SLIP_THR` of 1/8 cycle a faded CM dump sets the slip
 flag (`loops_l2/scint_cm_s19`), and at the reset `LOCK_CODE_COUNT` of 1 a
 single window that reads low in a fade clears code lock. The default L1 code loop
 (K1 0.125 per ms) and CM arms at 0.5 chip miss the dual-frequency code
-targets (`tec_narrow_s16`, `tec_gains_s16`), and the narrow-arm CM code loop
-misses the fast ionospheric term (`tec_iono_fast_s16`).
+targets (`tec_narrow_s16`, `tec_gains_s16`), the narrow-arm CM code loop
+misses the fast ionospheric term (`tec_iono_fast_s16`), and the L1 slow code
+with the L2 narrow arms in both sets meets the dual-frequency targets at 1675
+Hz (`tec_l1_code_s16`) and misses them at 405 Hz (`tec_l1_code_dop405_s16`).
+The narrow code sets give the tracking sets 1 and 3 code loops of 2.8 rad/s,
+which average the error that the sub-sample phase of the noise-free chip
+edges puts on the discriminator, and give the pull-in sets code loops that
+settle before `LockPll`. The dual-frequency figures hold from about 1.5 s
+after the CM channel's install (2.5 s with the fast ionospheric term) and
+at L1 Dopplers of 200 Hz and more, and are missed below that (Known issues).
 
 The FFT error budget, the arithmetic variants and the reset schedules are
 tabulated in the FFT specification ("Error budget", "Reset schedules").
@@ -1035,7 +1049,34 @@ reported and do not fail `make test`.
   (`tec_iono_fast_dll_s16`, 0.00107 chip on commit 1c48da6). The runs with the default L1
   code loop or CM arms at 0.5 chip miss through input quantization and the
   other slot's chips (`tec_s16`, `tec_long_s16`, `tec_gains_s16`,
-  `tec_narrow_s16`).
+  `tec_narrow_s16`). With the narrow code sets of the present host
+  settings the fast ionospheric run passes (`tec_iono_fast_track_s16`,
+  0.0015 chip on L1 and 0.00062 chip on CM, on commit 635a0c9).
+- Dual-frequency code error at low Doppler: with the generator's noise
+  off, every chip edge of a dump sits at the same phase within a sample,
+  and the 4-bit samples of the edge's ramp move the zero of the
+  early-minus-late discriminator with that phase, by up to 0.0085 chip on
+  C/A and 0.0072 chip on CM in the loop model (`hwk_loop_float.py
+  --edge-bias`, which no make target runs). The narrow tracking code loops
+  of the host settings average it where the code Doppler slides the edges
+  across the samples fast enough. The RTL runs at L1 Dopplers of 200, 405,
+  1032 and 1675 Hz meet the code target, and in the loop model the L1 code
+  error is 0.0019 chip at 200 Hz. Below about 200 Hz the target is missed:
+  `loops_l2/tec_track_dop100_s16` gives 0.0030 chip on L1 and 0.0033 chip
+  on CM at 100 Hz, every record bit exact, the model gives 0.0024 chip at
+  150 Hz, 0.0034 chip at 100 Hz and 0.0058 chip at 50 Hz, and at zero
+  Doppler, where the edges do not move, the loop holds the error of their
+  phase, up to 0.0085 chip. With these settings the figure is missed for
+  as long as a satellite's Doppler stays within about 200 Hz of zero. A
+  narrower loop lowers that Doppler and settles more slowly, and no code
+  loop averages edges that do not move. With noise at 85 dB-Hz the
+  sub-sample error is at most 0.0013 chip in the model, and the L1
+  steady-state runs (noise on) were run at one Doppler each and at 405 Hz
+  (`loops_l1/steady_dop405_s4`, 0.0010 chip rms). The model's Doppler
+  sweep used one C/A PRN and one pair of CM and CL codes, and the RTL runs
+  the PRN and codes of seed 16. The narrow loops settle in about 1.3 s of
+  `LockPll` (2.5 s with the fast ionospheric term), so each of their runs
+  takes 5,800 to 9,700 CPU-s, and each sets its own run limit of 14,400 s.
 - CL code bias with arms at 0.5 chip misses at two of four delays
   (`loops_l2/l2_code_bias_cl_s15`, 0.00239 chip). The whole-sample CM bias
   run (`l2_code_bias_cm_s14`) was not repeated on later settings.
@@ -1111,7 +1152,9 @@ reported and do not fail `make test`.
   back-end model, at every L1 dump that writes the aiding terms.
 - The closed-loop and acquisition CI runs take 65 to 173 CPU-s each, above
   the 60 s guide (`top/host_errors` 85 CPU-s, most of it the 20 ms capture
-  that its acquisition records need), and the L2 acceptance runs 12 to 56 CPU-minutes each.
+  that its acquisition records need), and the L2 acceptance runs 12 to 56
+  CPU-minutes each (97 to 161 for the dual-frequency runs with the narrow
+  code sets).
   The CI row of the CM pull-in (`loops/l2_pull_in_hard_s21`) takes 276 to
   292 CPU-s at two core cycles per sample, because its limit of 10 dumps is
   200 ms of L2 signal.
@@ -1189,7 +1232,7 @@ Python 3 with NumPy, and ccache when it is installed.
 | `make coverage` | merges the coverage files of the last `make test` and checks every unit and the whole RTL against 90% of lines and branches and every cover point of `dv/cov`, with exclusions and shortfalls listed with reasons in `dv/cov/exclusions.txt` and `dv/cov/shortfalls.txt`; it fails on a CI run with no coverage file and on a line it cannot read |
 | `make formal` | the SymbiYosys proofs in `dv/formal/proofs.list`; an undecided or timed-out proof fails |
 | `make mutants` | applies the mutation table's rows of the units listed in `dv/mutants/units.txt` to copies of `rtl/` and runs the named test |
-| `make accept` | the long runs in `dv/tests/accept/*.list`, each stopped after 7,200 s, or only those whose `bench/name` matches the extended regex `RUNS` |
+| `make accept` | the long runs in `dv/tests/accept/*.list`, each stopped after 7,200 s unless its line sets `+run_timeout`, or only those whose `bench/name` matches the extended regex `RUNS` |
 | `make tb TB=name` | builds one bench |
 | `make synth` | synthesizes `hwk_top`, or a unit or part with `UNIT=name` |
 | `make submodules` | cells, flops and area of each submodule of every unit but the back end (or of `UNIT=name`), from yosys with one level of hierarchy kept and the ASAP7 slow-corner cells |
