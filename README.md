@@ -783,19 +783,21 @@ saturation and are killed by `be_model/code_limit_s17`.
 
 ### CI time
 
-`.ci/run` was last started in a fresh clone of commit 8833218 with an empty
+`.ci/run` was last started in a fresh clone of commit cb29689 with an empty
 HOME, on all eight cores (eight jobs), with nothing else running on the
 machine. The compiler cache in `/var/tmp/hwk-ccache` held the objects of
 earlier `make test` runs on this machine, so the bench builds reused the
 objects of unchanged files. Lint and elab passed, the CI benches built in
-2,845 CPU-s, the 205 CI runs took 2,160 CPU-s with 205 passed, 0 failed and
+3,490 CPU-s, the 205 CI runs took 2,547 CPU-s with 205 passed, 0 failed and
 no known issue reported, `make coverage` passed (99.1% of lines, 98.5% of
 branches, 123 of 132 bound cover points and 14 of 14 design cover points
-hit), `make formal` took 265 CPU-s with 38 of 38 runs passing, and `make
+hit), `make formal` took 285 CPU-s with 38 of 38 runs passing, and `make
 mutants` ran 42 of 42 rows (37 killed, 3 proved equivalent, 2 waived). The
-whole run took 19.7 minutes and 99.9 CPU-minutes (user and system time).
+whole run took 23.3 minutes and 119.3 CPU-minutes (user and system time).
 Since commit f48cdc6, where the table above was first measured with the
-same figures, only documents and comments of the SDC have changed.
+same coverage, cover point and mutant figures, the RTL has not changed and
+the SDC only in its comments; the top-level loop benches, the loop model,
+the test runner and the documents have.
 
 ## Known issues
 
